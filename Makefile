@@ -1,0 +1,29 @@
+# Wrentham-TLB build and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+RTL ?= rtl
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+# Simulation options shared by every testbench
+VSIM_FLAGS := --binary --timing --assert -j 0 -O2 \
+  --x-assign unique --x-initial unique -Wno-fatal
+SIM_PLUSARGS := +verilator+rand+reset+2
+
+TESTS :=
+MUTANT_UNITS :=
+
+.PHONY: all lint test elab model mutants clean
+all: lint test elab
+
+include $(sort $(wildcard mk/*.mk))
+
+test: $(TESTS)
+	@echo "test: $(words $(TESTS)) test groups passed"
+
+clean:
+	rm -rf $(BUILD)

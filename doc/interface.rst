@@ -1,0 +1,553 @@
+Interface specification
+=======================
+
+A Wrentham-TLB tile translates the virtual addresses of one RISC-V core. A
+cluster contains eight tiles joined by a unidirectional ring. Each tile holds
+the core's instruction TLB and dual-ported data TLB, one slice of the
+cluster's shared L2 TLB, four page walkers with walk caches, and a share of
+the cluster's shootdown machinery. This document specifies everything that is
+seen at a tile's ports and registers. Every type named here is declared in the
+package ``wren_pkg``, and every size comes from its configuration struct
+``wren_cfg_t``, whose default ``WrenCfgDefault`` is the shipped build.
+
+Translation follows the RISC-V privileged specification with the H extension
+(Sv39 and Sv48 for the VS and HS stages, Sv39x4 and Sv48x4 for the G stage,
+Svnapot 64 KiB pages, Svpbmt and Svadu). Where this document is silent on the
+result of a translation, that specification decides.
+
+Clock and reset
+---------------
+
+The tile has one clock, ``clk_i`` (400 MHz target), and one active-low
+asynchronous reset, ``rst_ni``. Reset deassertion is synchronized inside the
+tile, so the tile leaves reset two cycles after ``rst_ni`` rises. While a tile
+is in reset, none of its ports accepts a transfer and none of its outputs
+presents one: every ready and every valid output is low, ``link_ready_o`` is
+low and ``irq_o`` is low. The one exception is the AXI write-data channel,
+which completes a data beat whose address was accepted before the reset (see
+AXI4 master).
+
+At power-on, hold ``rst_ni`` low for at least ``mem_latency_bound + 2``
+cycles (1,026 in the shipped build) with the clock running, and keep the
+memory system from accepting a write in that time. The write-data channel's
+own reset is released from unknown state only after that interval.
+
+Configuration
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Shipped
+     - Meaning
+   * - ``num_tiles``
+     - 8
+     - tiles on the ring, a power of two
+   * - ``l1i_entries``, ``l1d_entries``
+     - 32, 48
+     - L1 entries
+   * - ``l1i_miss_entries``, ``l1d_miss_entries``
+     - 4, 8
+     - L1 miss-buffer entries
+   * - ``l2_ways``, ``l2_sets``
+     - 4, 256
+     - L2 slice geometry
+   * - ``mtq_entries``, ``walkers``
+     - 16, 4
+     - miss tracker entries and walkers per slice
+   * - ``pwc_s_entries``, ``pwc_g_entries``
+     - 64, 64
+     - walk cache entries per stage
+   * - ``ring_depth``
+     - 6
+     - input buffer slots per class at each stop
+   * - ``miss_timeout``, ``miss_retries``
+     - 4096, 3
+     - reset values of the L1 miss timeout and retry limit
+   * - ``sdn_timeout``, ``sdn_retries``
+     - 1024, 4
+     - reset values of the shootdown timeout and retry limit
+   * - ``axi_drain``
+     - 1100
+     - cycles after reset during which the AXI port drops responses
+   * - ``mem_latency_bound``
+     - 1024
+     - longest AXI response latency the memory system must meet
+
+Lookup ports
+------------
+
+The tile has one instruction lookup port (``ilookup_*``) and two data lookup
+ports (``dlookup_*[1:0]``). The three ports are independent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``*lookup_valid_i``, ``*lookup_ready_o``
+     - in, out
+     - ``logic``
+     - request handshake
+   * - ``*lookup_req_i``
+     - in
+     - ``wren_lookup_req_t``
+     - request
+   * - ``*lookup_rsp_valid_o``, ``*lookup_rsp_ready_i``
+     - out, in
+     - ``logic``
+     - response handshake
+   * - ``*lookup_rsp_o``
+     - out
+     - ``wren_lookup_rsp_t``
+     - response
+
+A request carries a tag chosen by the core, the virtual address, the access
+type (``AccLoad``, ``AccStore``, ``AccExec``, and ``AccHlvx`` for a
+hypervisor load that requires execute permission), the effective privilege
+(``PrivU``, ``PrivS`` or ``PrivM``), the virtualization mode ``virt`` and the
+translation context (``wren_ctx_t``: satp, vsatp and hgatp, mstatus SUM and
+MXR, vsstatus SUM and MXR, the menvcfg and henvcfg ADUE and PBMTE enables).
+For hypervisor loads and stores the core gives the effective privilege and
+virtualization mode of the access.
+
+Each accepted request is answered exactly once, on its own port, with its
+tag. A hit is answered in the cycle after the request is accepted. A miss is
+answered later, and responses of one port can return in any order. A core
+that issues two requests with the same tag on one port before the first is
+answered cannot tell the responses apart. The response gives either a
+translation or a fault:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``fault``
+     - ``FaultNone``, ``FaultPage``, ``FaultGuest`` or ``FaultAccess``
+   * - ``ppn``
+     - physical page number of the 4 KiB page that holds the address
+   * - ``size``
+     - page size of the translation (``Size4K`` to ``Size512G``)
+   * - ``pbmt``
+     - effective Svpbmt attribute (the VS stage's when non-zero, else the G
+       stage's)
+   * - ``gpa``
+     - for ``FaultGuest``, the faulting guest physical address
+   * - ``implicit_access``
+     - for ``FaultGuest``, set when the fault came from an implicit access
+       to a VS-stage page table entry
+
+The response handshake has its own ready. A port accepts a request only when
+it can answer it, so a core that holds ``*lookup_rsp_ready_i`` low also stops
+the acceptance of new requests on that port. ``*lookup_ready_o`` never depends
+on ``*lookup_valid_i`` in the same cycle. A lookup port also stays not ready
+while the tile's epoch is not valid or its sync request has not completed
+(see Shootdown), which lasts a few tens of cycles after a reset on an idle
+cluster.
+
+Translation rules
+~~~~~~~~~~~~~~~~~
+
+A request is translated without a walk when every stage in use is Bare
+(``priv`` is ``PrivM``, or ``virt`` is 0 and satp is Bare, or ``virt`` is 1
+and both vsatp and hgatp are Bare). Its ``ppn`` is then ``vaddr[55:12]``, its
+``size`` is ``Size4K`` and its ``pbmt`` is 0, and it is an access fault when
+``vaddr[63:56]`` is not zero.
+
+The checks of the RISC-V privileged specification apply in its order. An
+address that is not canonical for the first stage in use is a page fault
+(guest page fault, with ``gpa`` equal to the address, when the only stage in
+use is the G stage and the address has bits set above the guest physical
+address width). The page table entries are read as that specification's
+translation process describes, with these outcomes:
+
+* An invalid entry, reserved bits 60:54 set, W set without R, a misaligned
+  superpage, a non-leaf entry at the last level, an N bit with a reserved
+  encoding, a PBMT value of 3 or a non-zero PBMT with PBMTE clear, and N, D, A
+  or U set in a non-leaf entry (N, PBMT and U for the G stage's non-leaf
+  entries) are page faults, or guest page faults in a G-stage table.
+* A permission failure is a page fault at the VS or single stage and a guest
+  page fault at the G stage. Implicit reads of VS-stage entries are checked
+  as loads against the G stage, and their A/D writes as stores.
+* A clear A bit, or a clear D bit for a store, is set by the walker when the
+  stage's ADUE enable is set, and is a page fault (guest page fault) when it
+  is clear.
+* An AXI SLVERR or DECERR on any access of a walk is an access fault.
+
+A store is never answered from a cached translation whose D bit is clear at
+either stage. It is walked again, and the walker sets D.
+
+Response bound
+~~~~~~~~~~~~~~
+
+Every accepted request is answered within ``(miss_retries + 1) *
+miss_timeout + 64`` cycles, using the values of the miss timeout and retry
+registers. A miss whose response was lost on the ring, or that was held at a
+tile in reset, is reissued after the miss timeout, and after the retry limit
+it is answered with an access fault and a fatal error record. With the
+shipped reset values the bound is 16,448 cycles.
+
+Latency
+~~~~~~~
+
+A request accepted in cycle 0 that misses in the L1 and hits in the L2 slice
+of its own tile is answered with its response valid in cycle 6 at the
+earliest and no later than cycle 8 on an idle cluster. A request whose home
+slice is on another tile is answered no later than cycle 8 plus 2 for each
+link that the request and its response cross. The request travels from tile
+``s`` to its home tile ``h`` and the response from ``h`` back to ``s``, so
+together they always cross ``num_tiles`` links (16 extra cycles on the
+shipped ring). The home tile of a request is given under Ring, Home routing.
+
+Fence port
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``fence_valid_i``, ``fence_ready_o``, ``fence_req_i``
+     - in, out, in
+     - ``wren_fence_req_t``
+     - local fence
+   * - ``fence_rsp_valid_o``, ``fence_rsp_ready_i``, ``fence_rsp_o``
+     - out, in, out
+     - ``wren_fence_rsp_t``
+     - completion with status
+
+A fence request gives the instruction (``kind``), whether rs1 and rs2 were
+given (``use_addr``, ``use_id``), the address (a virtual address, or for
+HFENCE.GVMA the guest physical address), the ASID and the VMID.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Entries invalidated
+   * - ``FenceSfenceVma``
+     - translations made with ``virt`` = 0, by address and by ASID when
+       given (an ASID fence keeps global entries)
+   * - ``FenceHfenceVvma``
+     - translations made with ``virt`` = 1 under ``vmid``, by guest virtual
+       address and by ASID when given
+   * - ``FenceHfenceGvma``
+     - every translation made with ``virt`` = 1 under ``vmid`` (or under
+       every VMID when ``use_id`` is 0), whatever the address
+
+An address fence covers every cached translation that contains the leaf entry
+for that address, including the 4 KiB pieces of a larger VS-stage page that
+a smaller G-stage page split.
+
+One fence is in progress per tile at a time, and ``fence_ready_o`` is low
+until its response has been taken. A local fence invalidates the L1s of its
+own tile and every L2 slice, walk cache and walk of the cluster. Its response
+means that no lookup accepted on this tile after the response is taken
+returns a translation that the fence invalidated, and no L2 slice or walker of
+the cluster will return one to any tile. ``StatusFailed`` means that a tile
+did not acknowledge within the retry limit. The invalidation was still
+applied on every tile that did.
+
+Command port
+------------
+
+The command port (``cmd_*``, same signals and types as the fence port) takes
+a global invalidate with the operands of a fence. A global invalidate also
+invalidates the L1s of every tile and is sent out of the cluster port. Its
+response comes once every tile has acknowledged and the fabric's
+acknowledgement has arrived on ``cluster_out_ack_i``. The command port and the
+fence port share the tile's originator slot, so one of them is in progress at
+a time, and a new command is also held until the fabric has acknowledged the
+previous one.
+
+Cluster port
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Type
+     - Meaning
+   * - ``cluster_out_valid_o``, ``cluster_out_ready_i``, ``cluster_out_o``
+     - out, in, out
+     - ``wren_fence_req_t``
+     - global invalidate to the fabric
+   * - ``cluster_out_ack_i``
+     - in
+     - ``logic``
+     - one-cycle pulse, the fabric has applied the last outbound invalidate
+   * - ``cluster_in_valid_i``, ``cluster_in_ready_o``, ``cluster_in_i``
+     - in, out, in
+     - ``wren_fence_req_t``
+     - global invalidate from the fabric
+   * - ``cluster_in_ack_o``
+     - out
+     - ``logic``
+     - one-cycle pulse, the inbound invalidate has completed in this cluster
+
+One outbound invalidate is outstanding per tile. One inbound invalidate is
+taken at a time, and ``cluster_in_ready_o`` stays low until its
+acknowledgement has been sent. Accepting and completing an inbound
+invalidate never waits on an outbound acknowledgement, so two clusters whose
+global invalidates cross do not wait on each other. An ack that arrives with
+no outbound invalidate outstanding is ignored and recorded as an unexpected
+message.
+
+Ring
+----
+
+The ring ports connect tile ``i``'s ``ring_out_o`` and ``ring_out_credit_i``
+to tile ``i+1``'s ``ring_in_i`` and ``ring_in_credit_o`` (modulo
+``num_tiles``). Each tile's ``link_ready_o`` goes to both neighbours, as
+``down_link_ready_i`` of its upstream neighbour and ``up_link_ready_i`` of
+its downstream neighbour. The tile's position is the ``tile_id_i`` strap, and
+tile 0 also acts as the cluster's invalidation sequencer.
+
+Classes and credits
+~~~~~~~~~~~~~~~~~~~
+
+The ring has three classes on separate channels: requests
+(``wren_ring_req_t``), responses (``wren_ring_rsp_t``) and invalidations
+(``wren_ring_inv_t``). ``wren_ring_flits_t`` carries, per class, a valid bit,
+the flit and its parity. ``wren_ring_credits_t`` carries one credit bit per
+class in the reverse direction.
+
+* Each stop has a ``ring_depth``-slot input buffer per class. A sender may
+  send a flit of a class only when it holds a credit for that class, and a
+  credit pulse returns one slot.
+* A sender's credit count is zero out of reset and stays zero while its
+  ``down_link_ready_i`` is low. A receiver returns no credit while its
+  ``up_link_ready_i`` is low, and when it rises it returns exactly its free
+  slots, one a cycle. A flit that arrives while ``up_link_ready_i`` is low is
+  ignored.
+* At each stop, pass-through and local injection share the output
+  round-robin. A stop injects a local flit of a class only when it holds at
+  least two credits for that class, and passes a flit through with one, so
+  every class always keeps a free slot on the ring.
+* A hop, meaning one link crossed, costs two cycles.
+* Responses and invalidations are always ejected at their destination.
+  Requests wait at ejection only for the slice's admission.
+
+Parity
+~~~~~~
+
+A flit's parity has one bit per 32 flit bits. Bit ``g`` is the even parity of
+flit bits ``32g`` to ``32g+31``, with bits above the flit's width taken as
+zero (``req_parity``, ``rsp_parity`` and ``inv_parity`` in ``wren_pkg``).
+Parity is checked as a flit is written into each stop's input buffer. A flit
+with a parity error is dropped, its credit is returned and a corrected error
+is recorded. Lost requests and responses are recovered by the L1's miss
+timeout, and lost invalidation messages by retransmission.
+
+Home routing
+~~~~~~~~~~~~
+
+An L1 miss goes to the slice of its home tile,
+``home_hash(vpn, vmid, log2(num_tiles))``, where ``vpn`` is the 4 KiB page
+number of the address (``vaddr[49:12]``) and ``vmid`` is hgatp's VMID for a
+request with ``virt`` = 1 and zero otherwise. The function XORs the page
+number's low ``log2(num_tiles)`` bits with a fold of the remaining page number
+bits and of the VMID, three bits at a time. Requests whose home is the tile
+itself do not use the ring.
+
+Flit formats
+~~~~~~~~~~~~
+
+Every flit starts with its destination tile ``dst``. A request flit carries
+the slice request ``wren_l2_req_t``: the requester (tile, L1 port, miss-buffer
+entry and generation), the requester's epoch, the 4 KiB page number, the
+access needs, the walk enables and each stage's mode, ASID or VMID and root.
+A response flit carries ``wren_l2_rsp_t``: the requester, the epoch of the
+request (``issue_epoch``), the epoch at which its data was read (``epoch``),
+the fault, the faulting guest physical address and the translation
+(``wren_xlate_t``). An invalidation flit carries ``wren_inv_msg_t``, whose
+message types are listed under Shootdown.
+
+Shootdown
+~~~~~~~~~
+
+Every invalidation is serialized through the sequencer on tile 0 and given
+the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
+(``epoch_newer``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - From
+     - To
+     - Content
+   * - ``InvRequest``
+     - originator slot or inbound slot
+     - tile 0
+     - slot, 4-bit request number, global flag, sync flag, operands
+   * - ``InvBroadcast``
+     - tile 0
+     - every tile (``bcast`` set)
+     - epoch, originating tile, global flag, sync flag, operands, full flush
+   * - ``InvAck``
+     - each tile
+     - tile 0
+     - epoch, hold
+   * - ``InvDone``
+     - tile 0
+     - originating tile
+     - slot, request number, status
+   * - ``InvQuery``
+     - tile 0, then each tile in turn
+     - the next tile
+     - highest valid epoch seen
+
+A tile that receives a broadcast cleans its arrays and then acknowledges. A
+local fence cleans the L1s of its originating tile only, and a global
+invalidate cleans every L1. Both clean every L2 slice, walk cache and walk in
+flight. A tile acknowledges duplicates of a broadcast it has already
+processed. The sequencer repeats a broadcast to the tiles that have not
+acknowledged within the shootdown timeout, and after the retry limit it
+completes the request with ``StatusFailed`` and records a fatal error naming
+the missing tiles. The detailed protocol rules are in the protocol model
+document.
+
+AXI4 master
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+     - Type
+   * - AW
+     - ``axi_aw_valid_o``, ``axi_aw_ready_i``, ``axi_aw_o``
+     - ``wren_axi_ax_t``
+   * - W
+     - ``axi_w_valid_o``, ``axi_w_ready_i``, ``axi_w_o``
+     - ``wren_axi_w_t``
+   * - B
+     - ``axi_b_valid_i``, ``axi_b_ready_o``, ``axi_b_i``
+     - ``wren_axi_b_t``
+   * - AR
+     - ``axi_ar_valid_o``, ``axi_ar_ready_i``, ``axi_ar_o``
+     - ``wren_axi_ax_t``
+   * - R
+     - ``axi_r_valid_i``, ``axi_r_ready_o``, ``axi_r_i``
+     - ``wren_axi_r_t``
+
+The port reads page table entries and writes them only to set A and D bits.
+
+* Every access is one 8-byte beat at an 8-byte aligned address: ``len`` 0,
+  ``size`` 3, ``burst`` INCR, ``cache`` 0, ``prot`` 0 (data, secure,
+  unprivileged), ``qos`` 0, and on writes ``strb`` all ones and ``last`` 1.
+* IDs 0 to 7 are used. An ID is used by one access at a time, except that an
+  exclusive read and the exclusive write that follows it use the same ID.
+* An A/D update is an exclusive read (``lock`` 1) of the entry, followed by an
+  exclusive write (``lock`` 1) of the updated entry on the same ID.
+  ``RespExOkay`` on the write completes the update. ``RespOkay`` on the write
+  means that another agent wrote the entry, and the read is repeated.
+  ``RespOkay`` on an exclusive read means that the target has no exclusive
+  monitor, which is an access fault.
+* ``RespSlvErr`` and ``RespDecErr`` on any access are access faults to the
+  requester and uncorrected error records.
+* A response whose ID has no access outstanding is dropped and recorded as
+  unexpected.
+* B and R are accepted in the cycle they arrive, except while the walker
+  that owns the ID has not taken an earlier response, which lasts at most one
+  cycle.
+* The memory system must answer every access within ``mem_latency_bound``
+  cycles of its address handshake. For ``axi_drain`` cycles after a tile
+  leaves reset, the port accepts and drops every R and B response and issues
+  nothing, so a response to an access from before the reset never reaches a
+  new walk.
+* A write whose address has been accepted always completes its data beat,
+  even when the tile is reset in between, because AXI4 write data carries no
+  ID and a lone address would pair with the data of a later write.
+
+APB4 registers and interrupt
+----------------------------
+
+The APB4 slave (``apb_*``) gives access to the tile's 32-bit registers,
+listed in the register map below. ``irq_o`` is a level interrupt, high while
+any error record whose severity is enabled in the interrupt enable register
+is valid.
+
+.. include:: registers.rst
+
+Reset of one tile alone
+-----------------------
+
+A tile can be reset while the rest of the cluster runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - During and after the reset
+   * - Lookup ports
+     - Requests in flight are dropped without a response. After reset the
+       ports accept nothing until the tile's epoch is valid and its sync
+       request has completed.
+   * - Fence and command ports
+     - A fence or command in progress is dropped without a response.
+   * - Cluster port
+     - An outbound invalidate in progress is not repeated. An inbound
+       invalidate in progress is not acknowledged, and the fabric must
+       send it again.
+   * - Ring
+     - ``link_ready_o`` is low, so the neighbours neither send to the tile
+       nor count its credits, and the ring stalls behind it. Other tiles
+       recover lost requests through the miss timeout and lost invalidation
+       messages through retransmission. A shootdown in progress completes
+       once the tile is back and acknowledges.
+   * - AXI
+     - Nothing new is issued. A write whose address was accepted completes
+       its data beat. For ``axi_drain`` cycles after reset every response is
+       dropped.
+   * - APB
+     - No access is answered while the tile is in reset. Registers return to
+       their reset values.
+
+A reset of tile 0 also resets the sequencer. It then circulates an epoch query
+and broadcasts a full flush with the next epoch, and requests that were lost
+in its reset are repeated by their originators.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Two lookups to one page, on one or two ports
+     - Both are answered. If both miss, they may share one walk, and their
+       responses may come in either order.
+   * - A lookup and a fence to the same page
+     - A lookup accepted before the fence's response may return the old or
+       the new translation. A lookup accepted after it returns no
+       translation that the fence invalidated.
+   * - A fill and an invalidation of the same page
+     - A fill whose data was read before the invalidation's cleaning
+       completed is dropped by the L1 and the miss is reissued.
+   * - Two walkers reading one PTE
+     - The order is free. Both may set A or D, and each exclusive write
+       succeeds only if the PTE is unchanged since its own exclusive read,
+       otherwise the walker reads the PTE again.
+   * - An A/D update and a store to the same PTE by another agent
+     - The exclusive write fails, the walker reads the new PTE and walks with
+       it.
+   * - Two originators fencing at once
+     - Both complete. The sequencer serializes them in the order their
+       requests reach it, and each gets its own epoch.
+   * - Crossing global invalidates between clusters
+     - Both complete. Inbound invalidates never wait on outbound ones.
+   * - A fence while a walk for a matching context is in flight
+     - The walk is restarted from the root and fills nothing from before the
+       fence.

@@ -1,0 +1,706 @@
+Microarchitecture
+=================
+
+This document describes the units inside a Wrentham-TLB tile and the signals
+that pass between them. What is seen at the tile's own ports is in the
+interface specification. Every type named here is declared in ``wren_pkg``.
+
+Conventions
+-----------
+
+Every unit takes ``clk_i`` and ``rst_ni``. The tile's reset input is
+synchronized once by ``wren_rst_sync`` and the synchronized reset goes to every
+unit, so a unit never sees a reset that deasserts out of step with the clock.
+Every unit takes ``parameter wren_cfg_t Cfg = WrenCfgDefault`` and reads its
+sizes from it. Request and response structs are type parameters that default
+to the package types named below.
+
+A valid/ready pair transfers in a cycle where both are high. A ready never
+depends combinationally on the valid of the same interface. A valid, once
+raised, is held with its payload stable until the transfer. Interfaces
+described as "always accepted" have no ready and the receiver must take the
+transfer in the cycle it is offered.
+
+The tile epoch (``epoch``) is the epoch of the last invalidation whose cleaning
+has completed on this tile. ``epoch_valid`` is low from reset until the first
+broadcast has been adopted. ``accept`` is high once ``epoch_valid`` is high and
+the done of the tile's sync request has arrived. Epochs compare with
+``epoch_newer`` (serial-number arithmetic over 16 bits).
+
+Shared primitives
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Ports
+   * - ``wren_fifo``
+     - ``type data_t``, ``Depth``
+     - ``push_valid_i``, ``push_ready_o``, ``push_data_i``, ``pop_valid_o``,
+       ``pop_ready_i``, ``pop_data_o``, ``count_o``. Flop storage, output
+       read from storage, no fall-through. ``push_ready_o`` is low when full.
+   * - ``wren_rr_arb``
+     - ``NumReq``
+     - ``request_i[NumReq]``, ``grant_o[NumReq]`` (one-hot, combinational),
+       ``advance_i`` (moves the priority past the granted requester)
+   * - ``wren_ram_sp``
+     - ``Words``, ``Width``
+     - ``enable_i``, ``write_i``, ``addr_i``, ``wdata_i``, ``rdata_o``.
+       Single port, read data in the cycle after the read, no write mask.
+       Maps to ``fakeram7_256x256`` or ``fakeram7_64x256`` when
+       ``WREN_ASAP7`` is defined, and to its own behavioural model otherwise.
+   * - ``wren_secded_enc``
+     - ``DataWidth``
+     - ``data_i``, ``code_o``. Extended Hamming code, ``secded_checks``
+       check bits.
+   * - ``wren_secded_dec``
+     - ``DataWidth``
+     - ``code_i``, ``data_o`` (corrected), ``single_o``, ``double_o``
+   * - ``wren_parity``
+     - ``Width``
+     - ``data_i``, ``parity_o`` (even parity)
+   * - ``wren_rst_sync``
+     -
+     - ``clk_i``, ``rst_ni``, ``rst_no`` (asynchronous assertion,
+       two-flop synchronized deassertion)
+   * - ``wren_rst_hold``
+     - ``HoldCycles``
+     - ``clk_i``, ``rst_ni``, ``hold_i``, ``rst_no``. A reset that asserts
+       only while ``hold_i`` is low, for at most ``HoldCycles`` cycles after
+       ``rst_ni`` falls. It keeps the AXI write-data channel alive until an
+       accepted write address has sent its data.
+
+Tile-wide signals
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driver
+     - Type
+     - Meaning
+   * - ``tile_id``
+     - strap
+     - ``logic [TileWidth-1:0]``
+     - ring position, stable while out of reset
+   * - ``epoch``, ``epoch_valid``
+     - ``wren_sdn``
+     - ``logic [EpochWidth-1:0]``, ``logic``
+     - tile epoch
+   * - ``accept``
+     - ``wren_sdn``
+     - ``logic``
+     - lookups may be accepted
+   * - ``ctrl``
+     - ``wren_csr``
+     - ``wren_ctrl_t``
+     - timeouts, retry limits and enables
+   * - ``inject``, ``inject_done``
+     - ``wren_ras``, units
+     - ``wren_inject_t``
+     - one-shot fault injection: an armed bit stays high until the unit
+       pulses its done bit after flipping one stored or transmitted bit
+
+Every unit that detects an error drives a ``wren_err_t`` per error source
+(``err_*_o``), valid for one cycle per event, to ``wren_ras``. Every unit that
+counts an event drives a pulse to ``wren_csr`` through ``wren_events_t``.
+
+L1 TLBs (wren_l1i, wren_l1d)
+----------------------------
+
+Both are built from one module, ``wren_l1``, with a parameter for the number
+of lookup ports (one for instruction, two for data), the entry count and the
+miss-buffer depth.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``lookup_valid_i``, ``lookup_ready_o``, ``lookup_req_i``
+     - in/out/in
+     - per port, ``wren_lookup_req_t``
+     - core lookup
+   * - ``lookup_rsp_valid_o``, ``lookup_rsp_ready_i``, ``lookup_rsp_o``
+     - out/in/out
+     - per port, ``wren_lookup_rsp_t``
+     - core response, one per request
+   * - ``miss_valid_o``, ``miss_ready_i``, ``miss_req_o``
+     - out/in/out
+     - ``wren_l2_req_t``
+     - miss to ``wren_rni``
+   * - ``fill_valid_i``, ``fill_i``
+     - in
+     - ``wren_l2_rsp_t``
+     - response from ``wren_rni``, always accepted
+   * - ``clean_valid_i``, ``clean_start_i``, ``clean_i``
+     - in
+     - ``wren_l1_clean_t``
+     - cleaning window from ``wren_sdn``
+   * - ``epoch_i``, ``accept_i``, ``tile_id_i``, ``ctrl_i``
+     - in
+     -
+     - tile-wide
+   * - ``inject_i``, ``inject_done_o``
+     - in/out
+     - ``logic``
+     - parity fault injection
+   * - ``err_parity_o``, ``err_retry_o``
+     - out
+     - ``wren_err_t``
+     - parity event, retry-limit event
+   * - ``lookup_event_o``, ``miss_event_o``
+     - out
+     - per port
+     - counter pulses
+
+Lookups, fills and cleaning:
+
+* A hit is answered in the cycle after the request. A miss allocates or merges
+  into a miss-buffer entry in the cycle after the lookup and issues.
+* Each miss-buffer entry holds the issue epoch (``epoch_i`` at allocation),
+  the latest matching invalidation epoch, a generation count and a timeout.
+* ``clean_start_i`` pulses in the first cycle of a cleaning window. In that
+  cycle every matching entry is invalidated. While ``clean_valid_i`` is high,
+  every miss-buffer entry whose context matches the operands, existing or
+  allocated during the window and whatever its address, takes
+  ``clean_i.epoch`` as its latest matching invalidation. Cleaning has priority
+  over lookups.
+* A fill is dropped when its generation differs from its entry's, when its
+  ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch`` is
+  older than the entry's issue epoch or its latest matching invalidation. A
+  dropped fill reissues the miss with the next generation. The entry keeps
+  its timeout, which reissues a miss whose response was lost. After
+  ``ctrl.miss_retries`` reissues the requests are answered with an access
+  fault and a fatal retry event.
+* A fill answers every merged request. A request whose access fails a G-stage
+  permission of the filled translation, or a store whose D bit is clear at
+  either stage, is issued again as its own miss. A VS-stage permission failure
+  is answered as a page fault.
+* A G-stage permission failure on a hit is a miss, so that the walk reports
+  the faulting guest physical address.
+* Address fences match entries at the VS-stage leaf size (``vs_size``), not at
+  the combined size.
+
+Ring interface (wren_rni)
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``imiss_valid_i``, ``imiss_ready_o``, ``imiss_i``
+     - in/out/in
+     - ``wren_l2_req_t``
+     - L1I misses
+   * - ``dmiss_valid_i``, ``dmiss_ready_o``, ``dmiss_i``
+     - in/out/in
+     - ``wren_l2_req_t``
+     - L1D misses
+   * - ``ifill_valid_o``, ``ifill_o``, ``dfill_valid_o``, ``dfill_o``
+     - out
+     - ``wren_l2_rsp_t``
+     - responses steered to the L1 that asked
+   * - ``local_req_valid_o``, ``local_req_ready_i``, ``local_req_o``
+     - out/in/out
+     - ``wren_l2_req_t``
+     - misses homed on this tile, to ``wren_l2s``
+   * - ``ring_req_valid_o``, ``ring_req_ready_i``, ``ring_req_o``
+     - out/in/out
+     - ``wren_l2_req_t``
+     - requests ejected from the ring, taken from the input buffer head
+   * - ``slice_rsp_valid_i``, ``slice_rsp_ready_o``, ``slice_rsp_i``
+     - in/out/in
+     - ``wren_l2_rsp_t``
+     - slice responses, local or remote by ``requester.tile``
+   * - ``inv_tx_valid_i``, ``inv_tx_ready_o``, ``inv_tx_i``
+     - in/out/in
+     - ``wren_inv_msg_t``
+     - invalidation-class injection from ``wren_sdn``
+   * - ``inv_rx_valid_o``, ``inv_rx_o``
+     - out
+     - ``wren_inv_msg_t``
+     - invalidation-class ejection, always accepted
+   * - ``ring_out_o``, ``ring_out_credit_i``, ``ring_in_i``,
+       ``ring_in_credit_o``
+     -
+     - ``wren_ring_flits_t``, ``wren_ring_credits_t``
+     - the tile's ring ports
+   * - ``link_ready_o``, ``up_link_ready_i``, ``down_link_ready_i``
+     -
+     - ``logic``
+     - link-ready
+   * - ``inject_i``, ``inject_done_o``
+     - in/out
+     - ``logic [2:0]``
+     - flit parity injection per class (request, response, invalidation)
+   * - ``err_req_o``, ``err_rsp_o``, ``err_inv_o``
+     - out
+     - ``wren_err_t``
+     - parity drops per class
+
+Routing and the ring:
+
+* A miss goes to ``home_hash(vpn, vmid)`` where ``vmid`` is
+  ``stage2.vmid`` for a guest request and zero otherwise. A local home goes
+  to ``local_req``. A remote home is written straight into the request
+  output register.
+* Unicast flits are ejected at ``dst``. An invalidation flit with ``bcast``
+  set is ejected at every stop and forwarded until it returns to ``src``,
+  where it is removed.
+* Local injection into a class needs two downstream credits, pass-through
+  needs one, so that a class always keeps a free slot on the ring.
+* Responses and invalidations are always ejected. Requests wait at ejection
+  only for ``ring_req_ready_i``.
+
+L2 slice (wren_l2s) and miss tracker (wren_mtq)
+-----------------------------------------------
+
+``wren_l2s`` holds the pipeline and the arrays. ``wren_mtq`` holds the miss
+entries, the merge logic, the epoch wait and walk dispatch. Their private
+interface is listed below with the directions seen from ``wren_l2s``. The
+matching ``wren_mtq`` port has the same name with the opposite suffix.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port (wren_l2s to wren_mtq)
+     - Dir
+     - Type
+     - Meaning
+   * - ``resv_take_o``
+     - out
+     - ``logic``
+     - a local or ring request took a reservation at arbitration
+   * - ``resv_return_o``
+     - out
+     - ``logic``
+     - a response answered from the array has left ``rsp_o``, and its
+       reservation is returned
+   * - ``resv_avail_i``
+     - in
+     - ``logic``
+     - registered, at least one reservation is free
+   * - ``outcome_valid_o``, ``outcome_o``
+     - out
+     - ``wren_walk_req_t``
+     - lookup outcome, registered at the end of cycle 5: a miss or hold of a
+       new request, or any outcome of a replay. ``entry`` names the replayed
+       entry, and ``victim_valid`` and ``victim_way`` name the way that a
+       failing hit's fill overwrites.
+   * - ``outcome_replay_o``, ``outcome_hold_o``, ``outcome_hit_o``
+     - out
+     - ``logic``
+     - the lookup replayed ``outcome_o.entry``, its request is newer than the
+       tile epoch, or the replay was answered from the array
+   * - ``replay_valid_i``, ``replay_ready_o``, ``replay_entry_i``,
+       ``replay_req_i``
+     - in/out/in/in
+     - ``logic [MtqIndexWidth-1:0]``, ``wren_l2_req_t``
+     - a held request released into the pipeline, from a register
+   * - ``answer_valid_i``, ``answer_ready_o``, ``answer_i``
+     - in/out/in
+     - ``wren_l2_rsp_t``
+     - responses built from walk results, from a register
+
+The reservation count is the number of free entries less the reservations
+held. A miss turns its reservation into an entry. A merge returns it at once.
+A hit returns it when its response leaves ``rsp_o``, so the response queue of
+``mtq_entries`` responses never overflows. A replayed entry that is answered
+from the array is freed but keeps its reservation until the response leaves.
+
+A miss merges into an entry that is queued or walking, for the same 4 KiB
+page, ``stage1``, ``stage2``, ``enables`` and ``needs.virt``, when a free merge
+slot exists (one per entry). A store merges only behind a store walk. A request
+merges behind a walk already dispatched only if its epoch is not newer than the
+tile epoch at dispatch. Without a merge the miss keeps its own entry and is
+dispatched.
+
+On a walk result the entry answers its dispatching requester with the result,
+then each merged requester, one a cycle. A merged requester that fails the
+VS-stage check of the translation is answered with a page fault. One that fails
+the G-stage or D-bit check, or that meets a fault of a walk for other needs,
+is dispatched again, the entry taking a store among them first. Array
+responses and MTQ answers alternate on ``rsp_o`` when both wait, and the
+choice is held while ``rsp_ready_i`` is low.
+
+A lookup that finds a single-bit error in any valid way uses the arbitration
+slot of cycle 5 to write the corrected words back, skipping a way that a later
+fill has rewritten, and enters the pipeline again from a retry queue ahead of
+cleaning. If it finds the error again, the way is treated as a double-bit
+error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port (wren_l2s)
+     - Dir
+     - Type
+     - Meaning
+   * - ``local_req_valid_i``, ``local_req_ready_o``, ``local_req_i``
+     - in/out/in
+     - ``wren_l2_req_t``
+     - local misses
+   * - ``ring_req_valid_i``, ``ring_req_ready_o``, ``ring_req_i``
+     - in/out/in
+     - ``wren_l2_req_t``
+     - ring requests, ready is registered (free reservations)
+   * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
+     - out/in/out
+     - ``wren_l2_rsp_t``
+     - responses to ``wren_rni``
+   * - ``fill_valid_i``, ``fill_ready_o``, ``fill_i``
+     - in/out/in
+     - ``wren_l2_fill_t``
+     - fills from ``wren_ptw``
+   * - ``glookup_valid_i``, ``glookup_ready_o``, ``glookup_i``
+     - in/out/in
+     - ``wren_glookup_req_t``
+     - G-stage lookups from ``wren_ptw``
+   * - ``glookup_rsp_valid_o``, ``glookup_rsp_o``
+     - out
+     - ``wren_glookup_rsp_t``
+     - always accepted
+   * - ``clean_valid_i``, ``clean_ready_o``, ``clean_i``, ``clean_done_o``
+     - in/out/in/out
+     - ``wren_l2_clean_t``
+     - probe, scan or flash clear, with a done pulse when retired
+   * - ``epoch_i``, ``epoch_valid_i``, ``tile_id_i``, ``ctrl_i``
+     - in
+     -
+     - tile-wide
+   * - ``inject_single_i``, ``inject_double_i``, ``inject_done_o``
+     - in/out
+     -
+     - SECDED fault injection
+   * - ``err_single_o``, ``err_double_o``
+     - out
+     - ``wren_err_t``
+     - SECDED events
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port (wren_mtq, toward the walkers)
+     - Dir
+     - Type
+     - Meaning
+   * - ``walk_valid_o``, ``walk_ready_i``, ``walk_o``
+     - out/in/out
+     - ``wren_walk_req_t``
+     - walk dispatch
+   * - ``walk_rsp_valid_i``, ``walk_rsp_i``
+     - in
+     - ``wren_walk_rsp_t``
+     - walk result, always accepted
+
+Pipeline and rules:
+
+* Priority: cleaning, fills, G-stage lookups, MTQ replays, local requests,
+  ring requests, one operation a cycle. A SECDED correct-and-write-back slot
+  takes the next cycle after a single-bit error.
+* The set index is ``set_hash(vpn, vmid)``. Entries larger than 4 KiB at
+  either the combined size or the VS-stage leaf size are flagged large.
+* A lookup takes a reservation of an MTQ entry at arbitration and returns it
+  on a hit or a merge.
+* A request whose ``epoch`` is newer than the tile epoch is held in its MTQ
+  entry and replayed once the tile epoch catches up.
+* A hit whose translation fails the request's G-stage permission, or a store
+  that hits an entry whose D bit is clear at either stage, is a miss, and its
+  fill overwrites that way. A VS-stage permission failure on a hit is
+  answered as a page fault.
+* A response carries the tile epoch at its array read (``epoch``) and the
+  request's epoch (``issue_epoch``).
+* A walk result answers the dispatching requester. A merged requester is
+  answered from the result when the result satisfies its own access, and is
+  dispatched again otherwise.
+
+Walkers (wren_ptw)
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``walk_valid_i``, ``walk_ready_o``, ``walk_i``
+     - in/out/in
+     - ``wren_walk_req_t``
+     - dispatch
+   * - ``walk_rsp_valid_o``, ``walk_rsp_o``
+     - out
+     - ``wren_walk_rsp_t``
+     - result, always accepted
+   * - ``fill_valid_o``, ``fill_ready_i``, ``fill_o``
+     - out/in/out
+     - ``wren_l2_fill_t``
+     - L2 fills, from a fill queue that cleaning can mark
+   * - ``glookup_valid_o``, ``glookup_ready_i``, ``glookup_o``,
+       ``glookup_rsp_valid_i``, ``glookup_rsp_i``
+     -
+     - ``wren_glookup_req_t``, ``wren_glookup_rsp_t``
+     - G-stage lookups into the local slice
+   * - ``pwc_req_valid_o``, ``pwc_req_ready_i``, ``pwc_req_o``,
+       ``pwc_rsp_valid_i``, ``pwc_rsp_i``
+     -
+     - ``wren_pwc_req_t``, ``wren_pwc_rsp_t``
+     - walk cache lookup, answered in the next cycle
+   * - ``pwc_fill_valid_o``, ``pwc_fill_ready_i``, ``pwc_fill_o``
+     - out/in/out
+     - ``wren_pwc_fill_t``
+     - walk cache fills
+   * - ``mem_req_valid_o``, ``mem_req_ready_i``, ``mem_req_o``,
+       ``mem_rsp_valid_i``, ``mem_rsp_i``
+     -
+     - ``wren_mem_req_t``, ``wren_mem_rsp_t``
+     - memory port to ``wren_axi``
+   * - ``mark_valid_i``, ``mark_i``, ``mark_done_o``
+     - in/in/out
+     - ``wren_inv_op_t``
+     - no-fill marking from ``wren_sdn``, done pulse when every matching walk
+       and queued fill has been marked
+   * - ``walk_hold_o``
+     - out
+     - ``logic``
+     - a walk has restarted ``ctrl.walk_restart_limit`` times and asks the
+       sequencer to hold the next broadcast
+   * - ``epoch_i``, ``ctrl_i``
+     - in
+     -
+     - tile-wide
+
+A walk is stamped with the tile epoch at its start and its result carries that
+epoch. A walk marked no-fill makes no L2 or PWC fill, abandons itself when its
+outstanding read returns and restarts from the root with a new start epoch.
+
+Walk caches (wren_pwc)
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``req_valid_i``, ``req_ready_o``, ``req_i``, ``rsp_valid_o``, ``rsp_o``
+     -
+     - ``wren_pwc_req_t``, ``wren_pwc_rsp_t``
+     - longest-prefix lookup, answered in the next cycle
+   * - ``fill_valid_i``, ``fill_ready_o``, ``fill_i``
+     - in/out/in
+     - ``wren_pwc_fill_t``
+     - fill of a non-leaf entry
+   * - ``inv_valid_i``, ``inv_i``, ``inv_done_o``
+     - in/in/out
+     - ``wren_inv_op_t``
+     - invalidation by operands, done pulse
+   * - ``inject_i``, ``inject_done_o``, ``err_parity_o``
+     -
+     -
+     - parity injection and events
+   * - ``hit_s_event_o``, ``hit_g_event_o``
+     - out
+     -
+     - counter pulses
+
+Memory port (wren_axi)
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``mem_req_valid_i``, ``mem_req_ready_o``, ``mem_req_i``,
+       ``mem_rsp_valid_o``, ``mem_rsp_o``
+     -
+     - ``wren_mem_req_t``, ``wren_mem_rsp_t``
+     - walker requests and routed responses
+   * - ``aw_valid_o``, ``aw_ready_i``, ``aw_o``, ``w_valid_o``, ``w_ready_i``,
+       ``w_o``, ``b_valid_i``, ``b_ready_o``, ``b_i``, ``ar_valid_o``,
+       ``ar_ready_i``, ``ar_o``, ``r_valid_i``, ``r_ready_o``, ``r_i``
+     -
+     - ``wren_axi_ax_t``, ``wren_axi_w_t``, ``wren_axi_b_t``,
+       ``wren_axi_r_t``
+     - AXI4 master
+   * - ``err_o``
+     - out
+     - ``wren_err_t``
+     - SLVERR, DECERR and unexpected responses
+
+An exclusive write from a walker uses the ID of that walker's last exclusive
+read, which stays allocated until the write's response or a ``MemRelease``.
+A write whose address has been accepted always completes its data beat, even
+across a tile reset, because AXI4 write data carries no ID.
+
+Shootdown engine (wren_sdn)
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``fence_valid_i``, ``fence_ready_o``, ``fence_i``,
+       ``fence_rsp_valid_o``, ``fence_rsp_ready_i``, ``fence_rsp_o``
+     -
+     - ``wren_fence_req_t``, ``wren_fence_rsp_t``
+     - core fence port
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``, ``cmd_rsp_valid_o``,
+       ``cmd_rsp_ready_i``, ``cmd_rsp_o``
+     -
+     - ``wren_fence_req_t``, ``wren_fence_rsp_t``
+     - core command port (global invalidate)
+   * - ``cluster_out_valid_o``, ``cluster_out_ready_i``, ``cluster_out_o``,
+       ``cluster_out_ack_i``, ``cluster_in_valid_i``, ``cluster_in_ready_o``,
+       ``cluster_in_i``, ``cluster_in_ack_o``
+     -
+     - ``wren_fence_req_t``
+     - cluster port
+   * - ``inv_tx_valid_o``, ``inv_tx_ready_i``, ``inv_tx_o``, ``inv_rx_valid_i``,
+       ``inv_rx_i``
+     -
+     - ``wren_inv_msg_t``
+     - invalidation class of the ring
+   * - ``epoch_o``, ``epoch_valid_o``, ``accept_o``
+     - out
+     -
+     - tile-wide
+   * - ``l1i_clean_valid_o``, ``l1d_clean_valid_o``, ``l1_clean_start_o``,
+       ``l1_clean_o``
+     - out
+     - ``wren_l1_clean_t``
+     - L1 cleaning window
+   * - ``l2_clean_valid_o``, ``l2_clean_ready_i``, ``l2_clean_o``,
+       ``l2_clean_done_i``
+     -
+     - ``wren_l2_clean_t``
+     - slice cleaning
+   * - ``pwc_inv_valid_o``, ``pwc_inv_o``, ``pwc_inv_done_i``
+     -
+     - ``wren_inv_op_t``
+     - walk cache cleaning
+   * - ``mark_valid_o``, ``mark_o``, ``mark_done_i``, ``walk_hold_i``
+     -
+     - ``wren_inv_op_t``
+     - no-fill marking of walks and queued fills, and the starvation hold
+   * - ``ctrl_i``, ``tile_id_i``
+     - in
+     -
+     - tile-wide
+   * - ``err_retry_o``, ``err_fatal_o``, ``err_unexpected_o``,
+       ``shootdown_event_o``, ``retransmit_event_o``
+     - out
+     -
+     - events
+
+Cleaning at a tile runs in this order: the L1 cleaning window opens, the walks
+and queued fills are marked and ``mark_done_i`` is awaited, then the slice
+command and the PWC invalidation are issued, and when both are done the tile
+epoch advances, the window closes and the acknowledgement is sent.
+
+Errors and registers (wren_ras, wren_csr)
+-----------------------------------------
+
+``wren_ras`` keeps one error record per source and drives the interrupt and
+the injection arm bits. ``wren_csr`` decodes the APB4 port, holds the control
+registers and the event counters, and reaches the records, the interrupt
+enables and the arm bits through a register interface to ``wren_ras``. The
+register map and the timing that software sees are in the interface
+specification. ``wren_err_rec_t``, ``NumSeverities`` and the register offsets
+are declared in ``wren_regs_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port (wren_ras)
+     - Dir
+     - Type
+     - Meaning
+   * - ``err_i[NumErrSources]``
+     - in
+     - ``wren_err_t``
+     - one event per source, indexed by ``wren_err_src_e``
+   * - ``irq_o``
+     - out
+     - ``logic``
+     - level interrupt, registered
+   * - ``inject_o``, ``inject_done_i``
+     - out/in
+     - ``wren_inject_t``
+     - armed targets, and a one-cycle pulse per target once its fault is
+       applied
+   * - ``rec_o[NumErrSources]``
+     - out
+     - ``wren_err_rec_t``
+     - records, to ``wren_csr``
+   * - ``clear_i``
+     - in
+     - ``logic [NumErrSources-1:0]``
+     - clear pulse per record
+   * - ``irq_enable_write_i``, ``irq_enable_i``, ``irq_enable_o``
+     - in/in/out
+     - ``logic [NumSeverities-1:0]``
+     - interrupt enable per severity
+   * - ``inject_arm_i``
+     - in
+     - ``wren_inject_t``
+     - arm pulse per target
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port (wren_csr)
+     - Dir
+     - Type
+     - Meaning
+   * - ``tile_id_i``
+     - in
+     - ``logic [TileWidth-1:0]``
+     - strap, read in ``CONFIG0``
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``, ``paddr_i``, ``pwdata_i``,
+       ``pstrb_i``, ``pprot_i``, ``pready_o``, ``prdata_o``, ``pslverr_o``
+     -
+     - 12-bit address, 32-bit data
+     - APB4 slave, tile port ``apb_*``
+   * - ``ctrl_o``
+     - out
+     - ``wren_ctrl_t``
+     - control registers, registered
+   * - ``events_i``
+     - in
+     - ``wren_events_t``
+     - counter pulses, registered on entry; ``lookup`` and ``miss`` bit 0 is
+       the instruction port and bits 1 and 2 are data ports 0 and 1
+   * - ``ras_rec_i``, ``ras_irq_i``, ``ras_irq_enable_i``, ``ras_inject_i``
+     - in
+     -
+     - from ``wren_ras`` (``rec_o``, ``irq_o``, ``irq_enable_o``,
+       ``inject_o``)
+   * - ``ras_clear_o``, ``ras_irq_enable_write_o``, ``ras_irq_enable_o``,
+       ``ras_inject_arm_o``
+     - out
+     -
+     - to ``wren_ras`` (``clear_i``, ``irq_enable_write_i``,
+       ``irq_enable_i``, ``inject_arm_i``)
+
+A transfer is decoded and its read data registered in the APB setup phase,
+and a write is registered there and applied at the end of the access phase.
+Each 64-bit counter adds its two halves side by side. The carry into the high
+half is the carry out of the low bits that the increment can reach, gated by
+the remaining low bits being all ones, so no add is wider than 32 bits.

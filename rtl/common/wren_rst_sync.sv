@@ -1,0 +1,36 @@
+// Reset synchronizer
+
+module wren_rst_sync
+  import wren_pkg::*;
+(
+    input  logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also disables assertions
+    input  logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    output logic rst_no
+);
+
+  /* verilator lint_off SYNCASYNCNET */  // the last stage drives the tile's asynchronous resets
+  logic [1:0] stages_q;
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Assert at once, release after two edges
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stages_q <= '0;
+    end else begin
+      stages_q <= {stages_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = stages_q[1];
+
+  // Assertions
+  ReleaseAfterTwoEdges :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rst_no || ($past(
+      rst_ni
+  ) && $past(
+      rst_ni, 2
+  )));
+
+endmodule
