@@ -241,7 +241,8 @@ Ring interface (wren_rni)
    * - ``inject_i``, ``inject_done_o``
      - in/out
      - ``logic [2:0]``
-     - flit parity injection per class (request, response, invalidation)
+     - flit parity injection per class (bit 2 request, bit 1 response, bit 0
+       invalidation), flipping parity bit 0 of the next flit sent
    * - ``err_req_o``, ``err_rsp_o``, ``err_inv_o``
      - out
      - ``wren_err_t``
@@ -260,6 +261,16 @@ Routing and the ring:
   needs one, so that a class always keeps a free slot on the ring.
 * Responses and invalidations are always ejected. Requests wait at ejection
   only for ``ring_req_ready_i``.
+* Fills and invalidation messages taken off the ring pass through an ejection
+  register, so they reach the L1 or ``wren_sdn`` one cycle after the input
+  buffer. A local fill passes from ``slice_rsp_i`` to the L1 without a
+  register.
+* ``imiss_ready_o`` and ``dmiss_ready_o`` depend on the miss's home, and
+  ``slice_rsp_ready_o`` on the response's requester, but never on their own
+  valid. ``local_req_ready_i`` and ``ring_req_ready_i`` must not depend on
+  the matching valid.
+* The sender registers incoming credits, which makes the credit loop five
+  cycles and is why the buffer has six slots.
 
 L2 slice (wren_l2s) and miss tracker (wren_mtq)
 -----------------------------------------------
@@ -332,11 +343,19 @@ is dispatched again, the entry taking a store among them first. Array
 responses and MTQ answers alternate on ``rsp_o`` when both wait, and the
 choice is held while ``rsp_ready_i`` is low.
 
-A lookup that finds a single-bit error in any valid way uses the arbitration
-slot of cycle 5 to write the corrected words back, skipping a way that a later
-fill has rewritten, and enters the pipeline again from a retry queue ahead of
-cleaning. If it finds the error again, the way is treated as a double-bit
-error.
+Local and ring requests alternate when both wait, so that a busy local L1
+cannot starve the ring. A lookup that finds a single-bit error in any valid way
+uses the arbitration slot of cycle 5 to write the corrected words back,
+skipping a way that a later fill has rewritten, and enters the pipeline again
+from a retry queue ahead of cleaning. If it finds the error again, the way is
+treated as a double-bit error. ``inject_done_o`` has two bits, bit 0 for the
+single-bit and bit 1 for the double-bit injection.
+
+A fence with ``full`` set runs as a flash clear, and an HFENCE.GVMA probe runs
+as a scan, because guest entries cannot be found by guest physical address. A
+probe clears every large entry whose guest bit matches the fence (clear for
+SFENCE.VMA, set for HFENCE.VVMA), because the large flags and guest bits are
+the only context held in flops.
 
 .. list-table::
    :header-rows: 1
@@ -404,9 +423,13 @@ error.
 
 Pipeline and rules:
 
-* Priority: cleaning, fills, G-stage lookups, MTQ replays, local requests,
-  ring requests, one operation a cycle. A SECDED correct-and-write-back slot
-  takes the next cycle after a single-bit error.
+* Priority: a pending SECDED write-back, cleaning, fills, G-stage lookups,
+  MTQ replays, then local and ring requests, one operation a cycle. Local
+  and ring requests alternate when both wait, because a strict order lets a
+  busy core starve remote requesters until their miss timeout.
+* ``inject_done_o`` has one bit per injection kind (bit 0 single, bit 1
+  double). ``hit_event_o`` and ``miss_event_o`` of ``wren_l2s`` and
+  ``merge_event_o`` of ``wren_mtq`` pulse once per lookup outcome.
 * The set index is ``set_hash(vpn, vmid)``. Entries larger than 4 KiB at
   either the combined size or the VS-stage leaf size are flagged large.
 * A lookup takes a reservation of an MTQ entry at arbitration and returns it

@@ -1,0 +1,420 @@
+// Ring interface tests
+
+  // Quiet traffic knobs
+  task automatic quiet();
+    for (int s = 0; s < NumSources; s++) begin
+      gen_percent[s] = 0;
+      hops[s] = -1;
+      limit[s] = 0;
+    end
+    gen_tiles = '1;
+    target_tile = -1;
+    bcast_percent = 0;
+    local_ready_percent = 100;
+    ring_ready_percent = 100;
+    answer_delay_max = 0;
+    slice_answers = 1'b0;
+    corrupt_percent = 0;
+    inject_percent = 0;
+  endtask
+
+  // Reset every tile and clear the scoreboard
+  task automatic reset_all(logic prime_first);
+    @(negedge clk);
+    rst_n = '0;
+    repeat (4) @(negedge clk);
+    clear_scoreboard();
+    for (int t = 0; t < Tiles; t++) begin
+      for (int s = 0; s < NumSources; s++) begin
+        issued[t][s] = 0;
+      end
+    end
+    prime = prime_first ? '1 : '0;
+    @(negedge clk);
+    rst_n = '1;
+    prime = '0;
+  endtask
+
+  // Reset one tile alone, with an access in its first cycle out of reset
+  task automatic reset_tile(int unsigned tile, int unsigned cycles);
+    @(negedge clk);
+    allow_loss_at(tile);
+    rst_n[tile] = 1'b0;
+    $display("  tile %0d in reset at cycle %0d", tile, cycle);
+    repeat (cycles) @(negedge clk);
+    prime[tile] = 1'b1;
+    @(negedge clk);
+    rst_n[tile] = 1'b1;
+    prime[tile] = 1'b0;
+    $display("  tile %0d out of reset at cycle %0d", tile, cycle);
+  endtask
+
+  // Stop the sources and wait for every flit to land
+  task automatic drain(int unsigned bound);
+    int unsigned waited;
+    for (int s = 0; s < NumSources; s++) begin
+      gen_percent[s] = 0;
+    end
+    corrupt_percent = 0;
+    inject_percent = 0;
+    local_ready_percent = 100;
+    ring_ready_percent = 100;
+    waited = 0;
+    while ((outstanding() != 0 || !models_idle()) && waited < bound) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (30) @(negedge clk);
+    if (waited >= bound) begin
+      report($sformatf("%0d flits still owed after %0d drain cycles", outstanding(), bound));
+    end
+  endtask
+
+  // Wait for a limited run to finish issuing
+  task automatic wait_issued(int unsigned bound);
+    int unsigned waited;
+    logic done;
+    waited = 0;
+    done   = 1'b0;
+    while (!done && waited < bound) begin
+      done = 1'b1;
+      for (int t = 0; t < Tiles; t++) begin
+        for (int s = 0; s < NumSources; s++) begin
+          if (gen_tiles[t] && gen_percent[s] != 0 && issued[t][s] < limit[s]) begin
+            done = 1'b0;
+          end
+        end
+      end
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Credits are back to a full buffer on every link
+  function automatic void check_credits_home();
+    for (int t = 0; t < Tiles; t++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (mon_count[t][c] != CountWidth'(Depth) || mon_occupancy[t][c] != '0 ||
+            mon_pending[t][c] != '0) begin
+          report($sformatf(
+                 "tile %0d class %0d idle with %0d credits, %0d queued, %0d owed",
+                 t,
+                 c,
+                 mon_count[t][c],
+                 mon_occupancy[t][c],
+                 mon_pending[t][c]
+                 ));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_events();
+    for (int t = 0; t < Tiles; t++) begin
+      for (int c = 0; c < NumClasses; c++) begin
+        if (seen_err[t][c] != expected_err[t][c]) begin
+          report($sformatf(
+                 "tile %0d class %0d raised %0d parity events, expected %0d",
+                 t,
+                 c,
+                 seen_err[t][c],
+                 expected_err[t][c]
+                 ));
+        end
+        if (inject_seen[t][c] > inject_armed[t][c] || inject_armed[t][c] > inject_seen[t][c] + 1)
+        begin
+          report($sformatf(
+                 "tile %0d class %0d armed %0d injections, %0d done",
+                 t,
+                 c,
+                 inject_armed[t][c],
+                 inject_seen[t][c]
+                 ));
+        end
+      end
+    end
+  endfunction
+
+  task automatic finish_test(string name);
+    check_all_delivered();
+    check_events();
+    check_credits_home();
+    $display("  delivered %0d/%0d/%0d, dropped %0d/%0d/%0d, lost in reset %0d/%0d/%0d",
+             delivered[ClassReq], delivered[ClassRsp], delivered[ClassInv], dropped[ClassReq],
+             dropped[ClassRsp], dropped[ClassInv], lost_in_reset[ClassReq],
+             lost_in_reset[ClassRsp], lost_in_reset[ClassInv]);
+    if (errors == 0) begin
+      passed++;
+      $display("PASS: %s", name);
+    end else begin
+      failed++;
+      $display("FAIL: %s (%0d errors)", name, errors);
+    end
+    errors = 0;
+  endtask
+
+  // Misses and messages in the first cycle after reset
+  task automatic test_first_cycle();
+    $display("test first_cycle: sources valid in the first cycle after reset");
+    quiet();
+    slice_answers = 1'b1;
+    bcast_percent = 50;
+    for (int round = 0; round < 4; round++) begin
+      reset_all(1'b1);
+      drain(DrainCycles);
+    end
+    if (delivered[ClassReq] == 0 || delivered[ClassInv] == 0) begin
+      report("nothing delivered");
+    end
+    finish_test("first_cycle");
+  endtask
+
+  // Every class at full rate with random homes and slice backpressure
+  task automatic test_full_rate(int unsigned cycles);
+    $display("test full_rate: %0d cycles, every source every cycle, slice ready half the time",
+             cycles);
+    quiet();
+    reset_all(1'b0);
+    gen_percent = '{100, 100, 30, 100};
+    bcast_percent = 25;
+    slice_answers = 1'b1;
+    answer_delay_max = 6;
+    local_ready_percent = 50;
+    ring_ready_percent = 50;
+    repeat (cycles) @(negedge clk);
+    drain(DrainCycles);
+    finish_test("full_rate");
+  endtask
+
+  // One source per class streaming to one tile
+  task automatic test_throughput();
+    int unsigned distance;
+    distance = Tiles / 2;
+    $display("test throughput: tile 0 streams every class %0d hops", distance);
+    quiet();
+    reset_all(1'b0);
+    gen_tiles = '0;
+    gen_tiles[0] = 1'b1;
+    watch_tile = distance;
+    hops = '{distance, distance, distance, distance};
+    limit = '{200, 200, 400, 400};
+    gen_percent = '{100, 100, 100, 100};
+    watch_split = 200;
+    wait_issued(20000);
+    drain(DrainCycles);
+    $display("  first %0d requests: %0d from the L1I, %0d from the L1D", watch_split,
+             watch_port_early[PortI], watch_port_early[PortD]);
+    if (watch_port_early[PortI] < 90 || watch_port_early[PortD] < 90) begin
+      report("L1I and L1D misses not sent round-robin");
+    end
+    for (int c = 0; c < NumClasses; c++) begin
+      automatic int unsigned span = int'(watch_last[c] - watch_first[c]) + 1;
+      $display("  class %0d: %0d flits in %0d cycles", c, watch_count[c], span);
+      if (watch_count[c] != 400 || span > 400 + 400 / 50) begin
+        report($sformatf(
+               "class %0d below one flit a cycle: %0d flits in %0d cycles", c, watch_count[c], span
+               ));
+      end
+    end
+    watch_tile = Tiles;
+    finish_test("throughput");
+  endtask
+
+  // Both L1s missing to the local slice under backpressure
+  task automatic test_local_share();
+    $display("test local_share: both L1s of tile 0 miss to their own slice, ready 70%%");
+    quiet();
+    reset_all(1'b0);
+    gen_tiles = '0;
+    gen_tiles[0] = 1'b1;
+    target_tile = 0;
+    watch_tile = 0;
+    watch_split = 200;
+    local_ready_percent = 70;
+    limit = '{200, 200, 0, 0};
+    gen_percent = '{100, 100, 0, 0};
+    wait_issued(20000);
+    drain(DrainCycles);
+    $display("  first %0d requests: %0d from the L1I, %0d from the L1D", watch_split,
+             watch_port_early[PortI], watch_port_early[PortD]);
+    if (watch_port_early[PortI] < 90 || watch_port_early[PortD] < 90) begin
+      report("L1I and L1D misses not sent round-robin to the slice");
+    end
+    watch_tile = Tiles;
+    finish_test("local_share");
+  endtask
+
+  // Injected and link parity faults among random traffic
+  task automatic test_parity(int unsigned cycles);
+    $display("test parity: %0d cycles with injected and link parity faults", cycles);
+    quiet();
+    reset_all(1'b0);
+    gen_percent = '{60, 60, 30, 60};
+    bcast_percent = 25;
+    slice_answers = 1'b1;
+    answer_delay_max = 4;
+    local_ready_percent = 70;
+    ring_ready_percent = 70;
+    corrupt_percent = 3;
+    inject_percent = 20;
+    repeat (cycles) @(negedge clk);
+    drain(DrainCycles);
+    if (dropped[ClassReq] == 0 || dropped[ClassRsp] == 0 || dropped[ClassInv] == 0) begin
+      report("a class saw no parity drop");
+    end
+    finish_test("parity");
+  endtask
+
+  // One stop reset alone in the middle of full-rate traffic
+  task automatic test_neighbor_reset(int unsigned cycles);
+    int unsigned victim;
+    victim = (Tiles > 2) ? 3 : 1;
+    $display("test neighbor_reset: tiles %0d and 0 reset alone under full-rate traffic", victim);
+    quiet();
+    reset_all(1'b0);
+    gen_percent = '{100, 100, 30, 100};
+    bcast_percent = 25;
+    slice_answers = 1'b1;
+    answer_delay_max = 4;
+    local_ready_percent = 60;
+    ring_ready_percent = 60;
+    repeat (cycles) @(negedge clk);
+    reset_tile(victim, 3);
+    repeat (cycles) @(negedge clk);
+    reset_tile(0, 8);
+    repeat (cycles) @(negedge clk);
+    reset_tile(victim, 1);
+    repeat (cycles) @(negedge clk);
+    drain(DrainCycles);
+    if (lost_in_reset[ClassReq] + lost_in_reset[ClassRsp] + lost_in_reset[ClassInv] == 0) begin
+      report("no flit was held by a reset stop");
+    end
+    finish_test("neighbor_reset");
+  endtask
+
+  // One flit a class on an idle ring, two cycles a hop
+  task automatic test_latency();
+    $display("test latency: one flit a class from tile 0 to every other tile on an idle ring");
+    quiet();
+    for (int distance = 1; distance < Tiles; distance++) begin
+      reset_all(1'b0);
+      gen_tiles = '0;
+      gen_tiles[0] = 1'b1;
+      target_tile = distance;
+      watch_tile = distance;
+      limit = '{1, 1, 1, 1};
+      gen_percent = '{100, 0, 100, 100};
+      repeat (20) @(negedge clk);
+      wait_issued(1000);
+      drain(1000);
+      $display("  %0d hops: request %0d, response %0d, invalidation %0d cycles", distance,
+               watch_latency_max[ClassReq], watch_latency_max[ClassRsp],
+               watch_latency_max[ClassInv]);
+      if (watch_count[ClassReq] != 1 || watch_latency_max[ClassReq] != 2 * distance) begin
+        report($sformatf(
+               "request over %0d hops not ejected after %0d cycles", distance, 2 * distance));
+      end
+      if (watch_count[ClassRsp] != 1 || watch_latency_max[ClassRsp] != 2 * distance + 1) begin
+        report($sformatf(
+               "response over %0d hops not filled after %0d cycles", distance, 2 * distance + 1));
+      end
+      if (watch_count[ClassInv] != 1 || watch_latency_max[ClassInv] != 2 * distance + 1) begin
+        report(
+            $sformatf(
+            "invalidation over %0d hops not received after %0d cycles", distance, 2 * distance + 1
+            ));
+      end
+    end
+    watch_tile = Tiles;
+    finish_test("latency");
+  endtask
+
+  // Pass-through and injection share a busy output
+  task automatic test_fairness(int unsigned cycles);
+    $display("test fairness: tiles 0 and 1 both stream to tile 2 for %0d cycles", cycles);
+    quiet();
+    reset_all(1'b0);
+    gen_tiles = '0;
+    gen_tiles[0] = 1'b1;
+    gen_tiles[1] = 1'b1;
+    target_tile = 2;
+    watch_tile = 2;
+    gen_percent = '{100, 100, 100, 100};
+    repeat (cycles) @(negedge clk);
+    for (int c = 0; c < NumClasses; c++) begin
+      $display("  class %0d: %0d from tile 0, %0d from tile 1", c, watch_from[c][0],
+               watch_from[c][1]);
+      if (watch_from[c][0] * 10 < cycles * 4 || watch_from[c][1] * 10 < cycles * 4) begin
+        report($sformatf("class %0d output not shared round-robin", c));
+      end
+    end
+    drain(DrainCycles);
+    watch_tile = Tiles;
+    finish_test("fairness");
+  endtask
+
+  // Every stop sends every class to the stop before it, filling each buffer with pass-through
+  task automatic test_full_ring(int unsigned flits);
+    longint unsigned start;
+    $display("test full_ring: every stop sends %0d flits a class %0d hops away at full rate",
+             flits, Tiles - 1);
+    quiet();
+    reset_all(1'b0);
+    hops = '{Tiles - 1, Tiles - 1, Tiles - 1, Tiles - 1};
+    limit = '{flits / 2, flits / 2, flits, flits};
+    gen_percent = '{100, 100, 100, 100};
+    start = cycle;
+    wait_issued(WatchdogCycles / 4);
+    drain(DrainCycles);
+    $display("  %0d cycles from first issue to empty ring", cycle - start);
+    if (delivered[ClassReq] != Tiles * flits || delivered[ClassRsp] != Tiles * flits ||
+        delivered[ClassInv] != Tiles * flits) begin
+      report("not every flit was delivered");
+    end
+    finish_test("full_ring");
+  endtask
+
+  initial begin
+    logic [31:0] seed;
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    cycle = 0;
+    watch_tile = Tiles;
+    rst_n = '0;
+    prime = '0;
+    quiet();
+    for (int t = 0; t < Tiles; t++) begin
+      link_flip[t] = '0;
+      for (int s = 0; s < NumSources; s++) begin
+        issued[t][s] = 0;
+      end
+      miss_seq[t][0] = '0;
+      miss_seq[t][1] = '0;
+      synth_seq[t] = '0;
+      inv_seq[t] = '0;
+    end
+    if (!$value$plusargs("verilator+seed+%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    $display("wren_rni_tb: %0d tiles, ring depth %0d, seed %0d", Tiles, Depth, seed);
+
+    test_first_cycle();
+    test_full_rate(3000);
+    test_throughput();
+    test_local_share();
+    test_parity(3000);
+    test_neighbor_reset(800);
+    test_latency();
+    if (Tiles > 2) begin
+      test_fairness(1000);
+    end
+    test_full_ring(400);
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1);
+    end
+    $finish;
+  end

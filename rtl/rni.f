@@ -1,0 +1,3 @@
+rni/wren_ring_credit.sv
+rni/wren_ring_stop.sv
+rni/wren_rni.sv
