@@ -1,0 +1,1183 @@
+// L2 slice and miss tracker testbench
+
+`ifndef WREN_L2S_CFG
+`define WREN_L2S_CFG WrenCfgDefault
+`endif
+
+module wren_l2s_tb;
+  import wren_pkg::*;
+
+  localparam wren_cfg_t Cfg = `WREN_L2S_CFG;
+  localparam int unsigned MaxCycles = 600000;
+  localparam int unsigned DrainLimit = 20000;
+  localparam int unsigned HitCycles = 5;
+  localparam int unsigned NumContexts = 3;
+  localparam int unsigned NumRegions = 48;
+  localparam int unsigned MaxWalks = 4;
+  localparam int unsigned MaxInFlight = 96;
+  localparam int unsigned MergeLoads = (Cfg.mtq_entries >= 3) ? 4 : Cfg.mtq_entries + 1;
+  localparam logic [AsidWidth-1:0] AsidA = 16'd1;
+  localparam logic [AsidWidth-1:0] AsidB = 16'd2;
+  localparam logic [VmidWidth-1:0] GuestVmid = 14'd5;
+
+  // Page-table model
+  typedef struct {
+    logic [PpnWidth-1:0] ppn;
+    wren_size_e size;
+    logic r;
+    logic w;
+    logic x;
+    logic u;
+    logic gw;
+    logic gx;
+    int end_epoch;
+  } version_t;
+
+  typedef struct {
+    int ctx;
+    logic [VpnWidth-1:0] base;
+    wren_size_e size;
+    int span;
+  } region_t;
+
+  typedef struct {
+    wren_l2_req_t req;
+    int region;
+    longint issue_cycle;
+  } pending_t;
+
+  typedef struct {
+    wren_walk_req_t walk;
+    int start_epoch;
+    longint done_cycle;
+    bit nofill;
+  } walk_t;
+
+  logic clk;
+  logic rst_n;
+  longint cycle;
+  int passed;
+  int failed;
+
+  // Slice ports
+  logic local_req_valid;
+  logic local_req_ready;
+  wren_l2_req_t local_req;
+  logic ring_req_valid;
+  logic ring_req_ready;
+  wren_l2_req_t ring_req;
+  logic rsp_valid;
+  logic rsp_ready;
+  wren_l2_rsp_t rsp;
+  logic fill_valid;
+  logic fill_ready;
+  wren_l2_fill_t fill;
+  logic glookup_valid;
+  logic glookup_ready;
+  wren_glookup_req_t glookup;
+  logic glookup_rsp_valid;
+  wren_glookup_rsp_t glookup_rsp;
+  logic clean_valid;
+  logic clean_ready;
+  wren_l2_clean_t clean;
+  logic clean_done;
+  logic [EpochWidth-1:0] epoch;
+  logic epoch_valid;
+  wren_ctrl_t ctrl;
+  logic inject_single;
+  logic inject_double;
+  logic [1:0] inject_done;
+  wren_err_t err_single;
+  wren_err_t err_double;
+
+  // Private interface
+  logic resv_take;
+  logic resv_return;
+  logic resv_avail;
+  logic outcome_valid;
+  wren_walk_req_t outcome;
+  logic outcome_replay;
+  logic outcome_hold;
+  logic outcome_hit;
+  logic replay_valid;
+  logic replay_ready;
+  logic [MtqIndexWidth-1:0] replay_entry;
+  wren_l2_req_t replay_req;
+  logic answer_valid;
+  logic answer_ready;
+  wren_l2_rsp_t answer;
+
+  // Walker ports
+  logic walk_valid;
+  logic walk_ready;
+  wren_walk_req_t walk;
+  logic walk_rsp_valid;
+  wren_walk_rsp_t walk_rsp;
+
+  // Model state
+  region_t regions[NumRegions];
+  version_t history[NumRegions][$];
+  bit dirty[NumRegions];
+  int walks_per_region[NumRegions];
+  pending_t pending[int];
+  longint answered_at[int];
+  wren_l2_req_t local_queue[$];
+  wren_l2_req_t ring_queue[$];
+  wren_l2_fill_t fill_queue[$];
+  walk_t walks[$];
+  int tile_epoch;
+  bit cleaning;
+  int total_walks;
+  int responses;
+  int err_single_count;
+  int err_double_count;
+  int inject_done_count[2];
+  int next_requester;
+  longint last_local_handshake;
+  longint last_rsp_cycle;
+  int last_rsp_id;
+  int last_sent_id;
+  bit directed;
+  bit arm_single;
+  bit arm_double;
+
+  // Traffic knobs, in percent
+  int request_rate;
+  int rsp_ready_rate;
+  int walk_ready_rate;
+  int fill_rate;
+  int walk_latency_min;
+  int walk_latency_max;
+  bit walker_stalled;
+
+  wren_glookup_rsp_t glookup_seen[$];
+
+  // Slice and tracker
+  wren_l2s #(
+      .Cfg(Cfg)
+  ) u_l2s (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .local_req_valid_i  (local_req_valid),
+      .local_req_ready_o  (local_req_ready),
+      .local_req_i        (local_req),
+      .ring_req_valid_i   (ring_req_valid),
+      .ring_req_ready_o   (ring_req_ready),
+      .ring_req_i         (ring_req),
+      .rsp_valid_o        (rsp_valid),
+      .rsp_ready_i        (rsp_ready),
+      .rsp_o              (rsp),
+      .fill_valid_i       (fill_valid),
+      .fill_ready_o       (fill_ready),
+      .fill_i             (fill),
+      .glookup_valid_i    (glookup_valid),
+      .glookup_ready_o    (glookup_ready),
+      .glookup_i          (glookup),
+      .glookup_rsp_valid_o(glookup_rsp_valid),
+      .glookup_rsp_o      (glookup_rsp),
+      .clean_valid_i      (clean_valid),
+      .clean_ready_o      (clean_ready),
+      .clean_i            (clean),
+      .clean_done_o       (clean_done),
+      .epoch_i            (epoch),
+      .epoch_valid_i      (epoch_valid),
+      .tile_id_i          (3'd0),
+      .ctrl_i             (ctrl),
+      .inject_single_i    (inject_single),
+      .inject_double_i    (inject_double),
+      .inject_done_o      (inject_done),
+      .err_single_o       (err_single),
+      .err_double_o       (err_double),
+      .resv_take_o        (resv_take),
+      .resv_return_o      (resv_return),
+      .resv_avail_i       (resv_avail),
+      .outcome_valid_o    (outcome_valid),
+      .outcome_o          (outcome),
+      .outcome_replay_o   (outcome_replay),
+      .outcome_hold_o     (outcome_hold),
+      .outcome_hit_o      (outcome_hit),
+      .replay_valid_i     (replay_valid),
+      .replay_ready_o     (replay_ready),
+      .replay_entry_i     (replay_entry),
+      .replay_req_i       (replay_req),
+      .answer_valid_i     (answer_valid),
+      .answer_ready_o     (answer_ready),
+      .answer_i           (answer)
+  );
+
+  wren_mtq #(
+      .Cfg(Cfg)
+  ) u_mtq (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .epoch_i         (epoch),
+      .epoch_valid_i   (epoch_valid),
+      .resv_take_i     (resv_take),
+      .resv_return_i   (resv_return),
+      .resv_avail_o    (resv_avail),
+      .outcome_valid_i (outcome_valid),
+      .outcome_i       (outcome),
+      .outcome_replay_i(outcome_replay),
+      .outcome_hold_i  (outcome_hold),
+      .outcome_hit_i   (outcome_hit),
+      .replay_valid_o  (replay_valid),
+      .replay_ready_i  (replay_ready),
+      .replay_entry_o  (replay_entry),
+      .replay_req_o    (replay_req),
+      .answer_valid_o  (answer_valid),
+      .answer_ready_i  (answer_ready),
+      .answer_o        (answer),
+      .walk_valid_o    (walk_valid),
+      .walk_ready_i    (walk_ready),
+      .walk_o          (walk),
+      .walk_rsp_valid_i(walk_rsp_valid),
+      .walk_rsp_i      (walk_rsp)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if ((cycle % 5000) == 0) begin
+      progress($sformatf(
+               "%0d in flight, %0d answered, tile epoch %0d", pending.size(), responses, tile_epoch
+               ));
+    end
+    if (cycle > MaxCycles) begin
+      $display("FAIL watchdog: %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired");
+    end
+  end
+
+  assign epoch = EpochWidth'(tile_epoch);
+
+  // Print progress at once
+  function automatic void progress(string msg);
+    $display("[%0d] %s", cycle, msg);
+    $fflush();
+  endfunction
+
+  // Record one check
+  function automatic void check(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 40) begin
+        $display("[%0d] FAIL %s", cycle, what);
+      end
+    end
+  endfunction
+
+  // Build the region pool
+  function automatic void build_regions();
+    for (int i = 0; i < NumRegions; i++) begin
+      regions[i].ctx = i % NumContexts;
+      if ((i % 8) == 7) begin
+        regions[i].size = Size2M;
+        regions[i].span = 512;
+        regions[i].base = VpnWidth'((64 + i) << 9);
+      end else begin
+        regions[i].size = Size4K;
+        regions[i].span = 1;
+        regions[i].base = VpnWidth'(32'h1000 + i * 37);
+      end
+      history[i].delete();
+      history[i].push_back(random_version(regions[i].size));
+      dirty[i] = $urandom_range(1, 0);
+      walks_per_region[i] = 0;
+    end
+  endfunction
+
+  function automatic version_t random_version(wren_size_e size);
+    version_t version;
+    version.ppn = PpnWidth'({$urandom(), $urandom()}) & ~PpnWidth'(size == Size2M ? 9'h1ff : 0);
+    version.size = size;
+    version.w = $urandom_range(99) < 70;
+    version.r = version.w || ($urandom_range(99) < 85);
+    version.x = !version.r || ($urandom_range(99) < 50);
+    version.u = $urandom_range(99) < 50;
+    version.gw = $urandom_range(99) < 85;
+    version.gx = $urandom_range(99) < 85;
+    version.end_epoch = -1;
+    return version;
+  endfunction
+
+  // Context of a region
+  function automatic logic ctx_virt(int ctx);
+    return ctx == 2;
+  endfunction
+
+  function automatic logic [AsidWidth-1:0] ctx_asid(int ctx);
+    return (ctx == 1) ? AsidB : AsidA;
+  endfunction
+
+  // Find the region a request or fill names
+  function automatic int find_region(logic [VpnWidth-1:0] vpn, logic virt,
+                                     logic [AsidWidth-1:0] asid);
+    for (int i = 0; i < NumRegions; i++) begin
+      if ((ctx_virt(
+              regions[i].ctx
+          ) == virt) && (ctx_asid(
+              regions[i].ctx
+          ) == asid) && (vpn >= regions[i].base) &&
+              (vpn < regions[i].base + VpnWidth'(regions[i].span))) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Permission rules of the privileged specification, for MXR clear
+  function automatic void model_check(version_t version, logic virt, wren_needs_t needs,
+                                      output bit s1_ok, output bit s2_ok);
+    bit allowed;
+    bit priv_ok;
+    case (needs.access)
+      AccLoad:  allowed = version.r;
+      AccStore: allowed = version.w;
+      default:  allowed = version.x;
+    endcase
+    if (needs.priv == PrivU) begin
+      priv_ok = version.u;
+    end else begin
+      priv_ok = !version.u || ((virt ? needs.vs_sum : needs.sum) && (needs.access != AccExec));
+    end
+    s1_ok = allowed && priv_ok;
+    case (needs.access)
+      AccLoad:  s2_ok = 1'b1;
+      AccStore: s2_ok = version.gw;
+      default:  s2_ok = version.gx;
+    endcase
+    s2_ok |= !virt;
+  endfunction
+
+  // Translation a version gives for one 4 KiB page
+  function automatic wren_xlate_t model_xlate(int region, version_t version,
+                                              logic [VpnWidth-1:0] vpn, logic d);
+    wren_xlate_t xlate;
+    logic virt;
+    virt = ctx_virt(regions[region].ctx);
+    xlate = '0;
+    xlate.vs_size = version.size;
+    if (virt) begin
+      // Guest memory is mapped with 4 KiB G-stage pages
+      xlate.size = Size4K;
+      xlate.ppn  = version.ppn + PpnWidth'(vpn - regions[region].base);
+      xlate.s2   = '{r: 1'b1, w: version.gw, x: version.gx, u: 1'b1, d: 1'b1};
+    end else begin
+      xlate.size = version.size;
+      xlate.ppn = version.ppn;
+      xlate.s2_bare = 1'b1;
+    end
+    xlate.s1 = '{r: version.r, w: version.w, x: version.x, u: version.u, d: d};
+    return xlate;
+  endfunction
+
+  // Judge a response against every version still legal at its epoch
+  function automatic void judge(pending_t entry, wren_l2_rsp_t response);
+    bit legal;
+    bit s1_ok;
+    bit s2_ok;
+    wren_xlate_t expected;
+    wren_l2_req_t req;
+    req   = entry.req;
+    legal = 0;
+    check(response.issue_epoch == req.epoch, $sformatf(
+          "issue epoch %0d for %0d", response.issue_epoch, req.epoch));
+    check(!epoch_newer(req.epoch, response.epoch), $sformatf(
+          "response epoch %0d older than request epoch %0d", response.epoch, req.epoch));
+    check(int'(req.epoch) <= tile_epoch, $sformatf(
+          "request of epoch %0d answered at tile epoch %0d", req.epoch, tile_epoch));
+    for (int v = 0; v < history[entry.region].size(); v++) begin
+      version_t version;
+      version = history[entry.region][v];
+      if ((version.end_epoch >= 0) && (int'(response.epoch) >= version.end_epoch)) begin
+        continue;
+      end
+      model_check(version, req.needs.virt, req.needs, s1_ok, s2_ok);
+      expected = model_xlate(entry.region, version, req.vpn, response.xlate.s1.d);
+      unique case (response.fault)
+        FaultNone: begin
+          if (s1_ok && s2_ok && (response.xlate == expected) &&
+              ((req.needs.access != AccStore) || response.xlate.s1.d)) begin
+            legal = 1;
+          end
+        end
+        FaultPage: legal |= !s1_ok;
+        FaultGuest: legal |= s1_ok && !s2_ok;
+        default: legal |= 0;
+      endcase
+    end
+    check(legal, $sformatf(
+          "illegal response fault %0d ppn %h for vpn %h access %0d epoch %0d",
+          response.fault,
+          response.xlate.ppn,
+          req.vpn,
+          req.needs.access,
+          response.epoch
+          ));
+  endfunction
+
+  // Make a request for a page of a region
+  function automatic wren_l2_req_t make_req(int region, int offset, wren_access_e access,
+                                            int req_epoch);
+    wren_l2_req_t req;
+    int ctx;
+    int id;
+    ctx = regions[region].ctx;
+    req = '0;
+    if (pending.size() >= 1000) begin
+      $display("FAIL requests stopped being answered");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "no requester identifier left");
+    end
+    do begin
+      id = next_requester;
+      next_requester = (next_requester + 1) % 1024;
+    end while (pending.exists(
+        id
+    ));
+    req.requester = wren_requester_t'(id);
+    req.epoch = EpochWidth'(req_epoch);
+    req.vpn = regions[region].base + VpnWidth'(offset % regions[region].span);
+    req.needs.access = access;
+    req.needs.priv = (directed || ($urandom_range(99) < 70)) ? PrivS : PrivU;
+    req.needs.virt = ctx_virt(ctx);
+    req.needs.sum = !directed && $urandom_range(1, 0);
+    req.needs.vs_sum = !directed && $urandom_range(1, 0);
+    req.stage1.mode = ModeSv39;
+    req.stage1.asid = ctx_asid(ctx);
+    req.stage1.root = PpnWidth'(ctx + 1);
+    if (req.needs.virt) begin
+      req.stage2.mode = ModeSv39;
+      req.stage2.vmid = GuestVmid;
+      req.stage2.root = PpnWidth'(9);
+    end
+    return req;
+  endfunction
+
+  // Send one request into a port
+  task automatic send(int region, int offset, wren_access_e access, int ring, int req_epoch);
+    wren_l2_req_t req;
+    pending_t entry;
+    req = make_req(region, offset, access, req_epoch);
+    entry.req = req;
+    entry.region = region;
+    entry.issue_cycle = cycle;
+    pending[int'(req.requester)] = entry;
+    last_sent_id = int'(req.requester);
+    if (ring != 0) begin
+      ring_queue.push_back(req);
+    end else begin
+      local_queue.push_back(req);
+    end
+  endtask
+
+  function automatic wren_access_e random_access();
+    int pick;
+    pick = $urandom_range(99);
+    return (pick < 60) ? AccLoad : ((pick < 85) ? AccStore : AccExec);
+  endfunction
+
+  // Drive local requests
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      local_req_valid <= 1'b0;
+    end else if (!local_req_valid || local_req_ready) begin
+      if (local_req_valid) begin
+        last_local_handshake = cycle;
+      end
+      if ((local_queue.size() > 0) && ($urandom_range(99) < request_rate)) begin
+        local_req_valid <= 1'b1;
+        local_req <= local_queue.pop_front();
+      end else begin
+        local_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Drive ring requests
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ring_req_valid <= 1'b0;
+    end else if (!ring_req_valid || ring_req_ready) begin
+      if ((ring_queue.size() > 0) && ($urandom_range(99) < request_rate)) begin
+        ring_req_valid <= 1'b1;
+        ring_req <= ring_queue.pop_front();
+      end else begin
+        ring_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Take and judge responses
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_ready <= 1'b0;
+    end else begin
+      if (rsp_valid && rsp_ready) begin
+        int id;
+        id = int'(rsp.requester);
+        responses++;
+        last_rsp_cycle = cycle;
+        last_rsp_id = id;
+        if (pending.exists(id)) begin
+          judge(pending[id], rsp);
+          answered_at[id] = cycle - pending[id].issue_cycle;
+          pending.delete(id);
+        end else begin
+          check(0, $sformatf("response for requester %0d that has none outstanding", id));
+        end
+      end
+      rsp_ready <= $urandom_range(99) < rsp_ready_rate;
+    end
+  end
+
+  // Accept, run and answer walks
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_ready <= 1'b0;
+      walk_rsp_valid <= 1'b0;
+      walks.delete();
+    end else begin
+      walk_rsp_valid <= 1'b0;
+      if (walk_valid && walk_ready) begin
+        walk_t started;
+        started.walk = walk;
+        started.start_epoch = tile_epoch;
+        started.done_cycle = cycle + longint'($urandom_range(walk_latency_max, walk_latency_min));
+        started.nofill = 1'b0;
+        walks.push_back(started);
+        total_walks++;
+      end
+      foreach (walks[i]) begin
+        if ((walks[i].done_cycle <= cycle) && !walker_stalled) begin
+          finish_walk(walks[i]);
+          walks.delete(i);
+          break;
+        end
+      end
+      walk_ready <= !walker_stalled && (walks.size() < MaxWalks - 1) && ($urandom_range(
+          99
+      ) < walk_ready_rate);
+    end
+  end
+
+  // Read the page table as it is now, set D for a store, answer and fill
+  task automatic finish_walk(walk_t done);
+    wren_walk_rsp_t result;
+    wren_l2_fill_t new_fill;
+    wren_l2_req_t req;
+    version_t version;
+    int region;
+    bit s1_ok;
+    bit s2_ok;
+    req = done.walk.req;
+    region = find_region(req.vpn, req.needs.virt, req.stage1.asid);
+    check(region >= 0, $sformatf("walk for unknown page %h", req.vpn));
+    if (region < 0) begin
+      return;
+    end
+    walks_per_region[region]++;
+    version = history[region][$];
+    model_check(version, req.needs.virt, req.needs, s1_ok, s2_ok);
+    result = '0;
+    result.entry = done.walk.entry;
+    result.epoch = EpochWidth'(done.start_epoch);
+    result.nofill = done.nofill;
+    if (!s1_ok) begin
+      result.fault = FaultPage;
+    end else if (!s2_ok) begin
+      result.fault = FaultGuest;
+      result.gpa   = GpaWidth'({req.vpn, 12'h0});
+    end else begin
+      if (req.needs.access == AccStore) begin
+        dirty[region] = 1'b1;
+      end
+      result.xlate = model_xlate(region, version, req.vpn, dirty[region]);
+    end
+    walk_rsp <= result;
+    walk_rsp_valid <= 1'b1;
+    if ((result.fault == FaultNone) && !done.nofill) begin
+      new_fill = '0;
+      new_fill.word.vpn = req.vpn;
+      new_fill.word.asid = req.stage1.asid;
+      new_fill.word.vmid = req.needs.virt ? req.stage2.vmid : '0;
+      new_fill.word.guest = req.needs.virt;
+      new_fill.word.kind = EntryCombined;
+      new_fill.word.xlate = result.xlate;
+      new_fill.victim_valid = done.walk.victim_valid;
+      new_fill.victim_way = done.walk.victim_way;
+      fill_queue.push_back(new_fill);
+    end
+  endtask
+
+  // Present fills, held until taken
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_valid <= 1'b0;
+      fill_queue.delete();
+    end else if (!fill_valid || fill_ready) begin
+      if ((fill_queue.size() > 0) && ($urandom_range(99) < fill_rate)) begin
+        fill_valid <= 1'b1;
+        fill <= fill_queue.pop_front();
+      end else begin
+        fill_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Count events and G-stage answers
+  always @(posedge clk) begin
+    if (rst_n) begin
+      err_single_count += int'(err_single.valid);
+      err_double_count += int'(err_double.valid);
+      inject_done_count[0] += int'(inject_done[0]);
+      inject_done_count[1] += int'(inject_done[1]);
+      if (glookup_rsp_valid) begin
+        glookup_seen.push_back(glookup_rsp);
+      end
+      if (inject_done[0]) begin
+        inject_single <= 1'b0;
+      end else if (arm_single) begin
+        inject_single <= 1'b1;
+        arm_single = 1'b0;
+      end
+      if (inject_done[1]) begin
+        inject_double <= 1'b0;
+      end else if (arm_double) begin
+        inject_double <= 1'b1;
+        arm_double = 1'b0;
+      end
+    end else begin
+      inject_single <= 1'b0;
+      inject_double <= 1'b0;
+    end
+  end
+
+  // Wait for every outstanding request to be answered
+  task automatic drain(string what);
+    longint start;
+    start = cycle;
+    while (((pending.size() > 0) || (local_queue.size() > 0) || (ring_queue.size() > 0)) &&
+           (cycle - start < DrainLimit)) begin
+      @(posedge clk);
+    end
+    check(pending.size() == 0, $sformatf("%s: %0d requests never answered", what, pending.size()));
+    if (pending.size() > 0) begin
+      foreach (pending[id]) begin
+        $display("  outstanding requester %0d vpn %h epoch %0d issued %0d", id,
+                 pending[id].req.vpn, pending[id].req.epoch, pending[id].issue_cycle);
+        break;
+      end
+      pending.delete();
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  // Run one cleaning command to its done pulse
+  task automatic run_clean(wren_clean_e cmd, wren_inv_op_t op);
+    longint start;
+    clean <= '{cmd: cmd, op: op};
+    clean_valid <= 1'b1;
+    @(posedge clk);
+    while (!clean_ready) begin
+      @(posedge clk);
+    end
+    clean_valid <= 1'b0;
+    start = cycle;
+
+    // Return at the edge that ends the done cycle, where the tile epoch advances
+    do begin
+      @(posedge clk);
+    end while (!clean_done && (cycle - start < 2000));
+    check(clean_done, "cleaning command completed with a done pulse");
+  endtask
+
+  // Mark walks no-fill and drop queued fills, as the walkers do before cleaning
+  task automatic mark_walks();
+    foreach (walks[i]) begin
+      walks[i].nofill = 1'b1;
+    end
+    fill_queue.delete();
+    while (fill_valid) begin
+      @(posedge clk);
+    end
+  endtask
+
+  // Empty the slice
+  task automatic flash_all();
+    wren_inv_op_t op;
+    op = '0;
+    op.full = 1'b1;
+    run_clean(CleanFlash, op);
+  endtask
+
+  // Rewrite a page and run the fence that covers it
+  task automatic fence_page(int region, wren_clean_e cmd);
+    wren_inv_op_t op;
+    int ctx;
+    ctx = regions[region].ctx;
+    cleaning = 1'b1;
+    history[region][$].end_epoch = tile_epoch + 1;
+    history[region].push_back(random_version(regions[region].size));
+    dirty[region] = 1'b0;
+    mark_walks();
+    op = '0;
+    op.kind = ctx_virt(ctx) ? FenceHfenceVvma : FenceSfenceVma;
+    op.use_addr = cmd == CleanProbe;
+    op.use_id = cmd != CleanFlash;
+    op.full = cmd == CleanFlash;
+    op.vpn = regions[region].base + VpnWidth'($urandom_range(regions[region].span - 1));
+    op.asid = ctx_asid(ctx);
+    op.vmid = ctx_virt(ctx) ? GuestVmid : '0;
+    run_clean(cmd, op);
+    tile_epoch++;
+    cleaning = 1'b0;
+  endtask
+
+  // Reset the slice and the models
+  task automatic reset_all(bit keep_epoch);
+    rst_n <= 1'b0;
+    clean_valid <= 1'b0;
+    glookup_valid <= 1'b0;
+    arm_single = 1'b0;
+    arm_double = 1'b0;
+    epoch_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    pending.delete();
+    local_queue.delete();
+    ring_queue.delete();
+    fill_queue.delete();
+    walks.delete();
+    cleaning = 1'b0;
+    if (!keep_epoch) begin
+      tile_epoch = 100;
+    end
+
+    // Present a request in the first cycle after reset
+    request_rate = 100;
+    send($urandom_range(NumRegions - 1), 0, AccLoad, 0, tile_epoch);
+    @(negedge clk);
+    rst_n = 1'b1;
+    epoch_valid = 1'b1;
+    @(posedge clk);
+    #1;
+    check(local_req_valid && local_req_ready, "request taken in the first cycle after reset");
+    drain("first cycle after reset");
+  endtask
+
+  function automatic void set_knobs(int request, int ready, int walker, int fills, int lat_min,
+                                    int lat_max);
+    request_rate = request;
+    rsp_ready_rate = ready;
+    walk_ready_rate = walker;
+    fill_rate = fills;
+    walk_latency_min = lat_min;
+    walk_latency_max = lat_max;
+  endfunction
+
+  // Pick a 4 KiB region of one context
+  function automatic int small_region(int ctx, int index);
+    int found;
+    found = 0;
+    for (int i = 0; i < NumRegions; i++) begin
+      if ((regions[i].ctx == ctx) && (regions[i].size == Size4K)) begin
+        if (found == index) begin
+          return i;
+        end
+        found++;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Make a region writable, readable and not yet dirty
+  function automatic void make_writable(int region, bit writable);
+    history[region][$].r = 1'b1;
+    history[region][$].w = writable;
+    history[region][$].u = 1'b0;
+    history[region][$].gw = 1'b1;
+    history[region][$].gx = 1'b1;
+    dirty[region] = 1'b0;
+  endfunction
+
+  // Hit answered in cycle 6 after the L1 miss
+  task automatic test_hit_latency();
+    int region;
+    int walks_before;
+    progress("test: hit latency");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    region = small_region(0, 0);
+    make_writable(region, 1);
+    send(region, 0, AccLoad, 0, tile_epoch);
+    drain("first miss");
+    walks_before = total_walks;
+    send(region, 0, AccLoad, 0, tile_epoch);
+    while (pending.size() > 0) begin
+      @(posedge clk);
+    end
+    check(total_walks == walks_before, "second load hits without a walk");
+    check(last_rsp_cycle - last_local_handshake == longint'(HitCycles), $sformatf(
+          "hit answered %0d cycles after the request handshake, expected %0d",
+          last_rsp_cycle - last_local_handshake,
+          HitCycles
+          ));
+    drain("hit latency");
+  endtask
+
+  // Several loads to one page share one walk
+  task automatic test_merge();
+    int region;
+    int walks_before;
+    progress("test: merge of loads");
+    set_knobs(100, 100, 100, 100, 30, 30);
+    region = small_region(1, 1);
+    make_writable(region, 1);
+    walks_before = total_walks;
+
+    // One merge slot per entry, so small builds merge fewer
+    for (int i = 0; i < MergeLoads; i++) begin
+      send(region, 0, AccLoad, i % 2, tile_epoch);
+    end
+    drain("merge");
+    check(total_walks == walks_before + 1, $sformatf(
+          "%0d loads took %0d walks, expected 1", MergeLoads, total_walks - walks_before));
+  endtask
+
+  // A store hitting a D-clear entry walks, and merges only behind a store walk
+  task automatic test_store_dirty();
+    int region;
+    int cow;
+    int walks_before;
+    int store_id;
+    progress("test: store on a D-clear entry");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    region = small_region(0, 2);
+    make_writable(region, 1);
+    send(region, 0, AccLoad, 0, tile_epoch);
+    drain("load fill");
+    walks_before = total_walks;
+    send(region, 0, AccStore, 0, tile_epoch);
+    drain("store on D-clear");
+    check(total_walks == walks_before + 1, "store on a D-clear entry walks");
+    walks_before = total_walks;
+    send(region, 0, AccStore, 0, tile_epoch);
+    send(region, 0, AccLoad, 1, tile_epoch);
+    drain("store and load after D set");
+    check(total_walks == walks_before, "store and load hit once D is set");
+
+    // Store does not merge behind a load walk, a load merges behind a store walk
+    region = small_region(0, 3);
+    make_writable(region, 1);
+    set_knobs(100, 100, 100, 100, 40, 40);
+    walks_before = total_walks;
+    send(region, 0, AccLoad, 0, tile_epoch);
+    repeat (12) @(posedge clk);
+    send(region, 0, AccStore, 0, tile_epoch);
+    store_id = last_sent_id;
+    repeat (12) @(posedge clk);
+    send(region, 0, AccStore, 1, tile_epoch);
+    send(region, 0, AccLoad, 1, tile_epoch);
+    drain("merges by access");
+    check(total_walks == walks_before + 2, $sformatf(
+          "load walk, then store walk with merges, took %0d walks, expected 2",
+          total_walks - walks_before
+          ));
+
+    // A store behind the load walk would wait for that walk and then its own
+    check(answered_at.exists(store_id) && (answered_at[store_id] < 40 + 30), $sformatf(
+          "store walked at once, answered in %0d cycles", answered_at[store_id]));
+
+    // Copy on write: a load behind a faulting store walk is dispatched again
+    cow = small_region(0, 4);
+    make_writable(cow, 0);
+    walks_before = total_walks;
+    send(cow, 0, AccStore, 0, tile_epoch);
+    repeat (12) @(posedge clk);
+    send(cow, 0, AccLoad, 1, tile_epoch);
+    drain("copy on write");
+    check(total_walks == walks_before + 2, "load behind a faulting store walk is walked again");
+
+    // An execute behind a load walk is checked on its own G-stage permission
+    region = small_region(2, 6);
+    make_writable(region, 1);
+    history[region][$].x = 1'b1;
+    history[region][$].gx = 1'b0;
+    walks_before = total_walks;
+    send(region, 0, AccLoad, 0, tile_epoch);
+    repeat (12) @(posedge clk);
+    send(region, 0, AccExec, 1, tile_epoch);
+    drain("execute behind a load walk");
+    check(total_walks == walks_before + 2, "execute denied at the G stage is walked again");
+  endtask
+
+  // Three lookups with one free entry are all answered
+  task automatic test_reservation();
+    int walks_before;
+    progress("test: reservations with one free entry");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    flash_all();
+    walker_stalled = 1'b1;
+    walks_before   = total_walks;
+    for (int i = 0; i < Cfg.mtq_entries - 1; i++) begin
+      send(small_region(i % 2, 5 + i / 2), 0, AccLoad, i % 2, tile_epoch);
+    end
+    repeat (60) @(posedge clk);
+    check(pending.size() == Cfg.mtq_entries - 1, "fifteen misses wait on the walker");
+    check(resv_avail, "one reservation left");
+    send(small_region(0, 13), 0, AccLoad, 0, tile_epoch);
+    send(small_region(1, 13), 0, AccLoad, 1, tile_epoch);
+    send(small_region(0, 5), 0, AccStore, 0, tile_epoch);
+    repeat (60) @(posedge clk);
+    check(pending.size() == Cfg.mtq_entries + 2, "three more misses wait, none answered early");
+    check(!resv_avail, "no reservation left");
+    walker_stalled = 1'b0;
+    drain("reservation");
+    // The store may find the page filled by then, so it need not walk
+    check(total_walks >= walks_before + Cfg.mtq_entries + 1, $sformatf(
+          "eighteen misses took %0d walks, expected at least 17", total_walks - walks_before));
+  endtask
+
+  // Reads during cleaning carry the old epoch, newer requests wait for the epoch
+  task automatic test_epoch_clean();
+    int region;
+    progress("test: lookups during cleaning");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    region = small_region(0, 9);
+    make_writable(region, 1);
+    send(region, 0, AccLoad, 0, tile_epoch);
+    drain("warm page");
+    fork
+      fence_page(region, CleanProbe);
+      begin
+        for (int i = 0; i < 24; i++) begin
+          send(region, 0, AccLoad, i % 2, tile_epoch + ((cleaning && ((i % 3) == 0)) ? 1 : 0));
+          @(posedge clk);
+        end
+      end
+    join
+    drain("epoch during cleaning");
+  endtask
+
+  // SECDED single and double errors, the double one during cleaning
+  task automatic test_secded();
+    int single_page;
+    int double_page;
+    int other;
+    int walks_before;
+    int singles;
+    progress("test: SECDED errors");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    single_page = small_region(1, 2);
+    double_page = small_region(1, 3);
+    other = small_region(1, 4);
+    make_writable(single_page, 1);
+    make_writable(double_page, 1);
+    arm_single = 1'b1;
+    send(single_page, 0, AccLoad, 0, tile_epoch);
+    drain("single fill");
+    check(inject_done_count[0] == 1, "single injection done");
+    singles = err_single_count;
+    walks_before = total_walks;
+    send(single_page, 0, AccLoad, 0, tile_epoch);
+    drain("single hit");
+    check(err_single_count == singles + 1, "single-bit error reported once");
+    check(total_walks == walks_before, "single-bit error corrected without a walk");
+    send(single_page, 0, AccLoad, 0, tile_epoch);
+    drain("after write-back");
+    check(err_single_count == singles + 1, "write-back removed the error");
+
+    arm_double = 1'b1;
+    send(double_page, 0, AccLoad, 0, tile_epoch);
+    drain("double fill");
+    check(inject_done_count[1] == 1, "double injection done");
+    walks_before = total_walks;
+    fork
+      fence_page(other, CleanProbe);
+      begin
+        send(double_page, 0, AccLoad, 0, tile_epoch);
+        send(double_page, 0, AccLoad, 1, tile_epoch);
+      end
+    join
+    drain("double hit during cleaning");
+    check(err_double_count >= 1, "double-bit error reported");
+    check(total_walks == walks_before + 1, "double-bit error walked again");
+  endtask
+
+  // G-stage entries, looked up by the walkers and cleaned by HFENCE.GVMA
+  task automatic test_glookup();
+    wren_l2_fill_t gfill;
+    wren_inv_op_t op;
+    logic [VpnWidth-1:0] gppn;
+    progress("test: G-stage lookups");
+    gppn = VpnWidth'(38'h12345);
+    gfill = '0;
+    gfill.word.vpn = gppn;
+    gfill.word.vmid = GuestVmid;
+    gfill.word.guest = 1'b1;
+    gfill.word.kind = EntryGStage;
+    gfill.word.xlate.ppn = PpnWidth'(44'hbeef);
+    gfill.word.xlate.size = Size4K;
+    gfill.word.xlate.vs_size = Size4K;
+    gfill.word.xlate.s1_bare = 1'b1;
+    gfill.word.xlate.s2 = '{r: 1'b1, w: 1'b1, x: 1'b0, u: 1'b1, d: 1'b1};
+    fill_queue.push_back(gfill);
+    repeat (10) @(posedge clk);
+    glookup_probe(gppn, GuestVmid, 1'b1, PpnWidth'(44'hbeef));
+    glookup_probe(gppn, GuestVmid + 1, 1'b0, '0);
+    glookup_probe(gppn + 1, GuestVmid, 1'b0, '0);
+    op = '0;
+    op.kind = FenceHfenceGvma;
+    op.use_id = 1'b1;
+    op.vmid = GuestVmid;
+    run_clean(CleanProbe, op);
+    glookup_probe(gppn, GuestVmid, 1'b0, '0);
+  endtask
+
+  task automatic glookup_probe(logic [VpnWidth-1:0] gppn, logic [VmidWidth-1:0] vmid, logic hit,
+                               logic [PpnWidth-1:0] ppn);
+    longint start;
+    glookup_seen.delete();
+    glookup <= '{walker: 2'd1, gppn: gppn, vmid: vmid};
+    glookup_valid <= 1'b1;
+    @(posedge clk);
+    while (!glookup_ready) begin
+      @(posedge clk);
+    end
+    glookup_valid <= 1'b0;
+    start = cycle;
+    while ((glookup_seen.size() == 0) && (cycle - start < 100)) begin
+      @(posedge clk);
+    end
+    check(glookup_seen.size() == 1, "G-stage lookup answered");
+    if (glookup_seen.size() == 1) begin
+      check(
+          (glookup_seen[0].hit == hit) && (glookup_seen[0].walker == 2'd1) &&
+            (!hit || (glookup_seen[0].xlate.ppn == ppn)),
+          $sformatf(
+          "G-stage lookup of %h vmid %0d hit %0d, expected %0d",
+          gppn,
+          vmid,
+          glookup_seen[0].hit,
+          hit
+          ));
+    end
+  endtask
+
+  // Random traffic with fences, errors and backpressure
+  task automatic test_random(int count, bit with_reset);
+    int reset_at;
+    progress(
+        $sformatf(
+        "test: random traffic, %0d requests%s", count, with_reset ? ", reset in mid-traffic" : ""));
+    reset_at = with_reset ? $urandom_range(count - 1, count / 4) : -1;
+    for (int i = 0; i < count; i++) begin
+      int region;
+      int req_epoch;
+      set_knobs(40 + $urandom_range(60), 30 + $urandom_range(70), 30 + $urandom_range(70),
+                30 + $urandom_range(70), 2, 3 + $urandom_range(40));
+      region = ($urandom_range(99) < 60) ? $urandom_range(7) : $urandom_range(NumRegions - 1);
+      req_epoch = (cleaning && ($urandom_range(99) < 30)) ? tile_epoch + 1 : tile_epoch;
+      send(region, $urandom_range(3), random_access(), $urandom_range(1, 0), req_epoch);
+
+      // Keep no more misses in flight than the cluster's miss buffers hold
+      while (pending.size() >= MaxInFlight) begin
+        @(posedge clk);
+      end
+      if ($urandom_range(99) < 2) begin
+        arm_single = 1'b1;
+      end
+      if ($urandom_range(99) < 1) begin
+        arm_double = 1'b1;
+      end
+      if (((i % 97) == 50) && !cleaning) begin
+        fork
+          fence_page($urandom_range(NumRegions - 1), ($urandom_range(99
+                     ) < 80) ? CleanProbe : (($urandom_range(99) < 70) ? CleanScan : CleanFlash));
+        join_none
+      end
+      if (i == reset_at) begin
+        wait (!cleaning);
+        reset_all(1'b1);
+      end
+      repeat ($urandom_range(3)) @(posedge clk);
+    end
+    wait (!cleaning);
+    set_knobs(100, 100, 100, 100, 2, 10);
+    drain("random traffic");
+  endtask
+
+  // Requests wait while the epoch is not valid
+  task automatic test_epoch_invalid();
+    int region;
+    progress("test: no requests before the epoch is valid");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    epoch_valid <= 1'b0;
+    region = small_region(2, 1);
+    send(region, 0, AccLoad, 0, tile_epoch);
+    send(region, 0, AccLoad, 1, tile_epoch);
+    repeat (20) @(posedge clk);
+    check(pending.size() == 2, "no request taken while the epoch is not valid");
+    check(!local_req_ready && !ring_req_ready, "readies low while the epoch is not valid");
+    epoch_valid <= 1'b1;
+    drain("epoch valid");
+  endtask
+
+  // Run every test
+  initial begin
+    int seed;
+    if (!$value$plusargs("verilator+seed+%d", seed)) begin
+      seed = 1;
+    end
+    $display("wren_l2s_tb: seed %0d", seed);
+    void'($urandom(seed));
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    next_requester = 0;
+    total_walks = 0;
+    walker_stalled = 1'b0;
+    ctrl = '0;
+    ctrl.l2_enable = 1'b1;
+    clean_valid = 1'b0;
+    glookup_valid = 1'b0;
+    arm_single = 1'b0;
+    arm_double = 1'b0;
+    last_rsp_id = -1;
+    set_knobs(100, 100, 100, 100, 4, 8);
+    build_regions();
+    rst_n = 1'b0;
+    epoch_valid = 1'b0;
+    tile_epoch = 100;
+    reset_all(1'b0);
+
+    directed = 1'b1;
+    test_hit_latency();
+    test_merge();
+    test_store_dirty();
+    test_reservation();
+    test_epoch_clean();
+    test_secded();
+    test_glookup();
+    test_epoch_invalid();
+    directed = 1'b0;
+    test_random(3000, 1'b0);
+    test_random(1500, 1'b1);
+
+    $display("wren_l2s_tb: %0d responses, %0d walks, %0d single and %0d double errors", responses,
+             total_walks, err_single_count, err_double_count);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "wren_l2s_tb failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+l2/wren_l2s_way.sv
+l2/wren_l2s_state.sv
+l2/wren_l2s.sv
+l2/wren_mtq.sv
