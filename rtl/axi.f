@@ -1,0 +1,1 @@
+axi/wren_axi.sv

@@ -1,0 +1,2 @@
+pwc/wren_pwc_array.sv
+pwc/wren_pwc.sv

@@ -1,0 +1,345 @@
+// Walk cache array of one stage
+
+module wren_pwc_array
+  import wren_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */  // sizes arrive through Entries
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned Entries = 64,
+    parameter wren_pwc_stage_e Stage = PwcStageS,
+    parameter type req_t = wren_pwc_req_t,
+    parameter type fill_t = wren_pwc_fill_t,
+    parameter type inv_t = wren_inv_op_t,
+    localparam int unsigned IndexWidth = (Entries > 1) ? $clog2(Entries) : 1
+) (
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic                   lookup_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // walker and stage are used by wren_pwc
+    input  req_t                   lookup_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   hit_o,
+    output logic  [LevelWidth-1:0] level_o,
+    output logic  [  PpnWidth-1:0] ppn_o,
+    input  logic                   fill_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // stage is used by wren_pwc
+    input  fill_t                  fill_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   fill_corrupt_i,
+    input  logic                   inv_valid_i,
+    input  inv_t                   inv_i,
+    output logic                   parity_error_o,
+    output logic  [IndexWidth-1:0] parity_index_o
+);
+
+  localparam int unsigned NumLevels = 1 << LevelWidth;
+
+  // Stored entry, tag and data under one parity bit
+  typedef struct packed {
+    wren_mode_e mode;
+    logic guest;
+    logic global_map;
+    logic [LevelWidth-1:0] level;
+    logic [VpnWidth-1:0] vpn;
+    logic [AsidWidth-1:0] asid;
+    logic [VmidWidth-1:0] vmid;
+    logic [PpnWidth-1:0] root;
+    logic [PpnWidth-1:0] ppn;
+  } entry_t;
+
+  // Page-number bits above the table that an entry points to
+  function automatic logic [VpnWidth-1:0] tag_mask(logic [LevelWidth-1:0] level);
+    return ~((VpnWidth'(1) << (LevelIndexWidth * (32'(level) + 1))) - 1'b1);
+  endfunction
+
+  // Lowest set bit, by a log-depth prefix OR
+  function automatic logic [Entries-1:0] lowest_one(logic [Entries-1:0] vector);
+    logic [Entries-1:0] below;
+    below = vector << 1;
+    for (int unsigned span = 1; span < Entries; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return vector & ~below;
+  endfunction
+
+  function automatic logic [IndexWidth-1:0] index_of(logic [Entries-1:0] onehot);
+    logic [IndexWidth-1:0] index;
+    index = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (onehot[entry]) begin
+        index = index | IndexWidth'(entry);
+      end
+    end
+    return index;
+  endfunction
+
+  logic [Entries-1:0] valid_q;
+  logic [Entries-1:0] recent_q;
+  entry_t entry_q[Entries];
+  logic [Entries-1:0] parity_q;
+
+  logic [Entries-1:0] entry_bad;
+  logic [Entries-1:0] lookup_match;
+  logic [Entries-1:0] lookup_hit;
+  logic [Entries-1:0] lookup_bad;
+  logic [NumLevels-1:0] level_hit;
+  logic [Entries-1:0] deepest_hit;
+  logic [Entries-1:0] chosen;
+  entry_t chosen_entry;
+  logic [Entries-1:0] inv_match;
+  logic inv_all;
+
+  entry_t fill_entry;
+  entry_t stored_entry;
+  logic [Entries-1:0] fill_same;
+  logic [Entries-1:0] fill_slot;
+  logic fill_write;
+  logic fill_cancelled;
+
+  logic [Entries-1:0] chosen_q;
+  logic [Entries-1:0] recent_hit;
+  logic [Entries-1:0] recent_used;
+  logic [Entries-1:0] touched;
+  logic [Entries-1:0] recent_next;
+
+  // Check each entry's parity beside its match line
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      entry_bad[entry] = (^entry_q[entry]) != parity_q[entry];
+    end
+  end
+
+  // Match every entry against the lookup
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      lookup_match[entry] = valid_q[entry]
+          && entry_q[entry].mode == lookup_i.mode
+          && entry_q[entry].guest == lookup_i.guest
+          && entry_q[entry].root == lookup_i.root
+          && ((entry_q[entry].vpn ^ lookup_i.vpn) & tag_mask(entry_q[entry].level)) == '0;
+      if (Stage == PwcStageS) begin
+        lookup_match[entry] = lookup_match[entry]
+            && (entry_q[entry].global_map || entry_q[entry].asid == lookup_i.asid)
+            && (!lookup_i.guest || entry_q[entry].vmid == lookup_i.vmid);
+      end else begin
+        lookup_match[entry] = lookup_match[entry] && entry_q[entry].vmid == lookup_i.vmid;
+      end
+    end
+  end
+
+  // Drop bad and invalidated entries, then keep the deepest level
+  assign lookup_bad = lookup_valid_i ? (lookup_match & entry_bad) : '0;
+  assign lookup_hit = lookup_match & ~entry_bad & ~inv_match;
+
+  always_comb begin
+    for (int unsigned level = 0; level < NumLevels; level++) begin
+      level_hit[level] = 1'b0;
+      for (int unsigned entry = 0; entry < Entries; entry++) begin
+        level_hit[level] |= lookup_hit[entry] && 32'(entry_q[entry].level) == level;
+      end
+    end
+    deepest_hit = '0;
+    for (int level = NumLevels - 1; level >= 0; level--) begin
+      if (level_hit[level]) begin
+        deepest_hit = '0;
+        for (int unsigned entry = 0; entry < Entries; entry++) begin
+          deepest_hit[entry] = lookup_hit[entry] && 32'(entry_q[entry].level) == level;
+        end
+      end
+    end
+  end
+
+  // Select the chosen entry with a one-hot AND-OR
+  assign chosen = lowest_one(deepest_hit);
+
+  always_comb begin
+    chosen_entry = '0;
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      chosen_entry = chosen_entry | (chosen[entry] ? entry_q[entry] : '0);
+    end
+  end
+
+  // Register the lookup result
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hit_o <= 1'b0;
+      parity_error_o <= 1'b0;
+    end else begin
+      hit_o <= lookup_valid_i && (chosen != '0);
+      parity_error_o <= lookup_bad != '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    level_o <= chosen_entry.level;
+    ppn_o <= chosen_entry.ppn;
+    parity_index_o <= index_of(lowest_one(lookup_bad));
+  end
+
+  // Match every entry against the invalidation
+  assign inv_all = inv_valid_i && inv_i.full;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      logic addr_ok;
+      logic asid_ok;
+      logic vmid_ok;
+      addr_ok = !inv_i.use_addr ||
+          ((entry_q[entry].vpn ^ inv_i.vpn) & tag_mask(entry_q[entry].level)) == '0;
+      asid_ok = !inv_i.use_id || (!entry_q[entry].global_map && entry_q[entry].asid == inv_i.asid);
+      vmid_ok = entry_q[entry].vmid == inv_i.vmid;
+      inv_match[entry] = 1'b0;
+      if (inv_all) begin
+        inv_match[entry] = 1'b1;
+      end else if (inv_valid_i) begin
+        unique case (inv_i.kind)
+          FenceSfenceVma: begin
+            inv_match[entry] = Stage == PwcStageS && !entry_q[entry].guest && addr_ok && asid_ok;
+          end
+          FenceHfenceVvma: begin
+            inv_match[entry] = Stage == PwcStageS && entry_q[entry].guest && vmid_ok && addr_ok
+                && asid_ok;
+          end
+          FenceHfenceGvma: begin
+            // Guest VS-stage entries hold guest physical addresses, so they go too
+            inv_match[entry] = (Stage == PwcStageG || entry_q[entry].guest)
+                && (!inv_i.use_id || vmid_ok);
+          end
+          default: begin
+            inv_match[entry] = 1'b0;
+          end
+        endcase
+      end
+    end
+  end
+
+  // Build the fill entry
+  always_comb begin
+    fill_entry.mode = fill_i.mode;
+    fill_entry.guest = fill_i.guest;
+    fill_entry.global_map = fill_i.global_map;
+    fill_entry.level = fill_i.level;
+    fill_entry.vpn = fill_i.vpn & tag_mask(fill_i.level);
+    fill_entry.asid = (Stage == PwcStageS && !fill_i.global_map) ? fill_i.asid : '0;
+    fill_entry.vmid = (Stage == PwcStageG || fill_i.guest) ? fill_i.vmid : '0;
+    fill_entry.root = fill_i.root;
+    fill_entry.ppn = fill_i.ppn;
+    stored_entry = fill_entry;
+    stored_entry.ppn[0] = fill_entry.ppn[0] ^ fill_corrupt_i;
+  end
+
+  // A fill that the same cycle's invalidation would clear is dropped
+  always_comb begin
+    logic addr_ok;
+    logic asid_ok;
+    logic vmid_ok;
+    addr_ok = !inv_i.use_addr || ((fill_entry.vpn ^ inv_i.vpn) & tag_mask(fill_entry.level)) == '0;
+    asid_ok = !inv_i.use_id || (!fill_entry.global_map && fill_entry.asid == inv_i.asid);
+    vmid_ok = fill_entry.vmid == inv_i.vmid;
+    fill_cancelled = 1'b0;
+    if (inv_all) begin
+      fill_cancelled = 1'b1;
+    end else if (inv_valid_i) begin
+      unique case (inv_i.kind)
+        FenceSfenceVma: begin
+          fill_cancelled = Stage == PwcStageS && !fill_entry.guest && addr_ok && asid_ok;
+        end
+        FenceHfenceVvma: begin
+          fill_cancelled = Stage == PwcStageS && fill_entry.guest && vmid_ok && addr_ok && asid_ok;
+        end
+        FenceHfenceGvma: begin
+          fill_cancelled = (Stage == PwcStageG || fill_entry.guest) && (!inv_i.use_id || vmid_ok);
+        end
+        default: begin
+          fill_cancelled = 1'b0;
+        end
+      endcase
+    end
+  end
+
+  // Find a duplicate, else an invalid entry, else the least recent
+  always_comb begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      fill_same[entry] = valid_q[entry] && entry_q[entry].mode == fill_entry.mode
+          && entry_q[entry].guest == fill_entry.guest
+          && entry_q[entry].global_map == fill_entry.global_map
+          && entry_q[entry].level == fill_entry.level
+          && entry_q[entry].vpn == fill_entry.vpn
+          && entry_q[entry].asid == fill_entry.asid
+          && entry_q[entry].vmid == fill_entry.vmid
+          && entry_q[entry].root == fill_entry.root;
+    end
+    if (fill_same != '0) begin
+      fill_slot = lowest_one(fill_same);
+    end else if (valid_q != '1) begin
+      fill_slot = lowest_one(~valid_q);
+    end else if (recent_used != '1) begin
+      fill_slot = lowest_one(~recent_used);
+    end else if (recent_hit != '1) begin
+      fill_slot = lowest_one(~recent_hit);
+    end else begin
+      fill_slot = Entries'(1);
+    end
+  end
+
+  assign fill_write = fill_valid_i && !fill_cancelled;
+
+  // Update valid bits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= (valid_q & ~inv_match & ~lookup_bad) | (fill_write ? fill_slot : '0);
+    end
+  end
+
+  // Write the fill
+  always_ff @(posedge clk_i) begin
+    for (int unsigned entry = 0; entry < Entries; entry++) begin
+      if (fill_write && fill_slot[entry]) begin
+        entry_q[entry]  <= stored_entry;
+        parity_q[entry] <= ^fill_entry;
+      end
+    end
+  end
+
+  // Age entries, clearing the history once every entry is recent
+  // The last lookup's hit counts as recent before it reaches recent_q.
+  assign recent_hit = hit_o ? chosen_q : '0;
+  assign recent_used = recent_q | recent_hit;
+  assign touched = recent_hit | (fill_write ? fill_slot : '0);
+  assign recent_next = recent_q | touched;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= '0;
+      chosen_q <= '0;
+    end else begin
+      if (recent_next != '1) begin
+        recent_q <= recent_next;
+      end else if (touched != '1) begin
+        recent_q <= touched;
+      end else begin
+        recent_q <= fill_slot;
+      end
+      chosen_q <= lookup_valid_i ? chosen : '0;
+    end
+  end
+
+  // Assertions
+  // verilog_format: off
+  ChosenOneHot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(chosen) <= 1);
+
+  FillSlotOneHot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_valid_i || ($countones(fill_slot) == 1));
+
+  NoDuplicateEntries :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(fill_same) <= 1);
+
+  HitOnlyAfterLookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !hit_o || $past(lookup_valid_i));
+  // verilog_format: on
+
+endmodule
