@@ -23,14 +23,14 @@ asynchronous reset, ``rst_ni``. Reset deassertion is synchronized inside the
 tile, so the tile leaves reset two cycles after ``rst_ni`` rises. While a tile
 is in reset, none of its ports accepts a transfer and none of its outputs
 presents one: every ready and every valid output is low, ``link_ready_o`` is
-low and ``irq_o`` is low. The one exception is the AXI write-data channel,
-which completes a data beat whose address was accepted before the reset (see
-AXI4 master).
+low and ``irq_o`` is low. The one exception is the AXI write channel, which
+completes a write of which one half (address or data) was accepted before the
+reset (see AXI4 master).
 
 At power-on, hold ``rst_ni`` low for at least ``mem_latency_bound + 2``
-cycles (1,026 in the shipped build) with the clock running, and keep the
-memory system from accepting a write in that time. The write-data channel's
-own reset is released from unknown state only after that interval.
+cycles (1,026 in the shipped build) with the clock running. The write
+channel's state is unknown until then, so it can present an address or data
+beat in that interval, and the memory system must not accept either.
 
 Configuration
 -------------
@@ -444,8 +444,9 @@ AXI4 master
 The port reads page table entries and writes them only to set A and D bits.
 
 * Every access is one 8-byte beat at an 8-byte aligned address: ``len`` 0,
-  ``size`` 3, ``burst`` INCR, ``cache`` 0, ``prot`` 0 (data, secure,
-  unprivileged), ``qos`` 0, and on writes ``strb`` all ones and ``last`` 1.
+  ``size`` 3, ``burst`` INCR, ``cache`` 4'b0011 (normal non-cacheable
+  bufferable), ``prot`` 3'b011 (data, non-secure, privileged), ``qos`` 0,
+  and on writes ``strb`` all ones and ``last`` 1.
 * IDs 0 to 7 are used. An ID is used by one access at a time, except that an
   exclusive read and the exclusive write that follows it use the same ID.
 * An A/D update is an exclusive read (``lock`` 1) of the entry, followed by an
@@ -466,7 +467,7 @@ The port reads page table entries and writes them only to set A and D bits.
   leaves reset, the port accepts and drops every R and B response and issues
   nothing, so a response to an access from before the reset never reaches a
   new walk.
-* A write whose address has been accepted always completes its data beat,
+* A write of which one half has been accepted always completes the other,
   even when the tile is reset in between, because AXI4 write data carries no
   ID and a lone address would pair with the data of a later write.
 
@@ -507,8 +508,8 @@ A tile can be reset while the rest of the cluster runs.
        messages through retransmission. A shootdown in progress completes
        once the tile is back and acknowledges.
    * - AXI
-     - Nothing new is issued. A write whose address was accepted completes
-       its data beat. For ``axi_drain`` cycles after reset every response is
+     - Nothing new is issued. A write of which one half was accepted
+       completes the other. For ``axi_drain`` cycles after reset every response is
        dropped.
    * - APB
      - No access is answered while the tile is in reset. Registers return to

@@ -94,7 +94,7 @@ def main():
     if os.path.exists(TABLE):
         with open(TABLE) as handle:
             existing = handle.readlines()[1:]
-    next_id = len(existing) + 1
+    next_id = max([int(row.split("\t")[0][1:]) for row in existing] or [0]) + 1
     with open(TABLE, "a" if existing else "w") as handle:
         if not existing:
             handle.write(HEADER)

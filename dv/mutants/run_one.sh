@@ -26,7 +26,7 @@ timeout "$limit" make --no-print-directory "$test" RTL="$work/rtl" BUILD="$work/
 status=$?
 if [ $status -eq 124 ]; then
   echo "$id TIMEOUT $unit $file:$line $test"
-elif grep -q '^%Error' "$work/log" && ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$work/log"; then
+elif grep -q '%Error: Exiting due to' "$work/log"; then
   echo "$id NOBUILD $unit $file:$line $test"
 elif [ $status -ne 0 ]; then
   echo "$id KILLED $unit $file:$line $test"
