@@ -501,6 +501,12 @@ Walkers (wren_ptw)
      - in
      -
      - tile-wide
+   * - ``walk_event_o``, ``busy_count_o``, ``ad_update_event_o``,
+       ``excl_fail_event_o``
+     - out
+     -
+     - counter events: a walk dispatched, the number of busy walkers, an
+       exclusive write answered EXOKAY or OKAY
 
 A walk is stamped with the tile epoch at its start and its result carries that
 epoch. A walk marked no-fill makes no L2 or PWC fill, abandons itself when its

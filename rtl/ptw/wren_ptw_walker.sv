@@ -1,0 +1,866 @@
+// Page-table walker context
+
+module wren_ptw_walker
+  import wren_pkg::*;
+  import wren_ptw_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */  // sizes come from the types
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter int unsigned Index = 0,
+    parameter type walk_req_t = wren_walk_req_t,
+    parameter type walk_rsp_t = wren_walk_rsp_t,
+    parameter type fill_t = wren_l2_fill_t,
+    parameter type glookup_req_t = wren_glookup_req_t,
+    parameter type glookup_rsp_t = wren_glookup_rsp_t,
+    parameter type pwc_req_t = wren_pwc_req_t,
+    parameter type pwc_rsp_t = wren_pwc_rsp_t,
+    parameter type pwc_fill_t = wren_pwc_fill_t,
+    parameter type mem_req_t = wren_mem_req_t,
+    parameter type mem_rsp_t = wren_mem_rsp_t,
+    parameter type check_req_t = wren_check_req_t,
+    parameter type check_rsp_t = wren_check_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input  logic      start_i,
+    input  walk_req_t start_req_i,
+    output logic      busy_o,
+
+    // Shared walk cache port
+    output logic      pwc_req_valid_o,
+    output pwc_req_t  pwc_req_o,
+    input  logic      pwc_grant_i,
+    input  logic      pwc_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // walker field routed outside
+    input  pwc_rsp_t  pwc_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      pwc_fill_valid_o,
+    output pwc_fill_t pwc_fill_o,
+
+    // Shared G-stage lookup port
+    output logic         glookup_valid_o,
+    output glookup_req_t glookup_o,
+    input  logic         glookup_grant_i,
+    input  logic         glookup_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // walker field routed outside
+    input  glookup_rsp_t glookup_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Shared PTE check
+    output logic       check_valid_o,
+    output check_req_t check_o,
+    input  logic       check_grant_i,
+    input  logic       check_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // walker field routed outside
+    input  check_rsp_t check_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Shared memory port
+    output logic     mem_req_valid_o,
+    output mem_req_t mem_req_o,
+    input  logic     mem_grant_i,
+    input  logic     mem_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // write flag implied by the state
+    input  mem_rsp_t mem_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // L2 fill and walk answer
+    output logic      finish_valid_o,
+    output logic      finish_fill_o,
+    output logic      finish_answer_o,
+    output walk_rsp_t finish_rsp_o,
+    output fill_t     finish_fill_data_o,
+    input  logic      finish_grant_i,
+
+    // Cleaning and starvation
+    input  logic         mark_valid_i,
+    input  wren_inv_op_t mark_i,
+    input  logic         window_i,
+    output logic         hold_o,
+
+    input logic       [EpochWidth-1:0] epoch_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // other controls belong to other units
+    input wren_ctrl_t                  ctrl_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam logic [WalkerIndexWidth-1:0] WalkerId = WalkerIndexWidth'(Index);
+  localparam int unsigned OffsetWidth = LevelIndexWidth + PteBytesLog;
+  localparam int unsigned UpperWidth = VpnWidth - Sv39SignBit;
+
+  typedef enum logic [3:0] {
+    StateIdle        = 4'd0,
+    StateGuestLookup = 4'd1,
+    StateGuestWait   = 4'd2,
+    StatePwcLookup   = 4'd3,
+    StatePwcWait     = 4'd4,
+    StateRead        = 4'd5,
+    StateReadWait    = 4'd6,
+    StateCheck       = 4'd7,
+    StateCheckWait   = 4'd8,
+    StateWrite       = 4'd9,
+    StateWriteWait   = 4'd10,
+    StateRelease     = 4'd11,
+    StateGuestFill   = 4'd12,
+    StateAnswer      = 4'd13
+  } state_e;
+
+  typedef enum logic [2:0] {
+    AfterAnswer    = 3'd0,
+    AfterRestart   = 3'd1,
+    AfterRead      = 3'd2,
+    AfterGuest     = 3'd3,
+    AfterGuestFill = 3'd4
+  } after_e;
+
+  state_e state_q;
+  state_e state_d;
+  after_e after_q;
+  after_e after_d;
+
+  // Walk context
+  walk_req_t req_q;
+  logic [EpochWidth-1:0] epoch_q;
+  logic [EpochWidth-1:0] epoch_d;
+  logic nofill_q;
+  logic nofill_d;
+  logic root_only_q;
+  logic root_only_d;
+  logic [RetryWidth-1:0] restarts_q;
+  logic [RetryWidth-1:0] restarts_d;
+  logic two_stage_q;
+  logic two_stage_d;
+  wren_pwc_stage_e stage_q;
+  wren_pwc_stage_e stage_d;
+
+  // VS-stage or single-stage position
+  logic [LevelWidth-1:0] level_q;
+  logic [LevelWidth-1:0] level_d;
+  logic [PpnWidth-1:0] table_q;
+  logic [PpnWidth-1:0] table_d;
+  logic [PpnWidth-1:0] host_table_q;
+  logic [PpnWidth-1:0] host_table_d;
+  logic global_q;
+  logic global_d;
+  logic exclusive_q;
+  logic exclusive_d;
+  logic [PteWidth-1:0] pte_q;
+  logic [PteWidth-1:0] pte_d;
+
+  // G-stage translation in progress
+  wren_guest_purpose_e purpose_q;
+  wren_guest_purpose_e purpose_d;
+  logic [PpnWidth-1:0] guest_ppn_q;
+  logic [PpnWidth-1:0] guest_ppn_d;
+  logic [OffsetWidth-1:0] guest_offset_q;
+  logic [OffsetWidth-1:0] guest_offset_d;
+  logic [LevelWidth-1:0] guest_level_q;
+  logic [LevelWidth-1:0] guest_level_d;
+  logic [PpnWidth-1:0] guest_table_q;
+  logic [PpnWidth-1:0] guest_table_d;
+  logic [PpnWidth-1:0] guest_base_q;
+  logic [PpnWidth-1:0] guest_base_d;
+  wren_size_e guest_size_q;
+  wren_size_e guest_size_d;
+  wren_perm_t guest_perm_q;
+  wren_perm_t guest_perm_d;
+  logic [1:0] guest_pbmt_q;
+  logic [1:0] guest_pbmt_d;
+
+  // Walk result, the VS-stage leaf until the final G-stage step
+  wren_fault_e fault_q;
+  wren_fault_e fault_d;
+  logic implicit_q;
+  logic implicit_d;
+  wren_xlate_t xlate_q;
+  wren_xlate_t xlate_d;
+  logic leaf_q;
+  logic leaf_d;
+  logic load_req;
+
+  // Step events
+  logic guest_begin;
+  logic guest_launch;
+  wren_guest_purpose_e begin_purpose;
+  logic [PpnWidth-1:0] begin_ppn;
+  logic [OffsetWidth-1:0] begin_offset;
+  logic guest_done;
+
+  // Decoded context
+  logic guest;
+  logic vs_bare;
+  logic new_two_stage;
+  logic new_bare;
+  logic new_canonical;
+  logic [UpperWidth-1:0] new_upper;
+  logic [LevelWidth-1:0] top;
+  logic [LevelWidth-1:0] guest_top;
+  logic [VmidWidth-1:0] vmid;
+  logic mark_hit;
+  logic mem_rsp_here;
+  logic mem_error;
+  logic [RetryWidth-1:0] restarts_next;
+  logic [PpnWidth-1:0] final_gppn;
+  logic lookup_ok;
+  wren_needs_t guest_needs;
+  wren_xlate_t lookup_probe;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the G-stage result applies
+  wren_check_t lookup_check;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wren_size_e combined_size;
+  logic [PpnWidth-1:0] host_ppn;
+
+  // Decode the walk context
+  assign guest = req_q.req.needs.virt;
+  assign vs_bare = req_q.req.stage1.mode == ModeBare;
+  assign vmid = guest ? req_q.req.stage2.vmid : '0;
+  assign top = top_level(req_q.req.stage1.mode);
+  assign guest_top = top_level(req_q.req.stage2.mode);
+  assign mem_rsp_here = mem_rsp_valid_i && (mem_rsp_i.walker == WalkerId);
+  assign mem_error = mem_rsp_i.resp inside {RespSlvErr, RespDecErr};
+  assign restarts_next = (restarts_q == '1) ? restarts_q : restarts_q + 1'b1;
+  assign final_gppn = page_ppn(xlate_q.ppn, PpnWidth'(req_q.req.vpn), xlate_q.vs_size);
+
+  // Decode a new walk
+  assign new_two_stage = start_req_i.req.needs.virt && (start_req_i.req.stage2.mode != ModeBare);
+  assign new_bare = start_req_i.req.stage1.mode == ModeBare;
+  assign new_upper = start_req_i.req.vpn[VpnWidth-1:Sv39SignBit];
+  always_comb begin
+    unique case (start_req_i.req.stage1.mode)
+      ModeSv48:
+      new_canonical = (new_upper[UpperWidth-1:Sv48SignBit-Sv39SignBit] == '0)
+                             || (new_upper[UpperWidth-1:Sv48SignBit-Sv39SignBit] == '1);
+      ModeSv39: new_canonical = (new_upper == '0) || (new_upper == '1);
+      default: new_canonical = 1'b1;
+    endcase
+  end
+
+  // Check a cached G-stage translation for the access
+  always_comb begin
+    lookup_probe = glookup_rsp_i.xlate;
+    lookup_probe.s1_bare = 1'b1;
+    lookup_probe.s2_bare = 1'b0;
+  end
+
+  assign lookup_check = perm_check(lookup_probe, guest_needs);
+  assign lookup_ok = glookup_rsp_i.hit && lookup_check.s2_ok && lookup_check.dirty_ok;
+
+  // Match cleaning against the walk context
+  assign mark_hit = mark_valid_i && (state_q != StateIdle) && mark_hits(
+      mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid
+  );
+
+  // Step the walk
+  always_comb begin
+    state_d = state_q;
+    after_d = after_q;
+    epoch_d = epoch_q;
+    nofill_d = nofill_q || mark_hit;
+    root_only_d = root_only_q;
+    restarts_d = restarts_q;
+    two_stage_d = two_stage_q;
+    stage_d = stage_q;
+    level_d = level_q;
+    table_d = table_q;
+    host_table_d = host_table_q;
+    global_d = global_q;
+    exclusive_d = exclusive_q;
+    pte_d = pte_q;
+    purpose_d = purpose_q;
+    guest_ppn_d = guest_ppn_q;
+    guest_offset_d = guest_offset_q;
+    guest_level_d = guest_level_q;
+    guest_table_d = guest_table_q;
+    guest_base_d = guest_base_q;
+    guest_size_d = guest_size_q;
+    guest_perm_d = guest_perm_q;
+    guest_pbmt_d = guest_pbmt_q;
+    fault_d = fault_q;
+    implicit_d = implicit_q;
+    xlate_d = xlate_q;
+    leaf_d = leaf_q;
+    load_req = 1'b0;
+    guest_begin = 1'b0;
+    guest_launch = 1'b0;
+    begin_purpose = GuestTable;
+    begin_ppn = table_q;
+    begin_offset = {level_index(req_q.req.vpn, level_q), PteBytesLog'(0)};
+    guest_done = 1'b0;
+
+    unique case (state_q)
+      StateIdle: begin
+        if (start_i) begin
+          load_req = 1'b1;
+          epoch_d = epoch_i;
+          nofill_d = 1'b0;
+          root_only_d = window_i || mark_valid_i || !ctrl_i.pwc_enable;
+          restarts_d = '0;
+          two_stage_d = new_two_stage;
+          stage_d = PwcStageS;
+          level_d = top_level(start_req_i.req.stage1.mode);
+          table_d = start_req_i.req.stage1.root;
+          host_table_d = start_req_i.req.stage1.root;
+          global_d = 1'b0;
+          exclusive_d = 1'b0;
+          fault_d = FaultNone;
+          implicit_d = 1'b0;
+          xlate_d = '0;
+          leaf_d = 1'b0;
+          if (new_two_stage && new_bare) begin
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end else if (new_bare) begin
+            xlate_d.ppn = PpnWidth'(start_req_i.req.vpn);
+            xlate_d.s1_bare = 1'b1;
+            xlate_d.s2_bare = 1'b1;
+            state_d = StateAnswer;
+          end else if (!new_canonical) begin
+            fault_d = FaultPage;
+            state_d = StateAnswer;
+          end else if (window_i || mark_valid_i || !ctrl_i.pwc_enable) begin
+            after_d = new_two_stage ? AfterRestart : AfterAnswer;
+            state_d = StateRead;
+          end else begin
+            state_d = StatePwcLookup;
+          end
+        end
+      end
+
+      StateGuestLookup: begin
+        if (glookup_grant_i) begin
+          state_d = StateGuestWait;
+        end
+      end
+
+      // Use a cached G-stage entry that allows the access
+      StateGuestWait: begin
+        if (glookup_rsp_valid_i) begin
+          if (nofill_q) begin
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end else if (lookup_ok) begin
+            guest_base_d = glookup_rsp_i.xlate.ppn;
+            guest_size_d = glookup_rsp_i.xlate.size;
+            guest_perm_d = glookup_rsp_i.xlate.s2;
+            guest_pbmt_d = glookup_rsp_i.xlate.pbmt;
+            guest_done   = 1'b1;
+          end else if (ctrl_i.pwc_enable) begin
+            state_d = StatePwcLookup;
+          end else begin
+            state_d = StateRead;
+          end
+        end
+      end
+
+      StatePwcLookup: begin
+        if (pwc_grant_i) begin
+          state_d = StatePwcWait;
+        end
+      end
+
+      // Take the deepest cached table
+      StatePwcWait: begin
+        if (pwc_rsp_valid_i) begin
+          if (stage_q == PwcStageG) begin
+            if (pwc_rsp_i.hit) begin
+              guest_level_d = pwc_rsp_i.level;
+              guest_table_d = pwc_rsp_i.ppn;
+            end
+            state_d = StateRead;
+          end else begin
+            if (pwc_rsp_i.hit) begin
+              level_d = pwc_rsp_i.level;
+              table_d = pwc_rsp_i.ppn;
+              host_table_d = pwc_rsp_i.ppn;
+            end
+            if (two_stage_q) begin
+              guest_begin = 1'b1;
+              guest_launch = 1'b1;
+              begin_ppn = pwc_rsp_i.hit ? pwc_rsp_i.ppn : table_q;
+              begin_offset = {level_index(req_q.req.vpn, level_d), PteBytesLog'(0)};
+            end else begin
+              state_d = StateRead;
+            end
+          end
+          if (nofill_q) begin
+            guest_begin = 1'b0;
+            guest_launch = 1'b0;
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end
+        end
+      end
+
+      StateRead: begin
+        if (mem_grant_i) begin
+          state_d = StateReadWait;
+        end
+      end
+
+      StateReadWait: begin
+        if (mem_rsp_here) begin
+          pte_d = mem_rsp_i.rdata;
+          if (nofill_q) begin
+            after_d = AfterRestart;
+            state_d = exclusive_q ? StateRelease : StateRead;
+          end else if (mem_error) begin
+            fault_d = FaultAccess;
+            after_d = AfterAnswer;
+            state_d = exclusive_q ? StateRelease : StateAnswer;
+          end else if (exclusive_q && (mem_rsp_i.resp != RespExOkay)) begin
+            fault_d = FaultAccess;
+            after_d = AfterAnswer;
+            state_d = StateRelease;
+          end else begin
+            state_d = StateCheck;
+          end
+        end
+      end
+
+      StateCheck: begin
+        if (check_grant_i) begin
+          state_d = StateCheckWait;
+        end
+      end
+
+      StateCheckWait: begin
+        if (check_rsp_valid_i) begin
+          if (nofill_q) begin
+            after_d = AfterRestart;
+            state_d = exclusive_q ? StateRelease : StateRead;
+          end else if (stage_q == PwcStageG) begin
+            unique case (check_rsp_i.outcome)
+              CheckNext: begin
+                guest_level_d = guest_level_q - 1'b1;
+                guest_table_d = check_rsp_i.ppn;
+                after_d = AfterRead;
+                state_d = exclusive_q ? StateRelease : StateRead;
+              end
+              CheckFault: begin
+                fault_d = FaultGuest;
+                implicit_d = purpose_q != GuestFinal;
+                after_d = AfterAnswer;
+                state_d = exclusive_q ? StateRelease : StateAnswer;
+              end
+              default: begin
+                guest_base_d = check_rsp_i.ppn;
+                guest_size_d = check_rsp_i.size;
+                guest_perm_d = check_rsp_i.perm;
+                guest_pbmt_d = check_rsp_i.pbmt;
+                if (check_rsp_i.outcome == CheckLeaf) begin
+                  after_d = AfterGuestFill;
+                  state_d = exclusive_q ? StateRelease : StateGuestFill;
+                end else if (exclusive_q) begin
+                  pte_d   = check_rsp_i.update_pte;
+                  state_d = StateWrite;
+                end else begin
+                  exclusive_d = 1'b1;
+                  state_d = StateRead;
+                end
+              end
+            endcase
+          end else begin
+            unique case (check_rsp_i.outcome)
+              CheckNext: begin
+                level_d = level_q - 1'b1;
+                table_d = check_rsp_i.ppn;
+                host_table_d = check_rsp_i.ppn;
+                global_d = global_q || check_rsp_i.global_map;
+                if (two_stage_q) begin
+                  guest_begin = 1'b1;
+                  guest_launch = !exclusive_q;
+                  begin_ppn = check_rsp_i.ppn;
+                  begin_offset = {level_index(req_q.req.vpn, level_d), PteBytesLog'(0)};
+                  after_d = AfterGuest;
+                end else begin
+                  after_d = AfterRead;
+                end
+                if (exclusive_q) begin
+                  state_d = StateRelease;
+                end else if (!two_stage_q) begin
+                  state_d = StateRead;
+                end
+              end
+              CheckFault: begin
+                fault_d = FaultPage;
+                after_d = AfterAnswer;
+                state_d = exclusive_q ? StateRelease : StateAnswer;
+              end
+              default: begin
+                leaf_d = 1'b1;
+                xlate_d.ppn = check_rsp_i.ppn;
+                xlate_d.size = check_rsp_i.size;
+                xlate_d.vs_size = check_rsp_i.size;
+                xlate_d.pbmt = check_rsp_i.pbmt;
+                xlate_d.global_map = global_q || check_rsp_i.global_map;
+                xlate_d.s1 = check_rsp_i.perm;
+                xlate_d.s2_bare = !two_stage_q;
+                if (check_rsp_i.outcome == CheckLeaf) begin
+                  if (two_stage_q) begin
+                    guest_begin = 1'b1;
+                    guest_launch = !exclusive_q;
+                    begin_purpose = GuestFinal;
+                    begin_ppn =
+                        page_ppn(check_rsp_i.ppn, PpnWidth'(req_q.req.vpn), check_rsp_i.size);
+                    begin_offset = '0;
+                    after_d = AfterGuest;
+                    if (exclusive_q) begin
+                      state_d = StateRelease;
+                    end
+                  end else begin
+                    after_d = AfterAnswer;
+                    state_d = exclusive_q ? StateRelease : StateAnswer;
+                  end
+                end else if (exclusive_q) begin
+                  pte_d   = check_rsp_i.update_pte;
+                  state_d = StateWrite;
+                end else if (two_stage_q) begin
+                  guest_begin   = 1'b1;
+                  guest_launch  = 1'b1;
+                  begin_purpose = GuestUpdate;
+                end else begin
+                  exclusive_d = 1'b1;
+                  state_d = StateRead;
+                end
+              end
+            endcase
+          end
+        end
+      end
+
+      StateWrite: begin
+        if (mem_grant_i) begin
+          state_d = StateWriteWait;
+        end
+      end
+
+      // Settle the exclusive write
+      StateWriteWait: begin
+        if (mem_rsp_here) begin
+          if (mem_error) begin
+            fault_d = FaultAccess;
+            exclusive_d = 1'b0;
+            state_d = StateAnswer;
+          end else if (mem_rsp_i.resp == RespExOkay) begin
+            exclusive_d = 1'b0;
+            if (stage_q == PwcStageG) begin
+              guest_perm_d.d = pte_q[PteDirtyBit];
+              state_d = StateGuestFill;
+            end else if (two_stage_q) begin
+              xlate_d.s1.d = pte_q[PteDirtyBit];
+              guest_begin = 1'b1;
+              guest_launch = 1'b1;
+              begin_purpose = GuestFinal;
+              begin_ppn = final_gppn;
+              begin_offset = '0;
+            end else begin
+              xlate_d.s1.d = pte_q[PteDirtyBit];
+              state_d = StateAnswer;
+            end
+          end else if (nofill_q) begin
+            exclusive_d = 1'b0;
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end else begin
+            state_d = StateRead;
+          end
+        end
+      end
+
+      StateRelease: begin
+        if (mem_grant_i) begin
+          exclusive_d = 1'b0;
+          unique case (after_q)
+            AfterAnswer: state_d = StateAnswer;
+            AfterGuestFill: state_d = StateGuestFill;
+            AfterGuest: guest_launch = 1'b1;
+            default: state_d = StateRead;
+          endcase
+        end
+      end
+
+      // Queue the G-stage leaf for the slice
+      StateGuestFill: begin
+        if (nofill_q) begin
+          after_d = AfterRestart;
+          state_d = StateRead;
+        end else if (finish_grant_i) begin
+          guest_done = 1'b1;
+        end
+      end
+
+      StateAnswer: begin
+        if (finish_grant_i) begin
+          state_d = StateIdle;
+        end
+      end
+
+      default: begin
+        state_d = StateIdle;
+      end
+    endcase
+
+    // Finish a G-stage translation
+    if (guest_done) begin
+      unique case (purpose_q)
+        GuestTable: begin
+          host_table_d = page_ppn(guest_base_d, guest_ppn_q, guest_size_d);
+          stage_d = PwcStageS;
+          state_d = StateRead;
+        end
+        GuestUpdate: begin
+          host_table_d = page_ppn(guest_base_d, guest_ppn_q, guest_size_d);
+          stage_d = PwcStageS;
+          exclusive_d = 1'b1;
+          state_d = StateRead;
+        end
+        default: begin
+          combined_size = vs_bare ? guest_size_d
+                        : (guest_size_d < xlate_q.vs_size) ? guest_size_d : xlate_q.vs_size;
+          host_ppn = page_ppn(guest_base_d, guest_ppn_q, guest_size_d);
+          xlate_d.ppn = host_ppn & ~PpnWidth'(size_mask(combined_size));
+          xlate_d.size = combined_size;
+          xlate_d.vs_size = vs_bare ? guest_size_d : xlate_q.vs_size;
+          xlate_d.pbmt = (!vs_bare && (xlate_q.pbmt != '0)) ? xlate_q.pbmt : guest_pbmt_d;
+          xlate_d.s1_bare = vs_bare;
+          xlate_d.s2_bare = 1'b0;
+          xlate_d.s2 = guest_perm_d;
+          leaf_d = 1'b1;
+          stage_d = PwcStageS;
+          state_d = StateAnswer;
+        end
+      endcase
+    end
+
+    // Restart from the root with a new start epoch
+    if ((state_d == StateRead) && (after_d == AfterRestart)) begin
+      after_d = AfterAnswer;
+      if (state_q != StateIdle) begin
+        epoch_d = epoch_i;
+        restarts_d = restarts_next;
+        root_only_d = 1'b1;
+      end
+      nofill_d = 1'b0;
+      stage_d = PwcStageS;
+      level_d = top;
+      table_d = req_q.req.stage1.root;
+      host_table_d = req_q.req.stage1.root;
+      global_d = 1'b0;
+      exclusive_d = 1'b0;
+      leaf_d = 1'b0;
+      xlate_d = '0;
+      if (state_q == StateIdle) begin
+        level_d = top_level(start_req_i.req.stage1.mode);
+        table_d = start_req_i.req.stage1.root;
+        host_table_d = start_req_i.req.stage1.root;
+      end
+      if (two_stage_d) begin
+        guest_begin = 1'b1;
+        guest_launch = 1'b1;
+        begin_purpose = vs_bare_start() ? GuestFinal : GuestTable;
+        begin_ppn = vs_bare_start() ? PpnWidth'(start_vpn()) : table_d;
+        begin_offset = vs_bare_start() ? '0 : {level_index(start_vpn(), level_d), PteBytesLog'(0)};
+        if (vs_bare_start()) begin
+          xlate_d.s1_bare = 1'b1;
+        end
+      end
+    end
+
+    // Start a G-stage translation of a guest-physical address
+    if (guest_begin) begin
+      purpose_d = begin_purpose;
+      guest_ppn_d = begin_ppn;
+      guest_offset_d = begin_offset;
+    end
+
+    if (guest_launch) begin
+      stage_d = PwcStageG;
+      guest_level_d = guest_top;
+      guest_table_d = req_q.req.stage2.root;
+      if (state_q == StateIdle) begin
+        guest_level_d = top_level(start_req_i.req.stage2.mode);
+        guest_table_d = start_req_i.req.stage2.root;
+      end
+      if (!gppn_fits(
+              guest_ppn_d,
+              (state_q == StateIdle) ? start_req_i.req.stage2.mode : req_q.req.stage2.mode
+          )) begin
+        fault_d = FaultGuest;
+        implicit_d = purpose_d != GuestFinal;
+        state_d = StateAnswer;
+      end else if (root_only_d || !ctrl_i.l2_enable) begin
+        state_d = ctrl_i.pwc_enable && !root_only_d ? StatePwcLookup : StateRead;
+      end else begin
+        state_d = StateGuestLookup;
+      end
+    end
+  end
+
+  // Start fields read while the request register loads
+  function automatic logic vs_bare_start();
+    return (state_q == StateIdle) ? (start_req_i.req.stage1.mode == ModeBare) : vs_bare;
+  endfunction
+
+  function automatic logic [VpnWidth-1:0] start_vpn();
+    return (state_q == StateIdle) ? start_req_i.req.vpn : req_q.req.vpn;
+  endfunction
+
+  // Hold control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StateIdle;
+      after_q <= AfterAnswer;
+      nofill_q <= 1'b0;
+      root_only_q <= 1'b0;
+      restarts_q <= '0;
+      two_stage_q <= 1'b0;
+      stage_q <= PwcStageS;
+      exclusive_q <= 1'b0;
+      purpose_q <= GuestTable;
+      leaf_q <= 1'b0;
+      fault_q <= FaultNone;
+    end else begin
+      state_q <= state_d;
+      after_q <= after_d;
+      nofill_q <= nofill_d;
+      root_only_q <= root_only_d;
+      restarts_q <= restarts_d;
+      two_stage_q <= two_stage_d;
+      stage_q <= stage_d;
+      exclusive_q <= exclusive_d;
+      purpose_q <= purpose_d;
+      leaf_q <= leaf_d;
+      fault_q <= fault_d;
+    end
+  end
+
+  // Hold the walk data
+  always_ff @(posedge clk_i) begin
+    if (load_req) begin
+      req_q <= start_req_i;
+    end
+    epoch_q <= epoch_d;
+    level_q <= level_d;
+    table_q <= table_d;
+    host_table_q <= host_table_d;
+    global_q <= global_d;
+    pte_q <= pte_d;
+    guest_ppn_q <= guest_ppn_d;
+    guest_offset_q <= guest_offset_d;
+    guest_level_q <= guest_level_d;
+    guest_table_q <= guest_table_d;
+    guest_base_q <= guest_base_d;
+    guest_size_q <= guest_size_d;
+    guest_perm_q <= guest_perm_d;
+    guest_pbmt_q <= guest_pbmt_d;
+    implicit_q <= implicit_d;
+    xlate_q <= xlate_d;
+  end
+
+  assign busy_o = state_q != StateIdle;
+  assign hold_o = busy_o && (restarts_q >= ctrl_i.walk_restart_limit);
+
+  // Offer requests, fills and the answer
+  assign pwc_req_valid_o = state_q == StatePwcLookup;
+  assign glookup_valid_o = state_q == StateGuestLookup;
+  assign check_valid_o = state_q == StateCheck;
+  assign mem_req_valid_o = state_q inside {StateRead, StateWrite, StateRelease};
+  // A marked G-stage leaf restarts the walk instead of filling
+  assign finish_valid_o = (state_q == StateAnswer) || ((state_q == StateGuestFill) && !nofill_q);
+  assign finish_answer_o = state_q == StateAnswer;
+  assign pwc_fill_valid_o = check_rsp_valid_i && (state_q == StateCheckWait) && !nofill_q
+                         && (check_rsp_i.outcome == CheckNext) && ctrl_i.pwc_enable;
+  assign finish_fill_o = ((state_q == StateGuestFill) || (leaf_q && (fault_q == FaultNone)))
+                      && !nofill_q;
+
+  wren_ptw_walker_payload #(
+      .Cfg          (Cfg),
+      .Index        (Index),
+      .walk_req_t   (walk_req_t),
+      .walk_rsp_t   (walk_rsp_t),
+      .fill_t       (fill_t),
+      .glookup_req_t(glookup_req_t),
+      .pwc_req_t    (pwc_req_t),
+      .pwc_fill_t   (pwc_fill_t),
+      .mem_req_t    (mem_req_t),
+      .check_req_t  (check_req_t),
+      .check_rsp_t  (check_rsp_t)
+  ) u_payload (
+      .req_i             (req_q),
+      .walk_epoch_i      (epoch_q),
+      .nofill_i          (nofill_q),
+      .stage_i           (stage_q),
+      .exclusive_i       (exclusive_q),
+      .write_i           (state_q == StateWrite),
+      .release_i         (state_q == StateRelease),
+      .guest_fill_i      (state_q == StateGuestFill),
+      .level_i           (level_q),
+      .host_table_i      (host_table_q),
+      .global_i          (global_q),
+      .pte_i             (pte_q),
+      .purpose_i         (purpose_q),
+      .guest_ppn_i       (guest_ppn_q),
+      .guest_offset_i    (guest_offset_q),
+      .guest_level_i     (guest_level_q),
+      .guest_table_i     (guest_table_q),
+      .guest_base_i      (guest_base_q),
+      .guest_size_i      (guest_size_q),
+      .guest_perm_i      (guest_perm_q),
+      .guest_pbmt_i      (guest_pbmt_q),
+      .fault_i           (fault_q),
+      .implicit_i        (implicit_q),
+      .xlate_i           (xlate_q),
+      .check_rsp_i       (check_rsp_i),
+      .guest_needs_o     (guest_needs),
+      .pwc_req_o         (pwc_req_o),
+      .pwc_fill_o        (pwc_fill_o),
+      .glookup_o         (glookup_o),
+      .check_o           (check_o),
+      .mem_req_o         (mem_req_o),
+      .finish_rsp_o      (finish_rsp_o),
+      .finish_fill_data_o(finish_fill_data_o)
+  );
+
+  // Assertions
+  StartOnlyWhenIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i || (state_q == StateIdle));
+
+  GrantOnlyWhenAsked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!mem_grant_i || mem_req_valid_o) && (!pwc_grant_i || pwc_req_valid_o)
+    && (!check_grant_i || check_valid_o) && (!finish_grant_i || finish_valid_o)
+    && (!glookup_grant_i || glookup_valid_o));
+
+  MemResponseExpected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !mem_rsp_here || (state_q inside {StateReadWait, StateWriteWait}));
+
+  PwcAnswersNextCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StatePwcWait) == pwc_rsp_valid_i);
+
+  GuestLookupResponseExpected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !glookup_rsp_valid_i || (state_q == StateGuestWait));
+
+  CheckResponseExpected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !check_rsp_valid_i || (state_q == StateCheckWait));
+
+  LevelNeverUnderflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !check_rsp_valid_i || (check_rsp_i.outcome != CheckNext)
+    || (((stage_q == PwcStageG) ? guest_level_q : level_q) != '0));
+
+  ExclusiveOnlyAroundUpdate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(state_q inside {StateWrite, StateWriteWait, StateRelease}) || exclusive_q);
+
+  GuestStageOnlyInNestedWalks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StateIdle) || (stage_q != PwcStageG) || two_stage_q);
+
+endmodule
