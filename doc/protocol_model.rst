@@ -1,0 +1,498 @@
+Shootdown protocol models
+=========================
+
+The shootdown protocol is checked by two Murphi models, run with the rumur
+model checker before and beside the RTL of ``wren_sdn``. The message model
+(``dv/model/sdn_protocol.m``) follows every invalidation-class message between
+the tiles and the sequencer, together with the lookups, walks and fills that
+the epochs must keep correct. The slice model (``dv/model/sdn_slice.m``)
+follows the L2 slice pipeline cycle by cycle while a shootdown cleans it. What
+the models found, and every rule that had to be decided to make them pass, is
+written down here, and the rules in the last section are the ones that
+``wren_sdn`` implements.
+
+Running the models
+------------------
+
+You run the models with ``make model``. The target installs nothing. It
+fails at once when ``rumur`` is not on the path (Debian package ``rumur``).
+For each run it copies a model into ``build/model``, overrides the constants
+that the run names, generates the verifier, compiles it with ``cc -O2
+-mcx16`` and runs it with a limit of five minutes. A run fails on any error,
+invariant, assertion, deadlock or liveness failure, and on reaching the time
+limit. The trace of a failed run is in ``build/model/NAME.log``. The target is
+not part of ``make test``.
+
+Each model has switches named ``RULE_...``. With a switch at ``true`` the
+model follows the rule described below, and with it at ``false`` it follows
+the protocol as first written, which is how the counterexamples were
+reproduced. Every run of ``make model`` leaves every switch at ``true``.
+
+Message model
+-------------
+
+The message model has two tiles. Tile 0 is the sequencer and tile 1 is the
+home slice of the one page that the model translates, so a miss from tile 0
+and its fill cross the ring. Both tiles have an originator slot, tile 1 can
+also have an inbound invalidate, and each originator issues one fence (two in
+the ``hold`` run). Software writes the page table entry, giving it a new
+version, just before each fence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - What the model keeps
+   * - Ring
+     - one in-order channel from the sequencer to each tile and one back,
+       three messages deep, and lossless lookup request and response channels
+   * - Tile
+     - the tile epoch and its valid bit, the sync state, the cleaning steps
+       (L1 window and marking, slice probe, epoch advance with the
+       acknowledgement), the pending broadcast, the hold flag and one output
+       register per message kind
+   * - L1
+     - one entry and one miss with its generation, issue epoch and latest
+       matching invalidation
+   * - Home slice
+     - the L2 entry, one MTQ entry per requester with the epoch wait, and one
+       walk whose read, queued fill, no-fill mark, restart and restart count
+       are separate steps
+   * - Sequencer
+     - the queue of one request per slot per tile, one broadcast at a time
+       with acknowledgements, timeout, repeats to missing tiles, the retry
+       limit and the catch-up broadcast after a failure, the hold, and the
+       epoch query and recovery flush after its own reset
+   * - Faults
+     - the loss of any invalidation message on a link of tile 1, a timeout
+       that fires while the answer is still on its way, a reset of tile 1
+       and a reset of tile 0 (the sequencer), each within a budget per run
+
+A timeout is enabled when its answer can no longer arrive (its message was
+lost or its holder was reset), and also once per run while the answer is on
+its way, so that late answers and duplicates are explored. Epochs are kept
+modulo 32 and compared by serial-number arithmetic over a window of 16,
+starting at 29 so that they wrap during a run. Request numbers are 4 bits, as
+in the hardware. A message that its receiver does not expect stops the run
+with an error.
+
+The model checks these properties:
+
+* After a shootdown completes with ``StatusOk``, no L1 holds a translation
+  older than the page table entry that the shootdown followed (invariant).
+* A done completes only the request that it was sent for (assertion on the
+  version that the request carried).
+* Every miss gets exactly one response, counting the responses that a reset
+  or a gap reissue leaves behind (assertion).
+* No channel or register overflows, and no message reaches a receiver that
+  does not take it (assertions).
+* A walk restarts at most the restart limit plus one times between two
+  sequencer resets (invariant).
+* No state is stuck with work outstanding (deadlock check).
+* From every state, a state with every slot idle, every miss answered and the
+  sequencer idle can be reached (liveness).
+
+Slice model
+-----------
+
+The slice model has one slice with its own L1, the L1 of one remote tile and
+one page. Each rule is one clock cycle, and its parameters choose what the
+environment does in that cycle: a new local miss, a remote request reaching
+the ring input register, the walker's leaf read reaching memory or returning,
+a remote response being delivered, a G-stage lookup taking an arbitration
+slot, and one shootdown event (a fence at the home tile, or the remote tile
+opening or closing its cleaning window).
+
+The pipeline has the four stages of the architecture: arbitration, RAM read,
+SECDED and tag compare, and hit select with the response. Arbitration takes
+one operation a cycle in the order probe, fill, G-stage lookup, MTQ replay,
+local request, ring request. A lookup reads the array and is stamped with the
+tile epoch in the RAM read stage, a fill writes the array in that stage, and
+a probe clears the entry when it retires. The model has no bypass and no
+stall other than the arbitration order, because the architecture states none.
+The tile epoch advances one cycle after the probe retires, and a request whose
+epoch is newer than the stamp is held in its MTQ entry and replayed when the
+epoch catches up. Two fences run in each run.
+
+The slice model checks that no L1 holds a translation older than the last
+completed shootdown, that no fill reaches an L1 with no miss waiting for it,
+that no response register is overwritten, and that no state is stuck.
+
+What the models leave out
+-------------------------
+
+* Two tiles, one page and one walk. Eight tiles, other pages, merging of
+  different pages and several walkers are not modelled.
+* Fences are all global in the message model, and every fence matches the
+  page, so local fences and address matching are not modelled.
+* Only tile 0 looks up in most runs (``LOOKUPS_TILE1`` false), because the
+  lookups of a second L1 multiply the state space past the time limit.
+* Lookup requests and responses are never lost. The L1 miss timeout fires
+  only when nothing of the miss is in flight.
+* The ``loss`` run loses at most one invalidation message, and the
+  ``silent`` runs at most two, which is what it takes for a tile to miss a
+  broadcast and its repeat. The other runs lose none. At most one timeout
+  fires early in the ``early`` and ``sync`` runs, and the sequencer gives up
+  after one repeat. The ``sync`` run has two resets of tile 1 and no
+  lookups, and every other run has at most one reset.
+* The cluster port and the fabric are not modelled. The inbound slot is
+  modelled as a second originator on tile 1.
+* Liveness is checked in the rumur sense: from every reachable state a
+  completion state is reachable. Fairness, and so a bound on the number of
+  retries that a miss may see, is not checked. The ``early``, ``seqreset``
+  and ``sync`` runs skip the liveness proof, which alone would pass the time
+  limit.
+* The slice model has one way, one walker and two requesters, no SECDED
+  replay slot, no PLRU, and G-stage lookups only as arbitration bubbles.
+
+Results
+-------
+
+The table lists the runs of ``make model`` and their results, with the
+constants that each run overrides in its model. Liveness is checked unless
+the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 10 48 14 10
+
+   * - Run
+     - Model
+     - Constants changed
+     - States
+     - Time
+   * - ``loss``
+     - message
+     - none (the file's defaults: one loss, fences from both tiles)
+     - 388,040
+     - 28 s
+   * - ``home``
+     - message
+     - ``LOOKUPS_TILE1=true``, no loss, no liveness
+     - 750,371
+     - 19 s
+   * - ``early``
+     - message
+     - no loss, one early timeout, no liveness
+     - 983,773
+     - 39 s
+   * - ``reset``
+     - message
+     - no loss, one reset of tile 1
+     - 843,824
+     - 118 s
+   * - ``seqreset``
+     - message
+     - no loss, one reset of the sequencer, no liveness
+     - 3,339,572
+     - 63 s
+   * - ``sync``
+     - message
+     - no lookups, no loss, one early timeout, two resets of tile 1, two fences from tile 1 only, no liveness
+     - 833,318
+     - 12 s
+   * - ``silent``
+     - message
+     - two losses, one fence from tile 0
+     - 38,456
+     - 2 s
+   * - ``silent2``
+     - message
+     - two losses, no liveness
+     - 2,697,424
+     - 61 s
+   * - ``inbound``
+     - message
+     - no loss, an inbound invalidate on tile 1
+     - 1,228,741
+     - 51 s
+   * - ``hold``
+     - message
+     - no loss, two fences from tile 0
+     - 180,812
+     - 8 s
+   * - ``slice``
+     - slice
+     - none (two fences)
+     - 357,283
+     - 11 s
+
+Every run ended with no error found. The times are from one ``make model`` on
+a shared eight-core machine, which took 20 minutes in all, most of it in
+compiling the generated verifiers.
+
+Counterexamples
+---------------
+
+Each counterexample is kept as a case in ``dv/tests/cases/sdn``, which the
+``wren_sdn`` unit testbench replays (``make test-sdn``). A case gives the
+message sequence that broke the protocol as comments, followed by the commands
+that drive the same sequence into four ``wren_sdn`` instances on the
+testbench's ring model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 40 20
+
+   * - Case
+     - Found by
+     - What broke
+     - Rule now in the protocol
+   * - ``output_deadlock.case``
+     - message model, ``RULE_ALWAYS_ACCEPT`` false, one-message channels,
+       one loss, one reset
+     - The sequencer could not take an acknowledgement while its done waited
+       for room behind a repeated broadcast, and the tile could not take that
+       broadcast while its own acknowledgement waited for the sequencer. The
+       first version of the model, in which every receiver needed room for
+       its answer, deadlocked the same way.
+     - Every receiver takes every message (rule 2)
+   * - ``epoch_at_cleaning_start.case``
+     - slice model, ``RULE_ADVANCE_AFTER_PROBE`` false
+     - With the epoch advanced when the probe is issued, a lookup that reads
+       the array one cycle before the probe clears it is stamped with the new
+       epoch, and the L1 installs the old translation after the shootdown
+       completes.
+     - The epoch advances at the acknowledgement (rule 7)
+   * - ``fill_after_probe.case``
+     - slice model, ``RULE_MARK_BEFORE_PROBE`` false
+     - A walk that read the old entry returns after the probe is issued. Its
+       queued fill is written after the probe retires, and a later lookup
+       hits it with the new epoch.
+     - Walks and queued fills are marked before the slice command (rule 7)
+   * - ``catch_up_after_failure.case``
+     - message model, ``RULE_CATCH_UP`` false, two losses
+     - The broadcast to tile 1 and its repeat are lost, and the shootdown
+       fails. Tile 0 has cleaned and issues a miss homed on tile 1 with the
+       failed epoch, which tile 1's slice holds until its own epoch catches
+       up. No broadcast follows, so the miss waits forever.
+     - A catch-up broadcast follows every failure (rule 16)
+   * - ``sync_number_reuse.case``
+     - message model, ``RULE_SYNC_NEW_NUMBER`` false, two resets of tile 1,
+       one early timeout
+     - A sync repeated with its own number got two dones. A second reset
+       came between them, so the new life of tile 1 took the old second done
+       as its sync's done, and then took the done of the old life's fence as
+       the done of its own fence, which had never been broadcast.
+     - A sync is never repeated with its number (rule 12)
+   * - ``recovery_epoch_collision.case``
+     - message model, ``RULE_QUERY_RECEIVED`` false, one sequencer reset
+     - Tile 1 answered the query with its completed epoch while it was still
+       cleaning the next one, so the recovery flush reused that epoch. The
+       old acknowledgement completed the flush, the flush was later taken as
+       a gap behind a newer broadcast and moved tile 1's epoch back, and a
+       miss issued with the newer epoch was held for ever.
+     - The query reply gives the newest epoch received (rule 14)
+   * - ``fence_stream_starves_walk.case``
+     - message model, ``RULE_HOLD`` false, two fences from tile 0
+     - Each broadcast marks the restarted walk again before it answers, so
+       the walk restarts without bound.
+     - The starvation hold (rule 10)
+   * - ``hold_lost_in_sequencer_reset.case``
+     - message model, one sequencer reset
+     - The hold is lost when the sequencer resets, and its recovery flush
+       marks the walk once more. This is within the rules, and the case
+       checks that nothing hangs.
+     - The hold bounds restarts between sequencer resets (rule 10)
+
+The first two findings of the design review (a read during cleaning stamped
+with the new epoch, and a queued fill written after the probe) are
+reproduced by the cases on the epoch at cleaning start and on the fill after
+the probe.
+Switching off ``RULE_REISSUE_AT_INVALIDATION``, ``RULE_RESTART_AFTER_EPOCH``
+or ``RULE_SYNC_CLEARS_QUEUE`` gave no counterexample in the run of the same
+constants. The first two are progress rules, whose loss the rumur liveness
+check cannot see. The third closes a case that needs a request from before a
+reset to be still queued when the sync arrives, which the runs did not
+reach, and is kept for the argument under rule 13.
+
+Protocol rules
+--------------
+
+These rules complete the architecture's description of the shootdown. Every
+message is a ``wren_inv_msg_t`` on the invalidation class of the ring, and
+fields that a message does not use are zero.
+
+1. **Messages.**
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Message
+        - ``msg``, ``bcast``, ``dst``
+        - Fields used
+      * - request
+        - ``InvRequest``, 0, tile 0
+        - ``src``, ``slot``, ``reqnum``, ``origin``, ``global_inv``, ``sync``,
+          ``op``
+      * - broadcast
+        - ``InvBroadcast``, 1, any
+        - ``epoch``, ``origin``, ``slot``, ``reqnum``, ``global_inv``,
+          ``sync``, ``op``
+      * - repeat of a broadcast
+        - ``InvBroadcast``, 0, the missing tile
+        - as the broadcast
+      * - acknowledgement or release
+        - ``InvAck``, 0, tile 0
+        - ``src``, ``epoch``, ``hold``
+      * - done
+        - ``InvDone``, 0, the originating tile
+        - ``slot``, ``reqnum``, ``sync``, ``status``, ``epoch``, ``op``
+      * - epoch query
+        - ``InvQuery``, 1, any
+        - ``src``
+      * - query reply
+        - ``InvQuery``, 0, tile 0
+        - ``src``, ``epoch_valid``, ``epoch``
+
+   A sync request has ``sync`` set and zero operands, and its broadcast
+   cleans nothing. The sequencer's recovery flush is a broadcast with
+   ``sync`` and ``op.full`` set. Messages between a tile and its own
+   sequencer (tile 0) stay inside the tile and never use the ring. A tile
+   drops every ring flit whose ``src`` is its own. A message that the tile
+   does not take (a request, acknowledgement or query reply at a tile other
+   than 0, or an unknown type) is dropped with an uncorrected error event.
+
+2. **Every message is taken when it arrives.** No receiver waits for room
+   for its answer. A tile holds at most one acknowledgement, one query reply
+   and one request per slot in output registers, and a newer message of a
+   kind replaces an unsent one. The sequencer has one output register for
+   broadcasts, repeats, dones and queries, and starts the next broadcast only
+   after the previous done has left, so a done always reaches its tile ahead
+   of any later broadcast.
+
+3. **Sequencer queue.** The sequencer keeps one entry per slot per tile
+   (``2 × num_tiles`` entries). A request replaces the entry of its slot. A
+   sync request also clears the entry of the tile's other slot. The
+   sequencer picks entries round-robin and runs one broadcast at a time, each
+   with the previous epoch plus one.
+
+4. **Acknowledgements and repeats.** The sequencer counts an acknowledgement
+   only when its epoch is the epoch of the broadcast in progress. When
+   ``sdn_timeout`` cycles pass without every acknowledgement, it repeats the
+   broadcast to each missing tile, one flit a cycle, and restarts the timer.
+   At the timeout after ``sdn_retries`` repeats it sends the done with
+   ``StatusFailed`` and raises a fatal event whose information holds the
+   bitmap of missing tiles in its low bits and the epoch in its top 16 bits.
+   The recovery flush sends no done.
+
+5. **Broadcast at a tile.** A broadcast is a gap when the tile's epoch is not
+   valid, when it is a recovery flush, or when its epoch is newer than the
+   tile epoch but not the next one. A broadcast with the next epoch is
+   cleaned normally. Any other broadcast is a duplicate and is acknowledged
+   at once, with the tile's current hold flag. A gap is cleaned as a full
+   flush (every L1 entry, flash clear of the slice, every walk cache entry,
+   every walk marked no-fill) and its epoch is adopted.
+
+6. **Broadcast during cleaning.** A copy of the broadcast being cleaned is
+   dropped, because its acknowledgement follows the cleaning. Any other
+   broadcast waits in a one-entry pending register, and a newer one replaces
+   it. A broadcast that is replaced there is never cleaned, so the next one
+   is a gap at that tile.
+
+7. **Cleaning order.** The L1 window opens (for a global invalidate, for a
+   fence from this tile and for a gap) and walk marking is requested in the
+   same cycle. After ``mark_done`` the slice command is issued (flash clear
+   for a full flush or an SFENCE.VMA without address and ID, probe for an
+   address fence other than HFENCE.GVMA, scan otherwise) and the walk caches
+   are invalidated. After both are done the tile epoch takes the broadcast's
+   epoch, the window closes and the acknowledgement is sent. A sync broadcast
+   with the next epoch skips straight to the epoch advance.
+
+8. **Misses and fills.** A miss allocated while a window is open takes the
+   window's epoch as its latest matching invalidation. A miss issues, and
+   reissues after a dropped fill, with the newer of the tile epoch and its
+   latest matching invalidation as its issue epoch, so the home slice holds
+   it until its own cleaning is done instead of answering with a fill that
+   the L1 would drop. The L1 drops a fill whose generation or ``issue_epoch``
+   differs from its entry's, or whose ``epoch`` is older than the entry's
+   issue epoch or latest matching invalidation.
+
+9. **Walk restart.** A walk marked no-fill makes no fill, abandons itself when
+   its read returns, and restarts from the root once the tile epoch has
+   reached the epoch of the invalidation that marked it, taking that epoch as
+   its start epoch. A walk restarted earlier would carry the old epoch, and
+   every L1 that has cleaned would drop its answer.
+
+10. **Starvation hold.** ``wren_ptw`` raises ``walk_hold`` while a walk has
+    been marked after ``walk_restart_limit`` restarts. The tile samples it at
+    ``mark_done`` and sets ``hold`` in that cleaning's acknowledgement and in
+    every later acknowledgement until ``walk_hold`` falls, when it sends a
+    release (an acknowledgement with ``hold`` clear and the tile epoch).
+    After the done of a broadcast whose acknowledgements asked for a hold,
+    the sequencer starts nothing until the release from that tile or
+    ``sdn_timeout`` cycles. The hold is lost in a reset of the sequencer.
+
+11. **Request numbers and timeouts.** Each slot counts its requests in a
+    4-bit number. A request is repeated with the same number when
+    ``sdn_retries + 2`` periods of ``sdn_timeout`` cycles pass without its
+    done, which is longer than the sequencer needs to finish or fail the
+    broadcast, so a slow shootdown is not broadcast twice. A done completes a
+    slot only if its slot, number and sync flag match, and every other done
+    is dropped. The slot keeps repeating until a done arrives.
+
+12. **Sync after a reset.** A tile other than 0 leaves reset with its epoch
+    not valid and sends a sync on its originator slot with the next number.
+    A sync is never repeated with the same number: each timeout sends a new
+    sync with the next number, so no sync has two dones. The sync's done
+    completes the sync when its status is ``StatusOk`` and the tile has
+    adopted, or is adopting, a broadcast. Otherwise the tile sends a new sync.
+    Until the sync completes, the tile sends no other request, drops every
+    other done, and its fence, command and cluster-in ports are not ready.
+    ``accept`` is high once the epoch is valid and the sync has completed.
+    Tile 0 sends no sync, because its sequencer's recovery flush gives it its
+    epoch.
+
+13. **Sync at the sequencer.** A sync from a tile clears that tile's queued
+    requests, so nothing that the tile sent before its reset is broadcast
+    after the sync, and every done from before the reset reaches the tile
+    ahead of the sync's done. Together with rule 12 this keeps a done from a
+    previous life of the tile from completing a request of the new one, even
+    across two resets.
+
+14. **Sequencer reset.** After its reset the sequencer broadcasts an epoch
+    query. Every tile answers with the newest epoch it has received (a
+    pending broadcast, the one being cleaned, or its tile epoch) and whether
+    it has one. When every tile has answered, or after ``sdn_retries``
+    repeats of the query, the sequencer sends the recovery flush with the
+    highest epoch plus one (1 when no tile has one), collects its
+    acknowledgements like any broadcast and then serves its queue. Requests
+    lost in the reset are repeated by their slots.
+
+15. **Global invalidates and the cluster port.** A command takes the
+    originator slot with ``global_inv`` set and is sent out of the cluster
+    port at the same time. The slot is freed at the local done. The command
+    port accepts no new command until the response of the previous one, which
+    is given when both the local done and ``cluster_out_ack_i`` have arrived,
+    with the local done's status. An inbound invalidate takes the inbound
+    slot, with ``global_inv`` set, and ``cluster_in_ack_o`` pulses at its
+    local done whatever its status. The inbound slot waits on nothing
+    outbound.
+
+16. **Catch-up after a failure.** After a broadcast ends with
+    ``StatusFailed``, the sequencer's next broadcast is a catch-up broadcast
+    with the next epoch: ``sync`` set, zero operands, ``origin`` tile 0 and
+    no done. A tile in step takes it like a sync broadcast and only advances
+    its epoch. A tile that missed the failed broadcast takes it as a gap,
+    flushes everything and adopts the epoch, so its slice stops holding
+    requests that carry the failed epoch. A failed catch-up broadcast is not
+    followed by another, so a tile that never answers costs two fatal
+    events and no more.
+
+Open points
+-----------
+
+* A response from a walk that answers after a hold may still lose the race
+  to the next broadcast, because the release and the response travel on
+  different classes. The L1 then drops it and reissues, and the starvation
+  can repeat. Bounding this needs the release to come from the requester, or
+  a response class that is ordered with the invalidation class.
+* When a tile does not answer the epoch query within the retries, the
+  recovery flush may still reuse an epoch that the tile has received, as in
+  ``recovery_epoch_collision.case``. No margin added to the highest reply is
+  safe in general, because any number of failed broadcasts may have reached
+  only the silent tile.
+* The interface specification describes the epoch query as one flit that
+  circulates and collects the highest epoch. ``wren_rni`` forwards broadcast
+  flits unchanged, so ``wren_sdn`` sends the query as a broadcast and each
+  tile replies on its own (rule 14).

@@ -1,0 +1,1364 @@
+-- Shootdown protocol, message level
+
+-- Tile 0 is the sequencer and tile 1 is the home slice of the one page that
+-- the model translates, so the miss of tile 0 and its fill cross the ring.
+-- The rule switches select the protocol as first written (false) or with the
+-- rules that the model runs added (true).
+
+const
+  NUM_TILES: 2;
+  HOME: 1;
+  EPOCH_MOD: 32;
+  EPOCH_HALF: 16;
+  EPOCH_START: 29;
+  NUM_MOD: 16;
+  CHAN_CAP: 3;
+  LCHAN_CAP: 2;
+  SEQ_RETRIES: 1;
+  QUERY_RETRIES: 1;
+  RESTART_LIMIT: 1;
+  LOSS_BUDGET: 1;
+  EARLY_BUDGET: 0;
+  TILE_RESET_BUDGET: 0;
+  SEQ_RESET_BUDGET: 0;
+  FENCES_TILE0: 1;
+  FENCES_TILE1: 1;
+  INBOUND_TILE1: 0;
+  MAX_VER: 3;
+  MAX_BCASTS: 12;
+  LOOKUPS: true;
+  LOOKUPS_TILE1: false;
+  CHECK_LIVENESS: true;
+
+  -- Rules decided while modelling
+  RULE_SYNC_NEW_NUMBER: true;
+  RULE_SYNC_CLEARS_QUEUE: true;
+  RULE_REISSUE_AT_INVALIDATION: true;
+  RULE_RESTART_AFTER_EPOCH: true;
+  RULE_HOLD: true;
+  RULE_QUERY_RECEIVED: true;
+  RULE_ALWAYS_ACCEPT: true;
+  RULE_CATCH_UP: true;
+
+type
+  Tile: 0..NUM_TILES-1;
+  Slot: 0..1;
+  Epoch: 0..EPOCH_MOD-1;
+  ReqNum: 0..NUM_MOD-1;
+  Ver: 0..MAX_VER;
+  Life: 0..TILE_RESET_BUDGET+SEQ_RESET_BUDGET;
+  Gen: 0..1;
+  FenceCount: 0..2;
+  ChanIdx: 0..CHAN_CAP-1;
+  LChanIdx: 0..LCHAN_CAP-1;
+
+  InvKind: enum {MsgReq, MsgBcast, MsgAck, MsgDone, MsgQuery, MsgQReply};
+
+  InvMsg: record
+    kind: InvKind;
+    slot: Slot;
+    num: ReqNum;
+    sync: boolean;
+    hold: boolean;
+    failed: boolean;
+    evalid: boolean;
+    epoch: Epoch;
+    recov: boolean;
+    noop: boolean;
+    ver: Ver;
+  end;
+
+  Chan: record
+    cnt: 0..CHAN_CAP;
+    m: array [ChanIdx] of InvMsg;
+  end;
+
+  LMsg: record
+    gen: Gen;
+    ie: Epoch;
+    f: Epoch;
+    ver: Ver;
+    life: Life;
+  end;
+
+  LChan: record
+    cnt: 0..LCHAN_CAP;
+    m: array [LChanIdx] of LMsg;
+  end;
+
+  CleanSt: enum {CleanIdle, CleanMarked, CleanProbed};
+  SlotSt: enum {SlotIdle, SlotWait};
+  MissSt: enum {MissIdle, MissWait};
+  MtqSt: enum {MtqIdle, MtqHeld, MtqWalk};
+  WalkSt: enum {WalkIdle, WalkRead, WalkDone, WalkRestart};
+  SeqSt: enum {SeqQuery, SeqIdle, SeqBcast, SeqHold};
+
+  SlotState: record
+    st: SlotSt;
+    num: ReqNum;
+    sync: boolean;
+    ver: Ver;
+  end;
+
+  MtqEntry: record
+    st: MtqSt;
+    gen: Gen;
+    ie: Epoch;
+    life: Life;
+  end;
+
+  TileState: record
+    evalid: boolean;
+    epoch: Epoch;
+    synced: boolean;
+    clean: CleanSt;
+    clean_epoch: Epoch;
+    clean_full: boolean;
+    clean_noop: boolean;
+    hold: boolean;
+    hold_epoch: Epoch;
+    l1_valid: boolean;
+    l1_ver: Ver;
+    miss: MissSt;
+    miss_gen: Gen;
+    miss_ie: Epoch;
+    miss_li: Epoch;
+    orphans: 0..2;
+    slot: array [Slot] of SlotState;
+    l2_valid: boolean;
+    l2_ver: Ver;
+    mtq: array [Tile] of MtqEntry;
+    walk: WalkSt;
+    walk_ep: Epoch;
+    walk_ver: Ver;
+    walk_nofill: boolean;
+    walk_mark: Epoch;
+    walk_restarts: 0..RESTART_LIMIT+3;
+    life: Life;
+    pend_v: boolean;
+    pend: InvMsg;
+    oack_v: boolean;
+    oack: InvMsg;
+    oreq_v: array [Slot] of boolean;
+    oreq: array [Slot] of InvMsg;
+    oqr_v: boolean;
+    oqr: InvMsg;
+  end;
+
+  QueueEntry: record
+    valid: boolean;
+    num: ReqNum;
+    sync: boolean;
+    ver: Ver;
+  end;
+
+  SeqState: record
+    st: SeqSt;
+    epoch: Epoch;
+    queue: array [Tile] of array [Slot] of QueueEntry;
+    act_tile: Tile;
+    act_slot: Slot;
+    act_num: ReqNum;
+    act_sync: boolean;
+    act_ver: Ver;
+    act_recov: boolean;
+    act_catchup: boolean;
+    catchup: boolean;
+    act_epoch: Epoch;
+    acked: array [Tile] of boolean;
+    retries: 0..SEQ_RETRIES;
+    hold_req: boolean;
+    hold_tile: Tile;
+    replied: array [Tile] of boolean;
+    q_valid: boolean;
+    q_max: Epoch;
+    q_retries: 0..QUERY_RETRIES;
+    obc_v: array [Tile] of boolean;
+    obc: array [Tile] of InvMsg;
+    odone_v: boolean;
+    odone_tile: Tile;
+    odone: InvMsg;
+    oq_v: array [Tile] of boolean;
+  end;
+
+var
+  tiles: array [Tile] of TileState;
+  seq: SeqState;
+  down: array [Tile] of Chan;
+  up: array [Tile] of Chan;
+  lreq: array [Tile] of LChan;
+  lrsp: array [Tile] of LChan;
+  mem_ver: Ver;
+  required: Ver;
+  losses: 0..LOSS_BUDGET;
+  early: 0..EARLY_BUDGET;
+  tile_resets: 0..TILE_RESET_BUDGET;
+  seq_resets: 0..SEQ_RESET_BUDGET;
+  bcasts: 0..MAX_BCASTS;
+  fences_left: array [Tile] of array [Slot] of FenceCount;
+
+-- Epoch arithmetic
+
+function Newer(a: Epoch; b: Epoch): boolean;
+var d: 0..EPOCH_MOD-1;
+begin
+  d := (a + EPOCH_MOD - b) % EPOCH_MOD;
+  return d != 0 & d < EPOCH_HALF;
+end;
+
+function Next(a: Epoch): Epoch;
+begin
+  return (a + 1) % EPOCH_MOD;
+end;
+
+function Latest(a: Epoch; b: Epoch): Epoch;
+begin
+  if Newer(b, a) then
+    return b;
+  endif;
+  return a;
+end;
+
+-- Channels
+
+procedure Push(var c: Chan; m: InvMsg);
+begin
+  assert c.cnt < CHAN_CAP "invalidation channel overflow";
+  c.m[c.cnt] := m;
+  c.cnt := c.cnt + 1;
+end;
+
+procedure Remove(var c: Chan; i: ChanIdx);
+begin
+  for j: ChanIdx do
+    if j >= i & j + 1 < c.cnt then
+      c.m[j] := c.m[j + 1];
+    endif;
+  endfor;
+  undefine c.m[c.cnt - 1];
+  c.cnt := c.cnt - 1;
+end;
+
+procedure LPush(var c: LChan; m: LMsg);
+begin
+  assert c.cnt < LCHAN_CAP "lookup channel overflow";
+  c.m[c.cnt] := m;
+  c.cnt := c.cnt + 1;
+end;
+
+procedure LPop(var c: LChan);
+begin
+  for j: LChanIdx do
+    if j + 1 < c.cnt then
+      c.m[j] := c.m[j + 1];
+    endif;
+  endfor;
+  undefine c.m[c.cnt - 1];
+  c.cnt := c.cnt - 1;
+end;
+
+-- Message builders
+
+function MkReq(s: Slot; n: ReqNum; sy: boolean; v: Ver): InvMsg;
+var m: InvMsg;
+begin
+  undefine m;
+  m.kind := MsgReq;
+  m.slot := s;
+  m.num := n;
+  m.sync := sy;
+  m.ver := v;
+  return m;
+end;
+
+function MkBcast(e: Epoch; rc: boolean; np: boolean): InvMsg;
+var m: InvMsg;
+begin
+  undefine m;
+  m.kind := MsgBcast;
+  m.epoch := e;
+  m.recov := rc;
+  m.noop := np;
+  return m;
+end;
+
+function MkAck(e: Epoch; h: boolean): InvMsg;
+var m: InvMsg;
+begin
+  undefine m;
+  m.kind := MsgAck;
+  m.epoch := e;
+  m.hold := h;
+  return m;
+end;
+
+function MkDone(s: Slot; n: ReqNum; sy: boolean; fl: boolean; v: Ver): InvMsg;
+var m: InvMsg;
+begin
+  undefine m;
+  m.kind := MsgDone;
+  m.slot := s;
+  m.num := n;
+  m.sync := sy;
+  m.failed := fl;
+  m.ver := v;
+  return m;
+end;
+
+function MkQuery(): InvMsg;
+var m: InvMsg;
+begin
+  undefine m;
+  m.kind := MsgQuery;
+  return m;
+end;
+
+function MkQReply(ev: boolean; e: Epoch): InvMsg;
+var m: InvMsg;
+begin
+  undefine m;
+  m.kind := MsgQReply;
+  m.evalid := ev;
+  if ev then
+    m.epoch := e;
+  endif;
+  return m;
+end;
+
+function MkLookup(g: Gen; ie: Epoch; lf: Life): LMsg;
+var m: LMsg;
+begin
+  undefine m;
+  m.gen := g;
+  m.ie := ie;
+  m.life := lf;
+  return m;
+end;
+
+function MkFill(g: Gen; ie: Epoch; f: Epoch; v: Ver; lf: Life): LMsg;
+var m: LMsg;
+begin
+  m.gen := g;
+  m.ie := ie;
+  m.f := f;
+  m.ver := v;
+  m.life := lf;
+  return m;
+end;
+
+-- Progress checks that enable a timeout without the early budget
+
+function ReqInFlight(t: Tile; s: Slot): boolean;
+begin
+  if exists i: ChanIdx do
+       i < up[t].cnt & up[t].m[i].kind = MsgReq & up[t].m[i].slot = s
+     endexists then
+    return true;
+  endif;
+  if exists i: ChanIdx do
+       i < down[t].cnt & down[t].m[i].kind = MsgDone & down[t].m[i].slot = s
+     endexists then
+    return true;
+  endif;
+  if seq.queue[t][s].valid | tiles[t].oreq_v[s] then
+    return true;
+  endif;
+  if seq.odone_v & seq.odone_tile = t & seq.odone.slot = s then
+    return true;
+  endif;
+  if (seq.st = SeqBcast) & !seq.act_recov & !seq.act_catchup & seq.act_tile = t &
+     seq.act_slot = s then
+    return true;
+  endif;
+  return false;
+end;
+
+function BcastInFlight(t: Tile): boolean;
+begin
+  if exists i: ChanIdx do
+       i < down[t].cnt & down[t].m[i].kind = MsgBcast & down[t].m[i].epoch = seq.act_epoch
+     endexists then
+    return true;
+  endif;
+  if exists i: ChanIdx do
+       i < up[t].cnt & up[t].m[i].kind = MsgAck & up[t].m[i].epoch = seq.act_epoch
+     endexists then
+    return true;
+  endif;
+  if tiles[t].clean != CleanIdle & tiles[t].clean_epoch = seq.act_epoch then
+    return true;
+  endif;
+  if seq.obc_v[t] then
+    return true;
+  endif;
+  if tiles[t].pend_v & tiles[t].pend.epoch = seq.act_epoch then
+    return true;
+  endif;
+  if tiles[t].oack_v & tiles[t].oack.epoch = seq.act_epoch then
+    return true;
+  endif;
+  return false;
+end;
+
+function ReleaseInFlight(t: Tile): boolean;
+begin
+  if tiles[t].hold | (tiles[t].oack_v & !tiles[t].oack.hold) then
+    return true;
+  endif;
+  return exists i: ChanIdx do
+    i < up[t].cnt & up[t].m[i].kind = MsgAck & !up[t].m[i].hold
+  endexists;
+end;
+
+function QueryInFlight(t: Tile): boolean;
+begin
+  if seq.oq_v[t] | tiles[t].oqr_v then
+    return true;
+  endif;
+  return exists i: ChanIdx do
+    (i < down[t].cnt & down[t].m[i].kind = MsgQuery) |
+    (i < up[t].cnt & up[t].m[i].kind = MsgQReply)
+  endexists;
+end;
+
+-- Tile helpers
+
+function Ready(t: Tile): boolean;
+begin
+  return tiles[t].evalid & tiles[t].synced;
+end;
+
+procedure SendAck(t: Tile; e: Epoch);
+begin
+  tiles[t].oack := MkAck(e, tiles[t].hold);
+  tiles[t].oack_v := true;
+end;
+
+procedure IssueMiss(t: Tile);
+begin
+  alias tl: tiles[t] do
+    if RULE_REISSUE_AT_INVALIDATION then
+      tl.miss_ie := Latest(tl.epoch, tl.miss_li);
+    else
+      tl.miss_ie := tl.epoch;
+    endif;
+    LPush(lreq[t], MkLookup(tl.miss_gen, tl.miss_ie, tl.life));
+  end;
+end;
+
+procedure StartClean(t: Tile; e: Epoch; full: boolean; noop: boolean);
+begin
+  alias tl: tiles[t] do
+    tl.clean := CleanMarked;
+    tl.clean_epoch := e;
+    tl.clean_full := full;
+    tl.clean_noop := noop;
+    if !noop | full then
+      -- Open the L1 window and mark misses
+      tl.l1_valid := false;
+      undefine tl.l1_ver;
+      if tl.miss = MissWait then
+        tl.miss_li := e;
+        if full then
+          -- Reissue a stale miss with the next generation
+          if tl.orphans < 2 then
+            tl.orphans := tl.orphans + 1;
+          else
+            error "orphan count";
+          endif;
+          tl.miss_gen := 1 - tl.miss_gen;
+          IssueMiss(t);
+        endif;
+      endif;
+
+      -- Mark walks and queued fills no-fill
+      if tl.walk = WalkRead | tl.walk = WalkDone then
+        tl.walk_nofill := true;
+        tl.walk_mark := e;
+        if RULE_HOLD & tl.walk_restarts >= RESTART_LIMIT then
+          tl.hold := true;
+          tl.hold_epoch := e;
+        endif;
+      elsif tl.walk = WalkRestart then
+        tl.walk_mark := e;
+      endif;
+    endif;
+  end;
+end;
+
+procedure ResetTile(t: Tile);
+begin
+  alias tl: tiles[t] do
+    undefine tl;
+    tl.evalid := false;
+    tl.synced := false;
+    tl.clean := CleanIdle;
+    tl.hold := false;
+    tl.l1_valid := false;
+    tl.miss := MissIdle;
+    tl.miss_gen := 0;
+    tl.orphans := 0;
+    for s: Slot do
+      tl.slot[s].st := SlotIdle;
+      tl.slot[s].num := 0;
+      tl.slot[s].sync := false;
+    endfor;
+    tl.l2_valid := false;
+    for r: Tile do
+      tl.mtq[r].st := MtqIdle;
+    endfor;
+    tl.walk := WalkIdle;
+    tl.walk_restarts := 0;
+    tl.pend_v := false;
+    tl.oack_v := false;
+    tl.oqr_v := false;
+    for s: Slot do
+      tl.oreq_v[s] := false;
+    endfor;
+  end;
+end;
+
+procedure SendSync(t: Tile);
+begin
+  alias sl: tiles[t].slot[0] do
+    sl.st := SlotWait;
+    sl.sync := true;
+    sl.num := (sl.num + 1) % NUM_MOD;
+    undefine sl.ver;
+    tiles[t].oreq[0] := MkReq(0, sl.num, true, 0);
+    tiles[t].oreq_v[0] := true;
+  end;
+end;
+
+-- Sequencer helpers
+
+procedure StartBcast(e: Epoch; recov: boolean; noop: boolean);
+begin
+  assert bcasts < MAX_BCASTS "broadcast budget too small for the epoch window";
+  bcasts := bcasts + 1;
+  seq.act_epoch := e;
+  seq.act_recov := recov;
+  seq.retries := 0;
+  seq.hold_req := false;
+  undefine seq.hold_tile;
+  for t: Tile do
+    seq.acked[t] := false;
+    seq.obc[t] := MkBcast(e, recov, noop);
+    seq.obc_v[t] := true;
+  endfor;
+  seq.st := SeqBcast;
+end;
+
+procedure FinishBcast(failed: boolean);
+begin
+  -- Follow a failed broadcast with one catch-up broadcast, which cleans nothing at
+  -- the tiles that are in step and is a gap at a tile that missed the failed one
+  if failed & RULE_CATCH_UP & !seq.act_catchup then
+    seq.catchup := true;
+  endif;
+  if !seq.act_recov & !seq.act_catchup then
+    seq.odone := MkDone(seq.act_slot, seq.act_num, seq.act_sync, failed, seq.act_ver);
+    seq.odone_tile := seq.act_tile;
+    seq.odone_v := true;
+  endif;
+  if seq.hold_req & !failed then
+    seq.st := SeqHold;
+  else
+    seq.st := SeqIdle;
+    undefine seq.hold_tile;
+  endif;
+  seq.hold_req := false;
+  undefine seq.act_tile;
+  undefine seq.act_slot;
+  undefine seq.act_num;
+  undefine seq.act_sync;
+  undefine seq.act_ver;
+  undefine seq.act_recov;
+  undefine seq.act_catchup;
+  undefine seq.act_epoch;
+  for t: Tile do
+    undefine seq.acked[t];
+    seq.obc_v[t] := false;
+    undefine seq.obc[t];
+  endfor;
+  undefine seq.retries;
+end;
+
+procedure ResetSeq();
+begin
+  undefine seq;
+  seq.st := SeqQuery;
+  seq.odone_v := false;
+  seq.catchup := false;
+  for t: Tile do
+    seq.obc_v[t] := false;
+    for s: Slot do
+      seq.queue[t][s].valid := false;
+    endfor;
+    seq.replied[t] := false;
+    seq.oq_v[t] := true;
+  endfor;
+  seq.q_valid := false;
+  seq.q_retries := 0;
+end;
+
+procedure FinishQuery();
+begin
+  -- Without any valid reply the flush starts from an arbitrary epoch
+  if seq.q_valid then
+    seq.epoch := Next(seq.q_max);
+  else
+    seq.epoch := EPOCH_START;
+  endif;
+  undefine seq.replied;
+  undefine seq.q_valid;
+  undefine seq.q_max;
+  undefine seq.q_retries;
+  seq.act_sync := false;
+  seq.act_catchup := false;
+  StartBcast(seq.epoch, true, false);
+end;
+
+startstate
+begin
+  for t: Tile do
+    ResetTile(t);
+    tiles[t].evalid := true;
+    tiles[t].epoch := EPOCH_START;
+    tiles[t].synced := true;
+    tiles[t].life := 0;
+    undefine lreq[t];
+    lreq[t].cnt := 0;
+    undefine lrsp[t];
+    lrsp[t].cnt := 0;
+    undefine down[t];
+    down[t].cnt := 0;
+    undefine up[t];
+    up[t].cnt := 0;
+  endfor;
+  fences_left[0][0] := FENCES_TILE0;
+  fences_left[0][1] := 0;
+  fences_left[1][0] := FENCES_TILE1;
+  fences_left[1][1] := INBOUND_TILE1;
+  undefine seq;
+  seq.st := SeqIdle;
+  seq.epoch := EPOCH_START;
+  seq.odone_v := false;
+  seq.catchup := false;
+  for t: Tile do
+    seq.obc_v[t] := false;
+    seq.oq_v[t] := false;
+    for s: Slot do
+      seq.queue[t][s].valid := false;
+    endfor;
+  endfor;
+  mem_ver := 0;
+  required := 0;
+  losses := 0;
+  early := 0;
+  tile_resets := 0;
+  seq_resets := 0;
+  bcasts := 0;
+end;
+
+-- Originators
+
+ruleset t: Tile; s: Slot do
+  rule "fence issued"
+    tiles[t].slot[s].st = SlotIdle & fences_left[t][s] > 0 & Ready(t) &
+    mem_ver < MAX_VER
+  ==>
+  begin
+    alias sl: tiles[t].slot[s] do
+      mem_ver := mem_ver + 1;
+      fences_left[t][s] := fences_left[t][s] - 1;
+      sl.st := SlotWait;
+      sl.sync := false;
+      sl.ver := mem_ver;
+      sl.num := (sl.num + 1) % NUM_MOD;
+      tiles[t].oreq[s] := MkReq(s, sl.num, false, sl.ver);
+      tiles[t].oreq_v[s] := true;
+    end;
+  end;
+
+  rule "request timeout"
+    tiles[t].slot[s].st = SlotWait &
+    (early < EARLY_BUDGET | !ReqInFlight(t, s))
+  ==>
+  begin
+    if ReqInFlight(t, s) then
+      early := early + 1;
+    endif;
+    alias sl: tiles[t].slot[s] do
+      if sl.sync & RULE_SYNC_NEW_NUMBER then
+        SendSync(t);
+      else
+        tiles[t].oreq[s] := MkReq(s, sl.num, sl.sync, sl.sync ? 0 : sl.ver);
+        tiles[t].oreq_v[s] := true;
+      endif;
+    end;
+  end;
+endruleset;
+
+-- Messages reaching a tile from the sequencer
+
+procedure TakeBcast(t: Tile; m: InvMsg);
+begin
+    alias tl: tiles[t] do
+      if !tl.evalid | m.recov then
+        StartClean(t, m.epoch, true, m.noop);
+      elsif m.epoch = Next(tl.epoch) then
+        StartClean(t, m.epoch, false, m.noop);
+      elsif Newer(m.epoch, tl.epoch) then
+        StartClean(t, m.epoch, true, m.noop);
+      else
+        -- Duplicate of an epoch already cleaned
+        SendAck(t, m.epoch);
+      endif;
+    end;
+end;
+
+
+ruleset t: Tile do
+  rule "tile takes broadcast"
+    down[t].cnt > 0 & down[t].m[0].kind = MsgBcast &
+    (RULE_ALWAYS_ACCEPT | (!tiles[t].oack_v & tiles[t].clean = CleanIdle & !tiles[t].pend_v))
+  ==>
+  var m: InvMsg;
+  begin
+    m := down[t].m[0];
+    Remove(down[t], 0);
+    alias tl: tiles[t] do
+      if tl.clean = CleanIdle then
+        TakeBcast(t, m);
+      elsif m.recov | m.epoch != tl.clean_epoch then
+        -- Keep the newest broadcast until cleaning ends
+        tl.pend := m;
+        tl.pend_v := true;
+      endif;
+    end;
+  end;
+
+  rule "tile starts pending broadcast"
+    tiles[t].pend_v & tiles[t].clean = CleanIdle
+  ==>
+  var m: InvMsg;
+  begin
+    m := tiles[t].pend;
+    tiles[t].pend_v := false;
+    undefine tiles[t].pend;
+    TakeBcast(t, m);
+  end;
+
+  rule "tile injects acknowledgement"
+    tiles[t].oack_v & up[t].cnt < CHAN_CAP
+  ==>
+  begin
+    Push(up[t], tiles[t].oack);
+    tiles[t].oack_v := false;
+    undefine tiles[t].oack;
+  end;
+
+  rule "tile injects query reply"
+    tiles[t].oqr_v & up[t].cnt < CHAN_CAP
+  ==>
+  begin
+    Push(up[t], tiles[t].oqr);
+    tiles[t].oqr_v := false;
+    undefine tiles[t].oqr;
+  end;
+
+  rule "sequencer injects broadcast"
+    seq.obc_v[t] & down[t].cnt < CHAN_CAP
+  ==>
+  begin
+    Push(down[t], seq.obc[t]);
+    seq.obc_v[t] := false;
+    undefine seq.obc[t];
+  end;
+
+  rule "sequencer injects query"
+    seq.oq_v[t] & down[t].cnt < CHAN_CAP
+  ==>
+  begin
+    Push(down[t], MkQuery());
+    seq.oq_v[t] := false;
+  end;
+endruleset;
+
+ruleset t: Tile; s: Slot do
+  rule "tile injects request"
+    tiles[t].oreq_v[s] & up[t].cnt < CHAN_CAP
+  ==>
+  begin
+    Push(up[t], tiles[t].oreq[s]);
+    tiles[t].oreq_v[s] := false;
+    undefine tiles[t].oreq[s];
+  end;
+endruleset;
+
+rule "sequencer injects done"
+  seq.odone_v & down[seq.odone_tile].cnt < CHAN_CAP
+==>
+begin
+  Push(down[seq.odone_tile], seq.odone);
+  seq.odone_v := false;
+  undefine seq.odone;
+  undefine seq.odone_tile;
+end;
+
+ruleset t: Tile do
+
+  rule "tile takes done"
+    down[t].cnt > 0 & down[t].m[0].kind = MsgDone &
+    (RULE_ALWAYS_ACCEPT | !tiles[t].oreq_v[0])
+  ==>
+  var m: InvMsg;
+  begin
+    m := down[t].m[0];
+    Remove(down[t], 0);
+    alias sl: tiles[t].slot[m.slot] do
+      if sl.st = SlotWait & sl.num = m.num & sl.sync = m.sync &
+         (tiles[t].synced | m.sync) then
+        if m.sync then
+          if (tiles[t].evalid | tiles[t].clean != CleanIdle | tiles[t].pend_v) & !m.failed then
+            tiles[t].synced := true;
+            sl.st := SlotIdle;
+          else
+            SendSync(t);
+          endif;
+        else
+          assert m.ver = sl.ver "done completed a request that it was not sent for";
+          sl.st := SlotIdle;
+          if !m.failed & m.ver > required then
+            required := m.ver;
+          endif;
+        endif;
+      endif;
+    end;
+  end;
+
+  rule "tile takes query"
+    down[t].cnt > 0 & down[t].m[0].kind = MsgQuery
+  ==>
+  begin
+    Remove(down[t], 0);
+    alias tl: tiles[t] do
+      if RULE_QUERY_RECEIVED & tl.pend_v then
+        tl.oqr := MkQReply(true, tl.pend.epoch);
+      elsif RULE_QUERY_RECEIVED & tl.clean != CleanIdle then
+        tl.oqr := MkQReply(true, tl.clean_epoch);
+      else
+        tl.oqr := MkQReply(tl.evalid, tl.epoch);
+      endif;
+      tl.oqr_v := true;
+    end;
+  end;
+
+  rule "unexpected message at tile"
+    down[t].cnt > 0 & (down[t].m[0].kind = MsgReq | down[t].m[0].kind = MsgAck |
+                       down[t].m[0].kind = MsgQReply)
+  ==>
+  begin
+    error "tile received a message that only the sequencer takes";
+  end;
+endruleset;
+
+-- Cleaning steps at a tile
+
+ruleset t: Tile do
+  rule "slice probe retires"
+    tiles[t].clean = CleanMarked
+  ==>
+  begin
+    alias tl: tiles[t] do
+      if !tl.clean_noop | tl.clean_full then
+        tl.l2_valid := false;
+        undefine tl.l2_ver;
+      endif;
+      tl.clean := CleanProbed;
+    end;
+  end;
+
+  rule "epoch advances and tile acknowledges"
+    tiles[t].clean = CleanProbed & (RULE_ALWAYS_ACCEPT | !tiles[t].oack_v)
+  ==>
+  begin
+    alias tl: tiles[t] do
+      tl.epoch := tl.clean_epoch;
+      tl.evalid := true;
+      tl.clean := CleanIdle;
+      undefine tl.clean_epoch;
+      undefine tl.clean_full;
+      undefine tl.clean_noop;
+      SendAck(t, tl.epoch);
+    end;
+  end;
+endruleset;
+
+-- L1 lookups and fills
+
+ruleset t: Tile do
+  rule "lookup misses"
+    LOOKUPS & (t = 0 | LOOKUPS_TILE1) & Ready(t) & !tiles[t].l1_valid & tiles[t].miss = MissIdle &
+    lreq[t].cnt < LCHAN_CAP
+  ==>
+  begin
+    alias tl: tiles[t] do
+      tl.miss := MissWait;
+      if tl.clean != CleanIdle & (!tl.clean_noop | tl.clean_full) then
+        tl.miss_li := tl.clean_epoch;
+      else
+        tl.miss_li := tl.epoch;
+      endif;
+      IssueMiss(t);
+    end;
+  end;
+
+  rule "fill reaches L1"
+    lrsp[t].cnt > 0 & lreq[t].cnt < LCHAN_CAP
+  ==>
+  var m: LMsg;
+  begin
+    m := lrsp[t].m[0];
+    LPop(lrsp[t]);
+    alias tl: tiles[t] do
+      if m.life != tl.life then
+        -- Response to a request from before this tile's reset
+      elsif tl.miss != MissWait | m.gen != tl.miss_gen | m.ie != tl.miss_ie then
+        if tl.orphans > 0 then
+          tl.orphans := tl.orphans - 1;
+        else
+          error "response that no miss is waiting for";
+        endif;
+      elsif Newer(tl.miss_ie, m.f) | Newer(tl.miss_li, m.f) then
+        tl.miss_gen := 1 - tl.miss_gen;
+        IssueMiss(t);
+      else
+        tl.miss := MissIdle;
+        undefine tl.miss_ie;
+        undefine tl.miss_li;
+        tl.l1_valid := true;
+        tl.l1_ver := m.ver;
+      endif;
+    end;
+  end;
+endruleset;
+
+function MissInFlight(t: Tile): boolean;
+begin
+  alias tl: tiles[t] do
+    if exists i: LChanIdx do
+         (i < lreq[t].cnt & lreq[t].m[i].life = tl.life) |
+         (i < lrsp[t].cnt & lrsp[t].m[i].life = tl.life)
+       endexists then
+      return true;
+    endif;
+    return tiles[HOME].mtq[t].st != MtqIdle & tiles[HOME].mtq[t].life = tl.life;
+  end;
+end;
+
+ruleset t: Tile do
+  rule "miss timeout reissues"
+    tiles[t].miss = MissWait & !MissInFlight(t) & lreq[t].cnt < LCHAN_CAP
+  ==>
+  begin
+    tiles[t].miss_gen := 1 - tiles[t].miss_gen;
+    IssueMiss(t);
+  end;
+endruleset;
+
+-- Home slice and walker
+
+procedure Answer(h: Tile; r: Tile; ver: Ver; f: Epoch);
+begin
+  alias q: tiles[h].mtq[r] do
+    LPush(lrsp[r], MkFill(q.gen, q.ie, f, ver, q.life));
+    q.st := MtqIdle;
+    undefine q.gen;
+    undefine q.ie;
+    undefine q.life;
+  end;
+end;
+
+procedure Serve(h: Tile; r: Tile);
+begin
+  alias tl: tiles[h] do
+    if tl.l2_valid then
+      Answer(h, r, tl.l2_ver, tl.epoch);
+    else
+      tl.mtq[r].st := MtqWalk;
+    endif;
+  end;
+end;
+
+ruleset r: Tile do
+  rule "slice takes request"
+    lreq[r].cnt > 0 & tiles[HOME].evalid & lrsp[r].cnt < LCHAN_CAP
+  ==>
+  var m: LMsg;
+  begin
+    m := lreq[r].m[0];
+    LPop(lreq[r]);
+    alias q: tiles[HOME].mtq[r] do
+      if q.st != MtqIdle & q.life = m.life & m.life = tiles[r].life & tiles[r].orphans = 0 then
+        error "second request from one miss while the first is outstanding";
+      endif;
+      q.gen := m.gen;
+      q.ie := m.ie;
+      q.life := m.life;
+      if Newer(m.ie, tiles[HOME].epoch) then
+        q.st := MtqHeld;
+      else
+        Serve(HOME, r);
+      endif;
+    end;
+  end;
+
+  rule "held request replays"
+    tiles[HOME].mtq[r].st = MtqHeld & tiles[HOME].evalid &
+    !Newer(tiles[HOME].mtq[r].ie, tiles[HOME].epoch) & lrsp[r].cnt < LCHAN_CAP
+  ==>
+  begin
+    Serve(HOME, r);
+  end;
+
+  rule "walk starts"
+    tiles[HOME].mtq[r].st = MtqWalk & tiles[HOME].walk = WalkIdle & tiles[HOME].evalid
+  ==>
+  begin
+    alias tl: tiles[HOME] do
+      tl.walk := WalkRead;
+      tl.walk_ep := tl.epoch;
+      tl.walk_nofill := false;
+      undefine tl.walk_mark;
+    end;
+  end;
+endruleset;
+
+rule "walk read returns"
+  tiles[HOME].walk = WalkRead
+==>
+begin
+  alias tl: tiles[HOME] do
+    if tl.walk_nofill then
+      tl.walk := WalkRestart;
+      if tl.walk_restarts < RESTART_LIMIT + 3 then
+        tl.walk_restarts := tl.walk_restarts + 1;
+      endif;
+      undefine tl.walk_ver;
+    else
+      tl.walk_ver := mem_ver;
+      tl.walk := WalkDone;
+    endif;
+  end;
+end;
+
+rule "queued fill marked no-fill abandons"
+  tiles[HOME].walk = WalkDone & tiles[HOME].walk_nofill
+==>
+begin
+  alias tl: tiles[HOME] do
+    tl.walk := WalkRestart;
+    if tl.walk_restarts < RESTART_LIMIT + 3 then
+      tl.walk_restarts := tl.walk_restarts + 1;
+    endif;
+    undefine tl.walk_ver;
+  end;
+end;
+
+rule "walk restarts from the root"
+  tiles[HOME].walk = WalkRestart &
+  (!RULE_RESTART_AFTER_EPOCH | !Newer(tiles[HOME].walk_mark, tiles[HOME].epoch))
+==>
+begin
+  alias tl: tiles[HOME] do
+    tl.walk := WalkRead;
+    tl.walk_ep := tl.epoch;
+    tl.walk_nofill := false;
+    undefine tl.walk_mark;
+  end;
+end;
+
+rule "walk fills and answers"
+  tiles[HOME].walk = WalkDone & !tiles[HOME].walk_nofill &
+  (forall r: Tile do lrsp[r].cnt < LCHAN_CAP endforall)
+==>
+begin
+  alias tl: tiles[HOME] do
+    tl.l2_valid := true;
+    tl.l2_ver := tl.walk_ver;
+    for r: Tile do
+      if tl.mtq[r].st = MtqWalk & !Newer(tl.mtq[r].ie, tl.walk_ep) then
+        Answer(HOME, r, tl.walk_ver, tl.walk_ep);
+      endif;
+    endfor;
+    tl.walk := WalkIdle;
+    tl.walk_restarts := 0;
+    undefine tl.walk_ep;
+    undefine tl.walk_ver;
+    undefine tl.walk_nofill;
+    if tl.hold then
+      -- Release the sequencer
+      tl.hold := false;
+      tl.oack := MkAck(tl.hold_epoch, false);
+      tl.oack_v := true;
+      undefine tl.hold_epoch;
+    endif;
+  end;
+end;
+
+-- Sequencer
+
+ruleset t: Tile; s: Slot do
+  rule "sequencer starts broadcast"
+    seq.st = SeqIdle & seq.queue[t][s].valid & !seq.odone_v & !seq.catchup
+  ==>
+  begin
+    seq.act_catchup := false;
+    seq.act_tile := t;
+    seq.act_slot := s;
+    seq.act_num := seq.queue[t][s].num;
+    seq.act_sync := seq.queue[t][s].sync;
+    seq.act_ver := seq.queue[t][s].ver;
+    seq.queue[t][s].valid := false;
+    undefine seq.queue[t][s].num;
+    undefine seq.queue[t][s].sync;
+    undefine seq.queue[t][s].ver;
+    seq.epoch := Next(seq.epoch);
+    StartBcast(seq.epoch, false, seq.act_sync);
+  end;
+endruleset;
+
+rule "sequencer starts catch-up broadcast"
+  seq.st = SeqIdle & seq.catchup & !seq.odone_v
+==>
+begin
+  seq.catchup := false;
+  seq.act_catchup := true;
+  seq.act_sync := true;
+  seq.act_recov := false;
+  seq.epoch := Next(seq.epoch);
+  StartBcast(seq.epoch, false, true);
+end;
+
+ruleset t: Tile do
+  rule "sequencer takes request"
+    up[t].cnt > 0 & up[t].m[0].kind = MsgReq
+  ==>
+  var m: InvMsg;
+  begin
+    m := up[t].m[0];
+    Remove(up[t], 0);
+    if m.sync & RULE_SYNC_CLEARS_QUEUE then
+      for s: Slot do
+        seq.queue[t][s].valid := false;
+        undefine seq.queue[t][s].num;
+        undefine seq.queue[t][s].sync;
+        undefine seq.queue[t][s].ver;
+      endfor;
+    endif;
+    seq.queue[t][m.slot].valid := true;
+    seq.queue[t][m.slot].num := m.num;
+    seq.queue[t][m.slot].sync := m.sync;
+    seq.queue[t][m.slot].ver := m.ver;
+  end;
+
+  rule "sequencer takes acknowledgement"
+    up[t].cnt > 0 & up[t].m[0].kind = MsgAck &
+    (RULE_ALWAYS_ACCEPT | !seq.odone_v)
+  ==>
+  var m: InvMsg;
+  begin
+    m := up[t].m[0];
+    Remove(up[t], 0);
+    if seq.st = SeqBcast & m.epoch = seq.act_epoch then
+      seq.acked[t] := true;
+      if m.hold then
+        seq.hold_req := true;
+        seq.hold_tile := t;
+      elsif seq.hold_req & seq.hold_tile = t then
+        seq.hold_req := false;
+        undefine seq.hold_tile;
+      endif;
+      if forall u: Tile do seq.acked[u] endforall then
+        FinishBcast(false);
+      endif;
+    elsif seq.st = SeqHold & seq.hold_tile = t & !m.hold then
+      seq.st := SeqIdle;
+      undefine seq.hold_tile;
+    endif;
+  end;
+
+  rule "sequencer takes query reply"
+    up[t].cnt > 0 & up[t].m[0].kind = MsgQReply
+  ==>
+  var m: InvMsg;
+  begin
+    m := up[t].m[0];
+    Remove(up[t], 0);
+    if seq.st = SeqQuery then
+      seq.replied[t] := true;
+      if m.evalid then
+        if !seq.q_valid then
+          seq.q_valid := true;
+          seq.q_max := m.epoch;
+        else
+          seq.q_max := Latest(seq.q_max, m.epoch);
+        endif;
+      endif;
+      if forall u: Tile do seq.replied[u] endforall then
+        FinishQuery();
+      endif;
+    endif;
+  end;
+
+  rule "unexpected message at sequencer"
+    up[t].cnt > 0 & (up[t].m[0].kind = MsgBcast | up[t].m[0].kind = MsgDone |
+                     up[t].m[0].kind = MsgQuery)
+  ==>
+  begin
+    error "sequencer received a message that only a tile takes";
+  end;
+endruleset;
+
+rule "broadcast timeout"
+  seq.st = SeqBcast &
+  (early < EARLY_BUDGET | exists u: Tile do !seq.acked[u] & !BcastInFlight(u) endexists)
+==>
+begin
+  if !exists u: Tile do !seq.acked[u] & !BcastInFlight(u) endexists then
+    early := early + 1;
+  endif;
+  if seq.retries = SEQ_RETRIES then
+    -- Fatal record names the missing tiles
+    FinishBcast(true);
+  else
+    seq.retries := seq.retries + 1;
+    for u: Tile do
+      if !seq.acked[u] then
+        seq.obc[u] := MkBcast(seq.act_epoch, seq.act_recov, !seq.act_recov & seq.act_sync);
+        seq.obc_v[u] := true;
+      endif;
+    endfor;
+  endif;
+end;
+
+rule "hold timeout"
+  seq.st = SeqHold & !ReleaseInFlight(seq.hold_tile)
+==>
+begin
+  seq.st := SeqIdle;
+  undefine seq.hold_tile;
+end;
+
+rule "query timeout"
+  seq.st = SeqQuery &
+  (early < EARLY_BUDGET | exists u: Tile do !seq.replied[u] & !QueryInFlight(u) endexists)
+==>
+begin
+  if !exists u: Tile do !seq.replied[u] & !QueryInFlight(u) endexists then
+    early := early + 1;
+  endif;
+  if seq.q_retries = QUERY_RETRIES then
+    FinishQuery();
+  else
+    seq.q_retries := seq.q_retries + 1;
+    for u: Tile do
+      if !seq.replied[u] then
+        seq.oq_v[u] := true;
+      endif;
+    endfor;
+  endif;
+end;
+
+-- Faults
+
+ruleset t: Tile; i: ChanIdx do
+  rule "ring drops a flit to a tile"
+    t != 0 & losses < LOSS_BUDGET & i < down[t].cnt
+  ==>
+  begin
+    losses := losses + 1;
+    Remove(down[t], i);
+  end;
+
+  rule "ring drops a flit to the sequencer"
+    t != 0 & losses < LOSS_BUDGET & i < up[t].cnt
+  ==>
+  begin
+    losses := losses + 1;
+    Remove(up[t], i);
+  end;
+endruleset;
+
+rule "tile 1 resets"
+  tile_resets < TILE_RESET_BUDGET
+==>
+begin
+  tile_resets := tile_resets + 1;
+  ResetTile(1);
+  tiles[1].life := tile_resets + seq_resets;
+  undefine lreq[1];
+  lreq[1].cnt := 0;
+  undefine lrsp[1];
+  lrsp[1].cnt := 0;
+  SendSync(1);
+end;
+
+rule "sequencer tile resets"
+  seq_resets < SEQ_RESET_BUDGET
+==>
+begin
+  seq_resets := seq_resets + 1;
+  ResetTile(0);
+  tiles[0].life := tile_resets + seq_resets;
+  tiles[0].synced := true;
+  undefine lreq[0];
+  lreq[0].cnt := 0;
+  undefine lrsp[0];
+  lrsp[0].cnt := 0;
+  undefine down[0];
+  down[0].cnt := 0;
+  undefine up[0];
+  up[0].cnt := 0;
+  ResetSeq();
+end;
+
+-- Quiescence keeps a finished run from reading as a deadlock
+
+rule "quiescent"
+  seq.st = SeqIdle & !seq.catchup &
+  (forall t: Tile do
+     tiles[t].slot[0].st = SlotIdle & tiles[t].slot[1].st = SlotIdle &
+     tiles[t].miss = MissIdle & down[t].cnt = 0 & up[t].cnt = 0 &
+     lreq[t].cnt = 0 & lrsp[t].cnt = 0 & tiles[t].clean = CleanIdle &
+     !tiles[t].pend_v & !tiles[t].oack_v & !tiles[t].oqr_v &
+     !tiles[t].oreq_v[0] & !tiles[t].oreq_v[1] & !seq.obc_v[t] & !seq.oq_v[t] &
+     tiles[t].walk = WalkIdle & tiles[HOME].mtq[t].st = MtqIdle
+   endforall) &
+  !seq.odone_v
+==>
+begin
+end;
+
+-- Properties
+
+invariant "no invalidated translation after a completed shootdown"
+  forall t: Tile do
+    tiles[t].l1_valid -> tiles[t].l1_ver >= required
+  endforall;
+
+invariant "walk restarts stay within the hold bound"
+  seq_resets = 0 ->
+  forall t: Tile do
+    tiles[t].walk_restarts <= RESTART_LIMIT + 1
+  endforall;
+
+liveness "every slot and miss completes"
+  !CHECK_LIVENESS |
+  seq.st = SeqIdle & !seq.catchup &
+  forall t: Tile do
+    tiles[t].slot[0].st = SlotIdle & tiles[t].slot[1].st = SlotIdle &
+    tiles[t].miss = MissIdle
+  endforall;

@@ -1,0 +1,1078 @@
+// Shootdown engine unit testbench
+
+module wren_sdn_tb
+  import wren_pkg::*;
+#(
+    parameter int unsigned NumTiles = 4
+);
+
+  localparam int unsigned HopCycles = 2;
+  localparam int unsigned Timeout = 32 * NumTiles;
+  localparam int unsigned Retries = 2;
+
+  function automatic wren_cfg_t tb_cfg();
+    wren_cfg_t cfg;
+    cfg = WrenCfgDefault;
+    cfg.num_tiles = NumTiles;
+    return cfg;
+  endfunction
+
+  localparam wren_cfg_t Cfg = tb_cfg();
+
+  // Clock, resets and strap
+  logic clk;
+  logic [NumTiles-1:0] rst_n;
+  wren_ctrl_t ctrl;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Per-tile signals
+  logic fence_valid[NumTiles];
+  logic fence_ready[NumTiles];
+  wren_fence_req_t fence_req[NumTiles];
+  logic fence_rsp_valid[NumTiles];
+  logic fence_rsp_ready[NumTiles];
+  wren_fence_rsp_t fence_rsp[NumTiles];
+  logic cmd_valid[NumTiles];
+  logic cmd_ready[NumTiles];
+  wren_fence_req_t cmd_req[NumTiles];
+  logic cmd_rsp_valid[NumTiles];
+  logic cmd_rsp_ready[NumTiles];
+  wren_fence_rsp_t cmd_rsp[NumTiles];
+  logic cluster_out_valid[NumTiles];
+  logic cluster_out_ready[NumTiles];
+  wren_fence_req_t cluster_out[NumTiles];
+  logic cluster_out_ack[NumTiles];
+  logic cluster_in_valid[NumTiles];
+  logic cluster_in_ready[NumTiles];
+  wren_fence_req_t cluster_in[NumTiles];
+  logic cluster_in_ack[NumTiles];
+  logic inv_tx_valid[NumTiles];
+  logic inv_tx_ready[NumTiles];
+  wren_inv_msg_t inv_tx[NumTiles];
+  logic inv_rx_valid[NumTiles];
+  wren_inv_msg_t inv_rx[NumTiles];
+  logic [EpochWidth-1:0] epoch[NumTiles];
+  logic epoch_valid[NumTiles];
+  logic accept[NumTiles];
+  logic l1i_clean_valid[NumTiles];
+  logic l1d_clean_valid[NumTiles];
+  logic l1_clean_start[NumTiles];
+  wren_l1_clean_t l1_clean[NumTiles];
+  logic l2_clean_valid[NumTiles];
+  logic l2_clean_ready[NumTiles];
+  wren_l2_clean_t l2_clean[NumTiles];
+  logic l2_clean_done[NumTiles];
+  logic pwc_inv_valid[NumTiles];
+  wren_inv_op_t pwc_inv[NumTiles];
+  logic pwc_inv_done[NumTiles];
+  logic mark_valid[NumTiles];
+  wren_inv_op_t mark[NumTiles];
+  logic mark_done[NumTiles];
+  logic walk_hold[NumTiles];
+  wren_err_t err_retry[NumTiles];
+  wren_err_t err_fatal[NumTiles];
+  wren_err_t err_unexpected[NumTiles];
+  logic shootdown_event[NumTiles];
+  logic retransmit_event[NumTiles];
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_tile
+    wren_sdn #(
+        .Cfg(Cfg)
+    ) u_sdn (
+        .clk_i              (clk),
+        .rst_ni             (rst_n[tile]),
+        .tile_id_i          (TileWidth'(tile)),
+        .fence_valid_i      (fence_valid[tile]),
+        .fence_ready_o      (fence_ready[tile]),
+        .fence_i            (fence_req[tile]),
+        .fence_rsp_valid_o  (fence_rsp_valid[tile]),
+        .fence_rsp_ready_i  (fence_rsp_ready[tile]),
+        .fence_rsp_o        (fence_rsp[tile]),
+        .cmd_valid_i        (cmd_valid[tile]),
+        .cmd_ready_o        (cmd_ready[tile]),
+        .cmd_i              (cmd_req[tile]),
+        .cmd_rsp_valid_o    (cmd_rsp_valid[tile]),
+        .cmd_rsp_ready_i    (cmd_rsp_ready[tile]),
+        .cmd_rsp_o          (cmd_rsp[tile]),
+        .cluster_out_valid_o(cluster_out_valid[tile]),
+        .cluster_out_ready_i(cluster_out_ready[tile]),
+        .cluster_out_o      (cluster_out[tile]),
+        .cluster_out_ack_i  (cluster_out_ack[tile]),
+        .cluster_in_valid_i (cluster_in_valid[tile]),
+        .cluster_in_ready_o (cluster_in_ready[tile]),
+        .cluster_in_i       (cluster_in[tile]),
+        .cluster_in_ack_o   (cluster_in_ack[tile]),
+        .inv_tx_valid_o     (inv_tx_valid[tile]),
+        .inv_tx_ready_i     (inv_tx_ready[tile]),
+        .inv_tx_o           (inv_tx[tile]),
+        .inv_rx_valid_i     (inv_rx_valid[tile]),
+        .inv_rx_i           (inv_rx[tile]),
+        .epoch_o            (epoch[tile]),
+        .epoch_valid_o      (epoch_valid[tile]),
+        .accept_o           (accept[tile]),
+        .l1i_clean_valid_o  (l1i_clean_valid[tile]),
+        .l1d_clean_valid_o  (l1d_clean_valid[tile]),
+        .l1_clean_start_o   (l1_clean_start[tile]),
+        .l1_clean_o         (l1_clean[tile]),
+        .l2_clean_valid_o   (l2_clean_valid[tile]),
+        .l2_clean_ready_i   (l2_clean_ready[tile]),
+        .l2_clean_o         (l2_clean[tile]),
+        .l2_clean_done_i    (l2_clean_done[tile]),
+        .pwc_inv_valid_o    (pwc_inv_valid[tile]),
+        .pwc_inv_o          (pwc_inv[tile]),
+        .pwc_inv_done_i     (pwc_inv_done[tile]),
+        .mark_valid_o       (mark_valid[tile]),
+        .mark_o             (mark[tile]),
+        .mark_done_i        (mark_done[tile]),
+        .walk_hold_i        (walk_hold[tile]),
+        .ctrl_i             (ctrl),
+        .err_retry_o        (err_retry[tile]),
+        .err_fatal_o        (err_fatal[tile]),
+        .err_unexpected_o   (err_unexpected[tile]),
+        .shootdown_event_o  (shootdown_event[tile]),
+        .retransmit_event_o (retransmit_event[tile])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Bookkeeping
+  int unsigned passed;
+  int unsigned failed;
+  longint unsigned cycle;
+  string test_name;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL [%s] cycle %0d: %s", test_name, cycle, what);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Ring model: per-destination delivery in order, with delays, stalls and loss
+
+  typedef struct {
+    wren_inv_msg_t   msg;
+    longint unsigned due;
+  } flight_t;
+
+  typedef struct {
+    wren_inv_msg_e msg;
+    int src;
+    int dst;
+    int count;
+  } drop_rule_t;
+
+  flight_t flights[NumTiles][$];
+  longint unsigned last_due[NumTiles];
+  drop_rule_t drop_rules[$];
+  int unsigned loss_percent;
+  int unsigned stall_percent;
+  int unsigned delay_max;
+  bit tile_stuck[NumTiles];
+  bit fabric_silent[NumTiles];
+  int unsigned dropped_flits;
+
+  function automatic bit take_drop(wren_inv_msg_t msg, int dst);
+    foreach (drop_rules[index]) begin
+      if ((drop_rules[index].msg == msg.msg) && (drop_rules[index].src == int'(msg.src)) &&
+          ((drop_rules[index].dst < 0) || (drop_rules[index].dst == dst)) &&
+          (drop_rules[index].count > 0)) begin
+        drop_rules[index].count--;
+        return 1'b1;
+      end
+    end
+    return ($urandom_range(99) < loss_percent);
+  endfunction
+
+  task automatic send_flit(wren_inv_msg_t msg, int dst);
+    int hops;
+    longint unsigned due;
+    if (take_drop(msg, dst) || !rst_n[dst]) begin
+      dropped_flits++;
+      return;
+    end
+    hops = (dst - int'(msg.src) + NumTiles) % NumTiles;
+    due  = cycle + longint'(hops * HopCycles) + longint'($urandom_range(delay_max));
+    if (due <= last_due[dst]) begin
+      due = last_due[dst] + 1;
+    end
+    last_due[dst] = due;
+    flights[dst].push_back('{msg: msg, due: due});
+  endtask
+
+  // Print every flit, cleaning step and completion when asked
+  bit trace;
+  logic [EpochWidth-1:0] trace_epoch[NumTiles];
+  initial trace = $test$plusargs("trace");
+
+  function automatic string flit_text(wren_inv_msg_t msg);
+    return $sformatf(
+        "%s src %0d dst %0d bcast %0d slot %0d num %0d sync %0d hold %0d st %0d e %0d",
+        msg.msg.name(),
+        msg.src,
+        msg.dst,
+        msg.bcast,
+        msg.slot,
+        msg.reqnum,
+        msg.sync,
+        msg.hold,
+        msg.status,
+        msg.epoch
+    );
+  endfunction
+
+  always @(posedge clk) begin
+    if (trace) begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        if (inv_tx_valid[tile] && inv_tx_ready[tile]) begin
+          $display("%0d tx %0d: %s", cycle, tile, flit_text(inv_tx[tile]));
+        end
+        if (inv_rx_valid[tile]) $display("%0d rx %0d: %s", cycle, tile, flit_text(inv_rx[tile]));
+        if (l2_clean_valid[tile] && l2_clean_ready[tile]) begin
+          $display("%0d clean %0d: slice %s full %0d epoch now %0d", cycle, tile,
+                   l2_clean[tile].cmd.name(), l2_clean[tile].op.full, epoch[tile]);
+        end
+        if (epoch[tile] != trace_epoch[tile]) begin
+          $display("%0d epoch %0d: %0d", cycle, tile, epoch[tile]);
+        end
+        trace_epoch[tile] <= epoch[tile];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      // Take flits from each tile's output
+      if (inv_tx_valid[tile] && inv_tx_ready[tile]) begin
+        if (inv_tx[tile].bcast) begin
+          for (int dst = 0; dst < NumTiles; dst++) begin
+            if (dst != tile) begin
+              send_flit(inv_tx[tile], dst);
+            end
+          end
+        end else begin
+          send_flit(inv_tx[tile], int'(inv_tx[tile].dst));
+        end
+      end
+    end
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      inv_tx_ready[tile] <= rst_n[tile] && ($urandom_range(99) >= stall_percent);
+      inv_rx_valid[tile] <= 1'b0;
+      if (!rst_n[tile]) begin
+        flights[tile].delete();
+      end else if ((flights[tile].size() != 0) && (flights[tile][0].due <= cycle)) begin
+        inv_rx_valid[tile] <= 1'b1;
+        inv_rx[tile] <= flights[tile][0].msg;
+        void'(flights[tile].pop_front());
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tile environment: slice, walk caches, walkers, fabric
+
+  int l2_delay[NumTiles][$];
+  int pwc_delay[NumTiles][$];
+  int mark_delay[NumTiles][$];
+  int unsigned mark_delay_max;
+
+  typedef struct {
+    longint unsigned time_stamp;
+    wren_inv_op_t op;
+    logic [EpochWidth-1:0] epoch;
+  } clean_log_t;
+
+  clean_log_t l1_log[NumTiles][$];
+  clean_log_t l2_log[NumTiles][$];
+  int fatal_seen[NumTiles];
+  longint unsigned last_fatal_cycle;
+  logic [NumTiles-1:0] fatal_missing;
+  int retry_seen;
+  int unexpected_seen;
+  int fabric_delay[NumTiles][$];
+
+  always @(posedge clk) begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      l2_clean_done[tile] <= 1'b0;
+      pwc_inv_done[tile] <= 1'b0;
+      mark_done[tile] <= 1'b0;
+      cluster_out_ack[tile] <= 1'b0;
+      if (!rst_n[tile]) begin
+        l2_delay[tile].delete();
+        pwc_delay[tile].delete();
+        mark_delay[tile].delete();
+        fabric_delay[tile].delete();
+        l2_clean_ready[tile] <= 1'b0;
+      end else begin
+        l2_clean_ready[tile] <= !tile_stuck[tile] && ($urandom_range(3) != 0);
+
+        // Slice command handshake and done
+        if (l2_clean_valid[tile] && l2_clean_ready[tile]) begin
+          l2_log[tile].push_back('{time_stamp: cycle, op: l2_clean[tile].op, epoch: '0});
+          l2_delay[tile].push_back(1 + $urandom_range(4));
+        end
+        foreach (l2_delay[tile][index]) l2_delay[tile][index]--;
+        if ((l2_delay[tile].size() != 0) && (l2_delay[tile][0] <= 0)) begin
+          void'(l2_delay[tile].pop_front());
+          l2_clean_done[tile] <= 1'b1;
+        end
+
+        // Walk cache invalidation
+        if (pwc_inv_valid[tile]) begin
+          pwc_delay[tile].push_back(1 + $urandom_range(2));
+        end
+        foreach (pwc_delay[tile][index]) pwc_delay[tile][index]--;
+        if ((pwc_delay[tile].size() != 0) && (pwc_delay[tile][0] <= 0)) begin
+          void'(pwc_delay[tile].pop_front());
+          pwc_inv_done[tile] <= 1'b1;
+        end
+
+        // Walk marking
+        if (mark_valid[tile]) begin
+          mark_delay[tile].push_back(1 + $urandom_range(mark_delay_max));
+        end
+        foreach (mark_delay[tile][index]) mark_delay[tile][index]--;
+        if ((mark_delay[tile].size() != 0) && (mark_delay[tile][0] <= 0) && !tile_stuck[tile]) begin
+          void'(mark_delay[tile].pop_front());
+          mark_done[tile] <= 1'b1;
+        end
+
+        // L1 cleaning window
+        if (l1_clean_start[tile]) begin
+          l1_log[tile].push_back('{time_stamp: cycle, op: l1_clean[tile].op,
+                                 epoch: l1_clean[tile].epoch});
+        end
+
+        // Fabric acknowledges a global invalidate after a delay
+        if (cluster_out_valid[tile] && cluster_out_ready[tile]) begin
+          fabric_delay[tile].push_back(1 + $urandom_range(6));
+        end
+        foreach (fabric_delay[tile][index]) fabric_delay[tile][index]--;
+        if ((fabric_delay[tile].size() != 0) && (fabric_delay[tile][0] <= 0) &&
+            !fabric_silent[tile]) begin
+          void'(fabric_delay[tile].pop_front());
+          cluster_out_ack[tile] <= 1'b1;
+        end
+      end
+      cluster_out_ready[tile] <= $urandom_range(1) != 0;
+      fence_rsp_ready[tile] <= $urandom_range(3) != 0;
+      cmd_rsp_ready[tile] <= $urandom_range(3) != 0;
+
+      // Error events
+      if (rst_n[tile] && err_fatal[tile].valid) begin
+        fatal_seen[tile]++;
+        last_fatal_cycle = cycle;
+        fatal_missing = err_fatal[tile].info[NumTiles-1:0];
+      end
+      if (rst_n[tile] && err_retry[tile].valid) retry_seen++;
+      if (rst_n[tile] && err_unexpected[tile].valid) unexpected_seen++;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference checks of every completion
+
+  typedef enum int {
+    KindFence,
+    KindCmd,
+    KindInbound
+  } kind_e;
+
+  typedef struct {
+    kind_e kind;
+    int tile;
+    wren_inv_op_t op;
+    longint unsigned accepted;
+    bit done;
+    bit ok;
+  } work_t;
+
+  work_t works[$];
+  bit failures_allowed;
+  bit check_all_tiles;
+  int completions;
+
+  // Operands as the specification converts them, written apart from the design
+  function automatic wren_inv_op_t expected_op(wren_fence_req_t request);
+    wren_inv_op_t op;
+    op = '0;
+    op.kind = request.kind;
+    op.use_addr = request.use_addr;
+    op.use_id = request.use_id;
+    op.vpn = VpnWidth'(request.addr >> 12);
+    op.asid = request.asid;
+    op.vmid = request.vmid;
+    return op;
+  endfunction
+
+  function automatic bit covered(clean_log_t log[$], wren_inv_op_t op, longint unsigned from,
+                                 longint unsigned finish);
+    foreach (log[index]) begin
+      if ((log[index].time_stamp >= from) && (log[index].time_stamp <= finish) &&
+          ((log[index].op == op) || log[index].op.full)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int open_work(kind_e kind, int tile);
+    foreach (works[index]) begin
+      if ((works[index].kind == kind) && (works[index].tile == tile) && !works[index].done) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic bit inbound_overlaps_fatal(int tile);
+    int index;
+    index = open_work(KindInbound, tile);
+    return (index >= 0) && (last_fatal_cycle >= works[index].accepted) && (last_fatal_cycle != 0);
+  endfunction
+
+  task automatic complete(kind_e kind, int tile, bit ok);
+    int index;
+    bit l1_needed;
+    index = open_work(kind, tile);
+    if (trace) $display("%0d complete %0d: kind %0d ok %0d work %0d", cycle, tile, kind, ok, index);
+    check(index >= 0, $sformatf("completion on tile %0d with nothing outstanding", tile));
+    if (index < 0) return;
+    works[index].done = 1'b1;
+    works[index].ok   = ok;
+    completions++;
+    check(ok || failures_allowed, $sformatf("shootdown from tile %0d failed", tile));
+    if (!ok || !check_all_tiles) return;
+    for (int other = 0; other < NumTiles; other++) begin
+      l1_needed = (kind != KindFence) || (other == tile);
+      check(covered(l2_log[other], works[index].op, works[index].accepted, cycle), $sformatf(
+            "tile %0d slice not cleaned for the shootdown from tile %0d", other, tile));
+      if (l1_needed) begin
+        check(covered(l1_log[other], works[index].op, works[index].accepted, cycle), $sformatf(
+              "tile %0d L1 not cleaned for the shootdown from tile %0d", other, tile));
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (rst_n[tile]) begin
+        if (fence_valid[tile] && fence_ready[tile]) begin
+          works.push_back('{kind: KindFence, tile: tile, op: expected_op(fence_req[tile]),
+                          accepted: cycle, done: 1'b0, ok: 1'b0});
+        end
+        if (cmd_valid[tile] && cmd_ready[tile]) begin
+          works.push_back('{kind: KindCmd, tile: tile, op: expected_op(cmd_req[tile]),
+                          accepted: cycle, done: 1'b0, ok: 1'b0});
+        end
+        if (cluster_in_valid[tile] && cluster_in_ready[tile]) begin
+          works.push_back('{kind: KindInbound, tile: tile, op: expected_op(cluster_in[tile]),
+                          accepted: cycle, done: 1'b0, ok: 1'b0});
+        end
+        if (fence_rsp_valid[tile] && fence_rsp_ready[tile]) begin
+          complete(KindFence, tile, fence_rsp[tile].status == StatusOk);
+        end
+        if (cmd_rsp_valid[tile] && cmd_rsp_ready[tile]) begin
+          complete(KindCmd, tile, cmd_rsp[tile].status == StatusOk);
+        end
+        // The cluster port's acknowledgement carries no status, so an inbound invalidate
+        // counts as failed when a shootdown failed while it was outstanding
+        if (cluster_in_ack[tile]) begin
+          complete(KindInbound, tile, !inbound_overlaps_fatal(tile));
+        end
+      end
+    end
+  end
+
+  // Epoch advances only after the marking and the slice's done, and the slice waits for the marking
+  bit mark_since[NumTiles];
+  bit l2_since[NumTiles];
+  bit l2_done_since[NumTiles];
+  logic [EpochWidth-1:0] epoch_before[NumTiles];
+  int order_errors;
+  always @(posedge clk) begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (!rst_n[tile]) begin
+        mark_since[tile] = 1'b0;
+        l2_since[tile] = 1'b0;
+        l2_done_since[tile] = 1'b0;
+      end else begin
+        if (mark_valid[tile]) mark_since[tile] = 1'b1;
+        if (l2_clean_valid[tile] && l2_clean_ready[tile]) begin
+          if (!mark_since[tile]) begin
+            order_errors++;
+            $display("FAIL [%s] cycle %0d: tile %0d slice command before marking", test_name,
+                     cycle, tile);
+          end
+          l2_since[tile] = 1'b1;
+        end
+        if (l2_clean_done[tile] && l2_since[tile]) l2_done_since[tile] = 1'b1;
+        if (epoch[tile] != epoch_before[tile]) begin
+          if (mark_since[tile] && !l2_done_since[tile]) begin
+            order_errors++;
+            $display("FAIL [%s] cycle %0d: tile %0d epoch advanced before the slice's done",
+                     test_name, cycle, tile);
+          end
+          mark_since[tile] = 1'b0;
+          l2_since[tile] = 1'b0;
+          l2_done_since[tile] = 1'b0;
+        end
+      end
+      epoch_before[tile] <= epoch[tile];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers
+
+  function automatic wren_fence_req_t make_op(int kind_code, logic [63:0] addr, int asid, int vmid,
+                                              bit use_addr, bit use_id);
+    wren_fence_req_t request;
+    request.kind = wren_fence_e'(kind_code);
+    request.use_addr = use_addr;
+    request.use_id = use_id;
+    request.addr = addr;
+    request.asid = AsidWidth'(asid);
+    request.vmid = VmidWidth'(vmid);
+    return request;
+  endfunction
+
+  function automatic wren_fence_req_t random_op();
+    return make_op(
+        $urandom_range(
+            2
+        ),
+        {$urandom(), $urandom()} & 64'h0000_ffff_ffff_f000,
+        $urandom_range(
+            15
+        ),
+        $urandom_range(
+            3
+        ),
+        $urandom_range(
+            1
+        ) != 0,
+        $urandom_range(
+            1) != 0
+    );
+  endfunction
+
+  task automatic issue_fence(int tile, wren_fence_req_t request);
+    fence_req[tile]   <= request;
+    fence_valid[tile] <= 1'b1;
+    do @(posedge clk); while (!(fence_valid[tile] && fence_ready[tile] && rst_n[tile]));
+    fence_valid[tile] <= 1'b0;
+  endtask
+
+  task automatic issue_cmd(int tile, wren_fence_req_t request);
+    cmd_req[tile]   <= request;
+    cmd_valid[tile] <= 1'b1;
+    do @(posedge clk); while (!(cmd_valid[tile] && cmd_ready[tile] && rst_n[tile]));
+    cmd_valid[tile] <= 1'b0;
+  endtask
+
+  task automatic issue_inbound(int tile, wren_fence_req_t request);
+    cluster_in[tile] <= request;
+    cluster_in_valid[tile] <= 1'b1;
+    do @(posedge clk); while (!(cluster_in_valid[tile] && cluster_in_ready[tile] && rst_n[tile]));
+    cluster_in_valid[tile] <= 1'b0;
+  endtask
+
+  function automatic int outstanding();
+    int count;
+    count = 0;
+    foreach (works[index]) if (!works[index].done) count++;
+    return count;
+  endfunction
+
+  task automatic wait_quiet(int unsigned bound);
+    longint unsigned start;
+    start = cycle;
+    while ((outstanding() != 0) && (cycle - start < longint'(bound))) @(posedge clk);
+    check(outstanding() == 0, $sformatf(
+          "%0d shootdowns still outstanding after %0d cycles", outstanding(), bound));
+    repeat (4 * Timeout) @(posedge clk);
+  endtask
+
+  task automatic check_epochs_agree();
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      check(epoch_valid[tile] && accept[tile], $sformatf("tile %0d not accepting", tile));
+      check(epoch[tile] == epoch[0], $sformatf(
+            "tile %0d epoch %0d differs from tile 0 epoch %0d", tile, epoch[tile], epoch[0]));
+    end
+  endtask
+
+  // Work held by a tile is lost in its reset
+  task automatic reset_tile(int tile, int cycles);
+    foreach (works[index]) begin
+      if ((works[index].tile == tile) && !works[index].done) begin
+        works[index].done = 1'b1;
+      end
+    end
+    rst_n[tile] <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    rst_n[tile] <= 1'b1;
+  endtask
+
+  task automatic wait_accept(int unsigned bound);
+    longint unsigned start;
+    start = cycle;
+    while (cycle - start < longint'(bound)) begin
+      bit all_in;
+      all_in = 1'b1;
+      for (int tile = 0; tile < NumTiles; tile++) all_in &= accept[tile];
+      if (all_in) break;
+      @(posedge clk);
+    end
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      check(accept[tile], $sformatf("tile %0d never accepted after reset", tile));
+    end
+  endtask
+
+  task automatic begin_test(string name);
+    test_name = name;
+    $display("test %s: started at cycle %0d", name, cycle);
+    failures_allowed = 1'b0;
+    check_all_tiles = 1'b1;
+    loss_percent = 0;
+    stall_percent = 10;
+    delay_max = 3;
+    mark_delay_max = 3;
+    drop_rules.delete();
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      tile_stuck[tile] = 1'b0;
+      fabric_silent[tile] = 1'b0;
+      walk_hold[tile] <= 1'b0;
+      l1_log[tile].delete();
+      l2_log[tile].delete();
+      fatal_seen[tile] = 0;
+    end
+    works.delete();
+    retry_seen = 0;
+  endtask
+
+  task automatic add_drop(wren_inv_msg_e msg, int src, int dst, int count);
+    drop_rules.push_back('{msg: msg, src: src, dst: dst, count: count});
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed tests
+
+  task automatic test_single();
+    begin_test("single fence from each tile");
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      issue_fence(tile, make_op(0, 64'h4000 + 64'(tile) * 64'h1000, 5, 0, 1'b1, 1'b1));
+      wait_quiet(4000);
+    end
+    check_epochs_agree();
+  endtask
+
+  // Measure an idle global invalidate from tile 1, for information only
+  task automatic test_latency();
+    longint unsigned start;
+    begin_test("idle global invalidate latency");
+    stall_percent = 0;
+    delay_max = 0;
+    mark_delay_max = 0;
+    start = cycle;
+    issue_cmd(1, make_op(0, 64'h1a000, 5, 0, 1'b1, 1'b1));
+    while (!works[0].done) @(posedge clk);
+    $display("test-sdn: idle global invalidate from tile 1 over %0d tiles took %0d cycles",
+             NumTiles, cycle - start);
+    wait_quiet(4000);
+  endtask
+
+  task automatic test_collide();
+    begin_test("fences from every tile at once");
+    fork
+      issue_fence(0, make_op(0, 64'h1000, 1, 0, 1'b1, 1'b0));
+      issue_fence(1, make_op(1, 64'h2000, 2, 1, 1'b1, 1'b1));
+      issue_fence(2, make_op(2, 64'h3000, 0, 2, 1'b1, 1'b1));
+      issue_fence(3, make_op(0, 64'h0, 3, 0, 1'b0, 1'b1));
+      issue_inbound(2, make_op(0, 64'h5000, 4, 0, 1'b1, 1'b0));
+      issue_cmd(1, make_op(0, 64'h6000, 4, 0, 1'b1, 1'b1));
+    join
+    wait_quiet(8000);
+    check_epochs_agree();
+  endtask
+
+  task automatic test_global();
+    begin_test("global invalidate waits for the fabric");
+    issue_cmd(3, make_op(0, 64'h7000, 9, 0, 1'b1, 1'b1));
+    issue_fence(3, make_op(0, 64'h8000, 9, 0, 1'b1, 1'b1));
+    wait_quiet(8000);
+    check(cluster_out[3].addr == 64'h7000, "fabric got the global operands");
+    check_epochs_agree();
+  endtask
+
+  task automatic test_crossing();
+    begin_test("inbound invalidate while the fabric withholds an acknowledgement");
+    fabric_silent[1] = 1'b1;
+    issue_cmd(1, make_op(0, 64'h16000, 4, 0, 1'b1, 1'b1));
+    repeat (300) @(posedge clk);
+    check(!works[0].done, "global invalidate waits for the fabric");
+    issue_inbound(1, make_op(0, 64'h17000, 4, 0, 1'b1, 1'b1));
+    issue_fence(1, make_op(0, 64'h18000, 4, 0, 1'b1, 1'b1));
+    while (!(works[1].done && works[2].done) && (cycle < 64'd100_000_000)) @(posedge clk);
+    check(works[1].done && works[2].done && !works[0].done,
+          "inbound and local work completed while the command waits for the fabric");
+    fabric_silent[1] = 1'b0;
+    wait_quiet(8000);
+    check_epochs_agree();
+  endtask
+
+  task automatic test_lost_messages();
+    begin_test("every message kind lost once and recovered");
+    add_drop(InvRequest, 2, -1, 1);
+    add_drop(InvBroadcast, 0, 1, 1);
+    add_drop(InvAck, 3, -1, 1);
+    add_drop(InvDone, 0, 2, 1);
+    issue_fence(2, make_op(0, 64'h9000, 2, 0, 1'b1, 1'b1));
+    wait_quiet(8000);
+    issue_cmd(2, make_op(0, 64'ha000, 2, 0, 1'b1, 1'b1));
+    wait_quiet(8000);
+    check(retry_seen > 0, "retransmissions were recorded");
+    check_epochs_agree();
+  endtask
+
+  task automatic test_silent_tile();
+    begin_test("a tile that never acknowledges");
+    failures_allowed = 1'b1;
+    check_all_tiles = 1'b0;
+    tile_stuck[3] = 1'b1;
+    issue_fence(1, make_op(0, 64'hb000, 7, 0, 1'b1, 1'b1));
+    wait_quiet(3 * (Retries + 2) * Timeout + 4000);
+    check(works[0].done && !works[0].ok, "shootdown ended with failed status");
+    check(fatal_seen[0] >= 1, "fatal event at the sequencer");
+    check(fatal_missing == NumTiles'(8), $sformatf("fatal event names tile 3, got %b", fatal_missing
+          ));
+
+    tile_stuck[3] = 1'b0;
+    repeat (200) @(posedge clk);
+    check_epochs_agree();
+
+    // Every copy of one broadcast to tile 3 is lost, so the next one is a gap there
+    begin_test("a tile recovers from a gap");
+    failures_allowed = 1'b1;
+    check_all_tiles  = 1'b0;
+    add_drop(InvBroadcast, 0, 3, Retries + 1);
+    issue_fence(2, make_op(0, 64'hc000, 7, 0, 1'b1, 1'b1));
+    wait_quiet(3 * (Retries + 2) * Timeout + 4000);
+    check(works[0].done && !works[0].ok, "shootdown without tile 3 failed");
+
+    // The catch-up broadcast is a gap at tile 3 and brings it into step on its own
+    check(l2_log[3].size() >= 1 && l2_log[3][l2_log[3].size()-1].op.full,
+          "tile 3 flushed everything after the gap");
+    check_epochs_agree();
+    failures_allowed = 1'b0;
+    check_all_tiles  = 1'b1;
+    issue_fence(0, make_op(0, 64'hd000, 7, 0, 1'b1, 1'b1));
+    wait_quiet(8000);
+    check_epochs_agree();
+  endtask
+
+  task automatic test_tile_reset();
+    begin_test("tile 2 resets in mid-traffic");
+    failures_allowed = 1'b1;
+    check_all_tiles  = 1'b0;
+    fork
+      issue_fence(1, make_op(0, 64'hd000, 3, 0, 1'b1, 1'b1));
+      issue_fence(3, make_op(0, 64'he000, 3, 0, 1'b1, 1'b1));
+      begin
+        repeat (6) @(posedge clk);
+        reset_tile(2, 5);
+      end
+    join
+    wait_quiet(12000);
+    wait_accept(4000);
+    begin_test("fence in the first cycle after a tile reset");
+    fence_req[2] <= make_op(0, 64'hf000, 3, 0, 1'b1, 1'b1);
+    fence_valid[2] <= 1'b1;
+    rst_n[2] <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n[2] <= 1'b1;
+    @(posedge clk);
+    check(!fence_ready[2], "fence port closed until the sync's done");
+    do @(posedge clk); while (!fence_ready[2]);
+    @(posedge clk);
+    fence_valid[2] <= 1'b0;
+    wait_quiet(8000);
+    check_epochs_agree();
+  endtask
+
+  task automatic test_sequencer_reset();
+    begin_test("sequencer resets in mid-traffic");
+    failures_allowed = 1'b1;
+    check_all_tiles  = 1'b0;
+    add_drop(InvQuery, 2, 0, 1);
+    fork
+      issue_fence(1, make_op(0, 64'h11000, 3, 0, 1'b1, 1'b1));
+      issue_inbound(2, make_op(0, 64'h12000, 3, 0, 1'b1, 1'b1));
+      begin
+        repeat (10) @(posedge clk);
+        reset_tile(0, 4);
+      end
+    join
+    wait_quiet(20000);
+    wait_accept(4000);
+    begin_test("fence in the first cycle after a sequencer reset");
+    fence_req[0] <= make_op(1, 64'h19000, 3, 2, 1'b1, 1'b1);
+    fence_valid[0] <= 1'b1;
+    rst_n[0] <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n[0] <= 1'b1;
+    @(posedge clk);
+    check(!accept[0], "lookups closed until the recovery flush");
+    do @(posedge clk); while (!fence_ready[0]);
+    @(posedge clk);
+    fence_valid[0] <= 1'b0;
+    wait_quiet(12000);
+    check_epochs_agree();
+
+    begin_test("traffic after the sequencer's recovery");
+    issue_fence(3, make_op(0, 64'h13000, 3, 0, 1'b1, 1'b1));
+    wait_quiet(8000);
+    check_epochs_agree();
+  endtask
+
+  task automatic test_hold();
+    longint unsigned release_cycle;
+    begin_test("starved walk holds the next broadcast");
+    walk_hold[2] <= 1'b1;
+    issue_fence(1, make_op(0, 64'h14000, 3, 0, 1'b1, 1'b1));
+    while (!works[0].done) @(posedge clk);
+    issue_fence(3, make_op(0, 64'h15000, 3, 0, 1'b1, 1'b1));
+    repeat (Timeout / 4) @(posedge clk);
+    check(works[1].done == 1'b0, "next shootdown held while the walk is starved");
+    release_cycle = cycle;
+    walk_hold[2] <= 1'b0;
+    wait_quiet(8000);
+    check(l2_log[2][l2_log[2].size()-1].time_stamp > release_cycle,
+          "held broadcast went out after the release");
+    check_epochs_agree();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Counterexample cases from the protocol models
+
+  task automatic run_case(string path);
+    int file;
+    string line;
+    string word;
+    int tile;
+    int src;
+    int dst;
+    int count;
+    int value;
+    string msg_name;
+    file = $fopen(path, "r");
+    check(file != 0, $sformatf("case file %s opens", path));
+    if (file == 0) return;
+    begin_test(path);
+    while (!$feof(
+        file
+    )) begin
+      void'($fgets(line, file));
+      if ((line.len() == 0) || (line[0] == "#") || (line[0] == "\n")) continue;
+      word = "";
+      void'($sscanf(line, "%s", word));
+      if (word == "fence") begin
+        void'($sscanf(line, "%s %d", word, tile));
+        fork
+          automatic int fence_tile = tile;
+          issue_fence(fence_tile, make_op(
+                      0, 64'h20000 + 64'(fence_tile) * 64'h1000, 1, 0, 1'b1, 1'b1));
+        join_none
+      end else if (word == "inbound") begin
+        void'($sscanf(line, "%s %d", word, tile));
+        fork
+          automatic int inbound_tile = tile;
+          issue_inbound(inbound_tile, make_op(0, 64'h30000, 1, 0, 1'b1, 1'b1));
+        join_none
+      end else if (word == "drop") begin
+        void'($sscanf(line, "%s %s %d %d %d", word, msg_name, src, dst, count));
+        add_drop(
+            msg_name == "request" ? InvRequest : msg_name == "broadcast" ? InvBroadcast :
+                 msg_name == "ack" ? InvAck : msg_name == "done" ? InvDone : InvQuery,
+            src, dst, count);
+      end else if (word == "stall") begin
+        void'($sscanf(line, "%s %d", word, value));
+        stall_percent = value;
+      end else if (word == "markdelay") begin
+        void'($sscanf(line, "%s %d", word, value));
+        mark_delay_max = value;
+      end else if (word == "hold") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        walk_hold[tile] <= value[0];
+      end else if (word == "reset") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        reset_tile(tile, value);
+      end else if (word == "stuck") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        tile_stuck[tile] = value[0];
+      end else if (word == "failures") begin
+        failures_allowed = 1'b1;
+        check_all_tiles  = 1'b0;
+      end else if (word == "wait") begin
+        void'($sscanf(line, "%s %d", word, value));
+        repeat (value) @(posedge clk);
+      end else if (word == "quiet") begin
+        void'($sscanf(line, "%s %d", word, value));
+        wait_quiet(value);
+      end else if (word == "agree") begin
+        wait_accept(4000);
+        check_epochs_agree();
+      end else if (word == "order") begin
+        check(order_errors == 0, "epoch advanced only after marking and the slice's done");
+      end else begin
+        check(1'b0, $sformatf("unparsed case line: %s", line));
+      end
+    end
+    $fclose(file);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic
+
+  task automatic test_random(int rounds, int loss);
+    begin_test($sformatf("random traffic, %0d%% loss", loss));
+    failures_allowed = loss > 0;
+    check_all_tiles = 1'b1;
+    loss_percent = loss;
+    stall_percent = 30;
+    delay_max = 8;
+    for (int round = 0; round < rounds; round++) begin
+      fork
+        for (int tile = 0; tile < NumTiles; tile++) begin
+          automatic int driver_tile = tile;
+          fork
+            begin
+              case ($urandom_range(
+                  3
+              ))
+                0: issue_fence(driver_tile, random_op());
+                1: issue_cmd(driver_tile, random_op());
+                2: issue_inbound(driver_tile, random_op());
+                default: ;
+              endcase
+            end
+          join_none
+        end
+      join
+      wait fork;
+      if ($urandom_range(7) == 0) begin
+        walk_hold[$urandom_range(NumTiles-1)] <= 1'b1;
+      end
+      if ($urandom_range(5) == 0) begin
+        for (int tile = 0; tile < NumTiles; tile++) walk_hold[tile] <= 1'b0;
+      end
+      repeat ($urandom_range(40)) @(posedge clk);
+    end
+    for (int tile = 0; tile < NumTiles; tile++) walk_hold[tile] <= 1'b0;
+    loss_percent = 0;
+    wait_quiet(40000);
+
+    // A last lossless shootdown brings a tile that missed a failed one back in step
+    issue_fence(0, random_op());
+    wait_quiet(8000);
+    check_epochs_agree();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+
+  string case_list;
+  string case_paths[$];
+
+  initial begin
+    int seed;
+    int file;
+    string path;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    order_errors = 0;
+    unexpected_seen = 0;
+    dropped_flits = 0;
+    last_fatal_cycle = 0;
+    ctrl = '0;
+    ctrl.sdn_timeout = TimeoutWidth'(Timeout);
+    ctrl.sdn_retries = RetryWidth'(Retries);
+    ctrl.walk_restart_limit = 4'd2;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      fence_valid[tile] = 1'b0;
+      cmd_valid[tile] = 1'b0;
+      cluster_in_valid[tile] = 1'b0;
+      fence_req[tile] = '0;
+      cmd_req[tile] = '0;
+      cluster_in[tile] = '0;
+      walk_hold[tile] = 1'b0;
+      inv_rx_valid[tile] = 1'b0;
+      inv_rx[tile] = '0;
+      last_due[tile] = 0;
+    end
+    rst_n = '0;
+    repeat (5) @(posedge clk);
+    rst_n = '1;
+    test_name = "reset";
+    $display("wren_sdn_tb: seed %0d, %0d tiles", seed, NumTiles);
+    wait_accept(4000);
+
+    test_single();
+    test_latency();
+    test_collide();
+    test_global();
+    test_crossing();
+    test_lost_messages();
+    test_silent_tile();
+    test_tile_reset();
+    test_sequencer_reset();
+    test_hold();
+
+    // Replay every case named in the list file
+    if ($value$plusargs("cases=%s", case_list)) begin
+      file = $fopen(case_list, "r");
+      check(file != 0, $sformatf("case list %s opens", case_list));
+      while ((file != 0) && !$feof(
+          file
+      )) begin
+        path = "";
+        void'($fscanf(file, "%s\n", path));
+        if (path.len() != 0) case_paths.push_back(path);
+      end
+      if (file != 0) $fclose(file);
+      check(case_paths.size() != 0, "case list names at least one case");
+      foreach (case_paths[index]) run_case(case_paths[index]);
+    end
+
+    test_random(150, 0);
+    test_random(150, 5);
+
+    check(order_errors == 0, $sformatf("%0d epoch or marking order errors", order_errors));
+    check(unexpected_seen == 0, $sformatf("%0d unexpected messages", unexpected_seen));
+    $display("wren_sdn_tb: %0d flits dropped by the ring model", dropped_flits);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "wren_sdn_tb: failures");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(64'd200_000_000);
+    $display("FAIL watchdog expired in test %s", test_name);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(1, "wren_sdn_tb: watchdog");
+  end
+
+endmodule

@@ -1,0 +1,50 @@
+# Murphi models of the shootdown protocol, run with rumur outside CI
+
+MODEL_BUILD = $(BUILD)/model
+MODEL_DIR := dv/model
+RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_LIMIT := 300
+
+# Each run is a name, a model and the constants it overrides. Liveness is left out of the
+# runs whose proof phase alone would pass the time limit.
+MODEL_RUNS := \
+  loss:sdn_protocol: \
+  home:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0,CHECK_LIVENESS=false \
+  early:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,CHECK_LIVENESS=false \
+  reset:sdn_protocol:LOSS_BUDGET=0,TILE_RESET_BUDGET=1 \
+  seqreset:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,CHECK_LIVENESS=false \
+  sync:sdn_protocol:LOOKUPS=false,LOSS_BUDGET=0,EARLY_BUDGET=1,TILE_RESET_BUDGET=2,FENCES_TILE0=0,FENCES_TILE1=2,CHECK_LIVENESS=false \
+  silent:sdn_protocol:LOSS_BUDGET=2,FENCES_TILE1=0 \
+  silent2:sdn_protocol:LOSS_BUDGET=2,CHECK_LIVENESS=false \
+  inbound:sdn_protocol:LOSS_BUDGET=0,INBOUND_TILE1=1 \
+  hold:sdn_protocol:LOSS_BUDGET=0,FENCES_TILE0=2 \
+  slice:sdn_slice:
+
+.PHONY: model
+model:
+	@command -v $(RUMUR) > /dev/null || (echo "model: $(RUMUR) is not on PATH (Debian package rumur)"; exit 1)
+	@mkdir -p $(MODEL_BUILD)
+	@for run in $(MODEL_RUNS); do \
+	  name=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; overrides=$${rest#*:}; \
+	  echo "model: $$name ($$model $${overrides//,/ })"; \
+	  cp $(MODEL_DIR)/$$model.m $(MODEL_BUILD)/$$name.m; \
+	  for pair in $${overrides//,/ }; do \
+	    key=$${pair%%=*}; value=$${pair#*=}; \
+	    grep -q "^  $$key: " $(MODEL_BUILD)/$$name.m || (echo "model: no constant $$key in $$model"; exit 1); \
+	    sed -i "s/^  $$key: .*;/  $$key: $$value;/" $(MODEL_BUILD)/$$name.m; \
+	  done; \
+	  $(RUMUR) --quiet --deadlock-detection stuck --output $(MODEL_BUILD)/$$name.c \
+	    $(MODEL_BUILD)/$$name.m || exit 1; \
+	  $(MODEL_CC) -std=gnu11 -O2 -mcx16 -o $(MODEL_BUILD)/$$name $(MODEL_BUILD)/$$name.c -lpthread \
+	    || exit 1; \
+	  timeout $(MODEL_LIMIT) $(MODEL_BUILD)/$$name > $(MODEL_BUILD)/$$name.log 2>&1; \
+	  status=$$?; \
+	  grep "states, " $(MODEL_BUILD)/$$name.log | tail -1; \
+	  if [ $$status -eq 124 ]; then echo "model: $$name ran past $(MODEL_LIMIT) s"; exit 1; fi; \
+	  if [ $$status -ne 0 ] || ! grep -q "No error found" $(MODEL_BUILD)/$$name.log; then \
+	    grep -A2 "error trace for" $(MODEL_BUILD)/$$name.log | head -3; \
+	    echo "model: $$name failed, trace in $(MODEL_BUILD)/$$name.log"; exit 1; \
+	  fi; \
+	done
+	@echo "model: every run passed"

@@ -1,0 +1,370 @@
+// Shootdown engine
+
+module wren_sdn
+  import wren_pkg::*;
+#(
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    parameter type fence_req_t = wren_fence_req_t,
+    parameter type fence_rsp_t = wren_fence_rsp_t,
+    parameter type inv_msg_t = wren_inv_msg_t
+) (
+    input  logic                            clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also disables assertions
+    input  logic                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic           [ TileWidth-1:0] tile_id_i,
+    // Core fence port
+    input  logic                            fence_valid_i,
+    output logic                            fence_ready_o,
+    input  fence_req_t                      fence_i,
+    output logic                            fence_rsp_valid_o,
+    input  logic                            fence_rsp_ready_i,
+    output fence_rsp_t                      fence_rsp_o,
+    // Core command port
+    input  logic                            cmd_valid_i,
+    output logic                            cmd_ready_o,
+    input  fence_req_t                      cmd_i,
+    output logic                            cmd_rsp_valid_o,
+    input  logic                            cmd_rsp_ready_i,
+    output fence_rsp_t                      cmd_rsp_o,
+    // Cluster port
+    output logic                            cluster_out_valid_o,
+    input  logic                            cluster_out_ready_i,
+    output fence_req_t                      cluster_out_o,
+    input  logic                            cluster_out_ack_i,
+    input  logic                            cluster_in_valid_i,
+    output logic                            cluster_in_ready_o,
+    input  fence_req_t                      cluster_in_i,
+    output logic                            cluster_in_ack_o,
+    // Invalidation class of the ring
+    output logic                            inv_tx_valid_o,
+    input  logic                            inv_tx_ready_i,
+    output inv_msg_t                        inv_tx_o,
+    input  logic                            inv_rx_valid_i,
+    input  inv_msg_t                        inv_rx_i,
+    // Tile-wide
+    output logic           [EpochWidth-1:0] epoch_o,
+    output logic                            epoch_valid_o,
+    output logic                            accept_o,
+    // L1 cleaning window
+    output logic                            l1i_clean_valid_o,
+    output logic                            l1d_clean_valid_o,
+    output logic                            l1_clean_start_o,
+    output wren_l1_clean_t                  l1_clean_o,
+    // Slice cleaning
+    output logic                            l2_clean_valid_o,
+    input  logic                            l2_clean_ready_i,
+    output wren_l2_clean_t                  l2_clean_o,
+    input  logic                            l2_clean_done_i,
+    // Walk caches
+    output logic                            pwc_inv_valid_o,
+    output wren_inv_op_t                    pwc_inv_o,
+    input  logic                            pwc_inv_done_i,
+    // Walks and queued fills
+    output logic                            mark_valid_o,
+    output wren_inv_op_t                    mark_o,
+    input  logic                            mark_done_i,
+    input  logic                            walk_hold_i,
+    // Control and events
+    input  wren_ctrl_t                      ctrl_i,
+    output wren_err_t                       err_retry_o,
+    output wren_err_t                       err_fatal_o,
+    output wren_err_t                       err_unexpected_o,
+    output logic                            shootdown_event_o,
+    output logic                            retransmit_event_o
+);
+
+  // Transmit sources, in arbiter order
+  localparam int unsigned SrcSeq = 0;
+  localparam int unsigned SrcAck = 1;
+  localparam int unsigned SrcReply = 2;
+  localparam int unsigned SrcReqOrig = 3;
+  localparam int unsigned SrcReqInbound = 4;
+  localparam int unsigned NumSources = 5;
+
+  logic [NumSources-1:0] source_valid;
+  logic [NumSources-1:0] source_ready;
+  inv_msg_t [NumSources-1:0] source_msg;
+  logic [NumSources-1:0] grant;
+  inv_msg_t granted;
+  logic granted_valid;
+  logic granted_local;
+  logic granted_ring;
+  logic take_grant;
+
+  logic tx_valid_q;
+  inv_msg_t tx_q;
+  logic tx_free;
+
+  logic rx_for_seq;
+  logic rx_for_tile;
+  logic rx_own;
+  logic rx_unexpected;
+
+  logic local_valid;
+  inv_msg_t local_msg;
+  logic local_for_seq;
+
+  logic bcast_valid;
+  inv_msg_t bcast_msg;
+  logic query_valid;
+  logic done_valid;
+  inv_msg_t done_msg;
+
+  logic seq_tx_valid;
+  logic seq_tx_ready;
+  inv_msg_t seq_tx;
+  logic ack_valid;
+  logic ack_ready;
+  inv_msg_t ack_msg;
+  logic reply_valid;
+  logic reply_ready;
+  inv_msg_t reply_msg;
+  logic [1:0] req_valid;
+  logic [1:0] req_ready;
+  inv_msg_t [1:0] req_msg;
+
+  logic epoch_valid;
+  logic adopting;
+  logic synced;
+  logic l1_clean_valid;
+  logic seq_retransmit;
+  logic [1:0] slot_retransmit;
+  logic start_event;
+  /* verilator lint_off UNUSEDSIGNAL */  // cleanings are counted by the originator's start event
+  logic cleaned;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Sort received flits, the sequencer's own messages never return to it
+  assign rx_own = inv_rx_i.src == tile_id_i;
+  assign rx_for_seq = inv_rx_valid_i && (tile_id_i == '0) && !rx_own &&
+      ((inv_rx_i.msg == InvRequest) || (inv_rx_i.msg == InvAck) ||
+       ((inv_rx_i.msg == InvQuery) && !inv_rx_i.bcast));
+  assign rx_for_tile = inv_rx_valid_i && !rx_own &&
+      ((inv_rx_i.msg == InvBroadcast) || (inv_rx_i.msg == InvDone) ||
+       ((inv_rx_i.msg == InvQuery) && inv_rx_i.bcast));
+  assign rx_unexpected = inv_rx_valid_i && !rx_for_seq && !rx_for_tile;
+
+  // Messages between the sequencer and this tile stay inside the tile
+  assign local_valid = granted_valid && granted_local;
+  assign local_msg = granted;
+  assign local_for_seq = (tile_id_i == '0) && ((granted.msg == InvRequest) ||
+      (granted.msg == InvAck) || ((granted.msg == InvQuery) && !granted.bcast));
+
+  // Tile-side inputs, from this tile's sequencer or from the ring
+  always_comb begin
+    bcast_valid = 1'b0;
+    bcast_msg = inv_rx_i;
+    query_valid = 1'b0;
+    done_valid = 1'b0;
+    done_msg = inv_rx_i;
+    if (take_grant && (granted_local || granted.bcast) && !local_for_seq) begin
+      bcast_valid = granted.msg == InvBroadcast;
+      bcast_msg = granted;
+      query_valid = (granted.msg == InvQuery) && granted.bcast;
+      done_valid = granted.msg == InvDone;
+      done_msg = granted;
+    end else if (rx_for_tile) begin
+      bcast_valid = inv_rx_i.msg == InvBroadcast;
+      query_valid = inv_rx_i.msg == InvQuery;
+      done_valid  = (inv_rx_i.msg == InvDone) && (inv_rx_i.dst == tile_id_i);
+    end
+  end
+
+  wren_sdn_slots #(
+      .Cfg        (Cfg),
+      .fence_req_t(fence_req_t),
+      .fence_rsp_t(fence_rsp_t),
+      .inv_msg_t  (inv_msg_t)
+  ) u_slots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .tile_id_i          (tile_id_i),
+      .ctrl_i             (ctrl_i),
+      .fence_valid_i      (fence_valid_i),
+      .fence_ready_o      (fence_ready_o),
+      .fence_i            (fence_i),
+      .fence_rsp_valid_o  (fence_rsp_valid_o),
+      .fence_rsp_ready_i  (fence_rsp_ready_i),
+      .fence_rsp_o        (fence_rsp_o),
+      .cmd_valid_i        (cmd_valid_i),
+      .cmd_ready_o        (cmd_ready_o),
+      .cmd_i              (cmd_i),
+      .cmd_rsp_valid_o    (cmd_rsp_valid_o),
+      .cmd_rsp_ready_i    (cmd_rsp_ready_i),
+      .cmd_rsp_o          (cmd_rsp_o),
+      .cluster_out_valid_o(cluster_out_valid_o),
+      .cluster_out_ready_i(cluster_out_ready_i),
+      .cluster_out_o      (cluster_out_o),
+      .cluster_out_ack_i  (cluster_out_ack_i),
+      .cluster_in_valid_i (cluster_in_valid_i),
+      .cluster_in_ready_o (cluster_in_ready_o),
+      .cluster_in_i       (cluster_in_i),
+      .cluster_in_ack_o   (cluster_in_ack_o),
+      .done_valid_i       (done_valid),
+      .done_i             (done_msg),
+      .req_valid_o        (req_valid),
+      .req_ready_i        (req_ready),
+      .req_o              (req_msg),
+      .epoch_valid_i      (epoch_valid),
+      .adopting_i         (adopting),
+      .synced_o           (synced),
+      .start_event_o      (start_event),
+      .retransmit_o       (slot_retransmit)
+  );
+
+  wren_sdn_clean #(
+      .Cfg      (Cfg),
+      .inv_msg_t(inv_msg_t)
+  ) u_clean (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tile_id_i       (tile_id_i),
+      .bcast_valid_i   (bcast_valid),
+      .bcast_i         (bcast_msg),
+      .query_valid_i   (query_valid),
+      .ack_valid_o     (ack_valid),
+      .ack_ready_i     (ack_ready),
+      .ack_o           (ack_msg),
+      .reply_valid_o   (reply_valid),
+      .reply_ready_i   (reply_ready),
+      .reply_o         (reply_msg),
+      .epoch_o         (epoch_o),
+      .epoch_valid_o   (epoch_valid),
+      .adopting_o      (adopting),
+      .l1_clean_valid_o(l1_clean_valid),
+      .l1_clean_start_o(l1_clean_start_o),
+      .l1_clean_o      (l1_clean_o),
+      .l2_clean_valid_o(l2_clean_valid_o),
+      .l2_clean_ready_i(l2_clean_ready_i),
+      .l2_clean_o      (l2_clean_o),
+      .l2_clean_done_i (l2_clean_done_i),
+      .pwc_inv_valid_o (pwc_inv_valid_o),
+      .pwc_inv_o       (pwc_inv_o),
+      .pwc_inv_done_i  (pwc_inv_done_i),
+      .mark_valid_o    (mark_valid_o),
+      .mark_o          (mark_o),
+      .mark_done_i     (mark_done_i),
+      .walk_hold_i     (walk_hold_i),
+      .cleaned_o       (cleaned)
+  );
+
+  wren_sdn_seq #(
+      .Cfg      (Cfg),
+      .inv_msg_t(inv_msg_t)
+  ) u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .tile_id_i    (tile_id_i),
+      .ctrl_i       (ctrl_i),
+      .ring_valid_i (rx_for_seq),
+      .ring_i       (inv_rx_i),
+      .local_valid_i(local_valid && local_for_seq),
+      .local_i      (local_msg),
+      .tx_valid_o   (seq_tx_valid),
+      .tx_ready_i   (seq_tx_ready),
+      .tx_o         (seq_tx),
+      .retransmit_o (seq_retransmit),
+      .err_fatal_o  (err_fatal_o)
+  );
+
+  // Share the ring output among the five message registers
+  assign source_valid = {req_valid[1], req_valid[0], reply_valid, ack_valid, seq_tx_valid};
+  assign source_msg = {req_msg[1], req_msg[0], reply_msg, ack_msg, seq_tx};
+  assign seq_tx_ready = source_ready[SrcSeq];
+  assign ack_ready = source_ready[SrcAck];
+  assign reply_ready = source_ready[SrcReply];
+  assign req_ready = {source_ready[SrcReqInbound], source_ready[SrcReqOrig]};
+
+  wren_rr_arb #(
+      .NumReq(NumSources)
+  ) u_tx_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(source_valid),
+      .grant_o  (grant),
+      .advance_i(take_grant)
+  );
+
+  always_comb begin
+    granted = '0;
+    for (int source = 0; source < NumSources; source++) begin
+      if (grant[source]) begin
+        granted = source_msg[source];
+      end
+    end
+  end
+
+  // A unicast to this tile is delivered at once, everything else goes through the output register
+  assign tx_free = !tx_valid_q || inv_tx_ready_i;
+  assign granted_valid = source_valid != '0;
+  assign granted_local = !granted.bcast && (granted.dst == tile_id_i);
+  assign granted_ring = !granted_local;
+  assign take_grant = granted_valid && (granted_local || tx_free);
+  assign source_ready = take_grant ? grant : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tx_valid_q <= 1'b0;
+      tx_q <= '0;
+    end else begin
+      if (tx_valid_q && inv_tx_ready_i) begin
+        tx_valid_q <= 1'b0;
+      end
+      if (take_grant && granted_ring) begin
+        tx_valid_q <= 1'b1;
+        tx_q <= granted;
+      end
+    end
+  end
+
+  assign inv_tx_valid_o = tx_valid_q;
+  assign inv_tx_o = tx_q;
+
+  // Tile-wide outputs
+  assign epoch_valid_o = epoch_valid;
+  assign accept_o = epoch_valid && synced;
+  assign l1i_clean_valid_o = l1_clean_valid;
+  assign l1d_clean_valid_o = l1_clean_valid;
+
+  // Events
+  always_comb begin
+    err_retry_o = '0;
+    if (seq_retransmit || (slot_retransmit != '0)) begin
+      err_retry_o.valid = 1'b1;
+      err_retry_o.severity = SevCorrected;
+      err_retry_o.info = ErrInfoWidth'({seq_retransmit, slot_retransmit});
+    end
+    err_unexpected_o = '0;
+    if (rx_unexpected) begin
+      err_unexpected_o.valid = 1'b1;
+      err_unexpected_o.severity = SevUncorrected;
+      err_unexpected_o.info = ErrInfoWidth'({inv_rx_i.msg, inv_rx_i.src});
+    end
+  end
+  assign shootdown_event_o = start_event;
+  assign retransmit_event_o = seq_retransmit || (slot_retransmit != '0);
+
+  // Assertions
+  // verilog_format: off
+  InvTxHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inv_tx_valid_o && !inv_tx_ready_i |=> inv_tx_valid_o && $stable(inv_tx_o));
+
+  OneTileInputPerCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(local_valid && !local_for_seq && rx_for_tile));
+
+  NoLocalRingFlit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inv_tx_valid_o |-> inv_tx_o.bcast || (inv_tx_o.dst != tile_id_i));
+
+  AcceptNeedsEpoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> epoch_valid_o);
+
+  SequencerOnlyOnTileZero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seq_tx_valid |-> tile_id_i == '0);
+  // verilog_format: on
+
+endmodule

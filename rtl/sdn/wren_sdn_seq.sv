@@ -1,0 +1,567 @@
+// Shootdown sequencer
+
+module wren_sdn_seq
+  import wren_pkg::*;
+#(
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    parameter type inv_msg_t = wren_inv_msg_t
+) (
+    input  logic                       clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also disables assertions
+    input  logic                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic       [TileWidth-1:0] tile_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the shootdown timeout and retry limit apply here
+    input  wren_ctrl_t                 ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Requests, acknowledgements and query replies, from the ring and from this tile
+    input  logic                       ring_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // routing fields are not needed past the receiver
+    input  inv_msg_t                   ring_i,
+    input  logic                       local_valid_i,
+    input  inv_msg_t                   local_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Broadcasts, retransmissions, dones and queries
+    output logic                       tx_valid_o,
+    input  logic                       tx_ready_i,
+    output inv_msg_t                   tx_o,
+    // Events
+    output logic                       retransmit_o,
+    output wren_err_t                  err_fatal_o
+);
+
+  localparam int unsigned NumTiles = Cfg.num_tiles;
+  localparam int unsigned NumEntries = 2 * NumTiles;
+  localparam int unsigned EntryWidth = $clog2(NumEntries);
+  localparam int unsigned TileIndexWidth = (NumTiles > 1) ? $clog2(NumTiles) : 1;
+  localparam logic [EpochWidth-1:0] EpochOne = EpochWidth'(1);
+
+  typedef enum logic [2:0] {
+    SeqBoot    = 3'd0,
+    SeqQuery   = 3'd1,
+    SeqIdle    = 3'd2,
+    SeqCollect = 3'd3,
+    SeqRetx    = 3'd4,
+    SeqDone    = 3'd5,
+    SeqHold    = 3'd6,
+    SeqOff     = 3'd7
+  } seq_state_e;
+
+  typedef struct packed {
+    logic [ReqNumWidth-1:0] reqnum;
+    logic global_inv;
+    logic sync;
+    wren_inv_op_t op;
+  } entry_t;
+
+  // Recovery flush after a reset of the sequencer
+  localparam wren_inv_op_t FullOp = '{
+      kind: FenceSfenceVma,
+      use_addr: 1'b0,
+      use_id: 1'b0,
+      full: 1'b1,
+      vpn: '0,
+      asid: '0,
+      vmid: '0
+  };
+
+  seq_state_e state_q;
+  logic active;
+
+  // Queue, one entry per slot per tile
+  logic [NumEntries-1:0] queue_valid_q;
+  entry_t [NumEntries-1:0] queue_q;
+  logic [NumEntries-1:0] grant;
+  logic [EntryWidth-1:0] grant_index;
+  logic start;
+
+  // Broadcast in progress
+  logic [EpochWidth-1:0] epoch_q;
+  logic [EpochWidth-1:0] act_epoch_q;
+  logic act_recovery_q;
+  logic act_catchup_q;
+  logic catchup_q;
+  logic start_catchup;
+  entry_t catchup_entry;
+  logic [TileWidth-1:0] act_origin_q;
+  wren_slot_e act_slot_q;
+  entry_t act_q;
+  logic [NumTiles-1:0] acked_q;
+  logic [NumTiles-1:0] retx_q;
+  logic [RetryWidth-1:0] retries_q;
+  logic [TimeoutWidth-1:0] timer_q;
+  logic failed_q;
+  logic hold_req_q;
+  logic [TileWidth-1:0] hold_tile_q;
+
+  // Query after reset
+  logic [NumTiles-1:0] replied_q;
+  logic query_valid_q;
+  logic [EpochWidth-1:0] query_max_q;
+
+  logic tx_valid_q;
+  inv_msg_t tx_q;
+  logic tx_free;
+
+  logic [NumTiles-1:0] present;
+  logic [NumTiles-1:0] ack_set;
+  logic [NumTiles-1:0] reply_set;
+  logic ring_ack;
+  logic local_ack;
+  logic ring_reply;
+  logic local_reply;
+  logic all_acked;
+  logic all_replied;
+  logic expired;
+  logic out_of_retries;
+  logic release_seen;
+  logic hold_seen;
+  logic [TileWidth-1:0] hold_from;
+  logic [TileWidth-1:0] retx_tile;
+  logic query_found;
+  logic [EpochWidth-1:0] query_best;
+
+  assign active  = (tile_id_i == '0);
+  assign tx_free = !tx_valid_q || tx_ready_i;
+
+  assign present = '1;
+
+  // Pick the next request round-robin
+  wren_rr_arb #(
+      .NumReq(NumEntries)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(queue_valid_q),
+      .grant_o  (grant),
+      .advance_i(start)
+  );
+
+  always_comb begin
+    grant_index = '0;
+    for (int entry = 0; entry < NumEntries; entry++) begin
+      if (grant[entry]) begin
+        grant_index = EntryWidth'(entry);
+      end
+    end
+  end
+
+  assign start_catchup = (state_q == SeqIdle) && catchup_q && tx_free;
+  assign start = (state_q == SeqIdle) && !catchup_q && (queue_valid_q != '0) && tx_free;
+
+  // Catch-up broadcast, a sync with no originator that cleans nothing at a tile in step
+  always_comb begin
+    catchup_entry = '0;
+    catchup_entry.sync = 1'b1;
+  end
+
+  // Acknowledgements and replies of this cycle
+  assign ring_ack = ring_valid_i && (ring_i.msg == InvAck) && (ring_i.epoch == act_epoch_q) &&
+      (int'(ring_i.src) < NumTiles);
+  assign local_ack = local_valid_i && (local_i.msg == InvAck) && (local_i.epoch == act_epoch_q);
+  assign ring_reply = ring_valid_i && (ring_i.msg == InvQuery) && (int'(ring_i.src) < NumTiles);
+  assign local_reply = local_valid_i && (local_i.msg == InvQuery);
+
+  always_comb begin
+    ack_set   = '0;
+    reply_set = '0;
+    if (ring_ack) begin
+      ack_set[TileIndexWidth'(ring_i.src)] = 1'b1;
+    end
+    if (local_ack) begin
+      ack_set[TileIndexWidth'(tile_id_i)] = 1'b1;
+    end
+    if (ring_reply) begin
+      reply_set[TileIndexWidth'(ring_i.src)] = 1'b1;
+    end
+    if (local_reply) begin
+      reply_set[TileIndexWidth'(tile_id_i)] = 1'b1;
+    end
+  end
+
+  // Hold requests ride on acknowledgements, releases are acknowledgements without hold
+  always_comb begin
+    hold_seen = 1'b0;
+    hold_from = '0;
+    release_seen = 1'b0;
+    if (ring_ack && ring_i.hold) begin
+      hold_seen = 1'b1;
+      hold_from = ring_i.src;
+    end else if (local_ack && local_i.hold) begin
+      hold_seen = 1'b1;
+      hold_from = tile_id_i;
+    end
+    if (ring_valid_i && (ring_i.msg == InvAck) && !ring_i.hold && (ring_i.src == hold_tile_q)) begin
+      release_seen = 1'b1;
+    end
+    if (local_valid_i && (local_i.msg == InvAck) && !local_i.hold && (tile_id_i == hold_tile_q)) begin
+      release_seen = 1'b1;
+    end
+  end
+
+  assign all_acked = ((acked_q | ack_set) & present) == present;
+  assign all_replied = ((replied_q | reply_set) & present) == present;
+  assign expired = timer_q >= ctrl_i.sdn_timeout;
+  assign out_of_retries = retries_q >= ctrl_i.sdn_retries;
+
+  // Lowest tile still owed a retransmission
+  always_comb begin
+    retx_tile = '0;
+    for (int tile = NumTiles - 1; tile >= 0; tile--) begin
+      if (retx_q[tile]) begin
+        retx_tile = TileWidth'(tile);
+      end
+    end
+  end
+
+  // Highest valid epoch among the replies of this cycle and before
+  always_comb begin
+    query_found = query_valid_q;
+    query_best  = query_max_q;
+    if (ring_reply && ring_i.epoch_valid) begin
+      if (!query_found || epoch_newer(ring_i.epoch, query_best)) begin
+        query_best = ring_i.epoch;
+      end
+      query_found = 1'b1;
+    end
+    if (local_reply && local_i.epoch_valid) begin
+      if (!query_found || epoch_newer(local_i.epoch, query_best)) begin
+        query_best = local_i.epoch;
+      end
+      query_found = 1'b1;
+    end
+  end
+
+  // Message builders
+  function automatic inv_msg_t broadcast_msg(
+      logic [TileWidth-1:0] tile, logic bcast, logic [TileWidth-1:0] dst,
+      logic [EpochWidth-1:0] epoch, logic recovery, logic [TileWidth-1:0] origin, wren_slot_e slot,
+      entry_t entry);
+    inv_msg_t msg;
+    msg = '0;
+    msg.msg = InvBroadcast;
+    msg.dst = dst;
+    msg.src = tile;
+    msg.bcast = bcast;
+    msg.slot = slot;
+    msg.reqnum = entry.reqnum;
+    msg.origin = origin;
+    msg.global_inv = entry.global_inv || recovery;
+    msg.sync = entry.sync || recovery;
+    msg.epoch_valid = 1'b1;
+    msg.status = StatusOk;
+    msg.epoch = epoch;
+    msg.op = recovery ? FullOp : entry.op;
+    return msg;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SeqBoot;
+      queue_valid_q <= '0;
+      queue_q <= '0;
+      epoch_q <= '0;
+      act_epoch_q <= '0;
+      act_recovery_q <= 1'b0;
+      act_catchup_q <= 1'b0;
+      catchup_q <= 1'b0;
+      act_origin_q <= '0;
+      act_slot_q <= SlotOriginator;
+      act_q <= '0;
+      acked_q <= '0;
+      retx_q <= '0;
+      retries_q <= '0;
+      timer_q <= '0;
+      failed_q <= 1'b0;
+      hold_req_q <= 1'b0;
+      hold_tile_q <= '0;
+      replied_q <= '0;
+      query_valid_q <= 1'b0;
+      query_max_q <= '0;
+      tx_valid_q <= 1'b0;
+      tx_q <= '0;
+    end else begin
+      if (tx_valid_q && tx_ready_i) begin
+        tx_valid_q <= 1'b0;
+      end
+      timer_q <= timer_q + 1'b1;
+
+      // Take the winner out of the queue, a same-cycle request below refills it
+      if (start) begin
+        queue_valid_q[grant_index] <= 1'b0;
+      end
+
+      // Queue requests, a sync clears every queued request of its tile
+      if (active && ring_valid_i && (ring_i.msg == InvRequest) && (int'(ring_i.src) < NumTiles)) begin
+        if (ring_i.sync) begin
+          queue_valid_q[2*int'(ring_i.src)+:2] <= 2'b00;
+        end
+        queue_valid_q[2*int'(ring_i.src)+int'(ring_i.slot)] <= 1'b1;
+        queue_q[2*int'(ring_i.src)+int'(ring_i.slot)] <= '{
+            reqnum: ring_i.reqnum,
+            global_inv: ring_i.global_inv,
+            sync: ring_i.sync,
+            op: ring_i.op
+        };
+      end
+      if (active && local_valid_i && (local_i.msg == InvRequest)) begin
+        if (local_i.sync) begin
+          queue_valid_q[2*int'(tile_id_i)+:2] <= 2'b00;
+        end
+        queue_valid_q[2*int'(tile_id_i)+int'(local_i.slot)] <= 1'b1;
+        queue_q[2*int'(tile_id_i)+int'(local_i.slot)] <= '{
+            reqnum: local_i.reqnum,
+            global_inv: local_i.global_inv,
+            sync: local_i.sync,
+            op: local_i.op
+        };
+      end
+
+      unique case (state_q)
+        SeqBoot: begin
+          state_q <= active ? SeqQuery : SeqOff;
+          replied_q <= '0;
+          query_valid_q <= 1'b0;
+          retries_q <= '0;
+          timer_q <= '0;
+          tx_valid_q <= active;
+          tx_q <= '0;
+          tx_q.msg <= InvQuery;
+          tx_q.src <= tile_id_i;
+          tx_q.bcast <= 1'b1;
+        end
+
+        // Collect the highest valid epoch on the ring, then flush with the next one
+        SeqQuery: begin
+          replied_q <= replied_q | reply_set;
+          query_valid_q <= query_found;
+          query_max_q <= query_best;
+          if ((all_replied || (expired && out_of_retries)) && tx_free) begin
+            epoch_q <= (query_found ? query_best : '0) + EpochOne;
+            act_epoch_q <= (query_found ? query_best : '0) + EpochOne;
+            act_recovery_q <= 1'b1;
+            act_catchup_q <= 1'b0;
+            act_origin_q <= tile_id_i;
+            act_slot_q <= SlotOriginator;
+            act_q <= '0;
+            acked_q <= '0;
+            retries_q <= '0;
+            timer_q <= '0;
+            failed_q <= 1'b0;
+            hold_req_q <= 1'b0;
+            tx_valid_q <= 1'b1;
+            tx_q <= broadcast_msg(
+                tile_id_i,
+                1'b1,
+                '0,
+                (query_found ? query_best : '0) + EpochOne,
+                1'b1,
+                tile_id_i,
+                SlotOriginator,
+                '0
+            );
+            state_q <= SeqCollect;
+          end else if (expired && tx_free) begin
+            retries_q <= retries_q + 1'b1;
+            timer_q <= '0;
+            tx_valid_q <= 1'b1;
+          end
+        end
+
+        // Follow a failed broadcast with a catch-up broadcast, so that a tile that missed
+        // it adopts a newer epoch without waiting for the next shootdown
+        SeqIdle: begin
+          if (start_catchup) begin
+            catchup_q <= 1'b0;
+            epoch_q <= epoch_q + EpochOne;
+            act_epoch_q <= epoch_q + EpochOne;
+            act_recovery_q <= 1'b0;
+            act_catchup_q <= 1'b1;
+            act_origin_q <= tile_id_i;
+            act_slot_q <= SlotOriginator;
+            act_q <= catchup_entry;
+            acked_q <= '0;
+            retries_q <= '0;
+            timer_q <= '0;
+            failed_q <= 1'b0;
+            hold_req_q <= 1'b0;
+            tx_valid_q <= 1'b1;
+            tx_q <= broadcast_msg(
+                tile_id_i,
+                1'b1,
+                '0,
+                epoch_q + EpochOne,
+                1'b0,
+                tile_id_i,
+                SlotOriginator,
+                catchup_entry
+            );
+            state_q <= SeqCollect;
+          end else if (start) begin
+            epoch_q <= epoch_q + EpochOne;
+            act_epoch_q <= epoch_q + EpochOne;
+            act_recovery_q <= 1'b0;
+            act_catchup_q <= 1'b0;
+            act_origin_q <= TileWidth'(grant_index >> 1);
+            act_slot_q <= wren_slot_e'(grant_index[0]);
+            act_q <= queue_q[grant_index];
+            acked_q <= '0;
+            retries_q <= '0;
+            timer_q <= '0;
+            failed_q <= 1'b0;
+            hold_req_q <= 1'b0;
+            tx_valid_q <= 1'b1;
+            tx_q <= broadcast_msg(
+                tile_id_i,
+                1'b1,
+                '0,
+                epoch_q + EpochOne,
+                1'b0,
+                TileWidth'(grant_index >> 1),
+                wren_slot_e'(grant_index[0]),
+                queue_q[grant_index]
+            );
+            state_q <= SeqCollect;
+          end
+        end
+
+        // Wait for every tile, repeating the broadcast to the missing ones
+        SeqCollect, SeqRetx: begin
+          acked_q <= acked_q | ack_set;
+          if (hold_seen) begin
+            hold_req_q  <= 1'b1;
+            hold_tile_q <= hold_from;
+          end else if (release_seen) begin
+            hold_req_q <= 1'b0;
+          end
+          if (state_q == SeqRetx) begin
+            timer_q <= '0;
+            if (tx_free) begin
+              if ((retx_q & ~ack_set) == '0) begin
+                state_q <= SeqCollect;
+              end else begin
+                retx_q[TileIndexWidth'(retx_tile)] <= 1'b0;
+                tx_valid_q <= !ack_set[TileIndexWidth'(retx_tile)];
+                tx_q <= broadcast_msg(
+                    tile_id_i,
+                    1'b0,
+                    retx_tile,
+                    act_epoch_q,
+                    act_recovery_q,
+                    act_origin_q,
+                    act_slot_q,
+                    act_q
+                );
+              end
+            end
+          end else if (all_acked && tx_free) begin
+            state_q <= SeqDone;
+          end else if (expired && out_of_retries) begin
+            failed_q <= 1'b1;
+            state_q  <= SeqDone;
+          end else if (expired) begin
+            retries_q <= retries_q + 1'b1;
+            retx_q <= present & ~(acked_q | ack_set);
+            state_q <= SeqRetx;
+          end
+        end
+
+        // Done to the originator, ahead of any later broadcast on the same path
+        SeqDone: begin
+          if (tx_free) begin
+            timer_q <= '0;
+            retx_q <= '0;
+            tx_valid_q <= !act_recovery_q && !act_catchup_q;
+            catchup_q <= failed_q && !act_catchup_q;
+            tx_q <= '0;
+            tx_q.msg <= InvDone;
+            tx_q.dst <= act_origin_q;
+            tx_q.src <= tile_id_i;
+            tx_q.slot <= act_slot_q;
+            tx_q.reqnum <= act_q.reqnum;
+            tx_q.origin <= act_origin_q;
+            tx_q.global_inv <= act_q.global_inv;
+            tx_q.sync <= act_q.sync;
+            tx_q.epoch_valid <= 1'b1;
+            tx_q.status <= failed_q ? StatusFailed : StatusOk;
+            tx_q.epoch <= act_epoch_q;
+            tx_q.op <= act_q.op;
+            state_q <= (hold_req_q && !failed_q) ? SeqHold : SeqIdle;
+          end
+        end
+
+        // Hold the next broadcast until a starved walk has answered
+        SeqHold: begin
+          if (release_seen || expired) begin
+            hold_req_q <= 1'b0;
+            state_q <= SeqIdle;
+          end
+        end
+
+        SeqOff: state_q <= SeqOff;
+
+        default: state_q <= SeqBoot;
+      endcase
+    end
+  end
+
+  assign tx_valid_o = tx_valid_q;
+  assign tx_o = tx_q;
+  assign retransmit_o = ((state_q == SeqRetx) && tx_free && ((retx_q & ~ack_set) != '0)) ||
+      ((state_q == SeqQuery) && expired && !out_of_retries && !all_replied && tx_free);
+
+  // Fatal record names the missing tiles
+  always_comb begin
+    err_fatal_o = '0;
+    if ((state_q == SeqCollect) && !all_acked && expired && out_of_retries) begin
+      err_fatal_o.valid = 1'b1;
+      err_fatal_o.severity = SevFatal;
+      err_fatal_o.info = '0;
+      err_fatal_o.info[NumTiles-1:0] = present & ~(acked_q | ack_set);
+      err_fatal_o.info[ErrInfoWidth-1-:EpochWidth] = act_epoch_q;
+    end
+  end
+
+  // Assertions
+  // verilog_format: off
+  initial begin
+    assert (NumEntries <= Cfg.seq_queue_depth)
+    else $error("wren_sdn_seq: two queue entries per tile exceed seq_queue_depth");
+  end
+
+  TxHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_valid_o && !tx_ready_i |=> tx_valid_o && $stable(tx_o));
+
+  OffTilesStayOff :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !active && (state_q != SeqBoot) |-> (state_q == SeqOff) && !tx_valid_o);
+
+  OneBroadcastAtATime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start |-> (state_q == SeqIdle));
+
+  CatchUpOnlyAfterFailure :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(catchup_q) |-> $past(failed_q) && !$past(act_catchup_q));
+
+  CatchUpBeforeQueue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) catchup_q |-> !start);
+
+  EpochsAdvanceByOne :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start |=> epoch_q == $past(epoch_q) + EpochOne);
+
+  DoneOnlyWhenCompleteOrFailed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SeqDone) |-> failed_q || ((acked_q & present) == present));
+
+  AckedOnlyPresent :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (acked_q & ~present) == '0);
+
+  DoneFollowsBroadcast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tx_valid_o && (tx_o.msg == InvDone) |-> tx_o.epoch == epoch_q);
+  // verilog_format: on
+
+endmodule

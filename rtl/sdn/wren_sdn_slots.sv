@@ -1,0 +1,393 @@
+// Shootdown originator and inbound slots
+
+module wren_sdn_slots
+  import wren_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */  // the slots need no sizes
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type fence_req_t = wren_fence_req_t,
+    parameter type fence_rsp_t = wren_fence_rsp_t,
+    parameter type inv_msg_t = wren_inv_msg_t
+) (
+    input  logic                       clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also disables assertions
+    input  logic                       rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic       [TileWidth-1:0] tile_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the shootdown timeout applies here
+    input  wren_ctrl_t                 ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Core fence port
+    input  logic                       fence_valid_i,
+    output logic                       fence_ready_o,
+    input  fence_req_t                 fence_i,
+    output logic                       fence_rsp_valid_o,
+    input  logic                       fence_rsp_ready_i,
+    output fence_rsp_t                 fence_rsp_o,
+    // Core command port
+    input  logic                       cmd_valid_i,
+    output logic                       cmd_ready_o,
+    input  fence_req_t                 cmd_i,
+    output logic                       cmd_rsp_valid_o,
+    input  logic                       cmd_rsp_ready_i,
+    output fence_rsp_t                 cmd_rsp_o,
+    // Cluster port
+    output logic                       cluster_out_valid_o,
+    input  logic                       cluster_out_ready_i,
+    output fence_req_t                 cluster_out_o,
+    input  logic                       cluster_out_ack_i,
+    input  logic                       cluster_in_valid_i,
+    output logic                       cluster_in_ready_o,
+    input  fence_req_t                 cluster_in_i,
+    output logic                       cluster_in_ack_o,
+    // Dones from the sequencer, always accepted
+    input  logic                       done_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // a done is matched on its slot, number and sync
+    input  inv_msg_t                   done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Requests to the sequencer, one register per slot
+    output logic       [          1:0] req_valid_o,
+    input  logic       [          1:0] req_ready_i,
+    output inv_msg_t   [          1:0] req_o,
+    // Tile state
+    input  logic                       epoch_valid_i,
+    input  logic                       adopting_i,
+    output logic                       synced_o,
+    // Events
+    output logic                       start_event_o,
+    output logic       [          1:0] retransmit_o
+);
+
+  localparam int unsigned NumSlots = 2;
+  localparam int unsigned Originator = 0;
+  localparam int unsigned Inbound = 1;
+
+  typedef enum logic [1:0] {
+    SlotIdle = 2'd0,
+    SlotWait = 2'd1,
+    SlotSync = 2'd2
+  } slot_state_e;
+
+  slot_state_e [NumSlots-1:0] state_q;
+  logic [NumSlots-1:0][ReqNumWidth-1:0] reqnum_q;
+  logic [NumSlots-1:0][TimeoutWidth-1:0] timer_q;
+  logic [NumSlots-1:0][RetryWidth:0] periods_q;
+  logic [NumSlots-1:0] period_end;
+  logic [NumSlots-1:0] req_valid_q;
+  inv_msg_t [NumSlots-1:0] req_q;
+  logic synced_q;
+
+  logic orig_is_cmd_q;
+  logic fence_rsp_valid_q;
+  fence_rsp_t fence_rsp_q;
+  logic cmd_busy_q;
+  logic cmd_out_pending_q;
+  logic cmd_fabric_acked_q;
+  logic cmd_local_done_q;
+  wren_status_e cmd_status_q;
+  logic cmd_rsp_valid_q;
+  logic cluster_in_ack_q;
+
+  logic take_fence;
+  logic take_cmd;
+  logic take_inbound;
+  logic orig_free;
+  logic [NumSlots-1:0] done_match;
+  logic [NumSlots-1:0] timeout;
+  logic sync_complete;
+  logic sync_again;
+
+  // Convert fence operands to invalidation operands
+  function automatic wren_inv_op_t to_op(fence_req_t request);
+    wren_inv_op_t op;
+    op.kind = request.kind;
+    op.use_addr = request.use_addr;
+    op.use_id = request.use_id;
+    op.full = 1'b0;
+    op.vpn = request.addr[PageOffsetWidth+:VpnWidth];
+    op.asid = request.asid;
+    op.vmid = request.vmid;
+    return op;
+  endfunction
+
+  // Build a request message
+  function automatic inv_msg_t request_msg(logic [TileWidth-1:0] tile, wren_slot_e slot,
+                                           logic [ReqNumWidth-1:0] reqnum, logic global_inv,
+                                           logic sync, wren_inv_op_t op);
+    inv_msg_t msg;
+    msg = '0;
+    msg.msg = InvRequest;
+    msg.dst = '0;
+    msg.src = tile;
+    msg.slot = slot;
+    msg.reqnum = reqnum;
+    msg.origin = tile;
+    msg.global_inv = global_inv;
+    msg.sync = sync;
+    msg.status = StatusOk;
+    msg.op = op;
+    return msg;
+  endfunction
+
+  // Accept new work
+  assign orig_free = synced_q && (state_q[Originator] == SlotIdle) && !fence_rsp_valid_q;
+  assign take_cmd = orig_free && cmd_valid_i && !cmd_busy_q;
+  assign take_fence = orig_free && fence_valid_i && !take_cmd;
+  assign take_inbound = synced_q && (state_q[Inbound] == SlotIdle) && cluster_in_valid_i &&
+      !cluster_in_ack_q;
+
+  assign fence_ready_o = orig_free && !(cmd_valid_i && !cmd_busy_q);
+  assign cmd_ready_o = orig_free && !cmd_busy_q;
+  assign cluster_in_ready_o = synced_q && (state_q[Inbound] == SlotIdle) && !cluster_in_ack_q;
+
+  // Match dones against each slot's outstanding number
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_match
+    assign done_match[slot] = done_valid_i && (done_i.msg == InvDone) &&
+        (done_i.slot == wren_slot_e'(slot)) && (done_i.reqnum == reqnum_q[slot]) &&
+        (((state_q[slot] == SlotWait) && !done_i.sync && synced_q) ||
+         ((state_q[slot] == SlotSync) && done_i.sync));
+    assign period_end[slot] = (state_q[slot] != SlotIdle) && (timer_q[slot] >= ctrl_i.sdn_timeout);
+    assign timeout[slot] = period_end[slot] &&
+        (periods_q[slot] >= {1'b0, ctrl_i.sdn_retries} + (RetryWidth + 1)'(1));
+  end
+
+  // A sync completes once the tile has adopted an epoch, otherwise the next sync goes out
+  assign sync_complete = done_match[Originator] && done_i.sync && (done_i.status == StatusOk) &&
+      (epoch_valid_i || adopting_i);
+  assign sync_again = (done_match[Originator] && done_i.sync && !sync_complete) ||
+      (timeout[Originator] && (state_q[Originator] == SlotSync));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {NumSlots{SlotIdle}};
+      reqnum_q <= '0;
+      timer_q <= '0;
+      periods_q <= '0;
+      req_valid_q <= '0;
+      req_q <= '0;
+      synced_q <= 1'b0;
+      orig_is_cmd_q <= 1'b0;
+    end else begin
+      // Leave reset, sending the sync from a tile other than 0, because tile 0 takes its
+      // epoch from its own sequencer's recovery flush
+      if (!synced_q && (state_q[Originator] == SlotIdle)) begin
+        if (tile_id_i == '0) begin
+          synced_q <= 1'b1;
+        end else begin
+          state_q[Originator] <= SlotSync;
+          reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
+          timer_q[Originator] <= '0;
+          periods_q[Originator] <= '0;
+          req_valid_q[Originator] <= 1'b1;
+          req_q[Originator] <= request_msg(
+              tile_id_i, SlotOriginator, reqnum_q[Originator] + 1'b1, 1'b0, 1'b1, '0
+          );
+        end
+      end
+
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (req_valid_q[slot] && req_ready_i[slot]) begin
+          req_valid_q[slot] <= 1'b0;
+        end
+        // Count timeout periods, so that a request repeats only after its broadcast could have
+        // failed at the sequencer, which avoids a second broadcast of a slow shootdown
+        if (state_q[slot] != SlotIdle) begin
+          timer_q[slot] <= period_end[slot] ? '0 : timer_q[slot] + 1'b1;
+          if (timeout[slot]) begin
+            periods_q[slot] <= '0;
+          end else if (period_end[slot]) begin
+            periods_q[slot] <= periods_q[slot] + 1'b1;
+          end
+        end else begin
+          periods_q[slot] <= '0;
+        end
+        // Repeat a request on timeout with the same number
+        if (timeout[slot] && (state_q[slot] == SlotWait)) begin
+          req_valid_q[slot] <= 1'b1;
+        end
+        // Withdraw a repeat still waiting when the done arrives, which saves a broadcast
+        if (done_match[slot] && (state_q[slot] == SlotWait)) begin
+          state_q[slot] <= SlotIdle;
+          req_valid_q[slot] <= 1'b0;
+        end
+      end
+
+      // Sync completion, or a fresh sync with the next number
+      if (sync_complete) begin
+        synced_q <= 1'b1;
+        state_q[Originator] <= SlotIdle;
+        req_valid_q[Originator] <= 1'b0;
+      end else if (sync_again) begin
+        reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
+        timer_q[Originator] <= '0;
+        periods_q[Originator] <= '0;
+        req_valid_q[Originator] <= 1'b1;
+        req_q[Originator] <= request_msg(
+            tile_id_i, SlotOriginator, reqnum_q[Originator] + 1'b1, 1'b0, 1'b1, '0
+        );
+      end
+
+      // New fence or command
+      if (take_fence || take_cmd) begin
+        state_q[Originator] <= SlotWait;
+        reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
+        timer_q[Originator] <= '0;
+        periods_q[Originator] <= '0;
+        req_valid_q[Originator] <= 1'b1;
+        orig_is_cmd_q <= take_cmd;
+        req_q[Originator] <= request_msg(
+            tile_id_i,
+            SlotOriginator,
+            reqnum_q[Originator] + 1'b1,
+            take_cmd,
+            1'b0,
+            take_cmd ? to_op(
+                cmd_i
+            ) : to_op(
+                fence_i)
+        );
+      end
+
+      // New inbound invalidate
+      if (take_inbound) begin
+        state_q[Inbound] <= SlotWait;
+        reqnum_q[Inbound] <= reqnum_q[Inbound] + 1'b1;
+        timer_q[Inbound] <= '0;
+        periods_q[Inbound] <= '0;
+        req_valid_q[Inbound] <= 1'b1;
+        req_q[Inbound] <= request_msg(
+            tile_id_i, SlotInbound, reqnum_q[Inbound] + 1'b1, 1'b1, 1'b0, to_op(cluster_in_i)
+        );
+      end
+    end
+  end
+
+  // Fence responses and the command tracker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_rsp_valid_q <= 1'b0;
+      fence_rsp_q <= '0;
+      cmd_busy_q <= 1'b0;
+      cmd_out_pending_q <= 1'b0;
+      cmd_fabric_acked_q <= 1'b0;
+      cmd_local_done_q <= 1'b0;
+      cmd_status_q <= StatusOk;
+      cmd_rsp_valid_q <= 1'b0;
+      cluster_in_ack_q <= 1'b0;
+    end else begin
+      if (fence_rsp_valid_q && fence_rsp_ready_i) begin
+        fence_rsp_valid_q <= 1'b0;
+      end
+      if (done_match[Originator] && (state_q[Originator] == SlotWait) && !orig_is_cmd_q) begin
+        fence_rsp_valid_q  <= 1'b1;
+        fence_rsp_q.status <= done_i.status;
+      end
+
+      // Send the command to the fabric and collect both acknowledgements
+      if (take_cmd) begin
+        cmd_busy_q <= 1'b1;
+        cmd_out_pending_q <= 1'b1;
+        cmd_fabric_acked_q <= 1'b0;
+        cmd_local_done_q <= 1'b0;
+      end
+      if (cmd_out_pending_q && cluster_out_ready_i) begin
+        cmd_out_pending_q <= 1'b0;
+      end
+      if (cmd_busy_q && (!cmd_out_pending_q || cluster_out_ready_i) && cluster_out_ack_i) begin
+        cmd_fabric_acked_q <= 1'b1;
+      end
+      if (done_match[Originator] && (state_q[Originator] == SlotWait) && orig_is_cmd_q) begin
+        cmd_local_done_q <= 1'b1;
+        cmd_status_q <= done_i.status;
+      end
+      if (cmd_busy_q && cmd_local_done_q && cmd_fabric_acked_q && !cmd_rsp_valid_q) begin
+        cmd_rsp_valid_q <= 1'b1;
+      end
+      if (cmd_rsp_valid_q && cmd_rsp_ready_i) begin
+        cmd_rsp_valid_q <= 1'b0;
+        cmd_busy_q <= 1'b0;
+        cmd_local_done_q <= 1'b0;
+        cmd_fabric_acked_q <= 1'b0;
+      end
+
+      // Acknowledge an inbound invalidate at its local done
+      cluster_in_ack_q <= done_match[Inbound] && (state_q[Inbound] == SlotWait);
+    end
+  end
+
+  // Command operands held for the fabric
+  fence_req_t cmd_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_q <= '0;
+    end else if (take_cmd) begin
+      cmd_q <= cmd_i;
+    end
+  end
+
+  // Outputs
+  assign req_valid_o = req_valid_q;
+  assign req_o = req_q;
+  assign synced_o = synced_q;
+  assign fence_rsp_valid_o = fence_rsp_valid_q;
+  assign fence_rsp_o = fence_rsp_q;
+  assign cmd_rsp_valid_o = cmd_rsp_valid_q;
+  assign cmd_rsp_o.status = cmd_status_q;
+  assign cluster_out_valid_o = cmd_out_pending_q;
+  assign cluster_out_o = cmd_q;
+  assign cluster_in_ack_o = cluster_in_ack_q;
+  assign start_event_o = take_fence || take_cmd || take_inbound;
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_retransmit
+    assign retransmit_o[slot] = timeout[slot];
+  end
+
+  // Assertions
+  // verilog_format: off
+  FenceRspHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fence_rsp_valid_o && !fence_rsp_ready_i |=> fence_rsp_valid_o && $stable(fence_rsp_o));
+
+  CmdRspHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_rsp_valid_o && !cmd_rsp_ready_i |=> cmd_rsp_valid_o && $stable(cmd_rsp_o));
+
+  ClusterOutHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cluster_out_valid_o && !cluster_out_ready_i |=> cluster_out_valid_o && $stable(cluster_out_o));
+
+  ReqHeld0 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_o[0] && !req_ready_i[0] && !done_match[Originator] && !sync_complete |=>
+    req_valid_o[0]);
+
+  ReqHeld1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    req_valid_o[1] && !req_ready_i[1] && !done_match[Inbound] |=>
+    req_valid_o[1] && $stable(req_o[1]));
+
+  NoWorkBeforeSync :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !synced_q |-> !take_fence && !take_cmd && !take_inbound);
+
+  InboundNeverWaitsOnFabric :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    synced_q && (state_q[Inbound] == SlotIdle) && !cluster_in_ack_q |-> cluster_in_ready_o);
+
+  NewNumberPerRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take_fence || take_cmd |=> reqnum_q[Originator] == $past(reqnum_q[Originator]) + 1'b1);
+
+  DoneOnlyWhenOutstanding :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_match[Inbound] |-> state_q[Inbound] == SlotWait);
+
+  OneCommandAtATime :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_cmd |-> !cmd_busy_q);
+
+  SlotStateKnown :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q[Originator] != 2'd3) && (state_q[Inbound] inside {SlotIdle, SlotWait}));
+  // verilog_format: on
+
+endmodule
