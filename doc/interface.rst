@@ -402,9 +402,14 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
      - originating tile
      - slot, request number, status
    * - ``InvQuery``
-     - tile 0, then each tile in turn
-     - the next tile
-     - highest valid epoch seen
+     - tile 0, after its own reset
+     - every tile (``bcast`` set)
+     - none
+   * - ``InvQuery`` reply
+     - each tile
+     - tile 0
+     - whether the tile's epoch is valid, and the newest epoch it has
+       received
 
 A tile that receives a broadcast cleans its arrays and then acknowledges. A
 local fence cleans the L1s of its originating tile only, and a global
@@ -413,8 +418,11 @@ flight. A tile acknowledges duplicates of a broadcast it has already
 processed. The sequencer repeats a broadcast to the tiles that have not
 acknowledged within the shootdown timeout, and after the retry limit it
 completes the request with ``StatusFailed`` and records a fatal error naming
-the missing tiles. The detailed protocol rules are in the protocol model
-document.
+the missing tiles, then sends one catch-up broadcast (``sync`` set, no
+operands) so that the missing tiles resynchronize. After its own reset the
+sequencer sends an epoch query, and then a recovery flush (``sync`` and
+``op.full`` set) with the epoch after the newest one reported. The detailed
+protocol rules are in the protocol model document.
 
 AXI4 master
 -----------

@@ -638,7 +638,9 @@ Shootdown engine (wren_sdn)
      -
      - events
 
-Cleaning at a tile runs in this order: the L1 cleaning window opens, the walks
+``mark_valid_o`` and ``pwc_inv_valid_o`` are one-cycle pulses, and
+``l2_clean_done_i`` may arrive in the cycle of the ``l2_clean`` handshake or
+later. Cleaning at a tile runs in this order: the L1 cleaning window opens, the walks
 and queued fills are marked and ``mark_done_i`` is awaited, then the slice
 command and the PWC invalidation are issued, and when both are done the tile
 epoch advances, the window closes and the acknowledgement is sent.

@@ -48,6 +48,10 @@ module tb_ptw;
   logic walk_hold;
   logic [EpochWidth-1:0] epoch;
   wren_ctrl_t ctrl;
+  logic walk_event;
+  logic [WalkerIndexWidth:0] busy_count;
+  logic ad_update_event;
+  logic excl_fail_event;
 
   wren_ptw #(
       .Cfg(Cfg)
@@ -85,7 +89,11 @@ module tb_ptw;
       .mark_done_o        (mark_done),
       .walk_hold_o        (walk_hold),
       .epoch_i            (epoch),
-      .ctrl_i             (ctrl)
+      .ctrl_i             (ctrl),
+      .walk_event_o       (walk_event),
+      .busy_count_o       (busy_count),
+      .ad_update_event_o  (ad_update_event),
+      .excl_fail_event_o  (excl_fail_event)
   );
 
   // ------------------------------------------------------------------
@@ -93,6 +101,21 @@ module tb_ptw;
   // ------------------------------------------------------------------
   int unsigned passed = 0;
   int unsigned failed = 0;
+  int unsigned event_errors = 0;
+
+  // Check the counter events against the handshakes the testbench drives
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (walk_event != (walk_valid && walk_ready)) event_errors++;
+      if (ad_update_event != (mem_rsp_valid && mem_rsp.write && mem_rsp.resp == RespExOkay)) begin
+        event_errors++;
+      end
+      if (excl_fail_event != (mem_rsp_valid && mem_rsp.write && mem_rsp.resp == RespOkay)) begin
+        event_errors++;
+      end
+      if (busy_count > (WalkerIndexWidth + 1)'(Cfg.walkers)) event_errors++;
+    end
+  end
   int unsigned errors = 0;
   longint unsigned cycle = 0;
 
@@ -2220,6 +2243,10 @@ module tb_ptw;
              split_sizes, implicit_faults);
     $display("tb_ptw: %0d G-stage lookups, %0d hits, %0d G-stage fills", glookups, glookup_hits,
              gfills_seen);
+    if (event_errors != 0) begin
+      $display("FAIL: %0d counter event mismatches", event_errors);
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_ptw failed");
     $finish;
