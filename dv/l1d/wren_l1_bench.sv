@@ -1,0 +1,1525 @@
+// L1 TLB testbench
+
+module wren_l1_bench
+  import wren_pkg::*;
+#(
+    parameter bit DataSide = 1'b1,
+    parameter int unsigned RandomCycles = 20000
+);
+
+  localparam wren_cfg_t Cfg = WrenCfgDefault;
+  localparam int unsigned Ports = DataSide ? 2 : 1;
+  localparam int unsigned Entries = DataSide ? Cfg.l1d_entries : Cfg.l1i_entries;
+  localparam wren_port_e PortCode = DataSide ? PortD : PortI;
+  localparam int unsigned Timeout = 80;
+  localparam int unsigned Retries = 2;
+  localparam longint Never = 64'h7fff_ffff_ffff_ffff;
+  localparam longint MaxAge = 3000;
+  localparam longint WatchdogCycles = 400000;
+  localparam int unsigned MaxErrorsShown = 40;
+  localparam int unsigned TileId = 5;
+
+  // Contexts of the model
+  localparam int NumCtx = 6;
+  localparam int HostSv39 = 0;
+  localparam int HostSv48 = 1;
+  localparam int GuestTwoStage = 2;
+  localparam int GuestGOnly = 3;
+  localparam int HostBare = 4;
+  localparam int GuestSv48 = 5;
+  localparam int HostGlobal = -1;
+
+  typedef struct {
+    bit virt;
+    bit s1;
+    bit s2;
+    logic [3:0] s1_mode;
+    logic [3:0] s2_mode;
+    logic [AsidWidth-1:0] asid;
+    logic [VmidWidth-1:0] vmid;
+  } ctx_t;
+
+  typedef struct {
+    int ctx;
+    logic [VpnWidth-1:0] base;
+    wren_size_e size;
+    wren_size_e vs_size;
+    logic [VpnWidth-1:0] hot[3];
+  } region_t;
+
+  typedef struct {
+    bit valid;
+    logic [PpnWidth-1:0] ppn;
+    logic [VpnWidth-1:0] gppn;
+    logic [1:0] pbmt;
+    bit global_map;
+    bit implicit_access;
+    wren_perm_t s1;
+    wren_perm_t s2;
+    longint start;
+    longint stop;
+  } version_t;
+
+  typedef struct {
+    wren_lookup_req_t req;
+    int ctx;
+    longint accepted;
+  } pending_t;
+
+  typedef struct {
+    wren_l2_req_t req;
+    wren_l2_rsp_t rsp;
+    bit read_done;
+    bit lose;
+    longint read_at;
+    longint deliver_at;
+  } walk_t;
+
+  typedef struct {
+    longint cycle;
+    wren_l2_req_t req;
+  } miss_seen_t;
+
+  typedef struct {
+    wren_lookup_req_t req;
+    int ctx;
+  } todo_t;
+
+  // DUT signals
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [Ports-1:0] lookup_valid;
+  logic [Ports-1:0] lookup_ready;
+  wren_lookup_req_t [Ports-1:0] lookup_req;
+  logic [Ports-1:0] rsp_valid;
+  logic [Ports-1:0] rsp_ready;
+  wren_lookup_rsp_t [Ports-1:0] rsp;
+  logic miss_valid;
+  logic miss_ready;
+  wren_l2_req_t miss_req;
+  logic fill_valid;
+  wren_l2_rsp_t fill;
+  logic clean_valid;
+  logic clean_start;
+  wren_l1_clean_t clean;
+  logic [EpochWidth-1:0] epoch;
+  logic accept;
+  wren_ctrl_t ctrl;
+  logic inject;
+  logic inject_done;
+  wren_err_t err_parity;
+  wren_err_t err_retry;
+  logic [Ports-1:0] lookup_event;
+  logic [Ports-1:0] miss_event;
+
+  // Model state
+  ctx_t ctxs[NumCtx];
+  region_t regions[$];
+  version_t history[64][$];
+  pending_t outstanding[int];
+  bit strict[int];
+  todo_t todo[Ports][$];
+  walk_t walks[$];
+  miss_seen_t miss_log[$];
+  bit lossy[logic [VpnWidth-1:0]];
+  longint cycle = 0;
+  longint last_latency = 0;
+  int errors = 0;
+  int passed = 0;
+  int failed = 0;
+  int tag_next = 0;
+  int parity_events = 0;
+  int retry_events = 0;
+  int injections = 0;
+  int lookups_counted = 0;
+  int lookups_seen = 0;
+  int access_faults_allowed = 0;
+  bit window_open = 1'b0;
+  longint window_started = 0;
+
+  // Knobs
+  int issue_percent = 100;
+  int rsp_ready_percent = 100;
+  int miss_ready_percent = 100;
+  int read_latency_min = 0;
+  int read_latency_max = 4;
+  int deliver_latency_max = 4;
+  int lose_permille = 0;
+  int duplicate_permille = 0;
+  bit hold_fills = 1'b0;
+  bit stale_in_window = 1'b0;
+  bit home_lag = 1'b0;
+  longint lag_until = Never;
+  logic [EpochWidth-1:0] lag_epoch;
+  bit traffic_on = 1'b0;
+
+  // Driver state
+  logic [Ports-1:0] drive_valid;
+  wren_lookup_req_t [Ports-1:0] drive_req;
+  int drive_ctx[Ports];
+  logic [Ports-1:0] sample_accept;
+  logic [Ports-1:0] sample_rsp;
+  wren_lookup_rsp_t [Ports-1:0] sample_rsp_data;
+  logic sample_miss;
+  wren_l2_req_t sample_miss_data;
+  logic sample_parity;
+  logic sample_retry;
+  logic sample_inject_done;
+  logic [Ports-1:0] sample_lookup_event;
+
+  always #5 clk = ~clk;
+
+  // Device under test
+  if (DataSide) begin : g_dut
+    wren_l1d #(
+        .Cfg(Cfg)
+    ) u_dut (
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .lookup_valid_i    (lookup_valid),
+        .lookup_ready_o    (lookup_ready),
+        .lookup_req_i      (lookup_req),
+        .lookup_rsp_valid_o(rsp_valid),
+        .lookup_rsp_ready_i(rsp_ready),
+        .lookup_rsp_o      (rsp),
+        .miss_valid_o      (miss_valid),
+        .miss_ready_i      (miss_ready),
+        .miss_req_o        (miss_req),
+        .fill_valid_i      (fill_valid),
+        .fill_i            (fill),
+        .clean_valid_i     (clean_valid),
+        .clean_start_i     (clean_start),
+        .clean_i           (clean),
+        .epoch_i           (epoch),
+        .accept_i          (accept),
+        .tile_id_i         (TileWidth'(TileId)),
+        .ctrl_i            (ctrl),
+        .inject_i          (inject),
+        .inject_done_o     (inject_done),
+        .err_parity_o      (err_parity),
+        .err_retry_o       (err_retry),
+        .lookup_event_o    (lookup_event),
+        .miss_event_o      (miss_event)
+    );
+  end else begin : g_dut
+    wren_l1i #(
+        .Cfg(Cfg)
+    ) u_dut (
+        .clk_i             (clk),
+        .rst_ni            (rst_n),
+        .lookup_valid_i    (lookup_valid[0]),
+        .lookup_ready_o    (lookup_ready[0]),
+        .lookup_req_i      (lookup_req[0]),
+        .lookup_rsp_valid_o(rsp_valid[0]),
+        .lookup_rsp_ready_i(rsp_ready[0]),
+        .lookup_rsp_o      (rsp[0]),
+        .miss_valid_o      (miss_valid),
+        .miss_ready_i      (miss_ready),
+        .miss_req_o        (miss_req),
+        .fill_valid_i      (fill_valid),
+        .fill_i            (fill),
+        .clean_valid_i     (clean_valid),
+        .clean_start_i     (clean_start),
+        .clean_i           (clean),
+        .epoch_i           (epoch),
+        .accept_i          (accept),
+        .tile_id_i         (TileWidth'(TileId)),
+        .ctrl_i            (ctrl),
+        .inject_i          (inject),
+        .inject_done_o     (inject_done),
+        .err_parity_o      (err_parity),
+        .err_retry_o       (err_retry),
+        .lookup_event_o    (lookup_event[0]),
+        .miss_event_o      (miss_event[0])
+    );
+  end
+
+  // Reference model
+
+  // Report a mismatch
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= MaxErrorsShown) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Pages covered by a page size
+  function automatic longint unsigned span(wren_size_e size);
+    unique case (size)
+      Size64K:  return 64'd16;
+      Size2M:   return 64'd512;
+      Size1G:   return 64'd512 * 512;
+      Size512G: return 64'd512 * 512 * 512;
+      default:  return 64'd1;
+    endcase
+  endfunction
+
+  // Needs of a lookup as the privileged specification reads them
+  function automatic wren_needs_t needs_of(wren_lookup_req_t req);
+    wren_needs_t needs;
+    needs.access = req.access;
+    needs.priv = req.priv;
+    needs.virt = req.virt && (req.priv != PrivM);
+    needs.sum = req.ctx.sum;
+    needs.mxr = req.ctx.mxr;
+    needs.vs_sum = req.ctx.vs_sum;
+    needs.vs_mxr = req.ctx.vs_mxr;
+    return needs;
+  endfunction
+
+  // First-stage leaf permission
+  function automatic bit stage1_allows(wren_needs_t needs, wren_perm_t pte);
+    bit sum_on;
+    bit mxr_on;
+    bit rights;
+    sum_on = needs.virt ? needs.vs_sum : needs.sum;
+    mxr_on = needs.mxr || (needs.virt && needs.vs_mxr);
+    if (needs.access == AccLoad) rights = pte.r || (mxr_on && pte.x);
+    else if (needs.access == AccStore) rights = pte.w;
+    else rights = pte.x;
+    if (!rights) return 1'b0;
+    if (needs.priv == PrivU) return pte.u;
+    if (pte.u) return sum_on && (needs.access != AccExec);
+    return 1'b1;
+  endfunction
+
+  // G-stage leaf permission, always checked as user
+  function automatic bit stage2_allows(wren_needs_t needs, wren_perm_t pte);
+    if (!pte.u) return 1'b0;
+    if (needs.access == AccLoad) return pte.r || (needs.mxr && pte.x);
+    if (needs.access == AccStore) return pte.w;
+    return pte.x;
+  endfunction
+
+  // Context of a miss request
+  function automatic int ctx_of_miss(wren_l2_req_t req);
+    for (int c = 0; c < NumCtx; c++) begin
+      if (ctxs[c].virt != req.needs.virt) continue;
+      if (ctxs[c].s1 != (req.stage1.mode != ModeBare)) continue;
+      if (ctxs[c].s2 != (req.stage2.mode != ModeBare)) continue;
+      if (ctxs[c].s1 && (ctxs[c].asid != req.stage1.asid)) continue;
+      if (ctxs[c].virt && (ctxs[c].vmid != req.stage2.vmid)) continue;
+      if (ctxs[c].s1 && (mode_of(ctxs[c].s1_mode) != req.stage1.mode)) continue;
+      return c;
+    end
+    return -1;
+  endfunction
+
+  // Region holding a page of a context
+  function automatic int find_region(int c, logic [VpnWidth-1:0] vpn);
+    for (int r = 0; r < regions.size(); r++) begin
+      bit owner;
+      owner = (regions[r].ctx == c)
+          || ((regions[r].ctx == HostGlobal) && !ctxs[c].virt && ctxs[c].s1);
+      if (owner && (vpn >= regions[r].base) && (longint'(64'(vpn) - 64'(regions[r].base)) < longint'(span(
+              regions[r].vs_size
+          )))) begin
+        return r;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Fault of an address outside the translation range, or none
+  function automatic wren_fault_e address_fault(wren_lookup_req_t req, int c);
+    logic [VaWidth-1:0] va;
+    va = req.vaddr;
+    if (req.priv == PrivM) return FaultNone;
+    if (ctxs[c].s1) begin
+      if (mode_of(ctxs[c].s1_mode) == ModeSv39) begin
+        if (va[63:38] != '0 && va[63:38] != '1) return FaultPage;
+      end else if (va[63:47] != '0 && va[63:47] != '1) begin
+        return FaultPage;
+      end
+    end else if (ctxs[c].s2) begin
+      if (mode_of(ctxs[c].s2_mode) == ModeSv39) begin
+        if (va[63:41] != '0) return FaultGuest;
+      end else if (va[63:50] != '0) begin
+        return FaultGuest;
+      end
+    end
+    return FaultNone;
+  endfunction
+
+  // Expected answer of a lookup under one version of its page
+  function automatic wren_lookup_rsp_t expect_under(wren_lookup_req_t req, int c, int r,
+                                                    version_t version);
+    wren_lookup_rsp_t answer;
+    wren_needs_t needs;
+    logic [VpnWidth-1:0] vpn;
+    longint unsigned delta;
+    answer = '0;
+    answer.tag = req.tag;
+    answer.size = Size4K;
+    needs = needs_of(req);
+    vpn = req.vaddr[PageOffsetWidth+:VpnWidth];
+    if ((req.priv == PrivM) || (!ctxs[c].s1 && !ctxs[c].s2)) begin
+      answer.ppn = req.vaddr[PageOffsetWidth+:PpnWidth];
+      return answer;
+    end
+    answer.fault = address_fault(req, c);
+    if (answer.fault == FaultGuest) answer.gpa = req.vaddr[GpaWidth-1:0];
+    if (answer.fault != FaultNone) return answer;
+    if ((r < 0) || !version.valid) begin
+      answer.fault = ctxs[c].s1 ? FaultPage : FaultGuest;
+      if (!ctxs[c].s1) answer.gpa = req.vaddr[GpaWidth-1:0];
+      return answer;
+    end
+    delta = longint'(64'(vpn) - 64'(regions[r].base));
+    if (ctxs[c].s1 && !stage1_allows(needs, version.s1)) begin
+      answer.fault = FaultPage;
+      return answer;
+    end
+    if (ctxs[c].s2 && !stage2_allows(needs, version.s2)) begin
+      answer.fault = FaultGuest;
+      if (ctxs[c].s1) begin
+        answer.gpa = {version.gppn + VpnWidth'(delta), req.vaddr[PageOffsetWidth-1:0]};
+        answer.implicit_access = version.implicit_access;
+      end else begin
+        answer.gpa = req.vaddr[GpaWidth-1:0];
+      end
+      return answer;
+    end
+    answer.ppn  = version.ppn + PpnWidth'(delta);
+    answer.size = regions[r].size;
+    answer.pbmt = version.pbmt;
+    return answer;
+  endfunction
+
+  // Compare an answer with one expectation
+  function automatic bit same_answer(wren_lookup_rsp_t got, wren_lookup_rsp_t want);
+    if (got.fault != want.fault) return 1'b0;
+    if (got.fault == FaultNone) begin
+      return (got.ppn == want.ppn) && (got.size == want.size) && (got.pbmt == want.pbmt);
+    end
+    if (got.fault == FaultGuest) begin
+      return (got.gpa == want.gpa) && (got.implicit_access == want.implicit_access);
+    end
+    return 1'b1;
+  endfunction
+
+  // Check a response against every version live during the request
+  function automatic void check_response(int port, wren_lookup_rsp_t got);
+    int key;
+    pending_t pend;
+    int r;
+    bit legal;
+    wren_lookup_rsp_t want;
+    version_t none;
+    key = port * 256 + int'(got.tag);
+    if (!outstanding.exists(key)) begin
+      fail($sformatf("port %0d response with unknown tag %0d", port, got.tag));
+      return;
+    end
+    pend = outstanding[key];
+    last_latency = cycle - pend.accepted;
+    outstanding.delete(key);
+    if (strict.exists(key)) strict.delete(key);
+    r = find_region(pend.ctx, pend.req.vaddr[PageOffsetWidth+:VpnWidth]);
+    legal = 1'b0;
+    none = '{default: 0};
+    if (r < 0) begin
+      want  = expect_under(pend.req, pend.ctx, r, none);
+      legal = same_answer(got, want);
+    end else begin
+      foreach (history[r][v]) begin
+        longint live_from;
+        live_from = strict.exists(key) ? cycle : pend.accepted;
+        if ((history[r][v].start <= cycle) && (history[r][v].stop >= live_from)) begin
+          want = expect_under(pend.req, pend.ctx, r, history[r][v]);
+          if (same_answer(got, want)) legal = 1'b1;
+        end
+      end
+    end
+    if (!legal && (got.fault == FaultAccess) && lossy.exists(
+            pend.req.vaddr[PageOffsetWidth+:VpnWidth]
+        )) begin
+      legal = 1'b1;
+    end
+    if (!legal) begin
+      fail($sformatf(
+           {
+             "port %0d tag %0d ctx %0d va %h access %0d priv %0d: got fault %0d ",
+             "ppn %h size %0d pbmt %0d gpa %h, want fault %0d ppn %h size %0d gpa %h"
+           },
+           port,
+           got.tag,
+           pend.ctx,
+           pend.req.vaddr,
+           pend.req.access,
+           pend.req.priv,
+           got.fault,
+           got.ppn,
+           got.size,
+           got.pbmt,
+           got.gpa,
+           want.fault,
+           want.ppn,
+           want.size,
+           want.gpa
+           ));
+    end
+  endfunction
+
+  // Epoch of the home slice, which may lag this tile
+  function automatic logic [EpochWidth-1:0] home_epoch();
+    return home_lag ? lag_epoch : epoch;
+  endfunction
+
+  // Walk a miss the way a slice answers it
+  function automatic wren_l2_rsp_t walk(wren_l2_req_t req);
+    wren_l2_rsp_t answer;
+    int c;
+    int r;
+    int v;
+    longint unsigned delta;
+    answer = '0;
+    answer.requester = req.requester;
+    answer.issue_epoch = req.epoch;
+    answer.epoch = home_epoch();
+    c = ctx_of_miss(req);
+    if (c < 0) begin
+      fail($sformatf("miss with unknown context, vpn %h", req.vpn));
+      answer.fault = FaultAccess;
+      return answer;
+    end
+    r = find_region(c, req.vpn);
+    v = (r < 0) ? -1 : history[r].size() - 1;
+    if ((r >= 0) && ((window_open && stale_in_window) || home_lag) && (v > 0)
+        && (history[r][v].start >= window_started)) begin
+      v--;
+    end
+    if ((r < 0) || !history[r][v].valid) begin
+      answer.fault = ctxs[c].s1 ? FaultPage : FaultGuest;
+      answer.gpa   = {req.vpn, 12'h0};
+      return answer;
+    end
+    delta = longint'(64'(req.vpn) - 64'(regions[r].base));
+    if (ctxs[c].s1 && !stage1_allows(req.needs, history[r][v].s1)) begin
+      answer.fault = FaultPage;
+      return answer;
+    end
+    if (ctxs[c].s2 && !stage2_allows(req.needs, history[r][v].s2)) begin
+      answer.fault = FaultGuest;
+      answer.gpa = ctxs[c].s1 ? {history[r][v].gppn + VpnWidth'(delta), 12'h0} : {req.vpn, 12'h0};
+      answer.implicit_access = ctxs[c].s1 && history[r][v].implicit_access;
+      return answer;
+    end
+
+    // Set D for a store, as the walker does
+    if (req.needs.access == AccStore) begin
+      history[r][v].s1.d = 1'b1;
+      history[r][v].s2.d = 1'b1;
+    end
+    answer.xlate.ppn = (history[r][v].ppn +
+                        PpnWidth'(delta)) & ~PpnWidth'(span(regions[r].size) - 1);
+    answer.xlate.size = regions[r].size;
+    answer.xlate.vs_size = regions[r].vs_size;
+    answer.xlate.pbmt = history[r][v].pbmt;
+    answer.xlate.global_map = history[r][v].global_map;
+    answer.xlate.s1_bare = !ctxs[c].s1;
+    answer.xlate.s1 = ctxs[c].s1 ? history[r][v].s1 : '0;
+    answer.xlate.s2_bare = !ctxs[c].s2;
+    answer.xlate.s2 = ctxs[c].s2 ? history[r][v].s2 : '0;
+    return answer;
+  endfunction
+
+  // Random leaf permissions
+  function automatic wren_perm_t random_perm(bit stage2);
+    wren_perm_t perm;
+    perm.r = $urandom_range(99) < 75;
+    perm.w = perm.r && ($urandom_range(99) < 60);
+    perm.x = $urandom_range(99) < 45;
+    if (!perm.r && !perm.x) perm.x = 1'b1;
+    perm.u = stage2 ? ($urandom_range(99) < 90) : ($urandom_range(99) < 50);
+    perm.d = $urandom_range(99) < 50;
+    return perm;
+  endfunction
+
+  // Random version of a region
+  function automatic version_t random_version(int r);
+    version_t version;
+    longint unsigned align;
+    align = span(regions[r].vs_size);
+    version.valid = $urandom_range(99) < 92;
+    version.ppn = PpnWidth'(({$urandom, $urandom} % 64'h0000_0400_0000) * align);
+    version.gppn = VpnWidth'(({$urandom, $urandom} % 64'h0000_0010_0000) * align);
+    version.pbmt = 2'($urandom_range(2));
+    version.global_map = regions[r].ctx == HostGlobal;
+    version.implicit_access = 1'($urandom_range(1));
+    version.s1 = random_perm(1'b0);
+    version.s2 = random_perm(1'b1);
+    version.start = cycle;
+    version.stop = Never;
+    return version;
+  endfunction
+
+  // Add a region with three hot pages
+  function automatic int add_region(int c, int slot, wren_size_e size, wren_size_e vs_size);
+    region_t region;
+    int r;
+    region.ctx = c;
+    region.size = size;
+    region.vs_size = vs_size;
+    region.base = (vs_size == Size512G) ? VpnWidth'(slot) << 27 : VpnWidth'(slot) << 18;
+    region.hot[0] = region.base;
+    region.hot[1] = region.base + VpnWidth'(span(size));
+    region.hot[2] = region.base +
+        VpnWidth'($urandom_range(int'(span(vs_size) > 64'd4096 ? 64'd4095 : span(vs_size) - 1)));
+    if (region.hot[1] >= region.base + VpnWidth'(span(vs_size))) region.hot[1] = region.base;
+    regions.push_back(region);
+    r = regions.size() - 1;
+    history[r].push_back(random_version(r));
+    return r;
+  endfunction
+
+  // Lookup request for a page of a context
+  function automatic wren_lookup_req_t make_request(int c, logic [VpnWidth-1:0] vpn,
+                                                    wren_access_e access, wren_priv_e priv);
+    wren_lookup_req_t req;
+    req = '0;
+    req.vaddr = {{(VaWidth - VpnWidth - PageOffsetWidth) {1'b0}}, vpn, PageOffsetWidth'($urandom)};
+    req.access = access;
+    req.priv = priv;
+    req.virt = ctxs[c].virt;
+    req.ctx.satp_mode = ctxs[c].virt ? SatpModeSv48 : ctxs[c].s1_mode;
+    req.ctx.satp_asid = ctxs[c].virt ? AsidWidth'($urandom) : ctxs[c].asid;
+    req.ctx.satp_ppn = PpnWidth'($urandom);
+    req.ctx.vsatp_mode = ctxs[c].virt ? ctxs[c].s1_mode : SatpModeSv39;
+    req.ctx.vsatp_asid = ctxs[c].virt ? ctxs[c].asid : AsidWidth'($urandom);
+    req.ctx.vsatp_ppn = PpnWidth'($urandom);
+    req.ctx.hgatp_mode = ctxs[c].virt ? ctxs[c].s2_mode : SatpModeSv39;
+    req.ctx.hgatp_vmid = ctxs[c].virt ? ctxs[c].vmid : VmidWidth'($urandom);
+    req.ctx.hgatp_ppn = PpnWidth'($urandom);
+    req.ctx.sum = 1'($urandom_range(1));
+    req.ctx.mxr = $urandom_range(99) < 20;
+    req.ctx.vs_sum = 1'($urandom_range(1));
+    req.ctx.vs_mxr = $urandom_range(99) < 20;
+    req.ctx.adue = 1'b1;
+    req.ctx.vs_adue = 1'b1;
+    req.ctx.pbmte = 1'b1;
+    req.ctx.vs_pbmte = 1'b1;
+    return req;
+  endfunction
+
+  // Set up contexts and regions
+  task automatic build_model();
+    ctxs[HostSv39] = '{
+        virt: 0,
+        s1: 1,
+        s2: 0,
+        s1_mode: SatpModeSv39,
+        s2_mode: SatpModeBare,
+        asid: 16'h0005,
+        vmid: '0
+    };
+    ctxs[HostSv48] = '{
+        virt: 0,
+        s1: 1,
+        s2: 0,
+        s1_mode: SatpModeSv48,
+        s2_mode: SatpModeBare,
+        asid: 16'h0007,
+        vmid: '0
+    };
+    ctxs[GuestTwoStage] = '{
+        virt: 1,
+        s1: 1,
+        s2: 1,
+        s1_mode: SatpModeSv39,
+        s2_mode: SatpModeSv39,
+        asid: 16'h0003,
+        vmid: 14'h009
+    };
+    ctxs[GuestGOnly] = '{
+        virt: 1,
+        s1: 0,
+        s2: 1,
+        s1_mode: SatpModeBare,
+        s2_mode: SatpModeSv48,
+        asid: 16'h0000,
+        vmid: 14'h009
+    };
+    ctxs[HostBare] = '{
+        virt: 0,
+        s1: 0,
+        s2: 0,
+        s1_mode: SatpModeBare,
+        s2_mode: SatpModeBare,
+        asid: 16'h0005,
+        vmid: '0
+    };
+    ctxs[GuestSv48] = '{
+        virt: 1,
+        s1: 1,
+        s2: 1,
+        s1_mode: SatpModeSv48,
+        s2_mode: SatpModeSv48,
+        asid: 16'h0003,
+        vmid: 14'h011
+    };
+    void'(add_region(HostSv39, 1, Size4K, Size4K));
+    void'(add_region(HostSv39, 2, Size64K, Size64K));
+    void'(add_region(HostSv39, 3, Size2M, Size2M));
+    void'(add_region(HostSv39, 4, Size1G, Size1G));
+    void'(add_region(HostSv39, 5, Size4K, Size4K));
+    void'(add_region(HostSv39, 6, Size2M, Size2M));
+    void'(add_region(HostSv48, 1, Size4K, Size4K));
+    void'(add_region(HostSv48, 2, Size2M, Size2M));
+    void'(add_region(HostSv48, 1, Size512G, Size512G));
+    void'(add_region(HostSv48, 3, Size64K, Size64K));
+    void'(add_region(HostGlobal, 20, Size4K, Size4K));
+    void'(add_region(HostGlobal, 21, Size2M, Size2M));
+    void'(add_region(GuestTwoStage, 1, Size4K, Size4K));
+    void'(add_region(GuestTwoStage, 2, Size4K, Size2M));
+    void'(add_region(GuestTwoStage, 3, Size2M, Size2M));
+    void'(add_region(GuestTwoStage, 4, Size64K, Size64K));
+    void'(add_region(GuestTwoStage, 5, Size2M, Size1G));
+    void'(add_region(GuestGOnly, 1, Size4K, Size4K));
+    void'(add_region(GuestGOnly, 2, Size2M, Size2M));
+    void'(add_region(GuestGOnly, 900, Size1G, Size1G));
+    void'(add_region(GuestSv48, 1, Size4K, Size4K));
+    void'(add_region(GuestSv48, 2, Size64K, Size64K));
+    void'(add_region(GuestSv48, 3, Size4K, Size2M));
+  endtask
+
+  // Version with fixed permissions, live from now and fenced by the caller
+  task automatic push_version(int r, bit valid, bit s1_d, bit s2_w);
+    version_t version;
+    version = random_version(r);
+    version.valid = valid;
+    version.s1 = '{r: 1, w: 1, x: 1, u: 0, d: s1_d};
+    version.s2 = '{r: 1, w: s2_w, x: 1, u: 1, d: 1};
+    history[r][history[r].size()-1].stop = Never;
+    history[r].push_back(version);
+  endtask
+
+  // Version with fixed permissions, fenced with a full flush
+  task automatic set_version(int r, bit valid, bit s1_d, bit s2_w);
+    push_version(r, valid, s1_d, s2_w);
+    fence(
+        '{
+            kind: FenceSfenceVma,
+            use_addr: 1'b0,
+            use_id: 1'b0,
+            full: 1'b1,
+            vpn: '0,
+            asid: '0,
+            vmid: '0
+        },
+        1);
+    history[r][history[r].size()-2].stop = cycle;
+  endtask
+
+  // Bus-functional models
+
+  // Drive the core ports, the miss port and fills
+  always @(negedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (!drive_valid[p] && (todo[p].size() != 0) && ($urandom_range(
+                99
+            ) < issue_percent) && (outstanding.size() < 200)) begin
+          todo_t item;
+          item = todo[p].pop_front();
+          drive_valid[p] = 1'b1;
+          drive_req[p] = item.req;
+          drive_req[p].tag = CoreTagWidth'(tag_next);
+          drive_ctx[p] = item.ctx;
+          tag_next++;
+          while (outstanding.exists(p * 256 + (tag_next % 256))) tag_next++;
+        end
+        rsp_ready[p] = $urandom_range(99) < rsp_ready_percent;
+      end
+      miss_ready = $urandom_range(99) < miss_ready_percent;
+      fill_valid = 1'b0;
+      fill = '0;
+      if (!hold_fills) begin
+        for (int w = 0; w < walks.size(); w++) begin
+          if (walks[w].read_done && (walks[w].deliver_at <= cycle)) begin
+            if (!walks[w].lose) begin
+              fill_valid = 1'b1;
+              fill = walks[w].rsp;
+            end
+            if ($urandom_range(999) < duplicate_permille) begin
+              walks[w].deliver_at = cycle + longint'($urandom_range(60, 10));
+            end else begin
+              walks.delete(w);
+            end
+            break;
+          end
+        end
+      end
+    end else begin
+      drive_valid = '0;
+      rsp_ready   = '0;
+      miss_ready  = 1'b0;
+      fill_valid  = 1'b0;
+    end
+    lookup_valid = drive_valid;
+    lookup_req   = drive_req;
+
+    // Sample handshakes once the inputs have settled
+    #1;
+    sample_accept = lookup_valid & lookup_ready;
+    sample_rsp = rsp_valid & rsp_ready;
+    sample_rsp_data = rsp;
+    sample_miss = miss_valid && miss_ready;
+    sample_miss_data = miss_req;
+    sample_parity = err_parity.valid;
+    sample_retry = err_retry.valid;
+    sample_inject_done = inject_done;
+    sample_lookup_event = lookup_event;
+  end
+
+  // Account for the transfers of the edge
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (sample_lookup_event[p]) lookups_counted++;
+        if (sample_accept[p]) begin
+          if (!accept) fail("lookup accepted while accept is low");
+          outstanding[p*256+int'(drive_req[p].tag)] = '{
+              req: drive_req[p],
+              ctx: drive_ctx[p],
+              accepted: cycle
+          };
+          drive_valid[p] = 1'b0;
+          lookups_seen++;
+        end
+        if (sample_rsp[p]) check_response(p, sample_rsp_data[p]);
+      end
+      if (sample_miss) begin
+        walk_t item;
+        if (sample_miss_data.requester.tile != TileWidth'(TileId)) fail("miss with wrong tile");
+        if (sample_miss_data.requester.port != PortCode) fail("miss with wrong port");
+        miss_log.push_back('{cycle: cycle, req: sample_miss_data});
+        item.req = sample_miss_data;
+        item.rsp = '0;
+        item.read_done = 1'b0;
+        item.lose = ($urandom_range(999) < lose_permille) || lossy.exists(sample_miss_data.vpn);
+        item.read_at = cycle + longint'(read_latency_min) +
+            longint'($urandom_range(read_latency_max));
+        item.deliver_at = Never;
+        walks.push_back(item);
+      end
+      if (sample_parity) parity_events++;
+      if (sample_retry) retry_events++;
+      if (sample_inject_done) injections++;
+    end
+
+    // Read the tables for walks whose epoch the slice has reached
+    foreach (walks[w]) begin
+      if (!walks[w].read_done && (walks[w].read_at <= cycle) && !epoch_newer(
+              walks[w].req.epoch, home_epoch()
+          )) begin
+        walks[w].rsp = walk(walks[w].req);
+        walks[w].read_done = 1'b1;
+        walks[w].deliver_at = cycle + longint'($urandom_range(deliver_latency_max));
+      end
+    end
+
+    // Bound the age of every request
+    foreach (outstanding[key]) begin
+      if (cycle - outstanding[key].accepted > MaxAge) begin
+        fail($sformatf("request %0d unanswered after %0d cycles", key, MaxAge));
+        outstanding.delete(key);
+      end
+    end
+
+    if (home_lag && (cycle >= lag_until)) begin
+      home_lag  = 1'b0;
+      lag_until = Never;
+    end
+
+    if (cycle > WatchdogCycles) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog expired at cycle %0d", cycle);
+    end
+  end
+
+  // Test steps, run between the clock edges
+
+  // Wait whole cycles
+  task automatic step(int cycles);
+    repeat (cycles) @(posedge clk);
+    #2;
+  endtask
+
+  // Queue a lookup
+  task automatic send(int port, int c, logic [VpnWidth-1:0] vpn, wren_access_e access,
+                      wren_priv_e priv);
+    todo[port].push_back('{req: make_request(c, vpn, access, priv), ctx: c});
+  endtask
+
+  // Wait until every lookup and miss has finished
+  task automatic settle(int limit);
+    int quiet;
+    quiet = 0;
+    for (int i = 0; i < limit; i++) begin
+      bit busy;
+      busy = (outstanding.size() != 0) || (walks.size() != 0) || miss_valid || (drive_valid != '0);
+      for (int p = 0; p < Ports; p++) busy |= todo[p].size() != 0;
+      quiet = busy ? 0 : quiet + 1;
+      if (quiet >= 8) return;
+      step(1);
+    end
+    fail("traffic did not settle");
+  endtask
+
+  // Count misses to a page since a cycle
+  function automatic int misses_since(longint since, logic [VpnWidth-1:0] vpn);
+    int count;
+    count = 0;
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle > since) && (miss_log[m].req.vpn == vpn)) count++;
+    end
+    return count;
+  endfunction
+
+  // Run one cleaning window and advance the epoch
+  task automatic fence(wren_inv_op_t op, int length);
+    logic [EpochWidth-1:0] next_epoch;
+    next_epoch = epoch + 1'b1;
+    clean.op = op;
+    clean.epoch = next_epoch;
+    clean_valid = 1'b1;
+    clean_start = 1'b1;
+    window_open = 1'b1;
+    step(1);
+    clean_start = 1'b0;
+    step(length);
+    clean_valid = 1'b0;
+    epoch = next_epoch;
+    window_open = 1'b0;
+  endtask
+
+  // Change a region and fence it with a matching operation
+  task automatic change_and_fence(int r, int kind, int length);
+    wren_inv_op_t op;
+    int c;
+    logic [VpnWidth-1:0] address;
+    c = regions[r].ctx;
+    address = regions[r].base + VpnWidth'($urandom % span(regions[r].vs_size));
+    op = '0;
+    op.vpn = address;
+    if (kind == 0) begin
+      op.full = 1'b1;
+    end else if ((c == HostGlobal) || !ctxs[c].virt) begin
+      op.kind = FenceSfenceVma;
+      op.use_addr = (c == HostGlobal) || (kind == 1) || (kind == 3);
+      op.use_id = (c != HostGlobal) && (kind != 1);
+      op.asid = (c == HostGlobal) ? 16'h0 : ctxs[c].asid;
+    end else if (kind == 4) begin
+      op.kind   = FenceHfenceGvma;
+      op.use_id = 1'($urandom_range(1));
+      op.vmid   = ctxs[c].vmid;
+    end else begin
+      op.kind = FenceHfenceVvma;
+      op.use_addr = (kind == 1) || (kind == 3) || !ctxs[c].s1;
+      op.use_id = ctxs[c].s1 && (kind != 1);
+      op.asid = ctxs[c].asid;
+      op.vmid = ctxs[c].vmid;
+    end
+    window_started = cycle;
+    history[r][history[r].size()-1].stop = Never;
+    history[r].push_back(random_version(r));
+    history[r][history[r].size()-1].start = cycle;
+    if (!home_lag && ($urandom_range(1) != 0)) begin
+      home_lag  = 1'b1;
+      lag_epoch = epoch;
+    end
+    fence(op, length);
+    history[r][history[r].size()-2].stop = cycle;
+    if (home_lag) lag_until = cycle + longint'($urandom_range(30));
+  endtask
+
+  // Reset the unit in mid-traffic, keeping fills in flight
+  task automatic reset_unit(int accept_delay);
+    rst_n  = 1'b0;
+    accept = 1'b0;
+    outstanding.delete();
+    drive_valid = '0;
+    step(3);
+    epoch = epoch + 1'b1;
+    rst_n = 1'b1;
+    step(accept_delay);
+    accept = 1'b1;
+  endtask
+
+  // Record the outcome of one test
+  task automatic finish_test(string name, int errors_before);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, errors - errors_before);
+    end
+  endtask
+
+  // Directed tests
+
+  // Hits answered in the next cycle, merges across ports
+  task automatic test_basic();
+    int start_errors;
+    longint mark;
+    int r;
+    start_errors = errors;
+    $display("test basic: hits, misses and merges");
+    r = find_region(HostSv39, regions[0].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    for (int p = 0; p < Ports; p++)
+      send(p, HostSv39, regions[r].base, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    if (misses_since(0, regions[r].base) != 1) fail("two ports to one page did not merge");
+    mark = cycle;
+    send(0, HostSv39, regions[r].base, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    if (misses_since(mark, regions[r].base) != 0) fail("repeated lookup missed");
+    if (last_latency != 1) fail($sformatf("hit answered after %0d cycles", last_latency));
+    foreach (regions[i]) begin
+      for (int h = 0; h < 3; h++) begin
+        int c;
+        c = (regions[i].ctx == HostGlobal) ? HostSv48 : regions[i].ctx;
+        send(h % Ports, c, regions[i].hot[h], DataSide ? AccLoad : AccExec, PrivS);
+      end
+    end
+    settle(4000);
+    foreach (regions[i]) begin
+      int c;
+      c = (regions[i].ctx == HostGlobal) ? HostSv39 : regions[i].ctx;
+      send(0, c, regions[i].hot[0], DataSide ? AccLoad : AccExec, PrivU);
+      send(Ports - 1, HostBare, regions[i].hot[1], DataSide ? AccStore : AccExec, PrivS);
+    end
+    settle(4000);
+    finish_test("basic", start_errors);
+  endtask
+
+  // A fence by address clears a 4 KiB entry whose VS leaf is 2 MiB
+  task automatic test_fence_vs_size();
+    int start_errors;
+    int r;
+    longint mark;
+    logic [VpnWidth-1:0] page;
+    wren_inv_op_t op;
+    start_errors = errors;
+    $display("test fence at the VS leaf size");
+    r = find_region(GuestTwoStage, regions[13].base);
+    if ((regions[r].size != Size4K) || (regions[r].vs_size != Size2M)) fail("region layout");
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page = regions[r].base + VpnWidth'(5);
+    send(0, GuestTwoStage, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    mark = cycle;
+    send(0, GuestTwoStage, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    if (misses_since(mark, page) != 0) fail("combined entry did not hit");
+    op = '0;
+    op.kind = FenceHfenceVvma;
+    op.use_addr = 1'b1;
+    op.vpn = regions[r].base + VpnWidth'(9'h100);
+    op.vmid = ctxs[GuestTwoStage].vmid;
+    push_version(r, 1'b1, 1'b1, 1'b1);
+    fence(op, 3);
+    history[r][history[r].size()-2].stop = cycle;
+    mark = cycle;
+    send(0, GuestTwoStage, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    if (misses_since(mark, page) != 1) fail("fence by another page of the VS leaf left the entry");
+
+    // Global entries stay through an ASID fence
+    r = find_region(HostSv39, regions[10].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page = regions[r].base;
+    send(0, HostSv39, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    fence(
+        '{
+            kind: FenceSfenceVma,
+            use_addr: 1'b0,
+            use_id: 1'b1,
+            full: 1'b0,
+            vpn: '0,
+            asid: ctxs[HostSv39].asid,
+            vmid: '0
+        },
+        2);
+    mark = cycle;
+    send(0, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    if (misses_since(mark, page) != 0) fail("ASID fence cleared a global entry");
+    finish_test("fence_vs_size", start_errors);
+  endtask
+
+  // A miss allocated during a window must not install the translation it read then
+  task automatic test_miss_in_window();
+    int start_errors;
+    int seen;
+    int r;
+    longint mark;
+    logic [VpnWidth-1:0] page;
+    wren_inv_op_t op;
+    start_errors = errors;
+    $display("test miss issued during cleaning");
+    home_lag = 1'b0;
+    r = find_region(HostSv39, regions[4].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page = regions[r].base;
+    stale_in_window = 1'b1;
+    hold_fills = 1'b1;
+    op = '0;
+    op.kind = FenceSfenceVma;
+    op.use_addr = 1'b1;
+    op.vpn = page;
+    window_started = cycle;
+    push_version(r, 1'b1, 1'b1, 1'b1);
+    clean.op = op;
+    clean.epoch = epoch + 1'b1;
+    clean_valid = 1'b1;
+    clean_start = 1'b1;
+    window_open = 1'b1;
+    step(1);
+    clean_start = 1'b0;
+    mark = cycle;
+    send(0, HostSv39, page, DataSide ? AccLoad : AccExec, PrivS);
+    step(12);
+    if (misses_since(mark, page) != 1) fail("miss in the window was not issued");
+    clean_valid = 1'b0;
+    epoch = clean.epoch;
+    window_open = 1'b0;
+    history[r][history[r].size()-2].stop = cycle;
+    step(2);
+    hold_fills = 1'b0;
+    stale_in_window = 1'b0;
+    settle(400);
+    if (misses_since(mark, page) != 2) fail("stale fill from the window was not reissued");
+    send(0, HostSv39, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+
+    // Allocate in the last cycle of the window while the home slice still lags
+    r = find_region(HostSv39, regions[5].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page = regions[r].hot[2];
+    op.vpn = page;
+    hold_fills = 1'b1;
+    home_lag = 1'b1;
+    lag_epoch = epoch;
+    window_started = cycle;
+    push_version(r, 1'b1, 1'b1, 1'b1);
+    clean.op = op;
+    clean.epoch = epoch + 1'b1;
+    clean_valid = 1'b1;
+    clean_start = 1'b1;
+    window_open = 1'b1;
+    step(1);
+    clean_start = 1'b0;
+    mark = cycle;
+    seen = lookups_seen;
+    send(0, HostSv39, page, DataSide ? AccLoad : AccExec, PrivS);
+    for (int i = 0; (i < 50) && (lookups_seen == seen); i++) step(1);
+    step(1);
+    clean_valid = 1'b0;
+    epoch = clean.epoch;
+    window_open = 1'b0;
+    history[r][history[r].size()-2].stop = cycle;
+    for (int i = 0; (i < 50) && !((walks.size() == 1) && walks[0].read_done); i++) step(1);
+    if (walks.size() != 1) fail("miss at the end of the window was not issued");
+    home_lag   = 1'b0;
+    hold_fills = 1'b0;
+    settle(400);
+    if (misses_since(mark, page) != 2) fail("lagging fill after the window was not reissued");
+    send(0, HostSv39, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    finish_test("miss_in_window", start_errors);
+  endtask
+
+  // A fill issued ahead of a reset must be dropped by the entry that reuses its slot
+  task automatic test_fill_across_reset();
+    int start_errors;
+    int r;
+    int s;
+    longint mark;
+    walk_t old;
+    start_errors = errors;
+    $display("test fill issued ahead of a reset");
+    r = find_region(HostSv39, regions[0].base);
+    s = find_region(HostSv39, regions[5].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    set_version(s, 1'b1, 1'b1, 1'b1);
+    reset_unit(1);
+    hold_fills = 1'b1;
+    send(0, HostSv39, regions[r].base + VpnWidth'(1), DataSide ? AccLoad : AccExec, PrivS);
+    step(10);
+    if (walks.size() != 1) fail("first miss not seen");
+    reset_unit(2);
+    walks.delete();
+    mark = cycle;
+    send(0, HostSv39, regions[s].hot[2], DataSide ? AccLoad : AccExec, PrivS);
+    step(10);
+    if (walks.size() != 1) fail("second miss not seen");
+    old = walks[0];
+    old.req = miss_log[miss_log.size()-2].req;
+    old.rsp = walk(old.req);
+    old.rsp.epoch = epoch;
+    old.rsp.issue_epoch = old.req.epoch;
+    if (old.rsp.requester != walks[0].req.requester) fail("entry and generation did not repeat");
+    old.deliver_at = cycle;
+    walks.push_front(old);
+    hold_fills = 1'b0;
+    step(1);
+    hold_fills = 1'b1;
+    step(10);
+    if (misses_since(mark, regions[s].hot[2]) != 2) fail("old fill was not dropped and reissued");
+    hold_fills = 1'b0;
+    settle(400);
+    finish_test("fill_across_reset", start_errors);
+  endtask
+
+  // Stores to a D-clear page miss, G-stage failures miss, VS-stage failures fault on a hit
+  task automatic test_dirty_and_stages();
+    int start_errors;
+    int r;
+    int g;
+    longint mark;
+    logic [VpnWidth-1:0] page;
+    start_errors = errors;
+    $display("test D-clear stores and stage faults on hits");
+    r = find_region(HostSv39, regions[1].base);
+    set_version(r, 1'b1, 1'b0, 1'b1);
+    page = regions[r].base;
+    send(0, HostSv39, page, AccLoad, PrivS);
+    if (Ports > 1) send(1, HostSv39, page, AccStore, PrivS);
+    settle(400);
+    if (misses_since(0, page) < ((Ports > 1) ? 2 : 1))
+      fail("store merged behind a load not reissued");
+    set_version(r, 1'b1, 1'b0, 1'b1);
+    fence(
+        '{
+            kind: FenceSfenceVma,
+            use_addr: 1'b1,
+            use_id: 1'b0,
+            full: 1'b0,
+            vpn: page,
+            asid: '0,
+            vmid: '0
+        },
+        2);
+    send(0, HostSv39, page, AccLoad, PrivS);
+    settle(400);
+    mark = cycle;
+    send(0, HostSv39, page, AccStore, PrivS);
+    settle(400);
+    if (misses_since(mark, page) != 1) fail("store to a D-clear entry did not miss");
+    mark = cycle;
+    send(0, HostSv39, page, AccStore, PrivS);
+    settle(400);
+    if (misses_since(mark, page) != 0) fail("store after the D update missed");
+
+    // G-stage write denied: the hit becomes a miss
+    g = find_region(GuestTwoStage, regions[12].base);
+    set_version(g, 1'b1, 1'b1, 1'b0);
+    fence(
+        '{
+            kind: FenceHfenceGvma,
+            use_addr: 1'b0,
+            use_id: 1'b1,
+            full: 1'b0,
+            vpn: '0,
+            asid: '0,
+            vmid: ctxs[GuestTwoStage].vmid
+        },
+        2);
+    page = regions[g].base;
+    send(0, GuestTwoStage, page, AccLoad, PrivS);
+    settle(400);
+    mark = cycle;
+    send(0, GuestTwoStage, page, AccStore, PrivS);
+    settle(400);
+    if (misses_since(mark, page) != 1) fail("G-stage failure on a hit did not miss");
+
+    // VS-stage user page from U mode without U: page fault on the hit
+    mark = cycle;
+    send(0, GuestTwoStage, page, AccLoad, PrivU);
+    settle(400);
+    if (misses_since(mark, page) != 0) fail("VS-stage failure on a hit missed");
+    finish_test("dirty_and_stages", start_errors);
+  endtask
+
+  // Lost responses time out, reissue and end in an access fault
+  task automatic test_timeout();
+    int start_errors;
+    int r;
+    longint mark;
+    logic [VpnWidth-1:0] page;
+    start_errors = errors;
+    $display("test timeouts and the retry limit");
+    r = find_region(HostSv48, regions[6].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page = regions[r].base;
+    lossy[page] = 1'b1;
+    mark = cycle;
+    for (int p = 0; p < Ports; p++) send(p, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(Timeout * (Retries + 3));
+    if (misses_since(mark, page) != Retries + 1) begin
+      fail($sformatf("%0d misses for a lost page, want %0d", misses_since(mark, page), Retries + 1
+           ));
+    end
+    if (retry_events != 1) fail($sformatf("%0d retry events, want 1", retry_events));
+    lossy.delete();
+
+    // A late first answer loses to the reissue
+    deliver_latency_max = 0;
+    read_latency_min = Timeout + 20;
+    mark = cycle;
+    send(0, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
+    for (int i = 0; (i < 100) && (misses_since(mark, page) == 0); i++) step(1);
+    read_latency_min = 0;
+    settle(Timeout * 4);
+    if (misses_since(mark, page) != 2) fail("slow answer did not cause one reissue");
+    deliver_latency_max = 4;
+    finish_test("timeout", start_errors);
+  endtask
+
+  // Injected parity errors are found, reported and missed
+  task automatic test_parity();
+    int start_errors;
+    int r;
+    longint mark;
+    logic [VpnWidth-1:0] page;
+    start_errors = errors;
+    $display("test parity injection");
+    r = find_region(HostSv48, regions[7].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page   = regions[r].base;
+    inject = 1'b1;
+    send(0, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
+    for (int i = 0; (i < 200) && !inject_done; i++) step(1);
+    inject = 1'b0;
+
+    // Look up the corrupted entry in the cycle its parity is checked
+    mark   = cycle;
+    send(0, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
+    step(4);
+    if (injections != 1) fail("inject_done did not pulse");
+    if (parity_events != 1) fail($sformatf("%0d parity events, want 1", parity_events));
+    settle(400);
+    if (misses_since(mark, page) != 1) fail("lookup beside the parity check hit");
+    mark = cycle;
+    send(0, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    if (misses_since(mark, page) != 0) fail("refilled entry missed");
+    finish_test("parity", start_errors);
+  endtask
+
+  // An answer still waiting for its port when a fence starts is walked again
+  task automatic test_recall();
+    int start_errors;
+    int r;
+    int held;
+    longint mark;
+    logic [VpnWidth-1:0] page;
+    start_errors = errors;
+    $display("test answers recalled by a fence");
+    r = find_region(HostSv48, regions[9].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page = regions[r].base;
+    fence(
+        '{
+            kind: FenceSfenceVma,
+            use_addr: 1'b0,
+            use_id: 1'b0,
+            full: 1'b1,
+            vpn: '0,
+            asid: '0,
+            vmid: '0
+        },
+        1);
+    rsp_ready_percent = 0;
+    mark = cycle;
+    send(0, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
+    send(0, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
+    for (int i = 0; (i < 100) && (misses_since(mark, page) == 0); i++) step(1);
+    for (int i = 0; (i < 100) && (walks.size() != 0); i++) step(1);
+    step(4);
+    if (!rsp_valid[0] || (outstanding.size() != 2)) fail("answers not held back");
+    held = int'(rsp[0].tag);
+    foreach (outstanding[key]) begin
+      if (key != held) strict[key] = 1'b1;
+    end
+    change_and_fence(r, 1, 2);
+    rsp_ready_percent = 100;
+    settle(400);
+    if (misses_since(mark, page) != 2) fail("waiting answer was not walked again");
+    finish_test("recall", start_errors);
+  endtask
+
+  // Nothing is accepted while accept is low, even right after reset
+  task automatic test_accept();
+    int start_errors;
+    int seen;
+    start_errors = errors;
+    $display("test accept gating after reset");
+    rst_n  = 1'b0;
+    accept = 1'b0;
+    outstanding.delete();
+    drive_valid = '0;
+    step(2);
+    for (int p = 0; p < Ports; p++)
+      send(p, HostSv39, regions[0].base, DataSide ? AccLoad : AccExec, PrivS);
+    rst_n = 1'b1;
+    seen  = lookups_seen;
+    step(6);
+    if (lookups_seen != seen) fail("lookup accepted with accept low");
+    accept = 1'b1;
+    settle(400);
+    finish_test("accept", start_errors);
+  endtask
+
+  // Random traffic
+
+  // Random lookup of a context
+  task automatic random_lookup(int port);
+    int c;
+    int r;
+    logic [VpnWidth-1:0] vpn;
+    wren_access_e access;
+    wren_priv_e priv;
+    wren_lookup_req_t req;
+    r = $urandom_range(regions.size() - 1);
+    c = regions[r].ctx;
+    if (c == HostGlobal) c = ($urandom_range(1) != 0) ? HostSv39 : HostSv48;
+    if ($urandom_range(99) < 5) c = HostBare;
+    vpn = regions[r].hot[$urandom_range(2)];
+    if ($urandom_range(99) < 5) vpn = vpn + VpnWidth'(span(regions[r].vs_size));
+    if (DataSide) begin
+      unique case ($urandom_range(
+          9
+      ))
+        0, 1, 2, 3, 4: access = AccLoad;
+        5, 6, 7: access = AccStore;
+        8: access = ctxs[c].virt ? AccHlvx : AccLoad;
+        default: access = AccExec;
+      endcase
+    end else begin
+      access = AccExec;
+    end
+    priv = ($urandom_range(1) != 0) ? PrivS : PrivU;
+    if ((c == HostBare) && ($urandom_range(1) != 0)) priv = PrivM;
+    req = make_request(c, vpn, access, priv);
+    if ($urandom_range(99) < 3) req.vaddr[VaWidth-2] = 1'b1;
+    todo[port].push_back('{req: req, ctx: c});
+  endtask
+
+  // Mixed traffic with fences, errors and resets
+  task automatic test_random(int cycles);
+    int start_errors;
+    int resets;
+    start_errors = errors;
+    $display("test random: %0d cycles", cycles);
+    issue_percent = 70;
+    rsp_ready_percent = 60;
+    miss_ready_percent = 60;
+    read_latency_max = 12;
+    deliver_latency_max = 12;
+    lose_permille = 10;
+    duplicate_permille = 20;
+    resets = 0;
+    for (int i = 0; i < cycles; i++) begin
+      for (int p = 0; p < Ports; p++) begin
+        if (todo[p].size() < 3) random_lookup(p);
+      end
+      if ($urandom_range(999) < 4) begin
+        stale_in_window = 1'($urandom_range(1));
+        change_and_fence($urandom_range(regions.size() - 1), $urandom_range(4), $urandom_range(12, 1
+                         ));
+      end
+      if ($urandom_range(9999) < 3) begin
+        inject = 1'b1;
+      end
+      if (inject_done) inject = 1'b0;
+      if ((i == cycles / 3) || (i == (2 * cycles) / 3)) begin
+        $display("random: reset at cycle %0d", cycle);
+        reset_unit($urandom_range(4));
+        resets++;
+      end
+      if ((i % 5000) == 0) begin
+        $display("random: cycle %0d, %0d lookups, %0d misses, %0d errors", cycle, lookups_seen,
+                 miss_log.size(), errors);
+      end
+      if ((i % 2000) == 1000) begin
+        rsp_ready_percent = $urandom_range(100, 10);
+        miss_ready_percent = $urandom_range(100, 10);
+        issue_percent = $urandom_range(100, 20);
+      end
+      step(1);
+    end
+    inject = 1'b0;
+    issue_percent = 100;
+    rsp_ready_percent = 100;
+    miss_ready_percent = 100;
+    lose_permille = 0;
+    duplicate_permille = 0;
+    settle(int'(MaxAge));
+    if (parity_events != injections) begin
+      fail($sformatf("%0d parity events for %0d injections", parity_events, injections));
+    end
+    finish_test("random", start_errors);
+  endtask
+
+  // Sequence
+
+  initial begin
+    $display("wren_l1 bench: %s side, %0d ports, %0d entries", DataSide ? "data" : "instruction",
+             Ports, Entries);
+    drive_valid = '0;
+    drive_req = '0;
+    lookup_valid = '0;
+    lookup_req = '0;
+    rsp_ready = '0;
+    miss_ready = 1'b0;
+    fill_valid = 1'b0;
+    fill = '0;
+    clean_valid = 1'b0;
+    clean_start = 1'b0;
+    clean = '0;
+    epoch = 16'hfff0;
+    accept = 1'b0;
+    inject = 1'b0;
+    ctrl = '0;
+    ctrl.miss_timeout = TimeoutWidth'(Timeout);
+    ctrl.miss_retries = RetryWidth'(Retries);
+    build_model();
+    step(3);
+    rst_n = 1'b1;
+    step(1);
+    accept = 1'b1;
+
+    test_basic();
+    test_fence_vs_size();
+    test_miss_in_window();
+    test_fill_across_reset();
+    if (DataSide) test_dirty_and_stages();
+    test_timeout();
+    parity_events = 0;
+    injections = 0;
+    test_parity();
+    test_recall();
+    test_accept();
+    parity_events = 0;
+    injections = 0;
+    retry_events = 0;
+    test_random(RandomCycles);
+
+    if (retry_events != 0) begin
+      fail($sformatf("%0d retry events in random traffic", retry_events));
+      failed++;
+    end
+    $display("%0d lookups, %0d lookup events, %0d misses", lookups_seen, lookups_counted,
+             miss_log.size());
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(1, "wren_l1 bench failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,596 @@
+// L1 TLB miss buffer
+
+module wren_l1_miss
+  import wren_pkg::*;
+  import wren_l1_pkg::*;
+#(
+    /* verilator lint_off UNUSEDPARAM */  // sizes arrive through NumPorts and Entries
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    /* verilator lint_on UNUSEDPARAM */
+    parameter type lookup_rsp_t = wren_lookup_rsp_t,
+    parameter type l2_req_t = wren_l2_req_t,
+    parameter type l2_rsp_t = wren_l2_rsp_t,
+    parameter type l1_clean_t = wren_l1_clean_t,
+    parameter int unsigned NumPorts = 1,
+    parameter int unsigned Entries = 4,
+    parameter wren_port_e Port = PortI,
+    localparam int unsigned PortWidth = index_width(NumPorts)
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also disables assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Misses from the lookup stage
+    input  logic          [NumPorts-1:0] alloc_valid_i,
+    input  wren_l1_miss_t [NumPorts-1:0] alloc_i,
+    output logic                         space_o,
+
+    // Answers toward the response registers
+    output logic        [NumPorts-1:0] answer_valid_o,
+    output lookup_rsp_t [NumPorts-1:0] answer_o,
+    input  logic        [NumPorts-1:0] answer_take_i,
+
+    // Fill toward the array
+    output logic           install_valid_o,
+    output wren_l1_entry_t install_o,
+
+    // Miss port
+    output logic    miss_valid_o,
+    input  logic    miss_ready_i,
+    output l2_req_t miss_req_o,
+
+    // Fill port
+    input logic    fill_valid_i,
+    input l2_rsp_t fill_i,
+
+    // Cleaning
+    input logic      clean_valid_i,
+    input l1_clean_t clean_i,
+
+    // Tile-wide
+    input logic       [EpochWidth-1:0] epoch_i,
+    input logic       [ TileWidth-1:0] tile_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the miss timeout and retry limit apply here
+    input wren_ctrl_t                  ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Errors
+    output wren_err_t err_retry_o
+);
+
+  localparam int unsigned IndexWidth = index_width(Entries);
+  localparam int unsigned CountWidth = $clog2(Entries + 1);
+  localparam int unsigned InfoVpnLsb = 8;
+  localparam int unsigned InfoVpnWidth = ErrInfoWidth - InfoVpnLsb;
+
+  typedef enum logic [2:0] {
+    MissFree   = 3'd0,
+    MissIssue  = 3'd1,
+    MissOut    = 3'd2,
+    MissWait   = 3'd3,
+    MissFollow = 3'd4,
+    MissAnswer = 3'd5
+  } miss_state_e;
+
+  // Entry state
+  miss_state_e [Entries-1:0] state_q;
+  miss_state_e [Entries-1:0] state_d;
+  logic [Entries-1:0][PortWidth-1:0] port_q;
+  logic [Entries-1:0][PortWidth-1:0] port_d;
+  logic [Entries-1:0][IndexWidth-1:0] leader_q;
+  logic [Entries-1:0][IndexWidth-1:0] leader_d;
+  logic [Entries-1:0][GenWidth-1:0] gen_q;
+  logic [Entries-1:0][GenWidth-1:0] gen_d;
+  logic [Entries-1:0][EpochWidth-1:0] issue_q;
+  logic [Entries-1:0][EpochWidth-1:0] issue_d;
+  logic [Entries-1:0] inv_valid_q;
+  logic [Entries-1:0] inv_valid_d;
+  logic [Entries-1:0][EpochWidth-1:0] inv_q;
+  logic [Entries-1:0][EpochWidth-1:0] inv_d;
+  logic [Entries-1:0][TimeoutWidth-1:0] timer_q;
+  logic [Entries-1:0][TimeoutWidth-1:0] timer_d;
+  logic [Entries-1:0][RetryWidth-1:0] retries_q;
+  logic [Entries-1:0][RetryWidth-1:0] retries_d;
+  wren_l1_miss_t [Entries-1:0] req_q;
+  wren_l1_miss_t [Entries-1:0] req_d;
+  logic [Entries-1:0] req_write;
+  wren_l1_answer_t [Entries-1:0] answer_q;
+  wren_l1_answer_t [Entries-1:0] answer_d;
+
+  // Cleaning marks
+  logic [Entries-1:0] mark;
+  logic [Entries-1:0] inv_now_valid;
+  logic [Entries-1:0][EpochWidth-1:0] inv_now;
+  logic [Entries-1:0][EpochWidth-1:0] reissue_epoch;
+  logic [NumPorts-1:0] alloc_mark;
+
+  // Fill checks
+  logic fill_ours;
+  logic [MissIndexWidth-1:0] fill_index;
+  logic [Entries-1:0] fill_for;
+  logic [Entries-1:0] epoch_ok;
+  logic [Entries-1:0] fill_accept;
+  logic [Entries-1:0] fill_drop;
+  logic [Entries-1:0] fill_group;
+  logic [Entries-1:0] fill_answers;
+  logic [Entries-1:0] fill_own;
+  wren_l1_answer_t [Entries-1:0] fill_result;
+  wren_needs_t leader_needs;
+  wren_l1_miss_t leader_req;
+
+  // Timeouts
+  logic [Entries-1:0] expire;
+  logic [Entries-1:0] at_limit;
+  logic [Entries-1:0] limit_pick;
+  logic [Entries-1:0] limit_group;
+  logic [Entries-1:0] retry;
+  logic [IndexWidth-1:0] limit_index;
+
+  // Issue
+  logic [Entries-1:0] issue_request;
+  logic [Entries-1:0] issue_grant;
+  logic [IndexWidth-1:0] grant_index;
+  logic issue_load;
+  logic issue_sent;
+  logic out_valid_q;
+  logic [IndexWidth-1:0] out_index_q;
+  l2_req_t out_req_q;
+
+  // Answers
+  logic [NumPorts-1:0][Entries-1:0] pending;
+  logic [NumPorts-1:0][Entries-1:0] answer_pick;
+  logic [Entries-1:0] taken;
+  logic [Entries-1:0] recall;
+
+  // Allocation
+  logic [Entries-1:0] free;
+  logic [NumPorts-1:0][Entries-1:0] slot;
+  logic [NumPorts-1:0][Entries-1:0] candidate;
+  logic [NumPorts-1:0] follows;
+  logic [NumPorts-1:0][IndexWidth-1:0] follow_index;
+  logic [CountWidth-1:0] free_count;
+  logic [CountWidth-1:0] alloc_count;
+
+  logic install_valid_q;
+  wren_l1_entry_t install_q;
+
+  // Lowest set bit of a vector, one-hot
+  function automatic logic [Entries-1:0] lowest(logic [Entries-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic logic [IndexWidth-1:0] encode(logic [Entries-1:0] onehot);
+    logic [IndexWidth-1:0] index;
+    index = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (onehot[e]) index |= IndexWidth'(e);
+    end
+    return index;
+  endfunction
+
+  // Leader states that a new miss may join
+  function automatic logic joinable(miss_state_e state);
+    return (state == MissIssue) || (state == MissOut) || (state == MissWait);
+  endfunction
+
+  // Mark entries matched by the cleaning window. A reissue carries the latest matching
+  // invalidation as its epoch, so the slice holds it until its own cleaning is done.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      mark[i] = clean_valid_i && (state_q[i] != MissFree) && clean_miss_hit(req_q[i], clean_i.op);
+      inv_now_valid[i] = mark[i] || inv_valid_q[i];
+      inv_now[i] = mark[i] ? clean_i.epoch : inv_q[i];
+      reissue_epoch[i] = (inv_now_valid[i] && epoch_newer(inv_now[i], issue_q[i])) ? inv_now[i] :
+          issue_q[i];
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      alloc_mark[p] = clean_valid_i && clean_miss_hit(alloc_i[p], clean_i.op);
+    end
+  end
+
+  // Check the fill against its entry. A fill of another generation belongs to an abandoned
+  // request and is ignored without a reissue, because a slow answer that crosses a timeout
+  // reissue would otherwise reissue forever.
+  assign fill_index = fill_i.requester.entry;
+  assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
+      && (fill_i.requester.port == Port);
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      fill_for[i] = fill_ours && (fill_index == MissIndexWidth'(i))
+          && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
+      epoch_ok[i] = (fill_i.issue_epoch == issue_q[i]) && !epoch_newer(issue_q[i], fill_i.epoch) &&
+          !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
+    end
+  end
+
+  assign fill_accept = fill_for & epoch_ok;
+  assign fill_drop   = fill_for & ~epoch_ok;
+
+  // Select the accepted leader's request
+  always_comb begin
+    leader_req = '0;
+    for (int i = 0; i < Entries; i++) begin
+      leader_req |= {$bits(wren_l1_miss_t) {fill_accept[i]}} & req_q[i];
+    end
+    leader_needs = leader_req.needs;
+  end
+
+  // Check every merged request on its own access
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      wren_check_t check;
+      check = perm_check(fill_i.xlate, req_q[i].needs);
+      fill_group[i] = fill_accept[i] || ((fill_accept != '0) && (state_q[i] == MissFollow)
+          && (leader_q[i] == IndexWidth'(fill_index)));
+      fill_result[i] = '0;
+      fill_result[i].size = Size4K;
+      if (fill_i.fault != FaultNone) begin
+        fill_answers[i] = fill_accept[i] || (req_q[i].needs == leader_needs);
+        fill_result[i].fault = fill_i.fault;
+        if (fill_i.fault == FaultGuest) begin
+          fill_result[i].addr = {fill_i.gpa[GpaWidth-1:PageOffsetWidth], req_q[i].offset};
+          fill_result[i].implicit_access = fill_i.implicit_access;
+        end
+      end else if (!check.s1_ok) begin
+        fill_answers[i] = 1'b1;
+        fill_result[i].fault = FaultPage;
+      end else begin
+        fill_answers[i] = check.s2_ok && check.dirty_ok;
+        fill_result[i].addr =
+            GpaWidth'(page_ppn(fill_i.xlate.ppn, fill_i.xlate.size, req_q[i].vpn));
+        fill_result[i].size = fill_i.xlate.size;
+        fill_result[i].pbmt = fill_i.xlate.pbmt;
+      end
+      fill_own[i] = fill_group[i] && !fill_answers[i];
+    end
+  end
+
+  // Time out issued misses, a zero timeout disables it
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      expire[i] = (state_q[i] == MissWait) && !fill_for[i] && (ctrl_i.miss_timeout != '0)
+          && (timer_q[i] >= ctrl_i.miss_timeout);
+      at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
+      retry[i] = expire[i] && !at_limit[i];
+    end
+  end
+
+  // Give up on one miss a cycle, so each gets its own error event
+  assign limit_pick  = lowest(at_limit);
+  assign limit_index = encode(limit_pick);
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      limit_group[i] = limit_pick[i] || ((limit_pick != '0) && (state_q[i] == MissFollow)
+          && (leader_q[i] == limit_index));
+    end
+  end
+
+  // Arbitrate misses for the output register
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      issue_request[i] = state_q[i] == MissIssue;
+    end
+  end
+
+  assign issue_load  = (!out_valid_q || miss_ready_i) && (issue_request != '0);
+  assign issue_sent  = out_valid_q && miss_ready_i;
+  assign grant_index = encode(issue_grant);
+
+  wren_rr_arb #(
+      .NumReq(Entries)
+  ) u_issue_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(issue_request),
+      .grant_o  (issue_grant),
+      .advance_i(issue_load)
+  );
+
+  // Pick one answer per port
+  always_comb begin
+    taken = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      for (int i = 0; i < Entries; i++) begin
+        pending[p][i] = (state_q[i] == MissAnswer) && (port_q[i] == PortWidth'(p));
+      end
+      answer_pick[p] = lowest(pending[p]);
+      answer_valid_o[p] = pending[p] != '0;
+      if (answer_take_i[p]) taken |= answer_pick[p];
+    end
+  end
+
+  // Build the answers
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      wren_l1_answer_t answer;
+      logic [CoreTagWidth-1:0] tag;
+      answer = '0;
+      tag = '0;
+      for (int i = 0; i < Entries; i++) begin
+        answer |= {$bits(wren_l1_answer_t) {answer_pick[p][i]}} & answer_q[i];
+        tag |= {CoreTagWidth{answer_pick[p][i]}} & req_q[i].tag;
+      end
+      answer_o[p] = '0;
+      answer_o[p].tag = tag;
+      answer_o[p].fault = answer.fault;
+      answer_o[p].ppn = (answer.fault == FaultNone) ? answer.addr[PpnWidth-1:0] : '0;
+      answer_o[p].gpa = (answer.fault == FaultNone) ? '0 : answer.addr;
+      answer_o[p].size = answer.size;
+      answer_o[p].pbmt = answer.pbmt;
+      answer_o[p].implicit_access = answer.implicit_access;
+    end
+  end
+
+  // Send a waiting translation through the walk again when a fence matches it
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      recall[i] = (state_q[i] == MissAnswer) && mark[i] && !taken[i]
+          && (answer_q[i].fault == FaultNone);
+    end
+  end
+
+  // Find free entries and leaders to join
+  always_comb begin
+    logic [Entries-1:0] remaining;
+    for (int i = 0; i < Entries; i++) begin
+      free[i] = state_q[i] == MissFree;
+    end
+    remaining = free;
+    for (int p = 0; p < NumPorts; p++) begin
+      slot[p] = lowest(remaining);
+      remaining &= ~slot[p];
+      for (int i = 0; i < Entries; i++) begin
+        candidate[p][i] = joinable(state_q[i]) && !fill_for[i] && !at_limit[i] &&
+            same_page(req_q[i], alloc_i[p]);
+      end
+      follows[p] = candidate[p] != '0;
+      follow_index[p] = encode(lowest(candidate[p]));
+      for (int q = 0; q < p; q++) begin
+        if (!follows[p] && alloc_valid_i[q] && !follows[q] && same_page(
+                alloc_i[q], alloc_i[p]
+            )) begin
+          follows[p] = 1'b1;
+          follow_index[p] = encode(slot[q]);
+        end
+      end
+    end
+  end
+
+  // Count room for the lookups that may miss next
+  always_comb begin
+    free_count  = '0;
+    alloc_count = '0;
+    for (int i = 0; i < Entries; i++) begin
+      free_count += CountWidth'(free[i]);
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      alloc_count += CountWidth'(alloc_valid_i[p]);
+    end
+  end
+
+  assign space_o = free_count >= alloc_count + CountWidth'(NumPorts);
+
+  // Next state of every entry
+  always_comb begin
+    state_d = state_q;
+    port_d = port_q;
+    leader_d = leader_q;
+    gen_d = gen_q;
+    issue_d = issue_q;
+    inv_valid_d = inv_valid_q;
+    inv_d = inv_q;
+    timer_d = timer_q;
+    retries_d = retries_q;
+    req_d = req_q;
+    req_write = '0;
+    answer_d = answer_q;
+
+    for (int i = 0; i < Entries; i++) begin
+      // Record the latest matching invalidation
+      if (mark[i]) begin
+        inv_valid_d[i] = 1'b1;
+        inv_d[i] = clean_i.epoch;
+      end
+
+      // Count cycles while waiting
+      if ((state_q[i] == MissWait) && (timer_q[i] != '1)) begin
+        timer_d[i] = timer_q[i] + 1'b1;
+      end
+
+      unique case (state_q[i])
+        MissFree: begin
+          for (int p = 0; p < NumPorts; p++) begin
+            if (alloc_valid_i[p] && slot[p][i]) begin
+              state_d[i] = follows[p] ? MissFollow : MissIssue;
+              port_d[i] = PortWidth'(p);
+              leader_d[i] = follows[p] ? follow_index[p] : IndexWidth'(i);
+              gen_d[i] = gen_q[i] + 1'b1;
+              issue_d[i] = epoch_i;
+              inv_valid_d[i] = alloc_mark[p];
+              inv_d[i] = clean_i.epoch;
+              timer_d[i] = '0;
+              retries_d[i] = '0;
+              req_d[i] = alloc_i[p];
+              req_write[i] = 1'b1;
+            end
+          end
+        end
+        MissIssue: begin
+          if (issue_load && issue_grant[i]) state_d[i] = MissOut;
+        end
+        MissOut: begin
+          if (issue_sent && (out_index_q == IndexWidth'(i))) begin
+            state_d[i] = MissWait;
+            timer_d[i] = '0;
+          end
+        end
+        MissWait, MissFollow: begin
+          if (fill_group[i] && !fill_own[i]) begin
+            state_d[i]  = MissAnswer;
+            answer_d[i] = fill_result[i];
+          end else if (fill_own[i] || fill_drop[i] || retry[i]) begin
+            state_d[i] = MissIssue;
+            leader_d[i] = IndexWidth'(i);
+            gen_d[i] = gen_q[i] + 1'b1;
+            issue_d[i] = reissue_epoch[i];
+            timer_d[i] = '0;
+            retries_d[i] = retry[i] ? retries_q[i] + 1'b1 : (fill_own[i] ? '0 : retries_q[i]);
+          end else if (limit_group[i]) begin
+            state_d[i] = MissAnswer;
+            answer_d[i] = '0;
+            answer_d[i].fault = FaultAccess;
+            answer_d[i].size = Size4K;
+          end
+        end
+        MissAnswer: begin
+          if (taken[i]) begin
+            state_d[i] = MissFree;
+          end else if (recall[i]) begin
+            state_d[i] = MissIssue;
+            leader_d[i] = IndexWidth'(i);
+            gen_d[i] = gen_q[i] + 1'b1;
+            issue_d[i] = reissue_epoch[i];
+            timer_d[i] = '0;
+            retries_d[i] = '0;
+          end
+        end
+        default: begin
+          state_d[i] = MissFree;
+        end
+      endcase
+    end
+  end
+
+  // Update control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {Entries{MissFree}};
+      port_q <= '0;
+      leader_q <= '0;
+      gen_q <= '0;
+      inv_valid_q <= '0;
+      timer_q <= '0;
+      retries_q <= '0;
+    end else begin
+      state_q <= state_d;
+      port_q <= port_d;
+      leader_q <= leader_d;
+      gen_q <= gen_d;
+      inv_valid_q <= inv_valid_d;
+      timer_q <= timer_d;
+      retries_q <= retries_d;
+    end
+  end
+
+  // Update entry data
+  always_ff @(posedge clk_i) begin
+    issue_q <= issue_d;
+    inv_q <= inv_d;
+    answer_q <= answer_d;
+    for (int i = 0; i < Entries; i++) begin
+      if (req_write[i]) req_q[i] <= req_d[i];
+    end
+  end
+
+  // Load the miss output register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      out_index_q <= '0;
+    end else begin
+      if (issue_load) begin
+        out_valid_q <= 1'b1;
+        out_index_q <= grant_index;
+      end else if (issue_sent) begin
+        out_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_load) begin
+      out_req_q <= '0;
+      out_req_q.requester.tile <= tile_id_i;
+      out_req_q.requester.port <= Port;
+      out_req_q.requester.entry <= MissIndexWidth'(grant_index);
+      out_req_q.requester.gen <= gen_q[grant_index];
+      out_req_q.epoch <= issue_q[grant_index];
+      out_req_q.vpn <= req_q[grant_index].vpn;
+      out_req_q.needs <= req_q[grant_index].needs;
+      out_req_q.enables <= req_q[grant_index].enables;
+      out_req_q.stage1 <= req_q[grant_index].stage1;
+      out_req_q.stage2 <= req_q[grant_index].stage2;
+    end
+  end
+
+  assign miss_valid_o = out_valid_q;
+  assign miss_req_o   = out_req_q;
+
+  // Register the install for the array
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_valid_q <= 1'b0;
+    end else begin
+      install_valid_q <= (fill_accept != '0) && (fill_i.fault == FaultNone);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fill_accept != '0) install_q <= entry_of(leader_req, fill_i.xlate);
+  end
+
+  assign install_valid_o = install_valid_q;
+  assign install_o = install_q;
+
+  // Report a miss that ran out of retries
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_retry_o <= '0;
+    end else begin
+      err_retry_o.valid <= limit_pick != '0;
+      err_retry_o.severity <= SevFatal;
+      err_retry_o.info <= '0;
+      err_retry_o.info[IndexWidth-1:0] <= limit_index;
+      err_retry_o.info[InfoVpnLsb+:InfoVpnWidth] <= req_q[limit_index].vpn[InfoVpnWidth-1:0];
+    end
+  end
+
+  // Assertions
+  if (Entries > (1 << MissIndexWidth)) begin : g_size_check
+    $error("miss buffer deeper than the requester entry field");
+  end
+
+  MissHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      miss_valid_o && !miss_ready_i
+  ) || (miss_valid_o && (miss_req_o == $past(
+      miss_req_o
+  ))));
+
+  AllocFits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_count <= free_count);
+
+  OutMatchesState :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !out_valid_q || (state_q[out_index_q] == MissOut));
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
+    TakeOnlyOffered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !answer_take_i[p] || answer_valid_o[p]);
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : g_entry_check
+    FollowerHasLeader :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q[i] != MissFollow) || joinable(
+        state_q[leader_q[i]]
+    ));
+
+    OneFillGroupOrLimit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_group[i] && limit_group[i]));
+  end
+
+endmodule

@@ -1,0 +1,95 @@
+// L1 instruction TLB
+
+module wren_l1i
+  import wren_pkg::*;
+#(
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    parameter type lookup_req_t = wren_lookup_req_t,
+    parameter type lookup_rsp_t = wren_lookup_rsp_t,
+    parameter type l2_req_t = wren_l2_req_t,
+    parameter type l2_rsp_t = wren_l2_rsp_t,
+    parameter type l1_clean_t = wren_l1_clean_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Core lookups
+    input  logic        lookup_valid_i,
+    output logic        lookup_ready_o,
+    input  lookup_req_t lookup_req_i,
+    output logic        lookup_rsp_valid_o,
+    input  logic        lookup_rsp_ready_i,
+    output lookup_rsp_t lookup_rsp_o,
+
+    // Misses and fills
+    output logic    miss_valid_o,
+    input  logic    miss_ready_i,
+    output l2_req_t miss_req_o,
+    input  logic    fill_valid_i,
+    input  l2_rsp_t fill_i,
+
+    // Cleaning window
+    input logic      clean_valid_i,
+    input logic      clean_start_i,
+    input l1_clean_t clean_i,
+
+    // Tile-wide
+    input logic       [EpochWidth-1:0] epoch_i,
+    input logic                        accept_i,
+    input logic       [ TileWidth-1:0] tile_id_i,
+    input wren_ctrl_t                  ctrl_i,
+
+    // Injection, errors and events
+    input  logic      inject_i,
+    output logic      inject_done_o,
+    output wren_err_t err_parity_o,
+    output wren_err_t err_retry_o,
+    output logic      lookup_event_o,
+    output logic      miss_event_o
+);
+
+  wren_l1 #(
+      .Cfg         (Cfg),
+      .lookup_req_t(lookup_req_t),
+      .lookup_rsp_t(lookup_rsp_t),
+      .l2_req_t    (l2_req_t),
+      .l2_rsp_t    (l2_rsp_t),
+      .l1_clean_t  (l1_clean_t),
+      .NumPorts    (1),
+      .Entries     (Cfg.l1i_entries),
+      .MissEntries (Cfg.l1i_miss_entries),
+      .Port        (PortI)
+  ) u_l1 (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .lookup_valid_i    (lookup_valid_i),
+      .lookup_ready_o    (lookup_ready_o),
+      .lookup_req_i      (lookup_req_i),
+      .lookup_rsp_valid_o(lookup_rsp_valid_o),
+      .lookup_rsp_ready_i(lookup_rsp_ready_i),
+      .lookup_rsp_o      (lookup_rsp_o),
+      .miss_valid_o      (miss_valid_o),
+      .miss_ready_i      (miss_ready_i),
+      .miss_req_o        (miss_req_o),
+      .fill_valid_i      (fill_valid_i),
+      .fill_i            (fill_i),
+      .clean_valid_i     (clean_valid_i),
+      .clean_start_i     (clean_start_i),
+      .clean_i           (clean_i),
+      .epoch_i           (epoch_i),
+      .accept_i          (accept_i),
+      .tile_id_i         (tile_id_i),
+      .ctrl_i            (ctrl_i),
+      .inject_i          (inject_i),
+      .inject_done_o     (inject_done_o),
+      .err_parity_o      (err_parity_o),
+      .err_retry_o       (err_retry_o),
+      .lookup_event_o    (lookup_event_o),
+      .miss_event_o      (miss_event_o)
+  );
+
+  // Assertions
+  ReadyNeedsAccept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) accept_i || !lookup_ready_o);
+
+endmodule
