@@ -6,7 +6,8 @@ concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the latency and rate budgets.
 A second review of the plan added the cases at the end of the table. Each row
 gives the failing case, its severity, the fix now in the design, and the test
-or run that covers it.
+or run that covers it. A cluster test named here that fails on the design as
+it stands is listed, with its reason, in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -25,14 +26,17 @@ or run that covers it.
      - The tile epoch is the last epoch whose cleaning completed and
        advances at the acknowledgement. Held requests are released then,
        and an L1 also drops fills older than the entry's issue epoch.
-     - no test yet
+     - ``test-l2s`` (epoch_clean), ``test-sdn`` (case
+       epoch_at_cleaning_start), ``make model`` (slice), cluster test
+       ``dr_clean_race``
    * - 2
      - A finished walk's queued L2 fill is written after the probe for its
        page has found nothing and the tile has acknowledged.
      - Critical
      - Cleaning marks no-fill every matching walk and every matching queued
        L2 or PWC fill before the probe enters the pipeline.
-     - no test yet
+     - ``test-ptw`` (marking), ``test-sdn`` (case fill_after_probe),
+       ``make model`` (slice), cluster test ``dr_walk_race``
    * - 3
      - A load walk sets only A, and a later store hits the L2 entry with D
        clear and is answered without a walk. A load merged behind a store
@@ -42,7 +46,8 @@ or run that covers it.
        miss whose fill overwrites that way, a store merges only with a walk
        that sets D, and each merged requester is checked on its own access
        or dispatched again.
-     - no test yet
+     - ``test-l2s`` (store_dirty), ``test-l1d`` (D-clear store), cluster
+       test ``dr_store_dirty``
    * - 4
      - Two clusters each hold a global invalidate in their one originator
        slot, waiting for the fabric, and each receives the other's
@@ -52,14 +57,15 @@ or run that covers it.
        originator slot freed at the local done with the fabric
        acknowledgement tracked apart, and a sequencer queue of one request
        per slot per tile.
-     - no test yet
+     - ``test-sdn`` (crossing invalidates), ``make model`` (inbound),
+       cluster test ``dr_crossing``
    * - 5
      - Three lookups issue while one MTQ entry is free and all three miss,
        so two are lost and end as access faults.
      - Critical
      - A lookup reserves an MTQ entry at issue and returns it on a hit or a
        merge.
-     - no test yet
+     - ``test-l2s`` (reservation), cluster test ``dr_mtq_full``
    * - 6
      - After a tile reset the alternating sequence bit matches the
        sequencer's stored done, so the first fence completes without a
@@ -68,14 +74,17 @@ or run that covers it.
      - No duplicate detection at the sequencer, 4-bit request numbers in
        dones, a sync request after reset, and every done dropped until the
        sync's done arrives.
-     - no test yet
+     - ``test-sdn`` (reset tests, case sync_number_reuse), ``make model``
+       (reset, sync), cluster test ``dr_fence_after_reset``
    * - 7
      - A tile reset to epoch 0 holds requests stamped 300 forever, and after
        a sequencer reset epochs restart and compare wrongly.
      - Critical
      - An epoch-valid bit, a sync request after a tile reset, and an epoch
        query followed by a full-flush broadcast after a sequencer reset.
-     - no test yet
+     - ``test-sdn`` (sequencer reset, case recovery_epoch_collision),
+       ``make model`` (seqreset), cluster tests ``dr_epoch_reset`` and
+       ``sequencer_reset``
    * - 8
      - The receiver's buffer holds flits of a sender that was reset alone,
        whose credit returns are lost or counted twice.
@@ -83,14 +92,15 @@ or run that covers it.
      - Link-ready in both directions, credit returns withheld while the
        neighbour is down, exactly the free slots returned when it comes up,
        and the sender's count starting at zero.
-     - no test yet
+     - ``test-rni`` (neighbor_reset), cluster test ``dr_credit_reset``
    * - 9
      - A read from before a reset returns after a timed drain interval, on
        an ID that a new walk reuses, and fills the L2 with old data.
      - Critical
      - The specification bounds the memory's response latency, the drain
        interval is sized from it, and the memory model checks the bound.
-     - no test yet
+     - ``test-axi`` (drain), cluster test ``dr_stale_read`` with the
+       memory model's latency-bound check
    * - 10
      - Response injection and a separate ejection stage put a remote hit at
        23 to 24 cycles against 24.
@@ -98,39 +108,40 @@ or run that covers it.
      - A miss is written straight into the ring output register, the slice
        takes ring requests from the input buffer head and builds remote
        responses into the output register.
-     - no test yet
+     - ``test-rni`` (latency), cluster test ``latency``
    * - 11
      - Compare, a 48-to-1 select, parity over the selected entry and the
        permission checks in series do not fit 2.5 ns.
      - Critical
      - Each entry's parity and permission results are worked out beside its
        match line and selected with the same one-hot vector.
-     - no test yet
+     - ``test-l1d`` (hit answered in the next cycle), cluster test
+       ``latency``. The clock itself is checked by ``make synth``
    * - 12
      - Parity over a 265-bit request flit, route, arbitration and select in
        one cycle leave no margin.
      - Major
      - Parity is checked at the input buffer write and kept as one bad bit
        per slot, and the slice's admission is a registered count.
-     - no test yet
+     - ``test-rni`` (parity), cluster test ``inject``
    * - 13
      - With registered ports on both sides the credit loop is five cycles,
        so 4-flit buffers limit a link to 0.8 flits a cycle.
      - Minor
      - 6-flit input buffers.
-     - no test yet
+     - ``test-rni`` (throughput)
    * - 14
      - About 48,000 flops and 130,000 cells take hours to route.
      - Minor
      - The layout runs a reduced configuration under 40,000 cells, and
        synthesis times the full size.
-     - no test yet
+     - not run: ``make pnr`` is not built
    * - 15
      - A walker is busy about 52 cycles, so the walk-rate budget holds only
        with A and D preset and one address space.
      - Minor
      - The measurement presets A and D and uses one address space.
-     - no test yet
+     - ``test-ptw`` (walker busy cycles), cluster test ``walk_rate``
    * - 16
      - A 2 MiB VS page mapped by 4 KiB G-stage pages leaves 4 KiB combined
        entries. A fence by the address of one of them leaves the others in
@@ -139,14 +150,14 @@ or run that covers it.
      - Entries record the VS-stage leaf size. The L1 matches address fences
        at that size, and the slice flags an entry large when either size is
        over 4 KiB, so the probe clears it.
-     - no test yet
+     - ``test-l1d`` (fence_vs_size)
    * - 17
      - Every input buffer of a class fills with pass-through and injected
        flits bound seven hops away, and no head flit can move.
      - Critical
      - Local injection needs two downstream credits and pass-through one, so
        every class keeps a free slot.
-     - no test yet
+     - ``test-rni`` (full_ring, which deadlocks without the rule)
    * - 18
      - A miss allocated while its tile is cleaning, before the tile epoch
        advances, accepts a stale response stamped with the old epoch from a
@@ -155,7 +166,8 @@ or run that covers it.
      - From the start of L1 cleaning to the acknowledgement, every miss of
        matching context, existing or new, takes the broadcast's epoch as its
        latest matching invalidation.
-     - no test yet
+     - ``test-l1d`` (miss_in_window), ``make model`` (every message-model
+       run)
    * - 19
      - A steady stream of fences in one address space marks a walk no-fill
        during every read, so it never completes.
@@ -163,18 +175,20 @@ or run that covers it.
      - After a set number of restarts the walker raises a hold, and the
        tile's acknowledgement asks the sequencer to hold the next broadcast
        until that walk has answered.
-     - no test yet
+     - ``test-ptw`` (restart hold), ``test-sdn`` (hold test, case
+       fence_stream_starves_walk), ``make model`` (hold)
    * - 20
-     - A response to a miss from before a tile reset matches the entry and
-       generation of a new miss with the same issue epoch rules.
+     - A response to a miss from before a tile reset arrives after the reset,
+       passes the generation and epoch checks of a new miss in the same
+       entry, and installs the wrong page.
      - Critical
      - Lookups are accepted only after the sync's done, responses echo the
        request's issue epoch, and a response whose echo differs is dropped.
-     - no test yet
+     - ``test-l1d`` (fill_across_reset), ``make model`` (reset)
    * - 21
      - A tile reset between an accepted write address and its data beat
        leaves the memory pairing the next write's data with the old address.
      - Critical
      - The write-data channel is held out of reset until an accepted
        address has sent its data beat.
-     - no test yet
+     - ``test-axi`` (reset between address and data)

@@ -22,8 +22,9 @@ The tile has one clock, ``clk_i`` (400 MHz target), and one active-low
 asynchronous reset, ``rst_ni``. Reset deassertion is synchronized inside the
 tile, so the tile leaves reset two cycles after ``rst_ni`` rises. While a tile
 is in reset, none of its ports accepts a transfer and none of its outputs
-presents one: every ready and every valid output is low, ``link_ready_o`` is
-low and ``irq_o`` is low. The one exception is the AXI write channel, which
+presents one: from the second rising edge of ``clk_i`` after ``rst_ni``
+falls, every ready and every valid output is low, ``link_ready_o`` is low and
+``irq_o`` is low. The one exception is the AXI write channel, which
 completes a write of which one half (address or data) was accepted before the
 reset (see AXI4 master).
 
@@ -140,6 +141,14 @@ translation or a fault:
    * - ``implicit_access``
      - for ``FaultGuest``, set when the fault came from an implicit access
        to a VS-stage page table entry
+
+SUM and MXR are applied to every lookup as the request gives them. A change of
+an ADUE or PBMTE enable is like a change of the page tables: a translation
+cached before the change can still be returned until a fence covers it.
+
+A valid, once raised on any port of the tile, is held with its payload
+unchanged until the transfer or a reset of the tile, and the same is expected
+of the core, the memory system and the fabric.
 
 The response handshake has its own ready. A port accepts a request only when
 it can answer it, so a core that holds ``*lookup_rsp_ready_i`` low also stops

@@ -1,0 +1,299 @@
+// Cluster testbench top
+
+module tb_top
+  import wren_pkg::*;
+  import wren_tb_pkg::*;
+#(
+  parameter int unsigned NumTiles = 2
+);
+
+  // Shipped build on a ring of NumTiles
+  function automatic wren_cfg_t ring_cfg();
+    wren_cfg_t cfg = WrenCfgDefault;
+    cfg.num_tiles = NumTiles;
+    return cfg;
+  endfunction
+
+  localparam wren_cfg_t Cfg = ring_cfg();
+  localparam int unsigned ResponseBound = (Cfg.miss_retries + 1) * Cfg.miss_timeout + 64;
+
+  logic clk;
+  logic [NumTiles-1:0] rst_n;
+
+  // Ring links, indexed by the sending tile
+  wren_ring_flits_t ring_flits [NumTiles];
+  wren_ring_credits_t ring_credits [NumTiles];
+  logic [NumTiles-1:0] link_ready;
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_tile
+    localparam int unsigned Up = (t + NumTiles - 1) % NumTiles;
+    localparam int unsigned Down = (t + 1) % NumTiles;
+
+    logic ilookup_valid;
+    logic ilookup_ready;
+    wren_lookup_req_t ilookup_req;
+    logic ilookup_rsp_valid;
+    logic ilookup_rsp_ready;
+    wren_lookup_rsp_t ilookup_rsp;
+    logic [1:0] dlookup_valid;
+    logic [1:0] dlookup_ready;
+    wren_lookup_req_t [1:0] dlookup_req;
+    logic [1:0] dlookup_rsp_valid;
+    logic [1:0] dlookup_rsp_ready;
+    wren_lookup_rsp_t [1:0] dlookup_rsp;
+    logic fence_valid;
+    logic fence_ready;
+    wren_fence_req_t fence_req;
+    logic fence_rsp_valid;
+    logic fence_rsp_ready;
+    wren_fence_rsp_t fence_rsp;
+    logic cmd_valid;
+    logic cmd_ready;
+    wren_fence_req_t cmd_req;
+    logic cmd_rsp_valid;
+    logic cmd_rsp_ready;
+    wren_fence_rsp_t cmd_rsp;
+    logic cluster_out_valid;
+    logic cluster_out_ready;
+    wren_fence_req_t cluster_out;
+    logic cluster_out_ack;
+    logic cluster_in_valid;
+    logic cluster_in_ready;
+    wren_fence_req_t cluster_in;
+    logic cluster_in_ack;
+    logic axi_aw_valid;
+    logic axi_aw_ready;
+    wren_axi_ax_t axi_aw;
+    logic axi_w_valid;
+    logic axi_w_ready;
+    wren_axi_w_t axi_w;
+    logic axi_b_valid;
+    logic axi_b_ready;
+    wren_axi_b_t axi_b;
+    logic axi_ar_valid;
+    logic axi_ar_ready;
+    wren_axi_ax_t axi_ar;
+    logic axi_r_valid;
+    logic axi_r_ready;
+    wren_axi_r_t axi_r;
+    logic apb_psel;
+    logic apb_penable;
+    logic apb_pwrite;
+    logic [11:0] apb_paddr;
+    logic [31:0] apb_pwdata;
+    logic [3:0] apb_pstrb;
+    logic [2:0] apb_pprot;
+    logic apb_pready;
+    logic [31:0] apb_prdata;
+    logic apb_pslverr;
+    logic irq;
+
+    wren_tile #(
+      .Cfg(Cfg)
+    ) u_tile (
+      .clk_i(clk),
+      .rst_ni(rst_n[t]),
+      .tile_id_i(TileWidth'(t)),
+      .ilookup_valid_i(ilookup_valid),
+      .ilookup_ready_o(ilookup_ready),
+      .ilookup_req_i(ilookup_req),
+      .ilookup_rsp_valid_o(ilookup_rsp_valid),
+      .ilookup_rsp_ready_i(ilookup_rsp_ready),
+      .ilookup_rsp_o(ilookup_rsp),
+      .dlookup_valid_i(dlookup_valid),
+      .dlookup_ready_o(dlookup_ready),
+      .dlookup_req_i(dlookup_req),
+      .dlookup_rsp_valid_o(dlookup_rsp_valid),
+      .dlookup_rsp_ready_i(dlookup_rsp_ready),
+      .dlookup_rsp_o(dlookup_rsp),
+      .fence_valid_i(fence_valid),
+      .fence_ready_o(fence_ready),
+      .fence_req_i(fence_req),
+      .fence_rsp_valid_o(fence_rsp_valid),
+      .fence_rsp_ready_i(fence_rsp_ready),
+      .fence_rsp_o(fence_rsp),
+      .cmd_valid_i(cmd_valid),
+      .cmd_ready_o(cmd_ready),
+      .cmd_req_i(cmd_req),
+      .cmd_rsp_valid_o(cmd_rsp_valid),
+      .cmd_rsp_ready_i(cmd_rsp_ready),
+      .cmd_rsp_o(cmd_rsp),
+      .cluster_out_valid_o(cluster_out_valid),
+      .cluster_out_ready_i(cluster_out_ready),
+      .cluster_out_o(cluster_out),
+      .cluster_out_ack_i(cluster_out_ack),
+      .cluster_in_valid_i(cluster_in_valid),
+      .cluster_in_ready_o(cluster_in_ready),
+      .cluster_in_i(cluster_in),
+      .cluster_in_ack_o(cluster_in_ack),
+      .ring_out_o(ring_flits[t]),
+      .ring_out_credit_i(ring_credits[Down]),
+      .ring_in_i(ring_flits[Up]),
+      .ring_in_credit_o(ring_credits[t]),
+      .link_ready_o(link_ready[t]),
+      .up_link_ready_i(link_ready[Up]),
+      .down_link_ready_i(link_ready[Down]),
+      .axi_aw_valid_o(axi_aw_valid),
+      .axi_aw_ready_i(axi_aw_ready),
+      .axi_aw_o(axi_aw),
+      .axi_w_valid_o(axi_w_valid),
+      .axi_w_ready_i(axi_w_ready),
+      .axi_w_o(axi_w),
+      .axi_b_valid_i(axi_b_valid),
+      .axi_b_ready_o(axi_b_ready),
+      .axi_b_i(axi_b),
+      .axi_ar_valid_o(axi_ar_valid),
+      .axi_ar_ready_i(axi_ar_ready),
+      .axi_ar_o(axi_ar),
+      .axi_r_valid_i(axi_r_valid),
+      .axi_r_ready_o(axi_r_ready),
+      .axi_r_i(axi_r),
+      .apb_psel_i(apb_psel),
+      .apb_penable_i(apb_penable),
+      .apb_pwrite_i(apb_pwrite),
+      .apb_paddr_i(apb_paddr),
+      .apb_pwdata_i(apb_pwdata),
+      .apb_pstrb_i(apb_pstrb),
+      .apb_pprot_i(apb_pprot),
+      .apb_pready_o(apb_pready),
+      .apb_prdata_o(apb_prdata),
+      .apb_pslverr_o(apb_pslverr),
+      .irq_o(irq)
+    );
+
+    wren_tb_core #(
+      .Tile(t),
+      .ResponseBound(ResponseBound)
+    ) u_core (
+      .clk_i(clk),
+      .rst_ni(rst_n[t]),
+      .ilookup_valid_o(ilookup_valid),
+      .ilookup_ready_i(ilookup_ready),
+      .ilookup_req_o(ilookup_req),
+      .ilookup_rsp_valid_i(ilookup_rsp_valid),
+      .ilookup_rsp_ready_o(ilookup_rsp_ready),
+      .ilookup_rsp_i(ilookup_rsp),
+      .dlookup_valid_o(dlookup_valid),
+      .dlookup_ready_i(dlookup_ready),
+      .dlookup_req_o(dlookup_req),
+      .dlookup_rsp_valid_i(dlookup_rsp_valid),
+      .dlookup_rsp_ready_o(dlookup_rsp_ready),
+      .dlookup_rsp_i(dlookup_rsp),
+      .fence_valid_o(fence_valid),
+      .fence_ready_i(fence_ready),
+      .fence_req_o(fence_req),
+      .fence_rsp_valid_i(fence_rsp_valid),
+      .fence_rsp_ready_o(fence_rsp_ready),
+      .fence_rsp_i(fence_rsp),
+      .cmd_valid_o(cmd_valid),
+      .cmd_ready_i(cmd_ready),
+      .cmd_req_o(cmd_req),
+      .cmd_rsp_valid_i(cmd_rsp_valid),
+      .cmd_rsp_ready_o(cmd_rsp_ready),
+      .cmd_rsp_i(cmd_rsp)
+    );
+
+    wren_tb_axi_mem #(
+      .Tile(t)
+    ) u_mem (
+      .clk_i(clk),
+      .rst_ni(rst_n[t]),
+      .axi_aw_valid_i(axi_aw_valid),
+      .axi_aw_ready_o(axi_aw_ready),
+      .axi_aw_i(axi_aw),
+      .axi_w_valid_i(axi_w_valid),
+      .axi_w_ready_o(axi_w_ready),
+      .axi_w_i(axi_w),
+      .axi_b_valid_o(axi_b_valid),
+      .axi_b_ready_i(axi_b_ready),
+      .axi_b_o(axi_b),
+      .axi_ar_valid_i(axi_ar_valid),
+      .axi_ar_ready_o(axi_ar_ready),
+      .axi_ar_i(axi_ar),
+      .axi_r_valid_o(axi_r_valid),
+      .axi_r_ready_i(axi_r_ready),
+      .axi_r_o(axi_r)
+    );
+
+    wren_tb_cluster #(
+      .Tile(t)
+    ) u_cluster (
+      .clk_i(clk),
+      .rst_ni(rst_n[t]),
+      .cluster_out_valid_i(cluster_out_valid),
+      .cluster_out_ready_o(cluster_out_ready),
+      .cluster_out_i(cluster_out),
+      .cluster_out_ack_o(cluster_out_ack),
+      .cluster_in_valid_o(cluster_in_valid),
+      .cluster_in_ready_i(cluster_in_ready),
+      .cluster_in_o(cluster_in),
+      .cluster_in_ack_i(cluster_in_ack)
+    );
+
+    wren_tb_apb #(
+      .Tile(t)
+    ) u_apb (
+      .clk_i(clk),
+      .rst_ni(rst_n[t]),
+      .psel_o(apb_psel),
+      .penable_o(apb_penable),
+      .pwrite_o(apb_pwrite),
+      .paddr_o(apb_paddr),
+      .pwdata_o(apb_pwdata),
+      .pstrb_o(apb_pstrb),
+      .pprot_o(apb_pprot),
+      .pready_i(apb_pready),
+      .prdata_i(apb_prdata),
+      .pslverr_i(apb_pslverr)
+    );
+
+    // Check outputs that a tile in reset must hold low, once per reset
+    // The first edge of a reset is where the flops are cleared, so the check starts at the second.
+    // The write channel may finish a half-accepted write in reset, so its address channel is
+    // not checked here.
+    bit reported_in_reset;
+    bit reset_seen;
+    always @(posedge clk) begin
+      string active;
+      irq_level[t] = irq;
+      active = "";
+      reset_seen <= !rst_n[t];
+      if (rst_n[t]) begin
+        reported_in_reset = 1'b0;
+      end else if (reset_seen) begin
+        if (link_ready[t]) active = {active, " link_ready_o"};
+        if (irq) active = {active, " irq_o"};
+        if (axi_ar_valid) active = {active, " axi_ar_valid_o"};
+        if (apb_pready) active = {active, " apb_pready_o"};
+        if (ring_flits[t].req_valid) active = {active, " ring_out_o.req_valid"};
+        if (ring_flits[t].rsp_valid) active = {active, " ring_out_o.rsp_valid"};
+        if (ring_flits[t].inv_valid) active = {active, " ring_out_o.inv_valid"};
+        if (ring_credits[t] != '0) active = {active, " ring_in_credit_o"};
+        if (active != "" && !reported_in_reset) begin
+          reported_in_reset = 1'b1;
+          fail($sformatf("tile %0d drives%s while in reset", t, active), "outputs in reset");
+        end
+      end
+    end
+  end
+
+  wren_tb_tests #(
+    .NumTiles(NumTiles),
+    .Cfg(Cfg),
+    .ResponseBound(ResponseBound)
+  ) u_tests (
+    .clk_i(clk),
+    .rst_no(rst_n)
+  );
+
+endmodule

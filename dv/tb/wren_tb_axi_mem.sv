@@ -1,0 +1,265 @@
+// AXI memory model of one tile
+
+module wren_tb_axi_mem
+  import wren_pkg::*;
+  import wren_tb_pkg::*;
+#(
+  parameter int unsigned Tile = 0
+) (
+  input  logic          clk_i,
+  input  logic          rst_ni,
+
+  input  logic          axi_aw_valid_i,
+  output logic          axi_aw_ready_o,
+  input  wren_axi_ax_t  axi_aw_i,
+  input  logic          axi_w_valid_i,
+  output logic          axi_w_ready_o,
+  input  wren_axi_w_t   axi_w_i,
+  output logic          axi_b_valid_o,
+  input  logic          axi_b_ready_i,
+  output wren_axi_b_t   axi_b_o,
+  input  logic          axi_ar_valid_i,
+  output logic          axi_ar_ready_o,
+  input  wren_axi_ax_t  axi_ar_i,
+  output logic          axi_r_valid_o,
+  input  logic          axi_r_ready_i,
+  output wren_axi_r_t   axi_r_o
+);
+
+  // Allow the tile's own count of the drain interval to differ by two cycles
+  localparam int unsigned DrainSlack = 2;
+
+  typedef struct {
+    logic [AxiIdWidth-1:0] id;
+    longint unsigned addr;
+    bit lock;
+    longint unsigned accepted;
+    longint unsigned due;
+    logic [63:0] early_data;
+  } access_t;
+
+  typedef struct {
+    logic [AxiIdWidth-1:0] id;
+    wren_axi_resp_e resp;
+    longint unsigned accepted;
+    longint unsigned due;
+  } bresp_t;
+
+  access_t reads[$];
+  access_t aw_queue[$];
+  wren_axi_w_t w_queue[$];
+  bresp_t b_queue[$];
+  bit id_busy [16];
+  access_t r_current;
+  bresp_t b_current;
+  longint unsigned up_cycle;
+  int unsigned r_wait;
+  int unsigned b_wait;
+  bit was_in_reset;
+
+  initial begin
+    axi_aw_ready_o = 1'b0;
+    axi_w_ready_o = 1'b0;
+    axi_ar_ready_o = 1'b0;
+    axi_b_valid_o = 1'b0;
+    axi_r_valid_o = 1'b0;
+    axi_b_o = '0;
+    axi_r_o = '0;
+    up_cycle = 0;
+    r_wait = 0;
+    b_wait = 0;
+    was_in_reset = 1'b1;
+    foreach (id_busy[i]) id_busy[i] = 1'b0;
+  end
+
+  // Check the attributes of one address beat
+  function automatic void check_ax(wren_axi_ax_t ax, string channel);
+    if (ax.len != 0 || ax.size != 3'd3 || ax.burst != 2'b01 || ax.cache != 4'b0011 || ax.prot != 3'b011 ||
+        ax.qos != 0 || ax.addr[2:0] != 0) begin
+      fail($sformatf("tile %0d AXI %s beat with wrong attributes: id %0d addr %h len %0d size %0d burst %0d cache %0d prot %0d qos %0d",
+                     Tile, channel, ax.id, ax.addr, ax.len, ax.size, ax.burst, ax.cache, ax.prot, ax.qos),
+           "AXI attributes");
+    end
+    if (ax.id > 7) fail($sformatf("tile %0d AXI %s uses ID %0d", Tile, channel, ax.id));
+    if (id_busy[ax.id]) fail($sformatf("tile %0d AXI %s reuses ID %0d while an access on it is outstanding", Tile, channel, ax.id));
+    if (cycle + DrainSlack < up_cycle + axi_drain) begin
+      fail($sformatf("tile %0d AXI %s issued %0d cycles after reset, inside the drain interval of %0d",
+                     Tile, channel, cycle - up_cycle, axi_drain));
+    end
+  endfunction
+
+  // Perform one write when its address and data have both arrived
+  function automatic void do_write(access_t aw, wren_axi_w_t w);
+    bresp_t b;
+    wren_axi_resp_e err = mem.err_of(aw.addr);
+    b.id = aw.id;
+    b.accepted = aw.accepted;
+    b.due = cycle + pick(wr_lat_min[Tile], wr_lat_max[Tile]);
+    if (w.strb != 8'hff || !w.last) fail($sformatf("tile %0d AXI write to %h with strobe %h last %0d", Tile, aw.addr, w.strb, w.last));
+    if (err != RespOkay) begin
+      b.resp = err;
+    end else if (!aw.lock) begin
+      fail($sformatf("tile %0d AXI write to %h is not exclusive", Tile, aw.addr));
+      mem.write(aw.addr, w.data, w.strb, $sformatf("tile%0d", Tile));
+      b.resp = RespOkay;
+    end else if (mem.resv_valid[Tile][aw.id] && mem.resv_addr[Tile][aw.id] == aw.addr) begin
+      logic [63:0] old_value = mem.read(aw.addr);
+      logic [63:0] changed = old_value ^ w.data;
+      if ((changed & ~(PteA | PteD)) != 0 || (old_value & ~w.data & (PteA | PteD)) != 0) begin
+        fail($sformatf("tile %0d A/D write to %h changed %h to %h, more than setting A and D", Tile, aw.addr, old_value, w.data));
+      end
+      mem.write(aw.addr, w.data, w.strb, $sformatf("tile%0d", Tile));
+      b.resp = RespExOkay;
+    end else begin
+      mem.resv_valid[Tile][aw.id] = 1'b0;
+      excl_fail_count[Tile]++;
+      b.resp = RespOkay;
+    end
+    b_queue.push_back(b);
+  endfunction
+
+  always @(posedge clk_i) begin
+
+    // Track the end of reset, which the tile sees two cycles later
+    if (!rst_ni) begin
+      was_in_reset = 1'b1;
+      r_wait = 0;
+      b_wait = 0;
+    end else if (was_in_reset) begin
+      was_in_reset = 1'b0;
+      up_cycle = cycle + 2;
+    end
+
+    // Take a read address
+    if (axi_ar_valid_i && axi_ar_ready_o) begin
+      access_t rd;
+      check_ax(axi_ar_i, "AR");
+      rd.id = axi_ar_i.id;
+      rd.addr = longint'(axi_ar_i.addr);
+      rd.lock = axi_ar_i.lock;
+      rd.accepted = cycle;
+      rd.due = cycle + pick(rd_lat_min[Tile], rd_lat_max[Tile]);
+      rd.early_data = mem.read(rd.addr);
+      id_busy[rd.id] = 1'b1;
+      reads.push_back(rd);
+      ar_count[Tile]++;
+      if (rd.addr >= count_lo && rd.addr < count_hi) range_reads[Tile]++;
+      progress();
+    end else if (axi_ar_valid_i && rst_ni && cycle + DrainSlack < up_cycle + axi_drain) begin
+      fail($sformatf("tile %0d AXI AR valid inside the drain interval", Tile));
+    end
+
+    // Retire the read data beat
+    if (axi_r_valid_o && axi_r_ready_i) begin
+      if (cycle - r_current.accepted > mem_latency_bound) begin
+        fail($sformatf("tile %0d AXI read %h answered after %0d cycles, past the bound of %0d",
+                       Tile, r_current.addr, cycle - r_current.accepted, mem_latency_bound));
+      end
+      id_busy[r_current.id] = 1'b0;
+      axi_r_valid_o <= 1'b0;
+      r_wait = 0;
+    end else if (axi_r_valid_o && rst_ni && cycle >= up_cycle) begin
+      r_wait++;
+      if (r_wait == 2) fail($sformatf("tile %0d AXI R held off for more than one cycle", Tile));
+    end
+
+    // Present the next due read
+    if (!(axi_r_valid_o && !axi_r_ready_i) && !chance(r_stall_pct[Tile])) begin
+      automatic int found = -1;
+      foreach (reads[i]) begin
+        if (found < 0 && reads[i].due <= cycle) found = i;
+      end
+      if (found >= 0) begin
+        wren_axi_r_t beat;
+        wren_axi_resp_e err;
+        r_current = reads[found];
+        reads.delete(found);
+        err = mem.err_of(r_current.addr);
+        beat.id = r_current.id;
+        beat.last = 1'b1;
+        beat.data = rd_sample_early[Tile] ? r_current.early_data : mem.read(r_current.addr);
+        if (err != RespOkay) begin
+          beat.resp = err;
+          beat.data = {$urandom, $urandom};
+        end else if (r_current.lock) begin
+          if (mem.has_monitor(r_current.addr)) begin
+            beat.resp = RespExOkay;
+            mem.resv_valid[Tile][r_current.id] = 1'b1;
+            mem.resv_addr[Tile][r_current.id] = r_current.addr;
+          end else begin
+            beat.resp = RespOkay;
+          end
+
+          // Another core rewrites the entry after the exclusive read
+          if (mem.interfere.exists(r_current.addr)) begin
+            mem.store(r_current.addr, mem.interfere[r_current.addr]);
+            mem.interfere.delete(r_current.addr);
+            note($sformatf("tile %0d: entry %h rewritten after its exclusive read", Tile, r_current.addr));
+          end
+        end else begin
+          beat.resp = RespOkay;
+        end
+        axi_r_o <= beat;
+        axi_r_valid_o <= 1'b1;
+      end
+    end
+
+    // Take write addresses and data
+    if (axi_aw_valid_i && axi_aw_ready_o) begin
+      access_t wr;
+      check_ax(axi_aw_i, "AW");
+      wr.id = axi_aw_i.id;
+      wr.addr = longint'(axi_aw_i.addr);
+      wr.lock = axi_aw_i.lock;
+      wr.accepted = cycle;
+      wr.due = 0;
+      wr.early_data = '0;
+      id_busy[wr.id] = 1'b1;
+      aw_queue.push_back(wr);
+      aw_count[Tile]++;
+      progress();
+    end else if (axi_aw_valid_i && rst_ni && cycle + DrainSlack < up_cycle + axi_drain) begin
+      fail($sformatf("tile %0d AXI AW valid inside the drain interval", Tile));
+    end
+    if (axi_w_valid_i && axi_w_ready_o) begin
+      w_queue.push_back(axi_w_i);
+    end
+    while (aw_queue.size() > 0 && w_queue.size() > 0) begin
+      do_write(aw_queue.pop_front(), w_queue.pop_front());
+    end
+    if (w_queue.size() > 8) begin
+      fail($sformatf("tile %0d AXI sent %0d write data beats ahead of their addresses", Tile, w_queue.size()));
+      w_queue.delete();
+    end
+
+    // Retire the write response
+    if (axi_b_valid_o && axi_b_ready_i) begin
+      if (cycle - b_current.accepted > mem_latency_bound) begin
+        fail($sformatf("tile %0d AXI write answered after %0d cycles, past the bound of %0d",
+                       Tile, cycle - b_current.accepted, mem_latency_bound));
+      end
+      id_busy[b_current.id] = 1'b0;
+      axi_b_valid_o <= 1'b0;
+      b_wait = 0;
+    end else if (axi_b_valid_o && rst_ni && cycle >= up_cycle) begin
+      b_wait++;
+      if (b_wait == 2) fail($sformatf("tile %0d AXI B held off for more than one cycle", Tile));
+    end
+
+    // Present the next write response
+    if (!(axi_b_valid_o && !axi_b_ready_i) && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+      wren_axi_b_t beat;
+      b_current = b_queue.pop_front();
+      beat.id = b_current.id;
+      beat.resp = b_current.resp;
+      axi_b_o <= beat;
+      axi_b_valid_o <= 1'b1;
+    end
+
+    // Draw channel backpressure
+    axi_ar_ready_o <= chance(ar_ready_pct[Tile]);
+    axi_aw_ready_o <= !power_on && chance(aw_ready_pct[Tile]);
+    axi_w_ready_o <= !power_on && chance(w_ready_pct[Tile]);
+  end
+
+endmodule

@@ -1,0 +1,110 @@
+// Cluster-port model of one tile
+
+module wren_tb_cluster
+  import wren_pkg::*;
+  import wren_tb_pkg::*;
+  import wren_tb_ref_pkg::*;
+#(
+  parameter int unsigned Tile = 0
+) (
+  input  logic             clk_i,
+  input  logic             rst_ni,
+
+  input  logic             cluster_out_valid_i,
+  output logic             cluster_out_ready_o,
+  input  wren_fence_req_t  cluster_out_i,
+  output logic             cluster_out_ack_o,
+  output logic             cluster_in_valid_o,
+  input  logic             cluster_in_ready_i,
+  output wren_fence_req_t  cluster_in_o,
+  input  logic             cluster_in_ack_i
+);
+
+  longint unsigned ack_due;
+  bit ack_pending;
+  bit in_handed;
+  wren_fence_req_t in_sent;
+  longint unsigned in_issue;
+
+  initial begin
+    cluster_out_ready_o = 1'b0;
+    cluster_out_ack_o = 1'b0;
+    cluster_in_valid_o = 1'b0;
+    cluster_in_o = '0;
+    ack_pending = 1'b0;
+    in_handed = 1'b0;
+    ack_due = 0;
+    in_issue = 0;
+  end
+
+  logic reset_seen;
+
+  always @(posedge clk_i) begin
+    cluster_out_ack_o <= 1'b0;
+    reset_seen <= !rst_ni;
+
+    // A reset drops the inbound invalidate the tile held, and the fabric sends it again
+    if (!rst_ni) begin
+      if (reset_seen && (cluster_out_valid_i || cluster_in_ready_i || cluster_in_ack_i)) begin
+        fail($sformatf("tile %0d cluster port active while in reset", Tile), "cluster port in reset");
+      end
+      if (in_handed) begin
+        cluster_in_q[Tile].push_front(in_sent);
+        in_handed = 1'b0;
+        cl_in_busy[Tile] = 1'b0;
+      end
+      cl_out_busy[Tile] = 1'b0;
+    end
+
+    // Outbound invalidate, acknowledged after a delay
+    if (cluster_out_valid_i && cluster_out_ready_o && rst_ni) begin
+      if (ack_pending || cl_out_busy[Tile]) begin
+        fail($sformatf("tile %0d sent a second outbound invalidate before the first was acknowledged", Tile));
+      end
+      cl_out_busy[Tile] = 1'b1;
+      cl_out_accept_cycle[Tile] = cycle;
+      cl_out_count[Tile]++;
+      ack_pending = 1'b1;
+      ack_due = cycle + cl_ack_delay[Tile];
+      progress();
+    end
+    if (ack_pending && cycle >= ack_due) begin
+      cluster_out_ack_o <= 1'b1;
+      cl_out_ack_cycle[Tile] = cycle + 1;
+      cl_out_busy[Tile] = 1'b0;
+      ack_pending = 1'b0;
+    end
+    cluster_out_ready_o <= chance(cl_out_ready_pct[Tile]);
+
+    // Inbound invalidate in flight must hold ready low until its acknowledgement
+    if (cluster_in_ready_i && !cluster_in_ack_i && rst_ni && in_handed) begin
+      fail($sformatf("tile %0d cluster_in_ready high before the inbound invalidate was acknowledged", Tile));
+    end
+    if (cluster_in_ack_i && rst_ni) begin
+      if (!in_handed) begin
+        fail($sformatf("tile %0d inbound acknowledgement with no inbound invalidate outstanding", Tile));
+      end else begin
+        model.fence_done(-1, in_sent, in_issue, cycle);
+        cl_in_ack_cycle[Tile] = cycle;
+        cl_in_busy[Tile] = 1'b0;
+        in_handed = 1'b0;
+        fences_done++;
+        progress();
+      end
+    end
+
+    // Send the next inbound invalidate
+    if (cluster_in_valid_o && cluster_in_ready_i && rst_ni) begin
+      cluster_in_valid_o <= 1'b0;
+      in_sent = cluster_in_o;
+      in_issue = cycle;
+      in_handed = 1'b1;
+      progress();
+    end else if (!cluster_in_valid_o && !cl_in_busy[Tile] && cluster_in_q[Tile].size() > 0) begin
+      cluster_in_o <= cluster_in_q[Tile].pop_front();
+      cluster_in_valid_o <= 1'b1;
+      cl_in_busy[Tile] = 1'b1;
+    end
+  end
+
+endmodule

@@ -1,0 +1,390 @@
+// Testbench shared state
+
+package wren_tb_pkg;
+  import wren_pkg::*;
+
+  // Number the ports of a core
+  localparam int unsigned NumPorts = 3;
+  localparam int unsigned PortInst = 0;
+  localparam int unsigned PortData0 = 1;
+  localparam int unsigned PortData1 = 2;
+  localparam int unsigned NumTags = 256;
+
+  // PTE fields
+  localparam logic [63:0] PteV = 64'h1;
+  localparam logic [63:0] PteR = 64'h2;
+  localparam logic [63:0] PteW = 64'h4;
+  localparam logic [63:0] PteX = 64'h8;
+  localparam logic [63:0] PteU = 64'h10;
+  localparam logic [63:0] PteG = 64'h20;
+  localparam logic [63:0] PteA = 64'h40;
+  localparam logic [63:0] PteD = 64'h80;
+  localparam logic [63:0] PteN = 64'h8000_0000_0000_0000;
+  localparam logic [63:0] PteReserved = 64'h1fc0_0000_0000_0000;
+
+  // Run state
+  longint unsigned cycle;
+  int unsigned seed;
+  string test_name;
+  int unsigned num_tiles;
+  int unsigned checks_passed;
+  int unsigned checks_failed;
+  int unsigned fail_print_limit = 200;
+  longint unsigned last_progress;
+
+  // Tile reset state, written by the test sequencer
+  bit power_on;
+  bit irq_level[MaxTiles];
+  bit tile_in_reset[MaxTiles];
+  longint unsigned tile_up_cycle[MaxTiles];
+
+  function automatic void note(string msg);
+    $display("[%0d] %s", cycle, msg);
+  endfunction
+
+  function automatic void pass_check();
+    checks_passed++;
+  endfunction
+
+  // Count a failure, printing at most a few of each kind
+  int unsigned kind_count[string];
+
+  function automatic void fail(string msg, string kind = "");
+    string key = (kind == "") ? msg : kind;
+    checks_failed++;
+    if (!kind_count.exists(key)) kind_count[key] = 0;
+    kind_count[key]++;
+    if (kind_count[key] <= 5 && kind_count.size() <= fail_print_limit) begin
+      $display("[%0d] MISMATCH seed=%0d cycle=%0d %s", cycle, seed, cycle, msg);
+    end else if (kind_count[key] == 6) begin
+      $display("[%0d] further failures of kind '%s' are counted but not printed", cycle, key);
+    end
+  endfunction
+
+  function automatic void fail_summary();
+    foreach (kind_count[key]) begin
+      if (kind_count[key] > 1) $display("[%0d] %0d failures of kind '%s'", cycle, kind_count[key], key);
+    end
+  endfunction
+
+  function automatic void progress();
+    last_progress = cycle;
+  endfunction
+
+  // Lookup request queued for a core port
+  typedef struct {
+    wren_lookup_req_t req;
+    int unsigned gap;
+  } lookup_item_t;
+
+  // Completed lookup, kept when logging is on
+  typedef struct {
+    wren_lookup_req_t req;
+    wren_lookup_rsp_t rsp;
+    longint unsigned accepted;
+    longint unsigned answered;
+  } lookup_done_t;
+
+  // Core BFM controls
+  lookup_item_t lookup_q[MaxTiles][NumPorts][$];
+  lookup_done_t done_log[MaxTiles][NumPorts][$];
+  bit log_done = 1'b0;
+  int unsigned issue_pct[MaxTiles][NumPorts];
+  int unsigned rsp_ready_pct[MaxTiles][NumPorts];
+  int unsigned outstanding[MaxTiles][NumPorts];
+  bit presenting[MaxTiles][NumPorts];
+  longint unsigned lookups_accepted;
+  longint unsigned lookups_answered;
+  longint unsigned lookups_dropped;
+  bit drive_in_reset = 1'b1;
+
+  // Fence and command ports
+  wren_fence_req_t fence_q[MaxTiles][$];
+  wren_fence_req_t cmd_q[MaxTiles][$];
+  bit fence_busy[MaxTiles];
+  bit cmd_busy[MaxTiles];
+  int unsigned fence_rsp_ready_pct[MaxTiles];
+  longint unsigned fence_issue_cycle[MaxTiles];
+  longint unsigned fence_done_cycle[MaxTiles];
+  longint unsigned cmd_issue_cycle[MaxTiles];
+  longint unsigned cmd_done_cycle[MaxTiles];
+  int unsigned fences_done;
+  bit allow_failed_status = 1'b0;
+
+  // AXI memory controls, one set per tile
+  int unsigned rd_lat_min[MaxTiles];
+  int unsigned rd_lat_max[MaxTiles];
+  int unsigned wr_lat_min[MaxTiles];
+  int unsigned wr_lat_max[MaxTiles];
+  int unsigned ar_ready_pct[MaxTiles];
+  int unsigned aw_ready_pct[MaxTiles];
+  int unsigned w_ready_pct[MaxTiles];
+  int unsigned r_stall_pct[MaxTiles];
+  longint unsigned ar_count[MaxTiles];
+  longint unsigned aw_count[MaxTiles];
+  longint unsigned excl_fail_count[MaxTiles];
+  longint unsigned range_reads[MaxTiles];
+  longint unsigned count_lo;
+  longint unsigned count_hi;
+  bit rd_sample_early[MaxTiles];
+  int unsigned mem_latency_bound;
+  int unsigned axi_drain;
+
+  // Cluster port controls
+  int unsigned cl_ack_delay[MaxTiles];
+  int unsigned cl_out_ready_pct[MaxTiles];
+  wren_fence_req_t cluster_in_q[MaxTiles][$];
+  bit cl_in_busy[MaxTiles];
+  bit cl_out_busy[MaxTiles];
+  longint unsigned cl_out_accept_cycle[MaxTiles];
+  longint unsigned cl_out_ack_cycle[MaxTiles];
+  longint unsigned cl_in_ack_cycle[MaxTiles];
+  int unsigned cl_out_count[MaxTiles];
+
+  // APB operations
+  typedef struct {
+    bit write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+  } apb_op_t;
+
+  typedef struct {
+    logic [31:0] rdata;
+    bit slverr;
+  } apb_result_t;
+
+  apb_op_t apb_q[MaxTiles][$];
+  apb_result_t apb_results[MaxTiles][$];
+
+  // Reset every control to its quiet default
+  function automatic void set_defaults();
+    for (int t = 0; t < MaxTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        lookup_q[t][p].delete();
+        done_log[t][p].delete();
+        issue_pct[t][p] = 100;
+        rsp_ready_pct[t][p] = 100;
+        outstanding[t][p] = 0;
+        presenting[t][p] = 1'b0;
+      end
+      fence_q[t].delete();
+      cmd_q[t].delete();
+      fence_busy[t] = 1'b0;
+      cmd_busy[t] = 1'b0;
+      fence_rsp_ready_pct[t] = 100;
+      rd_lat_min[t] = 40;
+      rd_lat_max[t] = 40;
+      wr_lat_min[t] = 10;
+      wr_lat_max[t] = 10;
+      ar_ready_pct[t] = 100;
+      aw_ready_pct[t] = 100;
+      w_ready_pct[t] = 100;
+      r_stall_pct[t] = 0;
+      ar_count[t] = 0;
+      aw_count[t] = 0;
+      excl_fail_count[t] = 0;
+      range_reads[t] = 0;
+      rd_sample_early[t] = 1'b0;
+      cl_ack_delay[t] = 0;
+      cl_out_ready_pct[t] = 100;
+      cluster_in_q[t].delete();
+      cl_in_busy[t] = 1'b0;
+      cl_out_busy[t] = 1'b0;
+      cl_out_count[t] = 0;
+      apb_q[t].delete();
+      apb_results[t].delete();
+      tile_in_reset[t] = 1'b1;
+      tile_up_cycle[t] = 0;
+    end
+  endfunction
+
+  // True when a percentage draw succeeds
+  function automatic bit chance(int unsigned pct);
+    return ($urandom % 100) < pct;
+  endfunction
+
+  function automatic int unsigned pick(int unsigned low, int unsigned high);
+    if (high <= low) return low;
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic string access_name(wren_access_e access);
+    case (access)
+      AccLoad: return "load";
+      AccStore: return "store";
+      AccExec: return "exec";
+      default: return "hlvx";
+    endcase
+  endfunction
+
+  function automatic string port_name(int unsigned port);
+    case (port)
+      PortInst: return "I";
+      PortData0: return "D0";
+      default: return "D1";
+    endcase
+  endfunction
+
+  function automatic string req_text(wren_lookup_req_t req);
+    return $sformatf("{tag %0d va %h %s priv %0d virt %0d satp %h/%0d/%h vsatp %h/%0d/%h hgatp %h/%0d/%h sum %0d mxr %0d vsum %0d vmxr %0d adue %0d/%0d pbmte %0d/%0d}",
+                     req.tag, req.vaddr, access_name(req.access), req.priv, req.virt,
+                     req.ctx.satp_mode, req.ctx.satp_asid, req.ctx.satp_ppn,
+                     req.ctx.vsatp_mode, req.ctx.vsatp_asid, req.ctx.vsatp_ppn,
+                     req.ctx.hgatp_mode, req.ctx.hgatp_vmid, req.ctx.hgatp_ppn,
+                     req.ctx.sum, req.ctx.mxr, req.ctx.vs_sum, req.ctx.vs_mxr,
+                     req.ctx.adue, req.ctx.vs_adue, req.ctx.pbmte, req.ctx.vs_pbmte);
+  endfunction
+
+  function automatic string fault_name(wren_fault_e fault);
+    case (fault)
+      FaultNone: return "ok";
+      FaultPage: return "page-fault";
+      FaultGuest: return "guest-page-fault";
+      default: return "access-fault";
+    endcase
+  endfunction
+
+  function automatic string rsp_text(wren_lookup_rsp_t rsp);
+    if (rsp.fault == FaultNone) begin
+      return $sformatf("{ok ppn %h size %0d pbmt %0d}", rsp.ppn, rsp.size, rsp.pbmt);
+    end
+    if (rsp.fault == FaultGuest) begin
+      return $sformatf("{guest-page-fault gpa %h implicit %0d}", rsp.gpa, rsp.implicit_access);
+    end
+    return $sformatf("{%s}", fault_name(rsp.fault));
+  endfunction
+
+  // One 8-byte word of memory and every value it has held
+  class wren_tb_cell;
+    longint unsigned when[$];
+    logic [63:0] value[$];
+    string who[$];
+  endclass
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned limit;
+    wren_axi_resp_e resp;
+  } err_region_t;
+
+  typedef struct {
+    longint unsigned base;
+    longint unsigned limit;
+  } region_t;
+
+  // Shared memory image with write history and exclusive monitors
+  class wren_tb_mem;
+    wren_tb_cell cells[longint unsigned];
+    err_region_t err_regions[$];
+    region_t nomon_regions[$];
+    bit resv_valid[MaxTiles][16];
+    longint unsigned resv_addr[MaxTiles][16];
+    logic [63:0] interfere[longint unsigned];
+    longint unsigned writes;
+
+    function new();
+      writes = 0;
+      for (int t = 0; t < MaxTiles; t++) begin
+        for (int i = 0; i < 16; i++) begin
+          resv_valid[t][i] = 1'b0;
+          resv_addr[t][i] = 0;
+        end
+      end
+    endfunction
+
+    function logic [63:0] read(longint unsigned addr);
+      longint unsigned key = addr >> 3;
+      if (!cells.exists(key)) return '0;
+      return cells[key].value[cells[key].value.size() - 1];
+    endfunction
+
+    // Write a word, record it and break reservations on it
+    function void write(longint unsigned addr, logic [63:0] data, logic [7:0] strb, string who);
+      longint unsigned key = addr >> 3;
+      logic [63:0] old_value = read(addr);
+      logic [63:0] new_value = old_value;
+      longint unsigned stamp = cycle;
+      for (int b = 0; b < 8; b++) begin
+        if (strb[b]) new_value[b*8+:8] = data[b*8+:8];
+      end
+
+      // Date a table built before any traffic at cycle 0
+      if (!cells.exists(key)) begin
+        cells[key] = new();
+        if (who == "init") begin
+          stamp = 0;
+        end else if (cycle != 0) begin
+          cells[key].when.push_back(0);
+          cells[key].value.push_back('0);
+          cells[key].who.push_back("zero");
+        end
+      end
+      cells[key].when.push_back(stamp);
+      cells[key].value.push_back(new_value);
+      cells[key].who.push_back(who);
+      writes++;
+      for (int t = 0; t < MaxTiles; t++) begin
+        for (int i = 0; i < 16; i++) begin
+          if (resv_valid[t][i] && (resv_addr[t][i] >> 3) == key) resv_valid[t][i] = 1'b0;
+        end
+      end
+    endfunction
+
+    // Store a whole word as another agent would
+    function void store(longint unsigned addr, logic [63:0] data);
+      write(addr, data, 8'hff, "store");
+    endfunction
+
+    function wren_axi_resp_e err_of(longint unsigned addr);
+      foreach (err_regions[i]) begin
+        if (addr >= err_regions[i].base && addr < err_regions[i].limit) return err_regions[i].resp;
+      end
+      return RespOkay;
+    endfunction
+
+    function bit has_monitor(longint unsigned addr);
+      foreach (nomon_regions[i]) begin
+        if (addr >= nomon_regions[i].base && addr < nomon_regions[i].limit) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Every value written by cycle till, with the cycle it was written and the cycle it was replaced
+    function void history(longint unsigned addr, longint unsigned till, ref logic [63:0] values[$],
+                          ref longint unsigned starts[$], ref longint unsigned ends[$]);
+      longint unsigned key = addr >> 3;
+      values.delete();
+      starts.delete();
+      ends.delete();
+      if (!cells.exists(key)) begin
+        values.push_back('0);
+        starts.push_back(0);
+        ends.push_back(64'hffff_ffff_ffff_ffff);
+        return;
+      end
+      for (int i = 0; i < cells[key].value.size(); i++) begin
+        if (cells[key].when[i] <= till) begin
+          values.push_back(cells[key].value[i]);
+          starts.push_back(cells[key].when[i]);
+          if (i == cells[key].value.size() - 1) ends.push_back(64'hffff_ffff_ffff_ffff);
+          else ends.push_back(cells[key].when[i+1]);
+        end
+      end
+    endfunction
+
+    // True when a value with every bit of mask set was written in [from, till]
+    function bit set_between(longint unsigned addr, logic [63:0] mask,
+                             longint unsigned from, longint unsigned till);
+      longint unsigned key = addr >> 3;
+      if (!cells.exists(key)) return 1'b0;
+      for (int i = 0; i < cells[key].value.size(); i++) begin
+        if (cells[key].when[i] >= from && cells[key].when[i] <= till &&
+            (cells[key].value[i] & mask) == mask) return 1'b1;
+      end
+      return 1'b0;
+    endfunction
+  endclass
+
+  wren_tb_mem mem;
+
+endpackage

@@ -1,0 +1,1450 @@
+// Cluster tests
+
+module wren_tb_tests
+  import wren_pkg::*;
+  import wren_tb_pkg::*;
+  import wren_tb_ptb_pkg::*;
+  import wren_tb_ref_pkg::*;
+#(
+  parameter int unsigned NumTiles = 2,
+  parameter wren_cfg_t Cfg = WrenCfgDefault,
+  parameter int unsigned ResponseBound = 16448
+) (
+  input  logic                 clk_i,
+  output logic [NumTiles-1:0]  rst_no
+);
+
+  localparam int unsigned TileBits = $clog2(NumTiles);
+  localparam int unsigned StallLimit = ResponseBound + 2000;
+  localparam longint unsigned TablesBase = 64'h8000_0000;
+  localparam longint unsigned TablesSize = 64'h1000_0000;
+
+  longint unsigned watchdog_limit;
+  int unsigned targets_failed;
+  bit churn_on;
+
+  // Wait for cycles
+  task automatic step(int unsigned cycles);
+    repeat (cycles) @(posedge clk_i);
+  endtask
+
+  function automatic bit idle();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (lookup_q[t][p].size() > 0 || outstanding[t][p] > 0 || presenting[t][p]) return 1'b0;
+      end
+      if (fence_q[t].size() > 0 || cmd_q[t].size() > 0 || fence_busy[t] || cmd_busy[t]) return 1'b0;
+      if (cluster_in_q[t].size() > 0 || cl_in_busy[t]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Wait until every queued request has been answered, or progress stops
+  task automatic wait_idle(string what);
+    progress();
+    while (!idle()) begin
+      @(posedge clk_i);
+      if (cycle - last_progress > StallLimit) begin
+        fail($sformatf("no progress for %0d cycles while waiting for %s", StallLimit, what));
+        report_pending();
+        finish();
+      end
+      if (cycle % 5000 == 0) begin
+        note($sformatf("progress: %0d lookups accepted, %0d answered, %0d fences done", lookups_accepted,
+                       lookups_answered, fences_done));
+      end
+    end
+  endtask
+
+  function automatic void report_pending();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        if (lookup_q[t][p].size() > 0 || outstanding[t][p] > 0) begin
+          note($sformatf("  tile %0d port %s: %0d queued, %0d outstanding", t, port_name(p),
+                         lookup_q[t][p].size(), outstanding[t][p]));
+        end
+      end
+      if (fence_busy[t] || cmd_busy[t] || cl_in_busy[t]) begin
+        note($sformatf("  tile %0d: fence busy %0d, command busy %0d, inbound busy %0d", t, fence_busy[t],
+                       cmd_busy[t], cl_in_busy[t]));
+      end
+    end
+  endfunction
+
+  // Reset every tile, then wait out the AXI drain interval
+  task automatic reset_all();
+    rst_no = '0;
+    power_on = 1'b1;
+    for (int t = 0; t < NumTiles; t++) tile_in_reset[t] = 1'b1;
+    step(Cfg.mem_latency_bound + 4);
+    power_on = 1'b0;
+    @(negedge clk_i);
+    rst_no = '1;
+    for (int t = 0; t < NumTiles; t++) begin
+      tile_in_reset[t] = 1'b0;
+      tile_up_cycle[t] = cycle + 2;
+    end
+    note("reset released on every tile");
+  endtask
+
+  // Reset one tile alone
+  task automatic reset_tile(int tile, int unsigned cycles);
+    @(negedge clk_i);
+    rst_no[tile] = 1'b0;
+    tile_in_reset[tile] = 1'b1;
+    note($sformatf("tile %0d reset for %0d cycles", tile, cycles));
+    step(cycles);
+    @(negedge clk_i);
+    rst_no[tile] = 1'b1;
+    tile_in_reset[tile] = 1'b0;
+    tile_up_cycle[tile] = cycle + 2;
+  endtask
+
+  task automatic wait_drain();
+    step(axi_drain + 20);
+  endtask
+
+  // Build a request
+  function automatic wren_lookup_req_t make_req(logic [63:0] va, wren_access_e access, wren_priv_e priv,
+                                                wren_ctx_t ctx);
+    wren_lookup_req_t req = '0;
+    req.vaddr = va;
+    req.access = access;
+    req.priv = priv;
+    req.virt = 1'b0;
+    req.ctx = ctx;
+    return req;
+  endfunction
+
+  function automatic void lookup(int tile, int port, wren_lookup_req_t req, int unsigned gap = 0);
+    lookup_item_t item;
+    item.req = req;
+    item.gap = gap;
+    lookup_q[tile][port].push_back(item);
+  endfunction
+
+  function automatic wren_fence_req_t make_fence(wren_fence_e kind, bit use_addr, logic [63:0] addr, bit use_id,
+                                                 logic [AsidWidth-1:0] asid, logic [VmidWidth-1:0] vmid);
+    wren_fence_req_t op;
+    op.kind = kind;
+    op.use_addr = use_addr;
+    op.use_id = use_id;
+    op.addr = addr;
+    op.asid = asid;
+    op.vmid = vmid;
+    return op;
+  endfunction
+
+  function automatic wren_fence_req_t full_fence();
+    return make_fence(FenceSfenceVma, 1'b0, '0, 1'b0, '0, '0);
+  endfunction
+
+  function automatic int home_of(logic [63:0] va, logic [VmidWidth-1:0] vmid);
+    return int'(home_hash(va[49:12], vmid, TileBits));
+  endfunction
+
+  function automatic wren_access_e data_access(int unsigned store_pct);
+    return chance(store_pct) ? AccStore : AccLoad;
+  endfunction
+
+  // Issue one lookup of every kind to a page from every tile and port
+  function automatic void touch_all_ports(wren_tb_space space, int index, wren_priv_e priv);
+    for (int t = 0; t < NumTiles; t++) begin
+      lookup(t, PortInst, make_req(space.addr_in(index), AccExec, priv, space.ctx()));
+      lookup(t, PortData0, make_req(space.addr_in(index), AccLoad, priv, space.ctx()));
+      lookup(t, PortData1, make_req(space.addr_in(index), AccStore, priv, space.ctx()));
+    end
+  endfunction
+
+  // Random lookups over a set of spaces
+  function automatic void random_lookups(wren_tb_space spaces[$], int unsigned per_port, int unsigned store_pct,
+                                         int unsigned user_pct, int unsigned wild_pct, int unsigned max_gap);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int n = 0; n < per_port; n++) begin
+          wren_tb_space space = spaces[$urandom % spaces.size()];
+          int index = $urandom % space.page_va.size();
+          wren_ctx_t ctx = space.ctx();
+          logic [63:0] va = space.addr_in(index);
+          wren_access_e access = (p == PortInst) ? AccExec : data_access(store_pct);
+          wren_priv_e priv = chance(user_pct) ? PrivU : PrivS;
+          ctx.sum = chance(50);
+          ctx.mxr = chance(30);
+          ctx.adue = chance(90);
+
+          // Mix in unmapped and non-canonical addresses
+          if (chance(wild_pct)) begin
+            va = chance(80) ? (64'h7_0000_0000 + (64'($urandom) << 3)) : (64'h0080_0000_0000_0000 | va);
+          end
+          lookup(t, p, make_req(va, access, priv, ctx), $urandom % (max_gap + 1));
+        end
+      end
+    end
+  endfunction
+
+  // Build a space with pages of every allowed size
+  function automatic wren_tb_space random_space(tb_scheme_e scheme, logic [AsidWidth-1:0] asid, int unsigned pages,
+                                                bit allow_clear_ad);
+    wren_tb_space space = new(scheme, asid);
+    for (int i = 0; i < pages; i++) begin
+      wren_size_e size;
+      int unsigned draw = $urandom % 100;
+      if (draw < 70) size = Size4K;
+      else if (draw < 80) size = Size64K;
+      else if (draw < 90) size = Size2M;
+      else if (draw < 96 || scheme == TbSv39) size = Size1G;
+      else size = Size512G;
+      void'(space.add_next(data_ppn(size), size, random_flags(allow_clear_ad), chance(80) ? 2'd0 : 2'($urandom % 3)));
+    end
+    return space;
+  endfunction
+
+  // Rewrite leaf entries as other cores would, with fences now and then
+  task automatic churn(wren_tb_space spaces[$], int unsigned interval, int unsigned fence_pct);
+    while (churn_on) begin
+      wren_tb_space space = spaces[$urandom % spaces.size()];
+      int index = $urandom % space.page_va.size();
+      step(pick(interval / 2, interval * 3 / 2));
+      if (!churn_on) break;
+      if (space.page_size[index] != Size64K) begin
+        longint unsigned leaf = space.leaf_of(index);
+        logic [63:0] pte = mem.read(leaf);
+        wren_size_e size = space.page_size[index];
+        case ($urandom % 4)
+          0: pte = make_pte(data_ppn(size), random_flags(1'b1) | PteV, pte[62:61]);
+          1: pte = pte ^ PteA;
+          2: pte = pte ^ PteD;
+          default: pte = pte & ~PteV;
+        endcase
+        if (!pte[1] && pte[2]) pte |= PteR;
+        mem.store(leaf, pte);
+        if (chance(fence_pct)) begin
+          int tile = $urandom % NumTiles;
+          case ($urandom % 4)
+            0: fence_q[tile].push_back(make_fence(FenceSfenceVma, 1'b1, space.page_va[index], 1'b0, '0, '0));
+            1: fence_q[tile].push_back(make_fence(FenceSfenceVma, 1'b1, space.page_va[index], 1'b1, space.asid, '0));
+            2: begin
+              if (cmd_q[tile].size() == 0) cmd_q[tile].push_back(make_fence(FenceSfenceVma, 1'b1, space.page_va[index],
+                                                                            1'b0, '0, '0));
+            end
+            default: begin
+              if (cluster_in_q[tile].size() == 0) cluster_in_q[tile].push_back(full_fence());
+            end
+          endcase
+        end
+      end
+    end
+  endtask
+
+  // Print a measured target beside its requirement
+  function automatic void target(string name, string requirement, string measured, bit met);
+    $display("[%0d] TARGET %s: requirement %s, measured %s: %s", cycle, name, requirement, measured,
+             met ? "PASS" : "FAIL");
+    if (!met) targets_failed++;
+  endfunction
+
+  // Close the run with its counts
+  function automatic void finish();
+    bit passed;
+    note($sformatf("lookups: %0d accepted, %0d answered, %0d dropped by reset; %0d responses checked",
+                   lookups_accepted, lookups_answered, lookups_dropped, model.checked));
+    note($sformatf("checks: %0d passed, %0d failed; targets missed: %0d", checks_passed, checks_failed,
+                   targets_failed));
+    fail_summary();
+    passed = checks_failed == 0 && targets_failed == 0 && checks_passed > 0;
+    if (checks_passed == 0) note("no response was checked, so the test cannot pass");
+    $display("TEST %s tiles %0d seed %0d: %s", test_name, NumTiles, seed, passed ? "PASS" : "FAIL");
+    $display("%0d passed, %0d failed", passed ? 1 : 0, passed ? 0 : 1);
+    if (passed) $finish;
+    else $fatal(1, "test failed");
+  endfunction
+
+  // Stop a test that runs too long
+  always @(posedge clk_i) begin
+    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
+      fail($sformatf("watchdog: test still running at cycle %0d", cycle));
+      report_pending();
+      finish();
+    end
+  end
+
+  // Directed translation tests
+
+  task automatic test_basic(tb_scheme_e scheme);
+    wren_tb_space space = new(scheme, 16'h11);
+    wren_tb_space user = new(scheme, 16'h22);
+    for (int i = 0; i < 24; i++) begin
+      void'(space.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+      void'(user.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteU | PteA | PteD, 2'd0));
+    end
+    wait_drain();
+    note("touching every page from every port, then again for hits");
+    for (int pass = 0; pass < 2; pass++) begin
+      for (int i = 0; i < 24; i++) begin
+        touch_all_ports(space, i, PrivS);
+        touch_all_ports(user, i, PrivU);
+      end
+      wait_idle("basic lookups");
+    end
+  endtask
+
+  task automatic test_page_sizes();
+    wren_tb_space spaces[$];
+    wren_tb_space sp39 = new(TbSv39, 16'h5);
+    wren_tb_space sp48 = new(TbSv48, 16'h6);
+    spaces.push_back(sp39);
+    spaces.push_back(sp48);
+    foreach (spaces[s]) begin
+      for (int size = 0; size <= 4; size++) begin
+        if (size == Size512G && spaces[s].scheme == TbSv39) continue;
+        for (int n = 0; n < 3; n++) begin
+          void'(spaces[s].add_next(data_ppn(wren_size_e'(size)), wren_size_e'(size), PteR | PteW | PteX | PteA | PteD,
+                                   2'(n)));
+        end
+      end
+    end
+    wait_drain();
+    note("several addresses in each page size, on every port");
+    for (int round = 0; round < 3; round++) begin
+      foreach (spaces[s]) begin
+        for (int i = 0; i < spaces[s].page_va.size(); i++) touch_all_ports(spaces[s], i, PrivS);
+      end
+      wait_idle("page size lookups");
+    end
+  endtask
+
+  task automatic test_faults();
+    wren_tb_space sp = new(TbSv39, 16'h7);
+    wren_tb_space sp48 = new(TbSv48, 16'h8);
+    wren_ctx_t ctx;
+    wren_ctx_t bare;
+    longint unsigned base;
+    int idx;
+
+    // Map entries whose encodings fault
+    idx = sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA | PteD, 2'd0);
+    ptb.put(sp.leaf_of(idx), mem.read(sp.leaf_of(idx)) & ~PteV);
+    idx = sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA | PteD, 2'd0);
+    ptb.put(sp.leaf_of(idx), (mem.read(sp.leaf_of(idx)) & ~PteR) | PteW);
+    idx = sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0);
+    ptb.put(sp.leaf_of(idx), mem.read(sp.leaf_of(idx)) | 64'h0040_0000_0000_0000);
+    void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd3));
+    void'(sp.add_next(data_ppn(Size2M) | 64'h1, Size2M, PteR | PteW | PteA | PteD, 2'd0));
+    void'(sp.add_next(data_ppn(Size1G) | 64'h200, Size1G, PteR | PteA, 2'd0));
+    void'(sp48.add_next(data_ppn(Size512G) | 64'h40000, Size512G, PteR | PteA, 2'd0));
+    idx = sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0);
+    ptb.put(sp.leaf_of(idx), mem.read(sp.leaf_of(idx)) | PteN);
+    idx = sp.add_next(data_ppn(Size2M), Size2M, PteR | PteA, 2'd0);
+    ptb.put(sp.leaf_of(idx), mem.read(sp.leaf_of(idx)) | PteN);
+
+    // A pointer at the last level, and pointers with leaf-only bits
+    idx = sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0);
+    ptb.put(sp.leaf_of(idx), make_pte(ptb.alloc(1, 1), PteV, 2'd0));
+    base = ptb.alloc(1, 1);
+    ptb.set_raw(TbSv39, sp.root, 1'b0, 64'h40_0000_0000 >> 1, 2, make_pte(base, PteV | PteA, 2'd0));
+    ptb.put((base << 12) + 8 * 0, make_pte(ptb.alloc(1, 1), PteV, 2'd0));
+    ptb.set_raw(TbSv39, sp.root, 1'b0, 64'h30_0000_0000, 2, make_pte(ptb.alloc(1, 1), PteV | PteU, 2'd0));
+
+    // Permissions: user and supervisor pages, execute-only, read-only
+    void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteU | PteA | PteD, 2'd0));
+    void'(sp.add_next(data_ppn(Size4K), Size4K, PteX | PteA, 2'd0));
+    void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0));
+    void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd1));
+    wait_drain();
+
+    note("every page in every mode, access and privilege");
+    foreach (sp.page_va[i]) begin
+      for (int variant = 0; variant < 8; variant++) begin
+        ctx = sp.ctx();
+        ctx.sum = variant[0];
+        ctx.mxr = variant[1];
+        ctx.pbmte = !variant[2];
+        for (int t = 0; t < NumTiles; t++) begin
+          lookup(t, PortInst, make_req(sp.page_va[i], AccExec, variant[0] ? PrivU : PrivS, ctx));
+          lookup(t, PortData0, make_req(sp.page_va[i], AccLoad, variant[2] ? PrivU : PrivS, ctx));
+          lookup(t, PortData1, make_req(sp.page_va[i], AccStore, variant[1] ? PrivU : PrivS, ctx));
+        end
+      end
+    end
+    foreach (sp48.page_va[i]) begin
+      for (int t = 0; t < NumTiles; t++) lookup(t, PortData0, make_req(sp48.addr_in(i), AccLoad, PrivS, sp48.ctx()));
+    end
+
+    // Pointers with reserved bits and unmapped ranges
+    for (int t = 0; t < NumTiles; t++) begin
+      lookup(t, PortData0, make_req((64'h40_0000_0000 >> 1) + 64'h1000, AccLoad, PrivS, sp.ctx()));
+      lookup(t, PortData1, make_req(64'h30_0000_3000, AccLoad, PrivS, sp.ctx()));
+      lookup(t, PortData0, make_req(64'h7f_0000_0000 >> 2, AccLoad, PrivS, sp.ctx()));
+    end
+
+    // Add non-canonical addresses
+    for (int t = 0; t < NumTiles; t++) begin
+      lookup(t, PortData0, make_req(64'h0000_0040_0000_1000, AccLoad, PrivS, sp.ctx()));
+      lookup(t, PortData1, make_req(64'hffff_ff00_0000_1000, AccStore, PrivS, sp.ctx()));
+      lookup(t, PortInst, make_req(64'h0001_0000_0000_0000, AccExec, PrivS, sp48.ctx()));
+      lookup(t, PortData0, make_req(64'hffff_8000_0000_0000, AccLoad, PrivS, sp48.ctx()));
+    end
+
+    // Add bare and machine-mode lookups
+    bare = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      lookup(t, PortData0, make_req(64'h0000_1234_5678_9000, AccLoad, PrivS, bare));
+      lookup(t, PortData1, make_req(64'h0100_0000_0000_0000, AccStore, PrivS, bare));
+      lookup(t, PortInst, make_req(64'h0000_0000_8000_0000, AccExec, PrivM, sp.ctx()));
+      lookup(t, PortData0, make_req(64'hff00_0000_8000_0000, AccLoad, PrivM, sp.ctx()));
+    end
+    wait_idle("fault lookups");
+  endtask
+
+  task automatic test_ad_update();
+    wren_tb_space sp = new(TbSv39, 16'h9);
+    wren_ctx_t no_adue;
+    for (int i = 0; i < 16; i++) begin
+      void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | (i[0] ? PteA : 64'h0), 2'd0));
+    end
+    void'(sp.add_next(data_ppn(Size2M), Size2M, PteR | PteW, 2'd0));
+    wait_drain();
+    no_adue = sp.ctx();
+    no_adue.adue = 1'b0;
+
+    note("A and D clear with updates disabled");
+    for (int i = 0; i < 4; i++) begin
+      lookup(0, PortData0, make_req(sp.addr_in(i), AccLoad, PrivS, no_adue));
+      lookup(NumTiles - 1, PortData1, make_req(sp.addr_in(i), AccStore, PrivS, no_adue));
+    end
+    wait_idle("lookups without A/D updates");
+
+    note("loads set A, stores set A and D");
+    for (int i = 4; i < sp.page_va.size(); i++) begin
+      int tile = $urandom % NumTiles;
+      lookup(tile, PortData0, make_req(sp.addr_in(i), AccLoad, PrivS, sp.ctx()));
+      lookup(tile, PortData1, make_req(sp.addr_in(i), AccStore, PrivS, sp.ctx()));
+      lookup((tile + 1) % NumTiles, PortData0, make_req(sp.addr_in(i), AccStore, PrivS, sp.ctx()));
+    end
+    wait_idle("A/D updates");
+    for (int i = 4; i < sp.page_va.size(); i++) begin
+      logic [63:0] pte = mem.read(sp.leaf_of(i));
+      if ((pte & (PteA | PteD)) != (PteA | PteD)) begin
+        fail($sformatf("page %h stored to, but its entry %h lacks A or D", sp.page_va[i], pte));
+      end else begin
+        pass_check();
+      end
+    end
+  endtask
+
+  task automatic test_ad_exclusive();
+    wren_tb_space sp = new(TbSv39, 16'ha);
+    longint unsigned leaf;
+    longint unsigned fails_before;
+    int idx;
+    for (int i = 0; i < 6; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA, 2'd0));
+    wait_drain();
+
+    note("a store needing D whose exclusive write loses to another core's store");
+    for (int i = 0; i < 4; i++) begin
+      leaf = sp.leaf_of(i);
+      mem.interfere[leaf] = mem.read(leaf) | 64'h300;
+      fails_before = 0;
+      for (int t = 0; t < NumTiles; t++) fails_before += excl_fail_count[t];
+      lookup(i % NumTiles, PortData0, make_req(sp.addr_in(i), AccStore, PrivS, sp.ctx()));
+      wait_idle("store with a failed exclusive write");
+      begin
+        longint unsigned fails_after = 0;
+        logic [63:0] pte = mem.read(leaf);
+        for (int t = 0; t < NumTiles; t++) fails_after += excl_fail_count[t];
+        if (mem.interfere.exists(leaf)) fail($sformatf("entry %h was never read exclusively", leaf));
+        else if (fails_after == fails_before) fail($sformatf("no exclusive write failed for entry %h", leaf));
+        else if (pte[9:8] != 2'b11 || !pte[6] || !pte[7]) fail($sformatf("entry %h ends as %h, the other store or D is lost", leaf, pte));
+        else pass_check();
+      end
+    end
+
+    note("an entry in memory without an exclusive monitor");
+    idx = sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW, 2'd0);
+    leaf = sp.leaf_of(idx);
+    begin
+      region_t region;
+      region.base = leaf & ~64'hfff;
+      region.limit = region.base + 64'h1000;
+      mem.nomon_regions.push_back(region);
+    end
+    idx = sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0);
+    for (int t = 0; t < NumTiles; t++) begin
+      lookup(t, PortData0, make_req(sp.addr_in(idx - 1), AccLoad, PrivS, sp.ctx()));
+      lookup(t, PortData1, make_req(sp.addr_in(idx), AccStore, PrivS, sp.ctx()));
+    end
+    wait_idle("lookups to an entry without a monitor");
+  endtask
+
+  task automatic test_bus_errors();
+    wren_tb_space sp = new(TbSv48, 16'hb);
+    err_region_t region;
+    int first;
+    for (int i = 0; i < 4; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    sp.next_va = 64'h4000_0000;
+    first = sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0);
+    sp.next_va = 64'h80_0000_0000;
+    void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0));
+    sp.next_va = 64'h1_0000_0000_00;
+    void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0));
+
+    // SLVERR on one leaf table, DECERR on a pointer table
+    region.base = sp.leaf_of(first) & ~64'hfff;
+    region.limit = region.base + 64'h1000;
+    region.resp = RespSlvErr;
+    mem.err_regions.push_back(region);
+    region.base = ptb.slot(TbSv48, sp.root, 1'b0, sp.page_va[first + 1], 1) & ~64'hfff;
+    region.limit = region.base + 64'h1000;
+    region.resp = RespDecErr;
+    mem.err_regions.push_back(region);
+    region.base = ptb.slot(TbSv48, sp.root, 1'b0, sp.page_va[first + 2], 2) & ~64'hfff;
+    region.limit = region.base + 64'h1000;
+    region.resp = RespSlvErr;
+    mem.err_regions.push_back(region);
+    wait_drain();
+
+    note("walks that meet SLVERR and DECERR at several levels");
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < sp.page_va.size(); i++) touch_all_ports(sp, i, PrivS);
+      wait_idle("bus error lookups");
+    end
+  endtask
+
+  // Random traffic
+
+  task automatic test_random(tb_scheme_e scheme, int unsigned per_port, bit stress);
+    wren_tb_space spaces[$];
+    for (int s = 0; s < 3; s++) spaces.push_back(random_space(scheme, 16'h100 + 16'(s), 48, 1'b1));
+    spaces.push_back(random_space(scheme == TbSv39 ? TbSv48 : TbSv39, 16'h200, 32, 1'b1));
+    wait_drain();
+    if (stress) begin
+      note("backpressure on every port");
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          rsp_ready_pct[t][p] = 35;
+          issue_pct[t][p] = 60;
+        end
+        fence_rsp_ready_pct[t] = 30;
+        ar_ready_pct[t] = 30;
+        aw_ready_pct[t] = 30;
+        w_ready_pct[t] = 40;
+        r_stall_pct[t] = 50;
+        rd_lat_min[t] = 5;
+        rd_lat_max[t] = 300;
+        wr_lat_min[t] = 1;
+        wr_lat_max[t] = 200;
+        cl_out_ready_pct[t] = 30;
+        cl_ack_delay[t] = pick(0, 50);
+      end
+    end else begin
+      for (int t = 0; t < NumTiles; t++) begin
+        rd_lat_min[t] = 20;
+        rd_lat_max[t] = 120;
+      end
+    end
+    note($sformatf("random lookups, %0d per port, with entries rewritten and fenced", per_port));
+    ptb.who = "store";
+    random_lookups(spaces, per_port, 30, 20, 5, 6);
+    churn_on = 1'b1;
+    fork
+      churn(spaces, 150, 60);
+    join_none
+    wait_idle("random lookups");
+    churn_on = 1'b0;
+    step(300);
+    wait_idle("fences after churn");
+  endtask
+
+  // Fences, commands and the cluster port
+
+  // Move a page to a new frame, fence it and check every tile sees the move
+  task automatic test_fences();
+    wren_tb_space sp = new(TbSv39, 16'hc);
+    wren_tb_space other = new(TbSv39, 16'hd);
+    for (int i = 0; i < 8; i++) begin
+      void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD | (i == 7 ? PteG : 64'h0), 2'd0));
+      void'(other.add_next(data_ppn(Size2M), Size2M, PteR | PteW | PteA | PteD, 2'd0));
+    end
+    wait_drain();
+    ptb.who = "store";
+    for (int round = 0; round < 4; round++) begin
+      int tile = round % NumTiles;
+      note($sformatf("round %0d: fill, move pages, fence from tile %0d", round, tile));
+      for (int i = 0; i < 8; i++) begin
+        touch_all_ports(sp, i, PrivS);
+        touch_all_ports(other, i, PrivS);
+      end
+      wait_idle("fill");
+      for (int i = 0; i < 8; i++) begin
+        mem.store(sp.leaf_of(i), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteX | PteA | PteD | (i == 7 ? PteG : 64'h0), 2'd0));
+        mem.store(other.leaf_of(i), make_pte(data_ppn(Size2M), PteV | PteR | PteW | PteA | PteD, 2'd0));
+      end
+      case (round)
+        0: begin
+          for (int i = 0; i < 8; i++) fence_q[tile].push_back(make_fence(FenceSfenceVma, 1'b1, sp.addr_in(i), 1'b0, '0, '0));
+          fence_q[tile].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, other.asid, '0));
+        end
+        1: begin
+          fence_q[tile].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, sp.asid, '0));
+          fence_q[tile].push_back(make_fence(FenceSfenceVma, 1'b1, other.addr_in(3), 1'b1, other.asid, '0));
+        end
+        2: cmd_q[tile].push_back(full_fence());
+        default: cluster_in_q[tile].push_back(full_fence());
+      endcase
+      wait_idle("fences");
+      for (int i = 0; i < 8; i++) begin
+        touch_all_ports(sp, i, PrivS);
+        touch_all_ports(other, i, PrivS);
+      end
+      wait_idle("lookups after the fences");
+    end
+
+    // Both ports of the originator at once, and every tile fencing together
+    note("every tile fences and commands at once");
+    for (int t = 0; t < NumTiles; t++) begin
+      fence_q[t].push_back(full_fence());
+      cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[0], 1'b0, '0, '0));
+      cluster_in_q[t].push_back(full_fence());
+    end
+    wait_idle("concurrent fences");
+    for (int t = 0; t < NumTiles; t++) begin
+      if (cl_out_count[t] == 0) fail($sformatf("tile %0d never sent a global invalidate out of its cluster port", t));
+      else pass_check();
+    end
+  endtask
+
+  // Resets
+
+  // Reset one tile while every tile is busy
+  task automatic test_tile_reset(int tile);
+    wren_tb_space spaces[$];
+    spaces.push_back(random_space(TbSv39, 16'h31, 64, 1'b1));
+    spaces.push_back(random_space(TbSv48, 16'h32, 32, 1'b1));
+    wait_drain();
+    ptb.who = "store";
+    random_lookups(spaces, 200, 30, 10, 2, 3);
+    churn_on = 1'b1;
+    fork
+      churn(spaces, 200, 60);
+    join_none
+    step(400);
+    reset_tile(tile, 7);
+    step(900);
+    reset_tile(tile, 1);
+    wait_idle("traffic across a tile reset");
+    churn_on = 1'b0;
+    note("traffic again after the reset");
+    random_lookups(spaces, 40, 30, 10, 2, 3);
+    wait_idle("traffic after reset");
+  endtask
+
+  // Requests presented in the first cycle after a reset ends
+  task automatic test_reset_first_cycle();
+    wren_tb_space sp = new(TbSv39, 16'h41);
+    for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    wait_drain();
+    for (int tile = NumTiles - 1; tile >= 0; tile--) begin
+      note($sformatf("tile %0d: requests waiting at every port as its reset ends", tile));
+      @(negedge clk_i);
+      rst_no[tile] = 1'b0;
+      step(3);
+      for (int i = 0; i < 3; i++) touch_all_ports(sp, i, PrivS);
+      fence_q[tile].push_back(full_fence());
+      cluster_in_q[tile].push_back(full_fence());
+      apb_q[tile].push_back('{write: 1'b0, addr: 12'h0, wdata: '0});
+      step(3);
+      @(negedge clk_i);
+      rst_no[tile] = 1'b1;
+      tile_up_cycle[tile] = cycle + 2;
+      wait_idle("requests after reset");
+    end
+  endtask
+
+  // Measured targets
+
+  // Find a mapped 4 KiB page of a space whose home is a given tile
+  function automatic int page_homed(wren_tb_space sp, int home, int from);
+    for (int i = from; i < sp.page_va.size(); i++) begin
+      if (home_of(sp.page_va[i], '0) == home) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic measure(int tile, wren_lookup_req_t req, output longint unsigned latency);
+    log_done = 1'b1;
+    done_log[tile][PortData0].delete();
+    lookup(tile, PortData0, req);
+    wait_idle("measured lookup");
+    step(20);
+    if (done_log[tile][PortData0].size() != 1) begin
+      latency = 64'hffff;
+      fail("measured lookup was not logged");
+    end else begin
+      latency = done_log[tile][PortData0][0].answered - done_log[tile][PortData0][0].accepted;
+    end
+    log_done = 1'b0;
+  endtask
+
+  task automatic test_latency();
+    wren_tb_space sp = new(TbSv39, 16'h51);
+    longint unsigned worst_local = 0;
+    longint unsigned worst_remote = 0;
+    longint unsigned worst_hit = 0;
+    int next_page = 0;
+    for (int i = 0; i < 64 * NumTiles; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    wait_drain();
+    for (int s = 0; s < NumTiles; s++) begin
+      longint unsigned latency;
+      int local_page = page_homed(sp, s, next_page);
+      int remote_page = page_homed(sp, (s + 1) % NumTiles, local_page + 1);
+      next_page = (local_page > remote_page ? local_page : remote_page) + 1;
+
+      // Fill the home slice from another tile, then miss in this tile's L1
+      lookup((s + 1) % NumTiles, PortData0, make_req(sp.page_va[local_page], AccLoad, PrivS, sp.ctx()));
+      lookup((s + 1) % NumTiles, PortData1, make_req(sp.page_va[remote_page], AccLoad, PrivS, sp.ctx()));
+      wait_idle("home slice fills");
+      step(50);
+      measure(s, make_req(sp.page_va[local_page], AccLoad, PrivS, sp.ctx()), latency);
+      note($sformatf("tile %0d: L1 miss, local home slice hit, %0d cycles", s, latency));
+      if (latency > worst_local) worst_local = latency;
+      measure(s, make_req(sp.page_va[local_page] + 8, AccLoad, PrivS, sp.ctx()), latency);
+      note($sformatf("tile %0d: L1 hit, %0d cycles", s, latency));
+      if (latency > worst_hit) worst_hit = latency;
+      if (NumTiles > 1) begin
+        step(50);
+        measure(s, make_req(sp.page_va[remote_page], AccLoad, PrivS, sp.ctx()), latency);
+        note($sformatf("tile %0d: L1 miss, remote home slice hit on tile %0d, %0d cycles", s, (s + 1) % NumTiles,
+                       latency));
+        if (latency > worst_remote) worst_remote = latency;
+      end
+    end
+    target("L1 hit latency", "answer in the cycle after acceptance (1)", $sformatf("%0d", worst_hit), worst_hit == 1);
+    target("L1 miss to fill, local home slice", "at most 8 cycles", $sformatf("%0d", worst_local), worst_local <= 8);
+    target("L1 miss to fill, remote home slice", $sformatf("at most 8 + 2 x %0d links = %0d cycles", NumTiles,
+                                                              8 + 2 * NumTiles),
+           $sformatf("%0d", worst_remote), worst_remote <= 8 + 2 * NumTiles);
+  endtask
+
+  task automatic test_walk_rate();
+    wren_tb_space sp = new(TbSv39, 16'h61);
+    int unsigned pages = 16384;
+    longint unsigned table_lo;
+    longint unsigned start_reads [MaxTiles];
+    longint unsigned window = 4000;
+    bit met = 1'b1;
+    real worst = 0.0;
+
+    note("mapping 64 MiB of 4 KiB pages with A and D set");
+    for (int i = 0; i < pages; i++) void'(sp.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K,
+                                                  PteR | PteW | PteA | PteD, 2'd0));
+    table_lo = sp.leaf_of(0) & ~64'hfff;
+    count_lo = table_lo;
+    count_hi = (sp.leaf_of(pages - 1) & ~64'hfff) + 64'h1000;
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 40;
+      rd_lat_max[t] = 40;
+    end
+    wait_drain();
+
+    note("warming every slice's walk cache");
+    for (int region = 0; region < pages / 512; region++) begin
+      for (int h = 0; h < NumTiles; h++) begin
+        for (int i = region * 512; i < region * 512 + 512; i++) begin
+          if (home_of(sp.page_va[i], '0) == h) begin
+            lookup(h, PortData0, make_req(sp.page_va[i], AccLoad, PrivS, sp.ctx()));
+            break;
+          end
+        end
+      end
+    end
+    wait_idle("walk cache warm-up");
+
+    note("random 4 KiB loads from every data port");
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = PortData0; p <= PortData1; p++) begin
+        for (int n = 0; n < 1200; n++) begin
+          lookup(t, p, make_req(sp.page_va[$urandom % pages], AccLoad, PrivS, sp.ctx()));
+        end
+      end
+    end
+    step(500);
+    for (int t = 0; t < NumTiles; t++) start_reads[t] = range_reads[t];
+    step(int'(window));
+    for (int t = 0; t < NumTiles; t++) begin
+      longint unsigned walks = range_reads[t] - start_reads[t];
+      real per_walk = (walks == 0) ? 1.0e9 : real'(window) / real'(walks);
+      note($sformatf("slice %0d: %0d leaf reads in %0d cycles, %.1f cycles a walk", t, walks, window, per_walk));
+      if (per_walk > worst) worst = per_walk;
+      if (per_walk > 16.0) met = 1'b0;
+    end
+    target("walk rate", "at least one single-stage walk per 16 cycles per slice",
+           $sformatf("worst slice %.1f cycles a walk", worst), met);
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) lookup_q[t][p].delete();
+    end
+    wait_idle("walk rate drain");
+  endtask
+
+  task automatic test_shootdown_time();
+    wren_tb_space sp = new(TbSv39, 16'h71);
+    wren_tb_space busy = new(TbSv39, 16'h72);
+    wren_tb_space spaces[$];
+    int origin = 1 % NumTiles;
+    longint unsigned idle_time;
+    longint unsigned busy_time;
+    for (int i = 0; i < 64; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    for (int i = 0; i < 4096; i++) void'(busy.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    spaces.push_back(busy);
+    wait_drain();
+
+    note("idle global single-page invalidate");
+    cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[3], 1'b1, sp.asid, '0));
+    wait_idle("idle invalidate");
+    idle_time = cmd_done_cycle[origin] - cmd_issue_cycle[origin];
+
+    note("global single-page invalidate under full lookup and walk traffic");
+    random_lookups(spaces, 400, 30, 0, 0, 0);
+    step(600);
+    cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[5], 1'b1, sp.asid, '0));
+    while (cmd_q[origin].size() > 0 || cmd_busy[origin]) step(1);
+    busy_time = cmd_done_cycle[origin] - cmd_issue_cycle[origin];
+    wait_idle("busy invalidate");
+    target("shootdown time, idle", "global single-page invalidate within 80 cycles", $sformatf("%0d", idle_time),
+           idle_time <= 80);
+    target("shootdown time, busy", "within 400 cycles under full traffic", $sformatf("%0d", busy_time),
+           busy_time <= 400);
+  endtask
+
+  // Design review findings
+
+  // Lookups of one page race a global invalidate of it
+  task automatic test_dr_clean_race(bit slow_walks);
+    wren_tb_space sp = new(TbSv39, 16'h81);
+    for (int i = 0; i < 16; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    if (slow_walks) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        rd_lat_min[t] = 150;
+        rd_lat_max[t] = 300;
+      end
+    end
+    wait_drain();
+    ptb.who = "store";
+    for (int round = 0; round < (slow_walks ? 8 : 16); round++) begin
+      int origin = $urandom % NumTiles;
+      note($sformatf("round %0d: page %h moved and invalidated from tile %0d under lookups", round,
+                     sp.page_va[round], origin));
+      for (int n = 0; n < (slow_walks ? 12 : 30); n++) begin
+        for (int t = 0; t < NumTiles; t++) begin
+          lookup(t, PortData0, make_req(sp.addr_in(round), AccLoad, PrivS, sp.ctx()), 1);
+          lookup(t, PortData1, make_req(sp.addr_in(round), AccLoad, PrivS, sp.ctx()), 2);
+        end
+      end
+      step(slow_walks ? 60 : 30 + $urandom % 20);
+      mem.store(sp.leaf_of(round), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
+      cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[round], 1'b0, '0, '0));
+      wait_idle("invalidate race");
+      for (int t = 0; t < NumTiles; t++) lookup(t, PortData0, make_req(sp.addr_in(round), AccLoad, PrivS, sp.ctx()));
+      wait_idle("lookups after the invalidate");
+    end
+  endtask
+
+  // Stores after loads must set D, and a load merged behind a faulting store still translates
+  task automatic test_dr_store_dirty();
+    wren_tb_space sp = new(TbSv39, 16'h82);
+    for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA, 2'd0));
+    for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0));
+    wait_drain();
+    note("load then store on each writable page with D clear");
+    for (int i = 0; i < 8; i++) lookup(i % NumTiles, PortData0, make_req(sp.addr_in(i), AccLoad, PrivS, sp.ctx()));
+    wait_idle("loads");
+    for (int i = 0; i < 8; i++) begin
+      lookup(i % NumTiles, PortData1, make_req(sp.addr_in(i), AccStore, PrivS, sp.ctx()));
+      lookup((i + 1) % NumTiles, PortData0, make_req(sp.addr_in(i), AccStore, PrivS, sp.ctx()));
+    end
+    wait_idle("stores");
+    for (int i = 0; i < 8; i++) begin
+      if (!mem.read(sp.leaf_of(i))[7]) fail($sformatf("page %h stored to but D is clear", sp.page_va[i]));
+      else pass_check();
+    end
+    note("a store and a load to a read-only page at once");
+    for (int i = 8; i < 16; i++) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        lookup(t, PortData0, make_req(sp.addr_in(i), AccStore, PrivS, sp.ctx()));
+        lookup(t, PortData1, make_req(sp.addr_in(i), AccLoad, PrivS, sp.ctx()));
+      end
+    end
+    wait_idle("copy-on-write lookups");
+  endtask
+
+  // An inbound invalidate completes while the outbound one waits for the fabric
+  task automatic test_dr_crossing();
+    wren_tb_space sp = new(TbSv39, 16'h83);
+    for (int i = 0; i < 4; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteA, 2'd0));
+    wait_drain();
+    for (int t = 0; t < NumTiles; t++) cl_ack_delay[t] = 3000;
+    note("global invalidates held by a slow fabric, inbound ones crossing them");
+    for (int t = 0; t < NumTiles; t++) cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[0], 1'b0, '0, '0));
+    step(300);
+    for (int t = 0; t < NumTiles; t++) cluster_in_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[1], 1'b0, '0, '0));
+    step(1500);
+    for (int t = 0; t < NumTiles; t++) begin
+      if (cl_in_busy[t] || cluster_in_q[t].size() > 0) begin
+        fail($sformatf("tile %0d inbound invalidate not completed while its outbound one waits", t));
+      end else begin
+        pass_check();
+      end
+    end
+    wait_idle("crossing invalidates");
+  endtask
+
+  // Misses from every port to one home slice with slow memory
+  task automatic test_dr_mtq_full();
+    wren_tb_space sp = new(TbSv39, 16'h84);
+    int homed[$];
+    for (int i = 0; i < 64 * NumTiles; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    foreach (sp.page_va[i]) if (home_of(sp.page_va[i], '0) == 0) homed.push_back(i);
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 200;
+      rd_lat_max[t] = 400;
+    end
+    wait_drain();
+    note($sformatf("%0d pages homed on tile 0, missed from every port at once", homed.size()));
+    for (int n = 0; n < 3; n++) begin
+      foreach (homed[i]) begin
+        lookup(i % NumTiles, 1 + (i / NumTiles) % 2, make_req(sp.addr_in(homed[i]), AccLoad, PrivS, sp.ctx()));
+        lookup((i + 1) % NumTiles, PortInst, make_req(sp.addr_in(homed[i]), AccExec, PrivS, sp.ctx()));
+      end
+    end
+    wait_idle("misses to one slice");
+  endtask
+
+  // A fence right after a tile reset must still invalidate
+  task automatic test_dr_fence_after_reset();
+    wren_tb_space sp = new(TbSv39, 16'h85);
+    int page;
+    for (int i = 0; i < 32; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    wait_drain();
+    for (int t = 0; t < NumTiles; t++) begin
+      int victim = (t + 1) % NumTiles;
+      page = page_homed(sp, t, t);
+      if (page < 0) continue;
+      note($sformatf("page homed on tile %0d cached, tile %0d reset, page moved and fenced from tile %0d", t, victim,
+                     victim));
+      lookup(t, PortData0, make_req(sp.page_va[page], AccLoad, PrivS, sp.ctx()));
+      wait_idle("fill");
+      reset_tile(victim, 5);
+      ptb.who = "store";
+      mem.store(sp.leaf_of(page), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
+      fence_q[victim].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[page], 1'b0, '0, '0));
+      wait_idle("first fence after reset");
+      lookup(victim, PortData0, make_req(sp.page_va[page], AccLoad, PrivS, sp.ctx()));
+      wait_idle("lookup after the fence");
+    end
+  endtask
+
+  // Epochs advanced by many fences, then a tile reset and a sequencer reset
+  task automatic test_dr_epoch_reset();
+    wren_tb_space spaces[$];
+    spaces.push_back(random_space(TbSv39, 16'h86, 32, 1'b0));
+    wait_drain();
+    note("advancing the epoch with many fences");
+    for (int n = 0; n < 40; n++) fence_q[n % NumTiles].push_back(full_fence());
+    random_lookups(spaces, 20, 30, 0, 0, 4);
+    wait_idle("epoch advance");
+    reset_tile(NumTiles - 1, 4);
+    random_lookups(spaces, 20, 30, 0, 0, 4);
+    fence_q[NumTiles - 1].push_back(full_fence());
+    wait_idle("traffic after a tile reset");
+    note("sequencer reset");
+    reset_tile(0, 4);
+    random_lookups(spaces, 20, 30, 0, 0, 4);
+    for (int t = 0; t < NumTiles; t++) fence_q[t].push_back(full_fence());
+    wait_idle("traffic after a sequencer reset");
+  endtask
+
+  // Ring traffic across a reset of a sending tile
+  task automatic test_dr_credit_reset();
+    wren_tb_space spaces[$];
+    spaces.push_back(random_space(TbSv39, 16'h87, 128, 1'b0));
+    wait_drain();
+    random_lookups(spaces, 150, 20, 0, 0, 0);
+    step(300);
+    reset_tile(1 % NumTiles, 3);
+    step(200);
+    reset_tile(1 % NumTiles, 1);
+    step(200);
+    reset_tile(0, 2);
+    wait_idle("ring traffic across resets");
+    random_lookups(spaces, 30, 20, 0, 0, 0);
+    wait_idle("ring traffic after resets");
+  endtask
+
+  // Old walk reads still in memory when a tile resets must not fill
+  task automatic test_dr_stale_read();
+    wren_tb_space sp = new(TbSv39, 16'h88);
+    int victim = 1 % NumTiles;
+    for (int i = 0; i < 64; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    wait_drain();
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_sample_early[t] = 1'b1;
+      rd_lat_min[t] = 900;
+      rd_lat_max[t] = 1000;
+    end
+    note("walks in flight on a tile that is then reset");
+    for (int i = 0; i < 64; i++) begin
+      if (home_of(sp.page_va[i], '0) == victim) lookup(victim, PortData0, make_req(sp.page_va[i], AccLoad, PrivS, sp.ctx()));
+    end
+    step(200);
+    reset_tile(victim, 3);
+    ptb.who = "store";
+    for (int i = 0; i < 64; i++) begin
+      mem.store(sp.leaf_of(i), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
+    end
+    cmd_q[0].push_back(full_fence());
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 20;
+      rd_lat_max[t] = 40;
+    end
+    wait_idle("fence after the reset");
+    for (int i = 0; i < 64; i++) lookup(victim, PortData1, make_req(sp.page_va[i], AccLoad, PrivS, sp.ctx()));
+    wait_idle("lookups after the drain");
+  endtask
+
+  // Nested translation
+
+  task automatic test_nested(tb_scheme_e vs_scheme, tb_scheme_e g_scheme);
+    longint unsigned g_root = ptb.new_root(g_scheme);
+    longint unsigned vs_root;
+    wren_ctx_t ctx = '0;
+    logic [63:0] gva [$];
+    logic [63:0] gpage;
+    ptb.set_guest(g_scheme, g_root);
+    vs_root = ptb.new_guest_root();
+
+    // Guest pages mapped by both stages, some with faults at either stage
+    for (int i = 0; i < 12; i++) begin
+      logic [63:0] va = 64'h2000_0000 + 64'(i) * 64'h1000;
+      gpage = 64'h80000 + 64'(i);
+      ptb.map(vs_scheme, vs_root, 1'b1, va, gpage, Size4K,
+              (i == 3) ? (PteR | PteA) : ((i == 9) ? (PteR | PteW) : (PteR | PteW | PteX | PteA | PteD)), 2'd0);
+      if (i != 5) begin
+        ptb.map(g_scheme, g_root, 1'b0, gpage << 12, data_ppn(Size4K), Size4K,
+                (i == 7) ? (PteR | PteA | PteD) : (PteR | PteW | PteX | PteU | PteA | PteD), 2'd0);
+      end
+      gva.push_back(va);
+    end
+    ptb.map(vs_scheme, vs_root, 1'b1, 64'h4000_0000, 64'h200, Size2M, PteR | PteW | PteA | PteD, 2'd1);
+    ptb.map(g_scheme, g_root, 1'b0, 64'h200 << 12, data_ppn(Size4K), Size4K, PteR | PteW | PteU | PteA | PteD, 2'd0);
+    gva.push_back(64'h4000_0000);
+    gva.push_back(64'h4000_0000 + 64'h1000);
+    ptb.map(vs_scheme, vs_root, 1'b1, 64'h8000_0000, 64'h400, Size2M, PteR | PteW | PteA | PteD, 2'd0);
+    ptb.map(g_scheme, g_root, 1'b0, 64'h400 << 12, data_ppn(Size2M), Size2M, PteR | PteW | PteU | PteA | PteD, 2'd2);
+    gva.push_back(64'h8000_0000 + 64'h3000);
+    ptb.map(vs_scheme, vs_root, 1'b1, 64'hc000_0000, 64'h4000_0000, Size4K, PteR | PteA, 2'd0);
+    gva.push_back(64'hc000_0000);
+
+    ctx.vsatp_mode = mode_field(vs_scheme);
+    ctx.vsatp_asid = 16'h9;
+    ctx.vsatp_ppn = PpnWidth'(vs_root);
+    ctx.hgatp_mode = mode_field(g_scheme);
+    ctx.hgatp_vmid = 14'h5;
+    ctx.hgatp_ppn = PpnWidth'(g_root);
+    ctx.adue = 1'b1;
+    ctx.vs_adue = 1'b1;
+    ctx.pbmte = 1'b1;
+    ctx.vs_pbmte = 1'b1;
+    wait_drain();
+
+    note("two-stage lookups, guest page faults with their addresses");
+    for (int round = 0; round < 2; round++) begin
+      foreach (gva[i]) begin
+        for (int t = 0; t < NumTiles; t++) begin
+          wren_lookup_req_t req = make_req(gva[i] + 64'h10, AccLoad, PrivS, ctx);
+          req.virt = 1'b1;
+          lookup(t, PortData0, req);
+          req.access = AccStore;
+          lookup(t, PortData1, req);
+          req.access = AccHlvx;
+          lookup(t, PortData0, req);
+          req.access = AccExec;
+          req.priv = PrivU;
+          lookup(t, PortInst, req);
+        end
+      end
+      wait_idle("nested lookups");
+    end
+
+    note("G stage only, and an address past the guest width");
+    ctx.vsatp_mode = SatpModeBare;
+    for (int t = 0; t < NumTiles; t++) begin
+      wren_lookup_req_t req = make_req(64'h80000 << 12, AccLoad, PrivS, ctx);
+      req.virt = 1'b1;
+      lookup(t, PortData0, req);
+      req.vaddr = 64'h1 << 45;
+      lookup(t, PortData1, req);
+    end
+    wait_idle("G-stage lookups");
+  endtask
+
+  // Register access through the APB model
+  task automatic apb_access(int tile, bit write, logic [11:0] addr, logic [31:0] wdata, output logic [31:0] rdata,
+                            output bit slverr);
+    apb_op_t op;
+    op.write = write;
+    op.addr = addr;
+    op.wdata = wdata;
+    apb_q[tile].push_back(op);
+    while (apb_results[tile].size() == 0) step(1);
+    begin
+      apb_result_t result = apb_results[tile].pop_front();
+      rdata = result.rdata;
+      slverr = result.slverr;
+    end
+  endtask
+
+  task automatic expect_reg(int tile, logic [11:0] addr, logic [31:0] want, bit want_err, string name);
+    logic [31:0] data;
+    bit err;
+    apb_access(tile, 1'b0, addr, '0, data, err);
+    if (data !== want || err !== want_err) begin
+      fail($sformatf("tile %0d register %s (%h): read %h error %0d, expected %h error %0d", tile, name, addr, data,
+                     err, want, want_err));
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  task automatic read_counter(int tile, int index, output longint unsigned value);
+    logic [31:0] low;
+    logic [31:0] high;
+    bit err;
+    apb_access(tile, 1'b0, 12'(12'h200 + 8 * index), '0, low, err);
+    apb_access(tile, 1'b0, 12'(12'h204 + 8 * index), '0, high, err);
+    value = {high, low};
+  endtask
+
+  // Any tile's record of one error source
+  task automatic record_seen(int source, output bit seen, output logic [31:0] status);
+    seen = 1'b0;
+    status = '0;
+    for (int t = 0; t < NumTiles; t++) begin
+      logic [31:0] data;
+      bit err;
+      apb_access(t, 1'b0, 12'(12'h100 + 8 * source), '0, data, err);
+      if (data[0]) begin
+        seen = 1'b1;
+        status = data;
+      end
+    end
+  endtask
+
+  // Identification, configuration, control and counters
+  task automatic test_registers();
+    wren_tb_space sp = new(TbSv39, 16'h91);
+    longint unsigned count;
+    logic [31:0] data;
+    bit err;
+    for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    note("identification and reset values on every tile");
+    for (int t = 0; t < NumTiles; t++) begin
+      expect_reg(t, 12'h000, 32'h5752_0100, 1'b0, "ID");
+      expect_reg(t, 12'h004, (32'(Cfg.mtq_entries) << 24) | (32'(Cfg.l1d_entries) << 16) | (32'(Cfg.l1i_entries) << 8) |
+                 (32'(Cfg.num_tiles) << 4) | 32'(t), 1'b0, "CONFIG0");
+      expect_reg(t, 12'h008, (32'(Cfg.walkers) << 24) | (32'(Cfg.l2_ways) << 16) | 32'(Cfg.l2_sets), 1'b0, "CONFIG1");
+      expect_reg(t, 12'h00c, (32'(Cfg.l1d_miss_entries) << 24) | (32'(Cfg.l1i_miss_entries) << 16) |
+                 (32'(Cfg.pwc_g_entries) << 8) | 32'(Cfg.pwc_s_entries), 1'b0, "CONFIG2");
+      expect_reg(t, 12'h040, (32'(Cfg.miss_retries) << 16) | 32'(Cfg.miss_timeout), 1'b0, "MISS_CTRL");
+      expect_reg(t, 12'h044, (32'(Cfg.sdn_retries) << 16) | 32'(Cfg.sdn_timeout), 1'b0, "SDN_CTRL");
+      expect_reg(t, 12'h048, 32'(Cfg.walk_restart_limit), 1'b0, "WALK_CTRL");
+      expect_reg(t, 12'h04c, 32'h3, 1'b0, "ENABLE");
+      expect_reg(t, 12'h080, 32'h0, 1'b0, "RAS_STATUS");
+      expect_reg(t, 12'h010, 32'h0, 1'b1, "unmapped offset");
+      expect_reg(t, 12'h002, 32'h0, 1'b1, "unaligned offset");
+    end
+
+    note("control write and read back, read-only write ignored");
+    apb_access(0, 1'b1, 12'h040, 32'h0002_0800, data, err);
+    expect_reg(0, 12'h040, 32'h0002_0800, 1'b0, "MISS_CTRL after write");
+    apb_access(0, 1'b1, 12'h000, 32'h0, data, err);
+    expect_reg(0, 12'h000, 32'h5752_0100, 1'b0, "ID after write");
+    apb_access(0, 1'b1, 12'h040, (32'(Cfg.miss_retries) << 16) | 32'(Cfg.miss_timeout), data, err);
+
+    note("lookup counters against the lookups the core model issued");
+    wait_drain();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int i = 0; i < 8; i++) begin
+        lookup(t, PortData0, make_req(sp.addr_in(i), AccLoad, PrivS, sp.ctx()));
+        lookup(t, PortData1, make_req(sp.addr_in(i), AccLoad, PrivS, sp.ctx()));
+        lookup(t, PortData1, make_req(sp.addr_in(i), AccStore, PrivS, sp.ctx()));
+      end
+    end
+    wait_idle("counted lookups");
+    step(10);
+    for (int t = 0; t < NumTiles; t++) begin
+      read_counter(t, 1, count);
+      if (count != 8) fail($sformatf("tile %0d LOOKUP_D0 counts %0d, expected 8", t, count));
+      else pass_check();
+      read_counter(t, 2, count);
+      if (count != 16) fail($sformatf("tile %0d LOOKUP_D1 counts %0d, expected 16", t, count));
+      else pass_check();
+    end
+  endtask
+
+  // One-shot faults in the arrays and on the ring, under traffic and shootdowns
+  task automatic test_inject();
+    wren_tb_space sp = new(TbSv39, 16'ha1);
+    wren_tb_space spaces[$];
+    logic [31:0] data;
+    bit err;
+    bit seen;
+    logic [31:0] status;
+    string names [8] = '{"RING_INV", "RING_RSP", "RING_REQ", "PWC", "L2_DOUBLE", "L2_SINGLE", "L1D", "L1I"};
+    int sources [8] = '{8, 7, 6, 2, 4, 3, 1, 0};
+    for (int i = 0; i < 32; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    spaces.push_back(sp);
+    wait_drain();
+
+    // Shorten the miss timeout so that lost flits recover quickly
+    for (int t = 0; t < NumTiles; t++) begin
+      apb_access(t, 1'b1, 12'h040, (32'(Cfg.miss_retries) << 16) | 32'h200, data, err);
+      apb_access(t, 1'b1, 12'h084, 32'hf, data, err);
+    end
+    random_lookups(spaces, 20, 20, 0, 0, 2);
+    wait_idle("warm-up lookups");
+
+    for (int round = 0; round < 8; round++) begin
+      int tile = $urandom % NumTiles;
+      int first = sp.page_va.size();
+      bit any_irq = 1'b0;
+      for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+      note($sformatf("arming %s on tile %0d under lookups and a global invalidate", names[round], tile));
+      apb_access(tile, 1'b1, 12'h088, 32'h1 << round, data, err);
+
+      // Walk new pages, hit old ones, and invalidate an unrelated page
+      for (int i = first; i < sp.page_va.size(); i++) touch_all_ports(sp, i, PrivS);
+      random_lookups(spaces, 20, 20, 0, 0, 2);
+      cmd_q[(tile + 1) % NumTiles].push_back(make_fence(FenceSfenceVma, 1'b1, 64'h7_0000_0000, 1'b0, '0, '0));
+      wait_idle("lookups with an injected fault");
+      for (int sweep = 0; sweep < 2; sweep++) begin
+        for (int i = 0; i < sp.page_va.size(); i++) touch_all_ports(sp, i, PrivS);
+        wait_idle("sweep after the fault");
+      end
+
+      record_seen(sources[round], seen, status);
+      if (!seen) begin
+        fail($sformatf("no tile recorded the injected %s fault", names[round]));
+      end else begin
+        pass_check();
+        note($sformatf("%s recorded with status %h", names[round], status));
+      end
+      for (int t = 0; t < NumTiles; t++) any_irq |= irq_level[t];
+      if (seen && !any_irq) fail($sformatf("no interrupt while the %s record is valid and enabled", names[round]));
+
+      // Clear every record
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int n = 0; n < 14; n++) apb_access(t, 1'b1, 12'(12'h100 + 8 * n), 32'h1, data, err);
+      end
+    end
+  endtask
+
+  // Check the reference model against hand-worked walks
+  function automatic void expect_set(string what, wren_lookup_req_t req, longint unsigned accepted,
+                                     string want[$]);
+    wren_result got[$];
+    string seen [string];
+    bit ok = 1'b1;
+    model.expected(0, req, accepted, accepted + 10, got);
+    foreach (got[i]) seen[got[i].text()] = 1'b1;
+    foreach (want[i]) if (!seen.exists(want[i])) ok = 1'b0;
+    if (seen.size() != want.size()) ok = 1'b0;
+    if (ok) begin
+      pass_check();
+    end else begin
+      string got_text = "";
+      foreach (got[i]) got_text = {got_text, " ", got[i].text()};
+      fail($sformatf("model self-check %s: expected %p, model gives%s", what, want, got_text));
+    end
+  endfunction
+
+  task automatic test_model_selftest();
+    wren_tb_space sp = new(TbSv39, 16'h3);
+    wren_tb_space sp48 = new(TbSv48, 16'h4);
+    wren_ctx_t ctx;
+    wren_lookup_req_t req;
+    longint unsigned g_root;
+    longint unsigned vs_root;
+    string want[$];
+
+    void'(sp.add(64'h1000_0000, 64'h12345, Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    void'(sp.add(64'h1001_0000, 64'h22228, Size64K, PteR | PteA, 2'd1));
+    void'(sp.add(64'h1020_0000, 64'h40000, Size2M, PteR | PteX | PteA, 2'd0));
+    void'(sp.add(64'h4000_0000, 64'h80000, Size1G, PteR | PteU | PteA, 2'd2));
+    void'(sp.add(64'h1040_0000, 64'h40001, Size2M, PteR | PteA, 2'd0));
+    void'(sp.add(64'h1060_0000, 64'h5555, Size4K, PteX | PteA, 2'd0));
+    void'(sp.add(64'h1060_1000, 64'h5556, Size4K, PteR | PteW, 2'd0));
+    void'(sp48.add(64'h80_0000_0000, 64'h800_0000, Size512G, PteR | PteA, 2'd0));
+    step(5);
+
+    want = '{"{ok ppn 00000012345 size 0 pbmt 0}"};
+    expect_set("4 KiB load", make_req(64'h1000_0008, AccLoad, PrivS, sp.ctx()), 20, want);
+    want = '{"{ok ppn 00000022225 size 1 pbmt 1}"};
+    expect_set("64 KiB page", make_req(64'h1001_5010, AccLoad, PrivS, sp.ctx()), 20, want);
+    want = '{"{page-fault}"};
+    expect_set("store to a read-only page", make_req(64'h1001_5010, AccStore, PrivS, sp.ctx()), 20, want);
+    want = '{"{ok ppn 00000040123 size 2 pbmt 0}"};
+    expect_set("2 MiB exec", make_req(64'h1032_3000, AccExec, PrivS, sp.ctx()), 20, want);
+    want = '{"{page-fault}"};
+    expect_set("misaligned 2 MiB", make_req(64'h1040_0000, AccLoad, PrivS, sp.ctx()), 20, want);
+    ctx = sp.ctx();
+    want = '{"{page-fault}"};
+    expect_set("user page from S without SUM", make_req(64'h4000_1000, AccLoad, PrivS, ctx), 20, want);
+    ctx.sum = 1'b1;
+    want = '{"{ok ppn 000000800a5 size 3 pbmt 2}"};
+    expect_set("user page from S with SUM", make_req(64'h400a_5000, AccLoad, PrivS, ctx), 20, want);
+    want = '{"{page-fault}"};
+    expect_set("exec of a user page from S", make_req(64'h4000_1000, AccExec, PrivS, ctx), 20, want);
+    want = '{"{page-fault}"};
+    expect_set("execute-only load without MXR", make_req(64'h1060_0000, AccLoad, PrivS, sp.ctx()), 20, want);
+    ctx = sp.ctx();
+    ctx.mxr = 1'b1;
+    want = '{"{ok ppn 00000005555 size 0 pbmt 0}"};
+    expect_set("execute-only load with MXR", make_req(64'h1060_0000, AccLoad, PrivS, ctx), 20, want);
+    ctx = sp.ctx();
+    ctx.adue = 1'b0;
+    want = '{"{page-fault}"};
+    expect_set("A clear without ADUE", make_req(64'h1060_1000, AccLoad, PrivS, ctx), 20, want);
+    want = '{$sformatf("{ok ppn 00000005556 size 0 pbmt 0 ad@%h/00000000000000c0}", sp.leaf_of(6))};
+    expect_set("store with A and D clear", make_req(64'h1060_1000, AccStore, PrivS, sp.ctx()), 20, want);
+    want = '{"{page-fault}"};
+    expect_set("non-canonical Sv39", make_req(64'h0000_0040_0000_0000, AccLoad, PrivS, sp.ctx()), 20, want);
+    want = '{"{page-fault}"};
+    expect_set("unmapped", make_req(64'h2000_0000, AccLoad, PrivS, sp.ctx()), 20, want);
+    want = '{"{ok ppn 00008123456 size 4 pbmt 0}"};
+    expect_set("512 GiB page", make_req(64'h81_2345_6000, AccLoad, PrivS, sp48.ctx()), 20, want);
+    want = '{"{ok ppn 00000012345 size 0 pbmt 0}"};
+    expect_set("bare", make_req(64'h1234_5678, AccLoad, PrivS, '0), 20, want);
+    want = '{"{access-fault}"};
+    expect_set("bare past the physical width", make_req(64'h0100_0000_0000_0000, AccLoad, PrivM, sp.ctx()), 20, want);
+
+    // Check history windows and fences
+    step(20);
+    mem.store(sp.leaf_of(0), make_pte(64'h777, PteV | PteR | PteW | PteA | PteD, 2'd0));
+    step(20);
+    want = '{"{ok ppn 00000012345 size 0 pbmt 0}", "{ok ppn 00000000777 size 0 pbmt 0}"};
+    expect_set("rewritten entry before a fence", make_req(64'h1000_0000, AccLoad, PrivS, sp.ctx()), cycle, want);
+    model.fence_done(1, make_fence(FenceSfenceVma, 1'b1, 64'h1000_0000, 1'b0, '0, '0), cycle - 5, cycle - 2);
+    expect_set("rewritten entry on another tile after a local fence", make_req(64'h1000_0000, AccLoad, PrivS,
+                                                                              sp.ctx()), cycle, want);
+    model.fence_done(0, make_fence(FenceSfenceVma, 1'b1, 64'h1000_0000, 1'b1, 16'h9, '0), cycle - 5, cycle - 2);
+    expect_set("rewritten entry after a fence of another ASID", make_req(64'h1000_0000, AccLoad, PrivS, sp.ctx()),
+               cycle, want);
+    model.fence_done(0, make_fence(FenceSfenceVma, 1'b1, 64'h1000_0000, 1'b0, '0, '0), cycle - 5, cycle - 2);
+    want = '{"{ok ppn 00000000777 size 0 pbmt 0}"};
+    expect_set("rewritten entry after a fence", make_req(64'h1000_0000, AccLoad, PrivS, sp.ctx()), cycle, want);
+
+    // Check two stages
+    g_root = ptb.new_root(TbSv39x4);
+    ptb.set_guest(TbSv39x4, g_root);
+    vs_root = ptb.new_guest_root();
+    ptb.map(TbSv39, vs_root, 1'b1, 64'h5000_0000, 64'h90000, Size4K, PteR | PteW | PteA | PteD, 2'd1);
+    ptb.map(TbSv39x4, g_root, 1'b0, 64'h9000_0000, 64'h33333, Size4K, PteR | PteW | PteU | PteA | PteD, 2'd2);
+    ptb.map(TbSv39, vs_root, 1'b1, 64'h5000_1000, 64'h90001, Size4K, PteR | PteW | PteA | PteD, 2'd0);
+    ptb.map(TbSv39x4, g_root, 1'b0, 64'h9000_1000, 64'h33334, Size4K, PteR | PteU | PteA | PteD, 2'd0);
+    ptb.put(ptb.table_base(vs_root, 1'b1) + 5 * 8, make_pte(64'h12345, PteV, 2'd0));
+    ctx = '0;
+    ctx.vsatp_mode = SatpModeSv39;
+    ctx.vsatp_ppn = PpnWidth'(vs_root);
+    ctx.hgatp_mode = SatpModeSv39;
+    ctx.hgatp_ppn = PpnWidth'(g_root);
+    ctx.adue = 1'b1;
+    ctx.vs_adue = 1'b1;
+    ctx.pbmte = 1'b1;
+    ctx.vs_pbmte = 1'b1;
+    req = make_req(64'h5000_0010, AccLoad, PrivS, ctx);
+    req.virt = 1'b1;
+    want = '{"{ok ppn 00000033333 size 0 pbmt 1}"};
+    expect_set("two-stage load", req, cycle, want);
+    req.vaddr = 64'h5000_1010;
+    req.access = AccStore;
+    want = '{"{guest-page-fault gpa 0000090001010 implicit 0}"};
+    expect_set("store through a read-only G-stage page", req, cycle, want);
+    req.vaddr = 64'h5000_5010;
+    req.access = AccLoad;
+    want = '{"{page-fault}"};
+    expect_set("unmapped guest page", req, cycle, want);
+    req.vaddr = 64'h1_5000_5010;
+    want = '{"{guest-page-fault gpa 0000012345400 implicit 1}"};
+    expect_set("guest table outside the G stage", req, cycle, want);
+  endtask
+
+  // Select and run the test
+
+  initial begin
+    // Give every asynchronous reset a falling edge
+    rst_no = '1;
+    #2 rst_no = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sv39_basic";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    num_tiles = NumTiles;
+    cycle = 0;
+    checks_passed = 0;
+    checks_failed = 0;
+    targets_failed = 0;
+    lookups_accepted = 0;
+    lookups_answered = 0;
+    lookups_dropped = 0;
+    fences_done = 0;
+    churn_on = 1'b0;
+    mem_latency_bound = Cfg.mem_latency_bound;
+    axi_drain = Cfg.axi_drain;
+    watchdog_limit = 400000;
+    set_defaults();
+    mem = new();
+    ptb = new(TablesBase, TablesSize);
+    model = new();
+    $display("TEST %s tiles %0d seed %0d: starting", test_name, NumTiles, seed);
+
+    reset_all();
+    case (test_name)
+      "sv39_basic": test_basic(TbSv39);
+      "sv48_basic": test_basic(TbSv48);
+      "page_sizes": test_page_sizes();
+      "faults": test_faults();
+      "ad_update": test_ad_update();
+      "ad_exclusive": test_ad_exclusive();
+      "bus_errors": test_bus_errors();
+      "random_sv39": test_random(TbSv39, 150, 1'b0);
+      "random_sv48": test_random(TbSv48, 150, 1'b0);
+      "backpressure": test_random(TbSv39, 100, 1'b1);
+      "fences": test_fences();
+      "tile_reset": test_tile_reset(1 % NumTiles);
+      "sequencer_reset": test_tile_reset(0);
+      "reset_first_cycle": test_reset_first_cycle();
+      "latency": test_latency();
+      "walk_rate": test_walk_rate();
+      "shootdown_time": test_shootdown_time();
+      "nested_sv39x4": test_nested(TbSv39, TbSv39x4);
+      "nested_sv48x4": test_nested(TbSv48, TbSv48x4);
+      "registers": test_registers();
+      "inject": test_inject();
+      "dr_clean_race": test_dr_clean_race(1'b0);
+      "dr_walk_race": test_dr_clean_race(1'b1);
+      "dr_store_dirty": test_dr_store_dirty();
+      "dr_crossing": test_dr_crossing();
+      "dr_mtq_full": test_dr_mtq_full();
+      "dr_fence_after_reset": test_dr_fence_after_reset();
+      "dr_epoch_reset": test_dr_epoch_reset();
+      "dr_credit_reset": test_dr_credit_reset();
+      "dr_stale_read": test_dr_stale_read();
+      "model_selftest": test_model_selftest();
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+    wait_idle("the end of the test");
+    step(100);
+    finish();
+  end
+
+endmodule
