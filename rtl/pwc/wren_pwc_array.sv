@@ -76,7 +76,7 @@ module wren_pwc_array
 
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] recent_q;
-  entry_t entry_q[Entries];
+  entry_t [Entries-1:0] entry_q;
   logic [Entries-1:0] parity_q;
 
   logic [Entries-1:0] entry_bad;

@@ -1,0 +1,32 @@
+# Flow configuration for ASAP7
+
+SYN_HOME := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NAME = $(SYN_TOP)
+export DESIGN_NICKNAME = $(SYN_TOP)
+export PLATFORM = asap7
+
+# Read the design through slang
+export VERILOG_FILES = $(strip $(file < $(SYN_FILE_LIST)))
+export SDC_FILE = $(SYN_HOME)/constraint.sdc
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export VERILOG_DEFINES = -D WREN_ASAP7
+
+# Add the L2 way macros
+export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeram7_256x256.lef \
+                         $(PLATFORM_DIR)/lef/fakeram7_64x256.lef
+export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
+                         $(PLATFORM_DIR)/lib/NLDM/fakeram7_64x256.lib
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Time at the slow and fast corners
+# The macros have one Liberty view, which is read at both corners.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Map adders through ABC, not to the full-adder cells
+export ADDER_MAP_FILE =
