@@ -291,8 +291,16 @@ module wren_sdn_tb
     logic [EpochWidth-1:0] epoch;
   } clean_log_t;
 
+  typedef struct {
+    longint unsigned time_stamp;
+    wren_clean_e cmd;
+    wren_inv_op_t op;
+  } slice_log_t;
+
   clean_log_t l1_log[NumTiles][$];
   clean_log_t l2_log[NumTiles][$];
+  clean_log_t pwc_log[NumTiles][$];
+  slice_log_t slice_log[NumTiles][$];
   int fatal_seen[NumTiles];
   longint unsigned last_fatal_cycle;
   logic [NumTiles-1:0] fatal_missing;
@@ -318,6 +326,8 @@ module wren_sdn_tb
         // Slice command handshake and done
         if (l2_clean_valid[tile] && l2_clean_ready[tile]) begin
           l2_log[tile].push_back('{time_stamp: cycle, op: l2_clean[tile].op, epoch: '0});
+          slice_log[tile].push_back('{time_stamp: cycle, cmd: l2_clean[tile].cmd,
+                                    op: l2_clean[tile].op});
           l2_delay[tile].push_back(1 + $urandom_range(4));
         end
         foreach (l2_delay[tile][index]) l2_delay[tile][index]--;
@@ -328,6 +338,7 @@ module wren_sdn_tb
 
         // Walk cache invalidation
         if (pwc_inv_valid[tile]) begin
+          pwc_log[tile].push_back('{time_stamp: cycle, op: pwc_inv[tile], epoch: '0});
           pwc_delay[tile].push_back(1 + $urandom_range(2));
         end
         foreach (pwc_delay[tile][index]) pwc_delay[tile][index]--;
@@ -531,6 +542,54 @@ module wren_sdn_tb
     end
   end
 
+  // Check command responses
+  bit cmd_open[NumTiles];
+  bit cmd_sent[NumTiles];
+  bit cmd_fabric_acked[NumTiles];
+  bit cmd_slice_seen[NumTiles][NumTiles];
+  int cmd_rsp_errors;
+  always @(posedge clk) begin
+    // Note slice commands seen by each open command
+    for (int other = 0; other < NumTiles; other++) begin
+      if (l2_clean_valid[other] && l2_clean_ready[other]) begin
+        for (int tile = 0; tile < NumTiles; tile++) cmd_slice_seen[tile][other] = 1'b1;
+      end
+    end
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (!rst_n[tile]) begin
+        cmd_open[tile] = 1'b0;
+        cmd_sent[tile] = 1'b0;
+        cmd_fabric_acked[tile] = 1'b0;
+      end else begin
+        // Check an offered response
+        if (cmd_rsp_valid[tile] && cmd_open[tile] && !cmd_fabric_acked[tile]) begin
+          cmd_rsp_errors++;
+          $display("FAIL [%s] cycle %0d: tile %0d command response before its fabric ack",
+                   test_name, cycle, tile);
+        end
+        for (int other = 0; other < NumTiles; other++) begin
+          if (cmd_rsp_valid[tile] && cmd_open[tile] && (cmd_rsp[tile].status == StatusOk) &&
+              rst_n[other] && check_all_tiles && !cmd_slice_seen[tile][other]) begin
+            cmd_rsp_errors++;
+            $display("FAIL [%s] cycle %0d: tile %0d command response before tile %0d cleaned",
+                     test_name, cycle, tile, other);
+          end
+        end
+        if (cmd_rsp_valid[tile] && cmd_rsp_ready[tile]) cmd_open[tile] = 1'b0;
+
+        // Track the command in progress
+        if (cmd_sent[tile] && cluster_out_ack[tile]) cmd_fabric_acked[tile] = 1'b1;
+        if (cluster_out_valid[tile] && cluster_out_ready[tile]) cmd_sent[tile] = 1'b1;
+        if (cmd_valid[tile] && cmd_ready[tile]) begin
+          cmd_open[tile] = 1'b1;
+          cmd_sent[tile] = 1'b0;
+          cmd_fabric_acked[tile] = 1'b0;
+          for (int other = 0; other < NumTiles; other++) cmd_slice_seen[tile][other] = 1'b0;
+        end
+      end
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Drivers
 
@@ -654,6 +713,8 @@ module wren_sdn_tb
       walk_hold[tile] <= 1'b0;
       l1_log[tile].delete();
       l2_log[tile].delete();
+      pwc_log[tile].delete();
+      slice_log[tile].delete();
       fatal_seen[tile] = 0;
     end
     works.delete();
@@ -861,6 +922,165 @@ module wren_sdn_tb
     check_epochs_agree();
   endtask
 
+  // Derive the expected slice command
+  function automatic wren_clean_e expected_clean(wren_fence_req_t request);
+    if (!request.use_addr && !request.use_id && (request.kind == FenceSfenceVma)) begin
+      return CleanFlash;
+    end
+    if (request.use_addr && (request.kind != FenceHfenceGvma)) return CleanProbe;
+    return CleanScan;
+  endfunction
+
+  // Compare logged cleaning steps
+  task automatic check_cleaning(wren_fence_req_t request, string port, int origin, bit l1_all);
+    wren_inv_op_t op;
+    wren_clean_e cmd;
+    string form;
+    op = expected_op(request);
+    cmd = expected_clean(request);
+    form = $sformatf(
+        "%s from tile %0d, kind %0d addr %0d id %0d",
+        port,
+        origin,
+        request.kind,
+        request.use_addr,
+        request.use_id
+    );
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      check(slice_log[tile].size() != 0, $sformatf(
+            "%s: tile %0d issued no slice command", form, tile));
+      foreach (slice_log[tile][index]) begin
+        check(slice_log[tile][index].cmd == cmd, $sformatf(
+              "%s: tile %0d slice command expected %s, seen %s",
+              form,
+              tile,
+              cmd.name(),
+              slice_log[tile][index].cmd.name()
+              ));
+        check(slice_log[tile][index].op == op, $sformatf(
+              "%s: tile %0d slice operands expected %h (full 0), seen %h (full %0d)",
+              form,
+              tile,
+              op,
+              slice_log[tile][index].op,
+              slice_log[tile][index].op.full
+              ));
+      end
+      check(pwc_log[tile].size() != 0, $sformatf(
+            "%s: tile %0d walk caches not invalidated", form, tile));
+      foreach (pwc_log[tile][index]) begin
+        check(pwc_log[tile][index].op == op, $sformatf(
+              "%s: tile %0d walk cache operands expected %h, seen %h (full %0d)",
+              form,
+              tile,
+              op,
+              pwc_log[tile][index].op,
+              pwc_log[tile][index].op.full
+              ));
+      end
+      if (l1_all || (tile == origin)) begin
+        check(l1_log[tile].size() != 0, $sformatf("%s: tile %0d L1 window never opened", form, tile
+              ));
+      end
+      foreach (l1_log[tile][index]) begin
+        check(l1_log[tile][index].op == op, $sformatf(
+              "%s: tile %0d L1 operands expected %h, seen %h (full %0d)",
+              form,
+              tile,
+              op,
+              l1_log[tile][index].op,
+              l1_log[tile][index].op.full
+              ));
+      end
+    end
+  endtask
+
+  // Clear cleaning logs
+  task automatic clear_cleaning();
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      l1_log[tile].delete();
+      l2_log[tile].delete();
+      pwc_log[tile].delete();
+      slice_log[tile].delete();
+    end
+  endtask
+
+  // Sweep operand forms and ports
+  task automatic test_clean_commands();
+    wren_fence_req_t request;
+    int count;
+    int origin;
+    string port_name;
+    begin_test("cleaning command follows the fence operands");
+    count = 0;
+    for (int port = 0; port < 3; port++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        for (int form = 0; form < 4; form++) begin
+          origin = count % NumTiles;
+          port_name = port == 0 ? "fence" : port == 1 ? "command" : "inbound";
+          request = make_op(kind, 64'h4_0000 + 64'(count) * 64'h1000, 1 + count % 15, count % 4,
+                            form[1], form[0]);
+          $display("test-sdn: %s, kind %0d addr %0d id %0d from tile %0d", port_name, kind,
+                   form[1], form[0], origin);
+          clear_cleaning();
+          case (port)
+            0: issue_fence(origin, request);
+            1: issue_cmd(origin, request);
+            default: issue_inbound(origin, request);
+          endcase
+          wait_quiet(8000);
+          check_cleaning(request, port_name, origin, port != 0);
+          count++;
+        end
+      end
+    end
+    check_epochs_agree();
+  endtask
+
+  // Delay a later fabric acknowledgement
+  task automatic test_command_pair();
+    longint unsigned release_cycle;
+    int origin;
+    int first;
+    begin_test("commands in a row with a late fabric acknowledgement");
+    for (int round = 0; round < 2 * NumTiles; round++) begin
+      origin = (round + 1) % NumTiles;
+      first  = works.size();
+      fork
+        begin
+          issue_cmd(origin, make_op(round % 3, 64'h5_0000 + 64'(round) * 64'h2000, 3, 1, 1'b1, 1'b1
+                    ));
+          issue_cmd(origin, make_op(0, 64'h5_1000 + 64'(round) * 64'h2000, 3, 0, round[0], 1'b1));
+        end
+        begin
+          while (!((works.size() > first) && works[first].done)) @(posedge clk);
+          fabric_silent[origin] = 1'b1;
+        end
+      join
+      clear_cleaning();
+      repeat (200 + 20 * round) @(posedge clk);
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        check(
+            slice_log[tile].size() != 0, $sformatf(
+            "round %0d: tile %0d cleaned for the second command before the fabric ack", round, tile
+            ));
+      end
+      check(!works[first+1].done && !cmd_rsp_valid[origin], $sformatf(
+            "round %0d: second command from tile %0d held for its fabric acknowledgement",
+            round,
+            origin
+            ));
+      release_cycle = cycle;
+      fabric_silent[origin] = 1'b0;
+      while (!works[first+1].done && (cycle - release_cycle < 4000)) @(posedge clk);
+      check(works[first+1].done && (cycle > release_cycle), $sformatf(
+            "round %0d: second command from tile %0d answered after the release", round, origin));
+      wait_quiet(8000);
+    end
+    check(cmd_rsp_errors == 0, $sformatf("%0d early command responses", cmd_rsp_errors));
+    check_epochs_agree();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Counterexample cases from the protocol models
 
@@ -1003,6 +1223,7 @@ module wren_sdn_tb
     failed = 0;
     cycle = 0;
     order_errors = 0;
+    cmd_rsp_errors = 0;
     unexpected_seen = 0;
     dropped_flits = 0;
     last_fatal_cycle = 0;
@@ -1039,6 +1260,8 @@ module wren_sdn_tb
     test_tile_reset();
     test_sequencer_reset();
     test_hold();
+    test_clean_commands();
+    test_command_pair();
 
     // Replay every case named in the list file
     if ($value$plusargs("cases=%s", case_list)) begin
@@ -1061,6 +1284,7 @@ module wren_sdn_tb
 
     check(order_errors == 0, $sformatf("%0d epoch or marking order errors", order_errors));
     check(unexpected_seen == 0, $sformatf("%0d unexpected messages", unexpected_seen));
+    check(cmd_rsp_errors == 0, $sformatf("%0d early command responses", cmd_rsp_errors));
     $display("wren_sdn_tb: %0d flits dropped by the ring model", dropped_flits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "wren_sdn_tb: failures");
