@@ -159,10 +159,39 @@ miss-buffer depth.
      - per port
      - counter pulses
 
+A lookup is accepted and compared in cycle 0, and a hit or a fault found
+there is answered in cycle 1. A miss takes the cycles below. While the lookup
+is compared, its page is also compared with every miss-buffer entry in use
+and with the misses about to allocate, and the result is registered. In
+cycle 1 the first new miss of the cycle whose page matched nothing is
+presented on ``miss_req_o`` directly from the lookup-stage register, while it
+allocates its entry. If ``wren_rni`` does not take it in cycle 1, the miss
+output register holds it from cycle 2. Any other miss allocates or merges into an
+entry in cycle 1 and issues through round-robin arbitration into the miss
+output register, so it is presented one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Miss path
+   * - 0
+     - lookup, miss found, page compared with the miss buffer
+   * - 1
+     - entry allocated, ``miss_valid_o`` high (new page)
+   * - F
+     - ``fill_valid_i`` high, answer written into the entry, install registered
+   * - F + 1
+     - ``lookup_rsp_valid_o`` high with the answer, entry written into the array
+
+An answer waiting in the miss buffer is driven onto ``lookup_rsp_o`` past an
+empty response register. When the core does not take it, it moves into the
+response register and is held there. Lookups are not accepted while an answer
+waits. With the slice's response 5 cycles after the miss handshake, a local
+L1 miss is answered in cycle 7.
+
 Lookups, fills and cleaning:
 
-* A hit is answered in the cycle after the request. A miss allocates or merges
-  into a miss-buffer entry in the cycle after the lookup and issues.
 * Each miss-buffer entry holds the issue epoch (``epoch_i`` at allocation),
   the latest matching invalidation epoch, a generation count and a timeout.
 * ``clean_start_i`` pulses in the first cycle of a cleaning window. In that
@@ -184,6 +213,10 @@ Lookups, fills and cleaning:
   is answered as a page fault.
 * A G-stage permission failure on a hit is a miss, so that the walk reports
   the faulting guest physical address.
+* A guest page fault answers with ``fill_i.gpa`` unchanged when
+  ``fill_i.implicit_access`` is set, because it is then the address of the
+  faulting VS-stage PTE. Otherwise the answer combines the guest page number of
+  ``fill_i.gpa`` with the request's own page offset.
 * Address fences match entries at the VS-stage leaf size (``vs_size``), not at
   the combined size.
 

@@ -15,6 +15,10 @@ TB_TESTS ?= \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
   dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read
 
+# Build the cluster testbenches after the unit tests and one at a time, because
+# each build takes several gigabytes and the eight-tile one more than the rest
+TB_AFTER := $(if $(filter test,$(MAKECMDGOALS)),$(TESTS))
+
 TESTS += test-top2 test-top8
 
 .PHONY: test-top2 test-top8
@@ -23,17 +27,17 @@ $(RTL)/tile.f:
 	@echo "tb: $@ is missing, so the testbench cannot be built"
 	@exit 1
 
-$(BUILD)/tb2/Vtb_top: $(TB_FILES) $(RTL)/tile.f $(TB_RTL)
+$(BUILD)/tb2/Vtb_top: $(TB_FILES) $(RTL)/tile.f $(TB_RTL) | $(TB_AFTER)
 	@echo "tb: building the two-tile testbench in $(BUILD)/tb2"
 	@mkdir -p $(BUILD)/tb2
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 4 --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
 	  -GNumTiles=2 --Mdir $(BUILD)/tb2 -o Vtb_top > $(BUILD)/tb2/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/tb2/build.log; exit 1; }
 
-$(BUILD)/tb8/Vtb_top: $(TB_FILES) $(RTL)/tile.f $(TB_RTL)
+$(BUILD)/tb8/Vtb_top: $(TB_FILES) $(RTL)/tile.f $(TB_RTL) | test-top2
 	@echo "tb: building the eight-tile testbench in $(BUILD)/tb8"
 	@mkdir -p $(BUILD)/tb8
-	$(VERILATOR) $(VSIM_FLAGS) --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 4 --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
 	  -GNumTiles=8 --Mdir $(BUILD)/tb8 -o Vtb_top > $(BUILD)/tb8/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/tb8/build.log; exit 1; }
 

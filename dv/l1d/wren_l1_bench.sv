@@ -54,6 +54,7 @@ module wren_l1_bench
     logic [1:0] pbmt;
     bit global_map;
     bit implicit_access;
+    logic [GpaWidth-1:0] pte_gpa;
     wren_perm_t s1;
     wren_perm_t s2;
     longint start;
@@ -122,8 +123,11 @@ module wren_l1_bench
   walk_t walks[$];
   miss_seen_t miss_log[$];
   bit lossy[logic [VpnWidth-1:0]];
+  bit lost_last[logic [VpnWidth-1:0]];
   longint cycle = 0;
   longint last_latency = 0;
+  longint last_fill = 0;
+  longint last_accepted = 0;
   int errors = 0;
   int passed = 0;
   int failed = 0;
@@ -165,6 +169,7 @@ module wren_l1_bench
   logic sample_parity;
   logic sample_retry;
   logic sample_inject_done;
+  logic sample_fill;
   logic [Ports-1:0] sample_lookup_event;
 
   always #5 clk = ~clk;
@@ -372,7 +377,8 @@ module wren_l1_bench
     if (ctxs[c].s2 && !stage2_allows(needs, version.s2)) begin
       answer.fault = FaultGuest;
       if (ctxs[c].s1) begin
-        answer.gpa = {version.gppn + VpnWidth'(delta), req.vaddr[PageOffsetWidth-1:0]};
+        answer.gpa = version.implicit_access ? version.pte_gpa :
+            {version.gppn + VpnWidth'(delta), req.vaddr[PageOffsetWidth-1:0]};
         answer.implicit_access = version.implicit_access;
       end else begin
         answer.gpa = req.vaddr[GpaWidth-1:0];
@@ -412,6 +418,7 @@ module wren_l1_bench
     end
     pend = outstanding[key];
     last_latency = cycle - pend.accepted;
+    last_accepted = pend.accepted;
     outstanding.delete(key);
     if (strict.exists(key)) strict.delete(key);
     r = find_region(pend.ctx, pend.req.vaddr[PageOffsetWidth+:VpnWidth]);
@@ -436,27 +443,28 @@ module wren_l1_bench
       legal = 1'b1;
     end
     if (!legal) begin
-      fail($sformatf(
-           {
-             "port %0d tag %0d ctx %0d va %h access %0d priv %0d: got fault %0d ",
-             "ppn %h size %0d pbmt %0d gpa %h, want fault %0d ppn %h size %0d gpa %h"
-           },
-           port,
-           got.tag,
-           pend.ctx,
-           pend.req.vaddr,
-           pend.req.access,
-           pend.req.priv,
-           got.fault,
-           got.ppn,
-           got.size,
-           got.pbmt,
-           got.gpa,
-           want.fault,
-           want.ppn,
-           want.size,
-           want.gpa
-           ));
+      fail({
+           $sformatf(
+               "port %0d tag %0d ctx %0d va %h access %0d priv %0d: ",
+               port,
+               got.tag,
+               pend.ctx,
+               pend.req.vaddr,
+               pend.req.access,
+               pend.req.priv
+           ),
+           $sformatf(
+               "got fault %0d ppn %h size %0d pbmt %0d gpa %h, ",
+               got.fault,
+               got.ppn,
+               got.size,
+               got.pbmt,
+               got.gpa
+           ),
+           $sformatf(
+               "want fault %0d ppn %h size %0d gpa %h", want.fault, want.ppn, want.size, want.gpa
+           )
+           });
     end
   endfunction
 
@@ -502,6 +510,9 @@ module wren_l1_bench
       answer.fault = FaultGuest;
       answer.gpa = ctxs[c].s1 ? {history[r][v].gppn + VpnWidth'(delta), 12'h0} : {req.vpn, 12'h0};
       answer.implicit_access = ctxs[c].s1 && history[r][v].implicit_access;
+
+      // Return the faulting PTE's address for an implicit access
+      if (answer.implicit_access) answer.gpa = history[r][v].pte_gpa;
       return answer;
     end
 
@@ -546,6 +557,7 @@ module wren_l1_bench
     version.pbmt = 2'($urandom_range(2));
     version.global_map = regions[r].ctx == HostGlobal;
     version.implicit_access = 1'($urandom_range(1));
+    version.pte_gpa = GpaWidth'({$urandom, $urandom, 3'b000});
     version.s1 = random_perm(1'b0);
     version.s2 = random_perm(1'b1);
     version.start = cycle;
@@ -768,6 +780,7 @@ module wren_l1_bench
     sample_parity = err_parity.valid;
     sample_retry = err_retry.valid;
     sample_inject_done = inject_done;
+    sample_fill = fill_valid;
     sample_lookup_event = lookup_event;
   end
 
@@ -797,7 +810,15 @@ module wren_l1_bench
         item.req = sample_miss_data;
         item.rsp = '0;
         item.read_done = 1'b0;
-        item.lose = ($urandom_range(999) < lose_permille) || lossy.exists(sample_miss_data.vpn);
+        // Lose at random, but never a page's two misses in a row, so that random traffic stays
+        // clear of the retry limit
+        item.lose = (($urandom_range(999) < lose_permille) &&
+                     !lost_last.exists(sample_miss_data.vpn)) || lossy.exists(sample_miss_data.vpn);
+        if (item.lose) begin
+          lost_last[sample_miss_data.vpn] = 1'b1;
+        end else if (lost_last.exists(sample_miss_data.vpn)) begin
+          lost_last.delete(sample_miss_data.vpn);
+        end
         item.read_at = cycle + longint'(read_latency_min) +
             longint'($urandom_range(read_latency_max));
         item.deliver_at = Never;
@@ -806,6 +827,7 @@ module wren_l1_bench
       if (sample_parity) parity_events++;
       if (sample_retry) retry_events++;
       if (sample_inject_done) injections++;
+      if (sample_fill) last_fill = cycle;
     end
 
     // Read the tables for walks whose epoch the slice has reached
@@ -994,6 +1016,37 @@ module wren_l1_bench
     end
     settle(4000);
     finish_test("basic", start_errors);
+  endtask
+
+  // Misses issued in the cycle after the lookup, answered in the cycle after the fill
+  task automatic test_timeline();
+    int start_errors;
+    int r;
+    longint issued;
+    longint filled;
+    wren_inv_op_t op;
+    start_errors = errors;
+    $display("test timeline: miss issue and fill answer cycles");
+    r = find_region(HostSv39, regions[0].base);
+    read_latency_max = 0;
+    deliver_latency_max = 0;
+    op = '0;
+    op.full = 1'b1;
+    fence(op, 4);
+    settle(400);
+    send(0, HostSv39, regions[r].base, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    issued = (miss_log.size() == 0) ? -1 : miss_log[miss_log.size()-1].cycle - last_accepted;
+    filled = last_fill - last_accepted;
+    $display("timeline: miss issued in cycle %0d, fill in cycle %0d, answer in cycle %0d", issued,
+             filled, last_latency);
+    if (issued != 1) fail($sformatf("miss issued in cycle %0d, want 1", issued));
+    if (last_latency != filled + 1) begin
+      fail($sformatf("answer %0d cycles after the fill, want 1", last_latency - filled));
+    end
+    read_latency_max = 4;
+    deliver_latency_max = 4;
+    finish_test("timeline", start_errors);
   endtask
 
   // A fence by address clears a 4 KiB entry whose VS leaf is 2 MiB
@@ -1496,6 +1549,7 @@ module wren_l1_bench
     accept = 1'b1;
 
     test_basic();
+    test_timeline();
     test_fence_vs_size();
     test_miss_in_window();
     test_fill_across_reset();

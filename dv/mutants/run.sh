@@ -4,6 +4,7 @@ set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
+equivalent=dv/mutants/equivalent.tsv
 jobs=${MUTANT_JOBS:-4}
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
 export BUILD=${BUILD:-build}
@@ -19,6 +20,12 @@ killed=$(grep -c ' KILLED ' "$BUILD/mutants/results.txt")
 failed=0
 while read -r id outcome rest; do
   [ "$outcome" = KILLED ] && continue
+  if [ "$outcome" = SURVIVED ] && [ -f "$equivalent" ] && grep -q "^$id"$'\t' "$equivalent"; then
+    top=$(grep "^$id"$'\t' "$equivalent" | cut -f2)
+    proof=$(bash dv/mutants/prove.sh "$id" "$top")
+    echo "mutants: $proof"
+    [[ "$proof" == *PROVED* ]] && continue
+  fi
   if [ "$outcome" = SURVIVED ] && [ -f "$waived" ] && grep -q "^$id"$'\t' "$waived"; then
     echo "mutants: $id survived, waived: $(grep "^$id"$'\t' "$waived" | cut -f2)"
     continue

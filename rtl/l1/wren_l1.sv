@@ -81,6 +81,8 @@ module wren_l1
   lookup_rsp_t [NumPorts-1:0] rsp_q;
   logic [NumPorts-1:0] rsp_free;
   logic [NumPorts-1:0] rsp_load;
+  logic [NumPorts-1:0] answer_direct;
+  logic [NumPorts-1:0] answer_load;
 
   // Miss stage
   logic [NumPorts-1:0] miss_stage_valid_q;
@@ -180,9 +182,12 @@ module wren_l1
 
   assign missed = accepted & ~answered;
 
-  // Load the response registers, answers from the miss buffer when lookups are held
+  // Hand an answer to the core past an empty response register, and hold it there only when
+  // the core stalls. Lookups are held while an answer waits, so the two never collide.
   assign answer_take = answer_valid & rsp_free;
-  assign rsp_load = (accepted & answered) | answer_take;
+  assign answer_direct = answer_valid & ~rsp_valid_q & lookup_rsp_ready_i;
+  assign answer_load = answer_take & ~answer_direct;
+  assign rsp_load = (accepted & answered) | answer_load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,8 +209,12 @@ module wren_l1
     end
   end
 
-  assign lookup_rsp_valid_o = rsp_valid_q;
-  assign lookup_rsp_o = rsp_q;
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      lookup_rsp_valid_o[p] = rsp_valid_q[p] || answer_valid[p];
+      lookup_rsp_o[p] = rsp_valid_q[p] ? rsp_q[p] : answer[p];
+    end
+  end
 
   // Pass misses to the miss buffer a cycle later
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,6 +247,7 @@ module wren_l1
   ) u_miss (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .probe_i        (decoded),
       .alloc_valid_i  (miss_stage_valid_q),
       .alloc_i        (miss_stage_q),
       .space_o        (miss_space),

@@ -21,6 +21,9 @@ module wren_l1_miss
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
+    // Lookups in progress, compared a cycle ahead
+    input wren_l1_miss_t [NumPorts-1:0] probe_i,
+
     // Misses from the lookup stage
     input  logic          [NumPorts-1:0] alloc_valid_i,
     input  wren_l1_miss_t [NumPorts-1:0] alloc_i,
@@ -136,6 +139,17 @@ module wren_l1_miss
   logic out_valid_q;
   logic [IndexWidth-1:0] out_index_q;
   l2_req_t out_req_q;
+  l2_req_t grant_req;
+
+  // Direct issue
+  logic [NumPorts-1:0] probe_match;
+  logic [NumPorts-1:0] probe_match_q;
+  logic [NumPorts-1:0] direct_port;
+  logic [Entries-1:0] direct_slot;
+  logic [IndexWidth-1:0] direct_index;
+  logic direct_valid;
+  logic direct_hold;
+  l2_req_t direct_req;
 
   // Answers
   logic [NumPorts-1:0][Entries-1:0] pending;
@@ -230,8 +244,10 @@ module wren_l1_miss
       if (fill_i.fault != FaultNone) begin
         fill_answers[i] = fill_accept[i] || (req_q[i].needs == leader_needs);
         fill_result[i].fault = fill_i.fault;
+        // Keep the faulting PTE's address of an implicit access whole
         if (fill_i.fault == FaultGuest) begin
-          fill_result[i].addr = {fill_i.gpa[GpaWidth-1:PageOffsetWidth], req_q[i].offset};
+          fill_result[i].addr = fill_i.implicit_access ? fill_i.gpa :
+              {fill_i.gpa[GpaWidth-1:PageOffsetWidth], req_q[i].offset};
           fill_result[i].implicit_access = fill_i.implicit_access;
         end
       end else if (!check.s1_ok) begin
@@ -276,7 +292,7 @@ module wren_l1_miss
     end
   end
 
-  assign issue_load  = (!out_valid_q || miss_ready_i) && (issue_request != '0);
+  assign issue_load  = (!out_valid_q || miss_ready_i) && !direct_hold && (issue_request != '0);
   assign issue_sent  = out_valid_q && miss_ready_i;
   assign grant_index = encode(issue_grant);
 
@@ -289,6 +305,83 @@ module wren_l1_miss
       .grant_o  (issue_grant),
       .advance_i(issue_load)
   );
+
+  // Compare lookups with entries in use and misses about to allocate
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      probe_match[p] = 1'b0;
+      for (int i = 0; i < Entries; i++) begin
+        if ((state_q[i] != MissFree) && same_page(req_q[i], probe_i[p])) probe_match[p] = 1'b1;
+      end
+      for (int q = 0; q < NumPorts; q++) begin
+        if (alloc_valid_i[q] && same_page(alloc_i[q], probe_i[p])) probe_match[p] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      probe_match_q <= '0;
+    end else begin
+      probe_match_q <= probe_match;
+    end
+  end
+
+  // Issue the first new miss straight from the lookup stage. Only a miss whose page matched
+  // nothing a cycle earlier goes direct, so its valid comes from flops alone and it can
+  // never have a leader to follow.
+  always_comb begin
+    logic earlier;
+    earlier = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      direct_port[p] = alloc_valid_i[p] && !earlier && !probe_match_q[p] && !out_valid_q;
+      earlier |= alloc_valid_i[p];
+    end
+  end
+
+  always_comb begin
+    direct_slot = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (direct_port[p]) direct_slot = slot[p];
+    end
+  end
+
+  assign direct_valid = direct_port != '0;
+  assign direct_hold  = direct_valid && !miss_ready_i;
+  assign direct_index = encode(direct_slot);
+
+  // Build the direct and the arbitrated requests
+  always_comb begin
+    direct_req = '0;
+    direct_req.requester.tile = tile_id_i;
+    direct_req.requester.port = Port;
+    direct_req.requester.entry = MissIndexWidth'(direct_index);
+    direct_req.requester.gen = gen_q[direct_index] + 1'b1;
+    direct_req.epoch = epoch_i;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (direct_port[p]) begin
+        direct_req.vpn = alloc_i[p].vpn;
+        direct_req.needs = alloc_i[p].needs;
+        direct_req.enables = alloc_i[p].enables;
+        direct_req.stage1 = alloc_i[p].stage1;
+        direct_req.stage2 = alloc_i[p].stage2;
+      end
+    end
+  end
+
+  always_comb begin
+    grant_req = '0;
+    grant_req.requester.tile = tile_id_i;
+    grant_req.requester.port = Port;
+    grant_req.requester.entry = MissIndexWidth'(grant_index);
+    grant_req.requester.gen = gen_q[grant_index];
+    grant_req.epoch = issue_q[grant_index];
+    grant_req.vpn = req_q[grant_index].vpn;
+    grant_req.needs = req_q[grant_index].needs;
+    grant_req.enables = req_q[grant_index].enables;
+    grant_req.stage1 = req_q[grant_index].stage1;
+    grant_req.stage2 = req_q[grant_index].stage2;
+  end
 
   // Pick one answer per port
   always_comb begin
@@ -405,7 +498,11 @@ module wren_l1_miss
         MissFree: begin
           for (int p = 0; p < NumPorts; p++) begin
             if (alloc_valid_i[p] && slot[p][i]) begin
-              state_d[i] = follows[p] ? MissFollow : MissIssue;
+              if (direct_port[p]) begin
+                state_d[i] = miss_ready_i ? MissWait : MissOut;
+              end else begin
+                state_d[i] = follows[p] ? MissFollow : MissIssue;
+              end
               port_d[i] = PortWidth'(p);
               leader_d[i] = follows[p] ? follow_index[p] : IndexWidth'(i);
               gen_d[i] = gen_q[i] + 1'b1;
@@ -502,7 +599,10 @@ module wren_l1_miss
       out_valid_q <= 1'b0;
       out_index_q <= '0;
     end else begin
-      if (issue_load) begin
+      if (direct_hold) begin
+        out_valid_q <= 1'b1;
+        out_index_q <= direct_index;
+      end else if (issue_load) begin
         out_valid_q <= 1'b1;
         out_index_q <= grant_index;
       end else if (issue_sent) begin
@@ -512,23 +612,16 @@ module wren_l1_miss
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_load) begin
-      out_req_q <= '0;
-      out_req_q.requester.tile <= tile_id_i;
-      out_req_q.requester.port <= Port;
-      out_req_q.requester.entry <= MissIndexWidth'(grant_index);
-      out_req_q.requester.gen <= gen_q[grant_index];
-      out_req_q.epoch <= issue_q[grant_index];
-      out_req_q.vpn <= req_q[grant_index].vpn;
-      out_req_q.needs <= req_q[grant_index].needs;
-      out_req_q.enables <= req_q[grant_index].enables;
-      out_req_q.stage1 <= req_q[grant_index].stage1;
-      out_req_q.stage2 <= req_q[grant_index].stage2;
+    if (direct_hold) begin
+      out_req_q <= direct_req;
+    end else if (issue_load) begin
+      out_req_q <= grant_req;
     end
   end
 
-  assign miss_valid_o = out_valid_q;
-  assign miss_req_o   = out_req_q;
+  // Present the held request ahead of a direct one
+  assign miss_valid_o = out_valid_q || direct_valid;
+  assign miss_req_o   = out_valid_q ? out_req_q : direct_req;
 
   // Register the install for the array
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -570,6 +663,14 @@ module wren_l1_miss
   ) || (miss_valid_o && (miss_req_o == $past(
       miss_req_o
   ))));
+
+  DirectIssueFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_valid || (direct_slot != '0));
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_direct_check
+    DirectHasNoLeader :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_port[p] || !follows[p]);
+  end
 
   AllocFits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_count <= free_count);
