@@ -119,6 +119,7 @@ module wren_mtq
 
   // Replay register
   logic [Entries-1:0] releasable;
+  logic [Entries-1:0] release_grant;
   logic release_found;
   logic [MtqIndexWidth-1:0] release_entry;
   logic replay_load;
@@ -126,6 +127,7 @@ module wren_mtq
 
   // Dispatch register
   logic [Entries-1:0] queued;
+  logic [Entries-1:0] queued_grant;
   logic queued_found;
   logic [MtqIndexWidth-1:0] queued_entry;
   logic walk_load;
@@ -234,8 +236,19 @@ module wren_mtq
     );
   end
 
+  // Release round-robin, so that a low entry held again and again cannot starve the others
+  wren_rr_arb #(
+      .NumReq(Entries)
+  ) u_release_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(releasable),
+      .grant_o  (release_grant),
+      .advance_i(replay_load)
+  );
+
   assign release_found = releasable != '0;
-  assign release_entry = first_index(releasable);
+  assign release_entry = first_index(release_grant);
   assign replay_load = (!replay_valid_q || replay_ready_i) && release_found;
   assign replay_valid_o = replay_valid_q;
 
@@ -245,8 +258,20 @@ module wren_mtq
     assign answering[i] = state_q[i] == StateAnswer;
   end
 
+  // Dispatch round-robin, so that refilled low entries cannot starve a high one past the L1
+  // miss timeout. Every reissue of a starved miss would merge behind it again.
+  wren_rr_arb #(
+      .NumReq(Entries)
+  ) u_dispatch_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(queued),
+      .grant_o  (queued_grant),
+      .advance_i(walk_load)
+  );
+
   assign queued_found = queued != '0;
-  assign queued_entry = first_index(queued);
+  assign queued_entry = first_index(queued_grant);
   assign walk_load = (!walk_valid_q || walk_ready_i) && queued_found;
   assign walk_valid_o = walk_valid_q;
 
