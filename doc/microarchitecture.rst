@@ -200,25 +200,32 @@ Lookups, fills and cleaning:
   allocated during the window and whatever its address, takes
   ``clean_i.epoch`` as its latest matching invalidation. Cleaning has priority
   over lookups.
-* A fill is dropped when its generation differs from its entry's, when its
-  ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch`` is
-  older than the entry's issue epoch or its latest matching invalidation. A
-  dropped fill reissues the miss with the next generation. The entry keeps
-  its timeout, which reissues a miss whose response was lost. After
-  ``ctrl.miss_retries`` reissues the requests are answered with an access
-  fault and a fatal retry event.
-* A fill answers every merged request. A request whose access fails a G-stage
-  permission of the filled translation, or a store whose D bit is clear at
-  either stage, is issued again as its own miss. A VS-stage permission failure
-  is answered as a page fault.
+* A fill whose generation differs from its entry's is ignored, because it
+  answers an earlier issue whose reissue is already on its way. A fill is
+  dropped, and the miss reissued with the next generation, when its
+  ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch``
+  is older than the entry's issue epoch or its latest matching invalidation.
+  The entry keeps its timeout, which reissues a miss whose response was lost
+  (a ``miss_timeout`` of 0 turns the timeout off). After ``ctrl.miss_retries``
+  reissues the requests are answered with an access fault and a fatal retry
+  event.
+* A miss is issued and reissued with the newer of the tile epoch and its
+  latest matching invalidation as its issue epoch, so that the home slice
+  holds it until its own cleaning is done.
+* Misses merge by page and context. A fill answers every merged request. A
+  request whose access fails a G-stage permission of the filled translation,
+  or a store whose D bit is clear at either stage, is issued again as its own
+  miss. A VS-stage permission failure is answered as a page fault. A fault
+  answers only the requests whose access needs match the request that was
+  issued, and the others are issued again as their own misses.
 * A G-stage permission failure on a hit is a miss, so that the walk reports
   the faulting guest physical address.
 * A guest page fault answers with ``fill_i.gpa`` unchanged when
   ``fill_i.implicit_access`` is set, because it is then the address of the
   faulting VS-stage PTE. Otherwise the answer combines the guest page number of
   ``fill_i.gpa`` with the request's own page offset.
-* Address fences match entries at the VS-stage leaf size (``vs_size``), not at
-  the combined size.
+* Address fences match entries at the larger of the entry's size and its
+  VS-stage leaf size (``vs_size``), never at the combined size alone.
 
 Ring interface (wren_rni)
 -------------------------
