@@ -296,7 +296,9 @@ module wren_sdn_clean
   assign epoch_valid_o = epoch_valid_q;
   assign adopting_o = (state_q != CleanIdle) || pending_valid_q || bcast_valid_i;
 
-  assign l1_clean_valid_o = clean_l1_q && (state_q != CleanIdle) && (state_q != CleanAck);
+  // Keep the window open through the acknowledgement cycle, because the epoch advances only at
+  // its end and a miss allocated in between would otherwise miss both the window and the epoch
+  assign l1_clean_valid_o = clean_l1_q && (state_q != CleanIdle);
   assign l1_clean_start_o = clean_l1_q && (state_q == CleanMark);
   assign l1_clean_o.op = clean_op_q;
   assign l1_clean_o.epoch = clean_epoch_q;
