@@ -90,4 +90,6 @@ time-out does not. A survivor listed in ``dv/mutants/equivalent.tsv`` is
 run through ``dv/mutants/prove.sh``, which asks eqy to prove the mutated unit
 equivalent to the design, and counts as caught only if the proof succeeds.
 ``dv/mutants/waived.tsv`` lists the survivors that are waived, with the
-reason.
+reason. ``dv/mutants/known_survivors.tsv`` lists the survivors that still
+need a test or a finished proof. They are reported but do not fail the run,
+and the README lists them among the known issues.

@@ -157,6 +157,10 @@ without failing it.
   through and can hold off its own injection while that lasts.
 - The L1 multiple-match path cannot be reached by legal traffic and is not
   tested.
+- Mutants M21 and M28 survive their tests, which need a check of the
+  walker's `implicit_access` on every answer and an L1 retention test.
+  Mutants M18, M22, M26 and M29 count as caught only when their equivalence
+  proof finishes within its time limit (`dv/mutants/known_survivors.tsv`).
 - At power-on `rst_ni` must stay low for 1,026 cycles, because the AXI write
   channel's reset hold starts from unknown state.
 - A tile reset withdraws a raised AXI read address without its handshake.
