@@ -9,8 +9,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
 
-# Simulation options shared by every testbench
-VSIM_FLAGS := --binary --timing --assert -j 0 -O2 \
+# Simulation options shared by every testbench, two build jobs each because
+# make runs several testbench builds at once
+VSIM_FLAGS := --binary --timing --assert -j 2 -O2 \
   --x-assign unique --x-initial unique -Wno-fatal
 SIM_PLUSARGS := +verilator+rand+reset+2
 
