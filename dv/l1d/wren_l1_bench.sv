@@ -1049,6 +1049,52 @@ module wren_l1_bench
     finish_test("timeline", start_errors);
   endtask
 
+  // Several translations installed without a fence all stay resident
+  task automatic test_retention();
+    int start_errors;
+    int chosen[$];
+    longint mark;
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    $display("test retention: installed pages all hit again");
+    stale_in_window = 1'b0;
+
+    // Pick one page in each region of a context
+    foreach (regions[i]) begin
+      if ((regions[i].ctx == HostSv39) && (chosen.size() < Entries - 1)) chosen.push_back(i);
+    end
+    if (chosen.size() < 2) fail($sformatf("only %0d pages to retain", chosen.size()));
+
+    // Set valid versions, then clear the array
+    foreach (chosen[k]) set_version(chosen[k], 1'b1, 1'b1, 1'b1);
+    settle(400);
+
+    // Install every page once
+    foreach (chosen[k]) begin
+      send(0, HostSv39, regions[chosen[k]].hot[0], access, PrivS);
+      settle(400);
+    end
+    $display("retention: installed %0d pages", chosen.size());
+
+    // Look every page up again
+    foreach (chosen[k]) begin
+      logic [VpnWidth-1:0] page;
+      page = regions[chosen[k]].hot[0];
+      mark = cycle;
+      last_latency = -1;
+      send(k % Ports, HostSv39, page, access, PrivS);
+      settle(400);
+      if (misses_since(mark, page) != 0) begin
+        fail($sformatf("page %h missed after %0d installs", page, chosen.size()));
+      end
+      if (last_latency != 1) begin
+        fail($sformatf("page %h answered after %0d cycles, want 1", page, last_latency));
+      end
+    end
+    finish_test("retention", start_errors);
+  endtask
+
   // A fence by address clears a 4 KiB entry whose VS leaf is 2 MiB
   task automatic test_fence_vs_size();
     int start_errors;
@@ -1569,6 +1615,7 @@ module wren_l1_bench
       fail($sformatf("%0d retry events in random traffic", retry_events));
       failed++;
     end
+    test_retention();
     $display("%0d lookups, %0d lookup events, %0d misses", lookups_seen, lookups_counted,
              miss_log.size());
     $display("%0d passed, %0d failed", passed, failed);
