@@ -262,7 +262,7 @@ module tb_top
     // The write channel may finish a half-accepted write in reset, so its address channel is
     // not checked here.
     bit reported_in_reset;
-    bit reset_seen;
+    bit reset_seen = 1'b0;
     always @(posedge clk) begin
       string active;
       irq_level[t] = irq;

@@ -37,7 +37,7 @@ module wren_tb_cluster
     in_issue = 0;
   end
 
-  logic reset_seen;
+  logic reset_seen = 1'b0;
 
   always @(posedge clk_i) begin
     cluster_out_ack_o <= 1'b0;

@@ -83,7 +83,7 @@ module wren_tb_core
   end
 
   wire tile_down = !rst_ni || up_count < 2;
-  logic reset_seen;
+  logic reset_seen = 1'b0;
 
   // Skip the edge at which a reset clears the flops
   always @(posedge clk_i) reset_seen <= !rst_ni;

@@ -40,7 +40,8 @@ for ASAP7 at 400 MHz.
 ## Features
 
 Each unit below is built and passes its own testbench. The cluster testbench
-drives every tile port, but most of its tests still fail (see Known issues).
+drives every tile port. On two tiles 20 of its 32 tests pass, and the others
+are known issues.
 
 - L1 TLBs (`wren_l1i`, `wren_l1d`): fully associative, 32 and 48 entries,
   4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB and 512 GiB pages, one lookup a cycle on
@@ -85,17 +86,16 @@ are those of the machine image; `.ci/run` checks that they are present.
 
 ## Measured results
 
-Figures from the cluster testbench were taken on two tiles, in runs that also
-reported the failures listed under Known issues.
+Figures from the cluster testbench were taken on two tiles.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | L1 hit | answered in the next cycle | 1 cycle | `test-top2` (latency) |
 | L1 miss, local home slice | at most 8 cycles | 7 cycles | `test-top2` (latency) |
 | L1 miss, remote home slice | at most 8 + 2 per link (12 on two tiles) | 11 cycles | `test-top2` (latency) |
-| Walk rate per slice | one walk per 16 cycles or better | one per 15.4 cycles, worst slice, before the L1 latency change | `test-top2` (walk_rate) |
-| Global single-page invalidate, idle, eight tiles | at most 80 cycles | not measured | `test-top8` (shootdown_time) |
-| Global single-page invalidate, busy, eight tiles | at most 400 cycles | not measured | `test-top8` (shootdown_time) |
+| Walk rate per slice | one walk per 16 cycles or better | one per 14.5 cycles, worst slice | `test-top2` (walk_rate) |
+| Global single-page invalidate, idle | at most 80 cycles across eight tiles | 33 cycles across two tiles, eight not measured | `test-top2`, `test-top8` (shootdown_time) |
+| Global single-page invalidate, busy | at most 400 cycles across eight tiles | 33 cycles across two tiles, eight not measured | `test-top2`, `test-top8` (shootdown_time) |
 | Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 52 cycles | 49 cycles | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Clock, each unit but `wren_sdn` and `wren_pwc`, post-synthesis WC corner | 2500 ps | worst register-to-register slack 1010 ps (`wren_mtq`) | `make synth-unit` |
@@ -104,33 +104,34 @@ reported the failures listed under Known issues.
 
 The cluster tests that fail are listed with their reasons in
 `dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
-without failing it.
+without failing it. On two tiles, 20 of the 32 cluster tests pass.
 
-- Cluster tests on two tiles: the last full run stopped 18 tests on the L1
-  miss-buffer assertion `DirectHasNoLeader`, and failed the others on the
-  testbench's AXI attribute and power-on checks, which were then corrected to
-  the specification. The L1 and the shootdown engine have changed since, and
-  the suite has not been rerun.
-- Cluster tests on eight tiles have never run on the design: the build ran
-  out of memory on a loaded machine.
-- Shootdown time across eight tiles (80 and 400 cycles) is not measured.
-- Wrong translations after a reset of one tile (`tile_reset`), and a stale
-  translation after a fence around a reset of tile 0 (`sequencer_reset`).
-- Lost responses: a lookup under response backpressure ended as an access
-  fault at the retry limit (`backpressure`), and an instruction lookup got no
-  response within the bound (`random_sv48`). The miss tracker, which always
-  dispatched its lowest queued entry and could starve the others, now picks
-  round-robin. The tests have not been rerun since.
+- Cluster tests on eight tiles have never completed on the design: the one
+  build attempted ran out of memory on a loaded machine.
+- The shootdown time targets apply across eight tiles and are not measured
+  there.
+- An instruction lookup was answered with a page fault where the page tables
+  give a translation (`random_sv39` seed 1).
+- Instruction lookups under response backpressure got no response within the
+  bound (`backpressure`).
+- A lookup after a reset of tile 0 returned a translation that a completed
+  fence had invalidated (`sequencer_reset`).
+- After a reset of one tile, a lookup got another address space's
+  translation from its home slice's walk (`tile_reset`, not rerun since the
+  testbench's reset check was corrected).
+- Six cluster tests stopped at cycle 0 on a testbench reset check that has
+  since been corrected, and have not been rerun.
+- The reference model expects a PBMTE change to take effect at once, while
+  the specification lets a cached translation stand until a fence (`faults`).
+- An injected walk-cache parity fault was never recorded at the tile level
+  (`inject`).
 - An L1 miss that the ring interface keeps refusing has no timeout until it
   is issued, so the response bound depends on the miss being taken.
-- Random cluster runs with the faster L1 miss path showed wrong L1 hits. The
-  window in which a miss could be allocated after the L1 cleaning window
-  closed but before the tile epoch advanced has been closed in `wren_sdn`
-  since, and the runs have not been repeated.
-- A Bare-mode store above the physical address width was answered without an
-  access fault (`faults`).
-- An injected walk-cache parity fault was not recorded at the tile level
-  (`inject`).
+- The L1 unit test `recall` fails on seed 10, which `make test` does not run.
+- Mutant M21 survives its test, which needs a check of the walker's
+  `implicit_access` on every answer. Mutants M18, M22 and M29 count as caught
+  only when their equivalence proof finishes within its time limit
+  (`dv/mutants/known_survivors.tsv`).
 - Not built: `make pnr`, the `coverage` and `formal` targets, the software
   cross-check against an instruction-set simulator, and full-tile
   `make synth`. `wren_sdn` and `wren_pwc` have not been synthesized.
@@ -157,10 +158,6 @@ without failing it.
   through and can hold off its own injection while that lasts.
 - The L1 multiple-match path cannot be reached by legal traffic and is not
   tested.
-- Mutants M21 and M28 survive their tests, which need a check of the
-  walker's `implicit_access` on every answer and an L1 retention test.
-  Mutants M18, M22, M26 and M29 count as caught only when their equivalence
-  proof finishes within its time limit (`dv/mutants/known_survivors.tsv`).
 - At power-on `rst_ni` must stay low for 1,026 cycles, because the AXI write
   channel's reset hold starts from unknown state.
 - A tile reset withdraws a raised AXI read address without its handshake.
