@@ -40,7 +40,7 @@ for ASAP7 at 400 MHz.
 ## Features
 
 Each unit below is built and passes its own testbench. The cluster testbench
-drives every tile port. On two tiles 20 of its 32 tests pass, and the others
+drives every tile port. On two tiles 26 of its 32 tests pass, and the others
 are known issues.
 
 - L1 TLBs (`wren_l1i`, `wren_l1d`): fully associative, 32 and 48 entries,
@@ -104,7 +104,7 @@ Figures from the cluster testbench were taken on two tiles.
 
 The cluster tests that fail are listed with their reasons in
 `dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
-without failing it. On two tiles, 20 of the 32 cluster tests pass.
+without failing it. On two tiles, 26 of the 32 cluster tests pass.
 
 - Cluster tests on eight tiles have never completed on the design: the one
   build attempted ran out of memory on a loaded machine.
@@ -117,10 +117,7 @@ without failing it. On two tiles, 20 of the 32 cluster tests pass.
 - A lookup after a reset of tile 0 returned a translation that a completed
   fence had invalidated (`sequencer_reset`).
 - After a reset of one tile, a lookup got another address space's
-  translation from its home slice's walk (`tile_reset`, not rerun since the
-  testbench's reset check was corrected).
-- Six cluster tests stopped at cycle 0 on a testbench reset check that has
-  since been corrected, and have not been rerun.
+  translation from its home slice's walk (`tile_reset`).
 - The reference model expects a PBMTE change to take effect at once, while
   the specification lets a cached translation stand until a fence (`faults`).
 - An injected walk-cache parity fault was never recorded at the tile level
