@@ -7,4 +7,3 @@ common/wren_secded_enc.sv
 common/wren_secded_dec.sv
 common/wren_parity.sv
 common/wren_rst_sync.sv
-common/wren_rst_hold.sv

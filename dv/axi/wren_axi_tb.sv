@@ -17,7 +17,7 @@ module wren_axi_tb;
   localparam int unsigned NumIds = Cfg.axi_ids;
   localparam int unsigned IdSpace = 1 << AxiIdWidth;
   localparam int unsigned MaxLatency = 60;
-  localparam int unsigned PowerOnReset = Cfg.mem_latency_bound + 8;
+  localparam int unsigned PowerOnReset = 2;
   localparam int unsigned StuckLimit = 4000;
   localparam longint unsigned WatchdogCycles = 400000;
 
@@ -127,7 +127,7 @@ module wren_axi_tb;
   logic block_ar;
   logic block_aw;
   logic block_w;
-  logic power_on;
+  logic early_request;
   logic random_walkers;
   int unsigned touch_percent;
   int unsigned error_percent;
@@ -246,147 +246,163 @@ module wren_axi_tb;
     expected[walker_of(address.addr)].push_back(entry);
   endfunction
 
-  // Slave channels
-  always @(posedge clk) begin
+  // Slave channels, reset with the tile
+  always @(posedge clk or negedge rst_n) begin
     txn_t entry;
     expect_t expect_entry;
     int unsigned start;
     int unsigned id;
     logic picked;
 
-    // Capture read addresses
-    if (ar_valid && ar_ready) begin
-      entry.id = ar.id;
-      entry.addr = ar.addr;
-      entry.lock = ar.lock;
-      entry.gen = gen;
-      entry.accepted = cycle;
-      entry.due = cycle + 64'($urandom_range(MaxLatency, 1));
-      entry.resp = decode_resp(ar.addr);
-      entry.data = '0;
-      entry.unexpected = 1'b0;
-      if (ar.len != 0 || ar.size != 3'd3 || ar.burst != 2'b01) begin
-        fail("read is not a single 8-byte INCR beat");
-      end
-      if (entry.resp == RespOkay) begin
-        entry.data = read_word(ar.addr);
-        if (ar.lock) begin
-          entry.resp = RespExOkay;
-          reserved[ar.id] = 1'b1;
-          reserved_addr[ar.id] = ar.addr;
-        end
-      end
-      read_queue[ar.id].push_back(entry);
-      expect_entry.gen   = gen;
-      expect_entry.write = 1'b0;
-      expect_entry.resp  = entry.resp;
-      expect_entry.data  = entry.data;
-      expected[walker_of(ar.addr)].push_back(expect_entry);
-    end
-
-    // Capture write addresses and beats
-    if (aw_valid && aw_ready) begin
-      entry.id = aw.id;
-      entry.addr = aw.addr;
-      entry.lock = aw.lock;
-      entry.gen = gen;
-      entry.accepted = cycle;
-      entry.unexpected = 1'b0;
-      if (aw.len != 0 || aw.size != 3'd3 || aw.burst != 2'b01) begin
-        fail("write is not a single 8-byte INCR beat");
-      end
-      aw_pending.push_back(entry);
-    end
-    if (w_valid && w_ready) begin
-      entry.data = w.data;
-      entry.gen = gen;
-      entry.accepted = cycle;
-      if (!w.last || w.strb != '1) begin
-        fail("write beat is not a full last beat");
-      end
-      w_pending.push_back(entry);
-    end
-    while (aw_pending.size() != 0 && w_pending.size() != 0) begin
-      pair_write();
-    end
-
-    // Retire presented responses, checking the latency bound
-    if (r_valid && r_ready) begin
-      if (r_current.unexpected) begin
-        unexpected_sent += (cycle > quiet_until) ? 1 : 0;
-      end else if (cycle - r_current.accepted > 64'(Cfg.mem_latency_bound)) begin
-        fail("read answered past the latency bound");
-      end
-      r_valid <= 1'b0;
-    end
-    if (b_valid && b_ready) begin
-      if (b_current.unexpected) begin
-        unexpected_sent += (cycle > quiet_until) ? 1 : 0;
-      end else if (cycle - b_current.accepted > 64'(Cfg.mem_latency_bound)) begin
-        fail("write answered past the latency bound");
-      end
-      b_valid <= 1'b0;
-    end
-
-    // Present a due response, or now and then one for an ID past the pool
-    if (!r_valid || r_ready) begin
-      picked = 1'b0;
-      start  = $urandom_range(IdSpace - 1);
+    // Forget every outstanding access
+    if (!rst_n) begin
       for (int unsigned k = 0; k < IdSpace; k++) begin
-        id = (start + k) % IdSpace;
-        if (!picked && read_queue[id].size() != 0 && read_queue[id][0].due <= cycle
-            && $urandom_range(
-                3
-            ) != 0) begin
-          r_current = read_queue[id].pop_front();
+        read_queue[k].delete();
+        write_queue[k].delete();
+      end
+      aw_pending.delete();
+      w_pending.delete();
+      r_valid  <= 1'b0;
+      b_valid  <= 1'b0;
+      ar_ready <= 1'b0;
+      aw_ready <= 1'b0;
+      w_ready  <= 1'b0;
+    end else begin
+
+      // Capture read addresses
+      if (ar_valid && ar_ready) begin
+        entry.id = ar.id;
+        entry.addr = ar.addr;
+        entry.lock = ar.lock;
+        entry.gen = gen;
+        entry.accepted = cycle;
+        entry.due = cycle + 64'($urandom_range(MaxLatency, 1));
+        entry.resp = decode_resp(ar.addr);
+        entry.data = '0;
+        entry.unexpected = 1'b0;
+        if (ar.len != 0 || ar.size != 3'd3 || ar.burst != 2'b01) begin
+          fail("read is not a single 8-byte INCR beat");
+        end
+        if (entry.resp == RespOkay) begin
+          entry.data = read_word(ar.addr);
+          if (ar.lock) begin
+            entry.resp = RespExOkay;
+            reserved[ar.id] = 1'b1;
+            reserved_addr[ar.id] = ar.addr;
+          end
+        end
+        read_queue[ar.id].push_back(entry);
+        expect_entry.gen   = gen;
+        expect_entry.write = 1'b0;
+        expect_entry.resp  = entry.resp;
+        expect_entry.data  = entry.data;
+        expected[walker_of(ar.addr)].push_back(expect_entry);
+      end
+
+      // Capture write addresses and beats
+      if (aw_valid && aw_ready) begin
+        entry.id = aw.id;
+        entry.addr = aw.addr;
+        entry.lock = aw.lock;
+        entry.gen = gen;
+        entry.accepted = cycle;
+        entry.unexpected = 1'b0;
+        if (aw.len != 0 || aw.size != 3'd3 || aw.burst != 2'b01) begin
+          fail("write is not a single 8-byte INCR beat");
+        end
+        aw_pending.push_back(entry);
+      end
+      if (w_valid && w_ready) begin
+        entry.data = w.data;
+        entry.gen = gen;
+        entry.accepted = cycle;
+        if (!w.last || w.strb != '1) begin
+          fail("write beat is not a full last beat");
+        end
+        w_pending.push_back(entry);
+      end
+      while (aw_pending.size() != 0 && w_pending.size() != 0) begin
+        pair_write();
+      end
+
+      // Retire presented responses, checking the latency bound
+      if (r_valid && r_ready) begin
+        if (r_current.unexpected) begin
+          unexpected_sent += (cycle > quiet_until) ? 1 : 0;
+        end else if (cycle - r_current.accepted > 64'(Cfg.mem_latency_bound)) begin
+          fail("read answered past the latency bound");
+        end
+        r_valid <= 1'b0;
+      end
+      if (b_valid && b_ready) begin
+        if (b_current.unexpected) begin
+          unexpected_sent += (cycle > quiet_until) ? 1 : 0;
+        end else if (cycle - b_current.accepted > 64'(Cfg.mem_latency_bound)) begin
+          fail("write answered past the latency bound");
+        end
+        b_valid <= 1'b0;
+      end
+
+      // Present a due response, or now and then one for an ID past the pool
+      if (!r_valid || r_ready) begin
+        picked = 1'b0;
+        start  = $urandom_range(IdSpace - 1);
+        for (int unsigned k = 0; k < IdSpace; k++) begin
+          id = (start + k) % IdSpace;
+          if (!picked && read_queue[id].size() != 0 && read_queue[id][0].due <= cycle
+              && $urandom_range(
+                  3
+              ) != 0) begin
+            r_current = read_queue[id].pop_front();
+            picked = 1'b1;
+          end
+        end
+        if (!picked && inject_unexpected && cycle > quiet_until && $urandom_range(199) == 0) begin
+          r_current = unexpected_response();
           picked = 1'b1;
         end
-      end
-      if (!picked && inject_unexpected && cycle > quiet_until && $urandom_range(199) == 0) begin
-        r_current = unexpected_response();
-        picked = 1'b1;
-      end
-      if (picked) begin
-        r_valid <= 1'b1;
-        r.id <= r_current.id;
-        r.data <= r_current.data;
-        r.resp <= r_current.resp;
-        r.last <= 1'b1;
-      end
-    end
-    if (!b_valid || b_ready) begin
-      picked = 1'b0;
-      start  = $urandom_range(IdSpace - 1);
-      for (int unsigned k = 0; k < IdSpace; k++) begin
-        id = (start + k) % IdSpace;
-        if (!picked && write_queue[id].size() != 0 && write_queue[id][0].due <= cycle
-            && $urandom_range(
-                3
-            ) != 0) begin
-          b_current = write_queue[id].pop_front();
-          picked = 1'b1;
+        if (picked) begin
+          r_valid <= 1'b1;
+          r.id <= r_current.id;
+          r.data <= r_current.data;
+          r.resp <= r_current.resp;
+          r.last <= 1'b1;
         end
       end
-      if (!picked && inject_unexpected && cycle > quiet_until && $urandom_range(299) == 0) begin
-        b_current = unexpected_response();
-        picked = 1'b1;
+      if (!b_valid || b_ready) begin
+        picked = 1'b0;
+        start  = $urandom_range(IdSpace - 1);
+        for (int unsigned k = 0; k < IdSpace; k++) begin
+          id = (start + k) % IdSpace;
+          if (!picked && write_queue[id].size() != 0 && write_queue[id][0].due <= cycle
+              && $urandom_range(
+                  3
+              ) != 0) begin
+            b_current = write_queue[id].pop_front();
+            picked = 1'b1;
+          end
+        end
+        if (!picked && inject_unexpected && cycle > quiet_until && $urandom_range(299) == 0) begin
+          b_current = unexpected_response();
+          picked = 1'b1;
+        end
+        if (picked) begin
+          b_valid <= 1'b1;
+          b.id <= b_current.id;
+          b.resp <= b_current.resp;
+        end
       end
-      if (picked) begin
-        b_valid <= 1'b1;
-        b.id <= b_current.id;
-        b.resp <= b_current.resp;
+
+      // Touch addresses from another master
+      if ($urandom_range(99) < touch_percent) begin
+        touch(walker_addr($urandom_range(NumWalkers - 1), $urandom_range(7)));
       end
-    end
 
-    // Touch addresses from another master
-    if ($urandom_range(99) < touch_percent) begin
-      touch(walker_addr($urandom_range(NumWalkers - 1), $urandom_range(7)));
+      // Draw readies
+      ar_ready <= !block_ar && ($urandom_range(99) < ready_percent);
+      aw_ready <= !block_aw && ($urandom_range(99) < ready_percent);
+      w_ready  <= !block_w && ($urandom_range(99) < ready_percent);
     end
-
-    // Draw readies
-    ar_ready <= !power_on && !block_ar && ($urandom_range(99) < ready_percent);
-    aw_ready <= !power_on && !block_aw && ($urandom_range(99) < ready_percent);
-    w_ready  <= !power_on && !block_w && ($urandom_range(99) < ready_percent);
   end
 
   // Walkers
@@ -424,6 +440,18 @@ module wren_axi_tb;
       end
       mem_req_valid <= 1'b0;
       request_busy  <= 1'b0;
+      // Present walker 2's read from reset on
+      if (early_request) begin
+        walker_state[2] <= WalkerRequest;
+        walker_op[2] <= make_op(MemRead, 2, 2);
+        request_busy <= 1'b1;
+        request_owner <= 2;
+        mem_req_valid <= 1'b1;
+        mem_req.walker <= WalkerIndexWidth'(2);
+        mem_req.op <= MemRead;
+        mem_req.addr <= walker_addr(2, 2);
+        mem_req.wdata <= '0;
+      end
     end else begin
       // Check a routed response
       if (mem_rsp_valid) begin
@@ -542,23 +570,25 @@ module wren_axi_tb;
     end
   end
 
-  // Nothing new leaves during reset and the drain interval
-  logic held_write;
+  // Nothing is raised during reset, and nothing new leaves during the drain
   always @(posedge clk) begin
-    if (!power_on && (!rst_n || cycle < reset_release + 64'(Cfg.axi_drain))) begin
-      if (ar_valid || (aw_valid && w_valid) || (rst_n && mem_req_ready)) begin
-        fail("port issued or accepted during reset or drain");
+    if (!rst_n) begin
+      if (ar_valid || aw_valid || w_valid || r_valid || b_valid) begin
+        fail("AXI valid raised during reset");
       end
-    end
-    if (rst_n && cycle < reset_release + 64'(Cfg.axi_drain)) begin
+      if (mem_req_ready || ar_ready || aw_ready || w_ready || r_ready || b_ready) begin
+        fail("ready raised during reset");
+      end
+      if (mem_rsp_valid || err.valid) begin
+        fail("response or event during reset");
+      end
+    end else if (cycle < reset_release + 64'(Cfg.axi_drain)) begin
+      if (ar_valid || aw_valid || w_valid || mem_req_ready) begin
+        fail("port issued or accepted during the drain");
+      end
       if (mem_rsp_valid || err.valid) begin
         fail("response or event passed during drain");
       end
-    end
-    // A write held across the reset restarts the drain when it completes
-    if (held_write && (aw_valid != w_valid) && cycle >= reset_release) begin
-      reset_release <= cycle + 1;
-      quiet_until   <= cycle + 1 + 64'(Cfg.axi_drain + Cfg.mem_latency_bound);
     end
     cycle <= cycle + 1;
     if (cycle > WatchdogCycles) begin
@@ -568,7 +598,35 @@ module wren_axi_tb;
     end
   end
 
-  // Reset the tile alone, keeping the memory running
+  // A valid stays up until its handshake, except at reset
+  logic ar_waiting;
+  logic aw_waiting;
+  logic w_waiting;
+  logic r_waiting;
+  logic b_waiting;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_waiting <= 1'b0;
+      aw_waiting <= 1'b0;
+      w_waiting  <= 1'b0;
+      r_waiting  <= 1'b0;
+      b_waiting  <= 1'b0;
+    end else begin
+      if ((ar_waiting && !ar_valid) || (aw_waiting && !aw_valid) || (w_waiting && !w_valid)) begin
+        fail("tile withdrew a valid without its handshake");
+      end
+      if ((r_waiting && !r_valid) || (b_waiting && !b_valid)) begin
+        fail("memory withdrew a valid without its handshake");
+      end
+      ar_waiting <= ar_valid && !ar_ready;
+      aw_waiting <= aw_valid && !aw_ready;
+      w_waiting  <= w_valid && !w_ready;
+      r_waiting  <= r_valid && !r_ready;
+      b_waiting  <= b_valid && !b_ready;
+    end
+  end
+
+  // Reset the tile together with its slave port, keeping the memory contents
   task automatic tile_reset(int unsigned cycles);
     logic inject;
     // Let injected responses settle so that the count stays exact
@@ -576,13 +634,16 @@ module wren_axi_tb;
     inject_unexpected = 1'b0;
     repeat (4) @(negedge clk);
     inject_unexpected = inject;
-    held_write = aw_valid != w_valid;
     rst_n = 1'b0;
     gen++;
+    #1;
+    if (ar_valid || aw_valid || w_valid || r_valid || b_valid) begin
+      fail("AXI valid still high after reset assertion");
+    end
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
     reset_release = cycle;
-    quiet_until = cycle + 64'(Cfg.axi_drain + Cfg.mem_latency_bound);
+    quiet_until = cycle + 64'(Cfg.axi_drain);
   endtask
 
   task automatic wait_idle(int unsigned limit);
@@ -685,12 +746,12 @@ module wren_axi_tb;
     finish_test(name, errors_at_start);
   endtask
 
-  // Directed: address accepted, data stalled, tile reset, data completes
+  // Directed: one half of a write accepted, tile reset, both ends forget it
   task automatic test_reset_between_address_and_data(logic block_data);
     int unsigned errors_at_start;
-    int unsigned writes_at_start;
     logic [PaWidth-1:0] addr;
-    int unsigned held_cycles;
+    logic [AxiDataWidth-1:0] word;
+    int unsigned waited;
     errors_at_start = errors;
     $display("RUN: reset with %s accepted and %s stalled", block_data ? "AW" : "W",
              block_data ? "W" : "AW");
@@ -698,38 +759,32 @@ module wren_axi_tb;
     addr = walker_addr(0, 5);
     script[0].push_back(make_op(MemReadExcl, 0, 5));
     wait_idle(2000);
-    block_w  = block_data;
+    word = read_word(addr);
+    block_w = block_data;
     block_aw = !block_data;
     script[0].push_back(make_op(MemWriteExcl, 0, 5));
-    held_cycles = 0;
-    while (!(block_data ? (aw_pending.size() != 0) : (w_pending.size() != 0))
-           && held_cycles < 200) begin
+    waited = 0;
+    while (!(block_data ? (aw_pending.size() != 0) : (w_pending.size() != 0)) && waited < 200) begin
       @(negedge clk);
-      held_cycles++;
+      waited++;
     end
-    if (held_cycles >= 200) begin
+    if (waited >= 200) begin
       fail("first half of the write was never accepted");
     end
-    writes_at_start = aw_pending.size() + w_pending.size();
     tile_reset(3);
-    held_cycles = 0;
-    repeat (20) begin
-      @(negedge clk);
-      if (block_data ? w_valid : aw_valid) begin
-        held_cycles++;
-      end
-    end
-    if (held_cycles != 20) begin
-      fail("second half of the write was withdrawn by the reset");
+    if (aw_pending.size() != 0 || w_pending.size() != 0) begin
+      fail("slave port kept a write half across the reset");
     end
     block_w  = 1'b0;
     block_aw = 1'b0;
-    repeat (Cfg.axi_drain + Cfg.mem_latency_bound) @(negedge clk);
-    if (aw_pending.size() != 0 || w_pending.size() != 0) begin
-      fail("write halves left unpaired");
+    repeat (20) begin
+      @(negedge clk);
+      if (aw_valid || w_valid) begin
+        fail("write half raised again after the reset");
+      end
     end
-    if (memory[addr][31:0] != 32'(addr)) begin
-      fail("page table word corrupted");
+    if (memory[addr] != word) begin
+      fail("page table word written by a forgotten write");
     end
     // Follow with fresh writes, which must pair with their own data
     for (int unsigned walker = 0; walker < NumWalkers; walker++) begin
@@ -737,33 +792,58 @@ module wren_axi_tb;
       script[walker].push_back(make_op(MemWriteExcl, walker, 6));
     end
     wait_idle(4000);
+    if (aw_pending.size() != 0 || w_pending.size() != 0) begin
+      fail("write halves left unpaired");
+    end
     finish_test(block_data ? "reset_between_aw_and_w" : "reset_between_w_and_aw", errors_at_start);
   endtask
 
-  // Directed: request in the first cycle after reset waits out the drain
+  // Directed: request in the first cycle after reset, accepted when the drain ends
   task automatic test_first_cycle_after_reset();
     int unsigned errors_at_start;
     longint unsigned accepted_at;
+    longint unsigned issued_at;
+    logic first_cycle_valid;
     errors_at_start = errors;
-    $display("RUN: request in the first cycle after reset, old reads drained");
+    $display("RUN: request in the first cycle after reset, old reads forgotten");
     ready_percent = 100;
     for (int unsigned walker = 0; walker < NumWalkers; walker++) begin
       script[walker].push_back(make_op(MemRead, walker, 1));
     end
     repeat (3) @(negedge clk);
+    early_request = 1'b1;
     tile_reset(2);
-    script[2].push_back(make_op(MemRead, 2, 2));
+    early_request = 1'b0;
+    @(posedge clk);
+    first_cycle_valid = mem_req_valid;
+    if (!first_cycle_valid) begin
+      fail("no request in the first cycle after reset");
+    end
     accepted_at = 0;
-    while (accepted_at == 0 && cycle < reset_release + 64'(4 * Cfg.axi_drain)) begin
-      @(posedge clk);
-      if (mem_req_valid && mem_req_ready) begin
+    issued_at   = 0;
+    while (issued_at == 0 && cycle < reset_release + 64'(4 * Cfg.axi_drain)) begin
+      if (mem_req_valid && mem_req_ready && accepted_at == 0) begin
         accepted_at = cycle;
       end
+      if (ar_valid && ar_ready) begin
+        issued_at = cycle;
+      end
+      @(posedge clk);
     end
     if (accepted_at < reset_release + 64'(Cfg.axi_drain)) begin
       fail($sformatf("request accepted %0d cycles after reset", accepted_at - reset_release));
+    end else if (accepted_at > reset_release + 64'(Cfg.axi_drain) + 2) begin
+      fail($sformatf(
+           "request waited %0d cycles past the drain",
+           accepted_at - reset_release - 64'(Cfg.axi_drain)
+           ));
+    end
+    if (issued_at == 0 || issued_at > accepted_at + 2) begin
+      fail("read address not issued after the request was accepted");
     end
     wait_idle(2000);
+    $display("  accepted %0d cycles after reset, AR handshake %0d cycles later",
+             accepted_at - reset_release, issued_at - accepted_at);
     finish_test("first_cycle_after_reset", errors_at_start);
   endtask
 
@@ -778,7 +858,7 @@ module wren_axi_tb;
     block_ar = 1'b0;
     block_aw = 1'b0;
     block_w = 1'b0;
-    power_on = 1'b1;
+    early_request = 1'b0;
     random_walkers = 1'b0;
     touch_percent = 2;
     error_percent = 5;
@@ -789,15 +869,12 @@ module wren_axi_tb;
     error_responses = 0;
     exokay_writes = 0;
     failed_writes = 0;
-    held_write = 1'b0;
     for (int unsigned walker = 0; walker < NumWalkers; walker++) begin
       completed[walker] = 0;
     end
     for (int unsigned id = 0; id < IdSpace; id++) begin
       reserved[id] = 1'b0;
     end
-    r_valid = 1'b0;
-    b_valid = 1'b0;
     request_owner = 0;
     rst_n = 1'b1;
     #1 rst_n = 1'b0;
@@ -809,7 +886,6 @@ module wren_axi_tb;
     rst_n = 1'b1;
     reset_release = cycle;
     quiet_until = cycle + 64'(Cfg.axi_drain);
-    power_on = 1'b0;
     repeat (Cfg.axi_drain + 4) @(negedge clk);
     finish_test("power_on_reset", 0);
 

@@ -8,7 +8,6 @@ module wren_common_tb;
   localparam int unsigned RamWidth = L2WordWidth;
   localparam int unsigned RamAddrWidth = $clog2(RamWords);
   localparam int unsigned CodeWidth = L2WordWidth + secded_checks(L2WordWidth);
-  localparam int unsigned HoldCycles = 12;
   localparam int unsigned WatchdogCycles = 400000;
 
   logic clk;
@@ -154,24 +153,13 @@ module wren_common_tb;
       .parity_o(parity_bit)
   );
 
-  // Reset synchronizer and reset hold
+  // Reset synchronizer
   logic sync_rst_n;
-  logic hold;
-  logic held_rst_n;
 
   wren_rst_sync u_rst_sync (
       .clk_i (clk),
       .rst_ni(rst_n),
       .rst_no(sync_rst_n)
-  );
-
-  wren_rst_hold #(
-      .HoldCycles(HoldCycles)
-  ) u_rst_hold (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .hold_i(hold),
-      .rst_no(held_rst_n)
   );
 
   // Run FIFOs with random backpressure and a reset in mid-traffic
@@ -360,54 +348,6 @@ module wren_common_tb;
     finish_test("rst_sync", errors);
   endtask
 
-  // Hold off reset while asked, for a bounded time
-  // hold is the next-state flag, so the release follows it by one edge and
-  // expiry comes HoldCycles + 1 edges after rst_n falls.
-  task automatic test_rst_hold();
-    int unsigned held;
-    errors = 0;
-    $display("RUN: reset hold");
-    @(negedge clk);
-    hold  = 1'b0;
-    rst_n = 1'b0;
-    #1;
-    if (held_rst_n) begin
-      $display("  reset not asserted without hold");
-      errors++;
-    end
-    @(negedge clk);
-    rst_n = 1'b1;
-    #1;
-    if (!held_rst_n) begin
-      $display("  reset not released");
-      errors++;
-    end
-    for (int unsigned release_after = 3; release_after <= HoldCycles + 4; release_after += 4) begin
-      @(negedge clk);
-      hold = 1'b1;
-      @(negedge clk);
-      rst_n = 1'b0;
-      held  = 0;
-      for (int unsigned c = 0; c < HoldCycles + 6; c++) begin
-        #1;
-        if (held_rst_n) begin
-          held++;
-        end
-        @(negedge clk);
-        if (c + 1 == release_after) begin
-          hold = 1'b0;
-        end
-      end
-      if (held != ((release_after < HoldCycles) ? release_after : HoldCycles) + 1) begin
-        $display("  hold dropped after %0d: held %0d cycles", release_after, held);
-        errors++;
-      end
-      hold  = 1'b0;
-      rst_n = 1'b1;
-    end
-    finish_test("rst_hold", errors);
-  endtask
-
   // Sequence
   initial begin
     passed = 0;
@@ -427,7 +367,6 @@ module wren_common_tb;
     secded_data = '0;
     secded_flip = '0;
     parity_data = '0;
-    hold = 1'b0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -437,7 +376,6 @@ module wren_common_tb;
     test_parity();
     test_secded();
     test_rst_sync();
-    test_rst_hold();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin

@@ -97,18 +97,12 @@ module wren_axi
   logic ar_valid_q;
   axi_ax_t ar_q;
 
-  // Write channel, held across a reset once half accepted
-  /* verilator lint_off SYNCASYNCNET */  // also disables assertions
-  logic held_rst_n;
-  /* verilator lint_on SYNCASYNCNET */
+  // Write address and data registers
   logic aw_valid_q;
-  logic aw_valid_d;
   axi_ax_t aw_q;
   logic w_valid_q;
-  logic w_valid_d;
   axi_w_t w_q;
   logic write_idle;
-  logic half_write_d;
 
   // Response slots
   logic r_slot_valid_q;
@@ -128,8 +122,6 @@ module wren_axi
   logic retire_write;
 
   // Leave reset, then drain old responses
-  // The count reloads while a write held across the reset is still half
-  // done, so its response is also drained.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
@@ -137,7 +129,7 @@ module wren_axi
     end else begin
       active_q <= 1'b1;
       if (draining) begin
-        drain_count_q <= (aw_valid_q || w_valid_q) ? DrainCycles : drain_count_q - 1'b1;
+        drain_count_q <= drain_count_q - 1'b1;
       end
     end
   end
@@ -209,30 +201,16 @@ module wren_axi
   assign ar_valid_o = ar_valid_q;
   assign ar_o = ar_q;
 
-  // Hold the write channel out of reset while AW or W alone was accepted
-  // AXI4 write data carries no ID, so a beat left behind would pair with the
-  // next write address after the reset.
-  assign aw_valid_d = accept_write || (aw_valid_q && !aw_ready_i);
-  assign w_valid_d = accept_write || (w_valid_q && !w_ready_i);
-  assign half_write_d = aw_valid_d != w_valid_d;
-
-  wren_rst_hold #(
-      .HoldCycles(Cfg.mem_latency_bound)
-  ) u_rst_hold (
-      .clk_i (clk_i),
-      .rst_ni(rst_ni),
-      .hold_i(half_write_d),
-      .rst_no(held_rst_n)
-  );
-
   // Load and retire the write beats
-  always_ff @(posedge clk_i or negedge held_rst_n) begin
-    if (!held_rst_n) begin
+  // A reset drops a half-accepted write, because the slave port is reset
+  // with the tile and forgets the accepted half too.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       aw_valid_q <= 1'b0;
       w_valid_q  <= 1'b0;
     end else begin
-      aw_valid_q <= aw_valid_d;
-      w_valid_q  <= w_valid_d;
+      aw_valid_q <= accept_write || (aw_valid_q && !aw_ready_i);
+      w_valid_q  <= accept_write || (w_valid_q && !w_ready_i);
     end
   end
 
@@ -366,7 +344,7 @@ module wren_axi
       err_o.info <= ErrInfoWidth'(err_info_t
 '{
           reserved: '0,
-          walker: take_owner,
+          walker: take_known ? take_owner : '0,
           unexpected: !take_known,
           write: take_write,
           resp: take_slot.resp,
@@ -409,11 +387,11 @@ module wren_axi
     !$past(ar_valid_o && !ar_ready_i) || (ar_valid_o && (ar_o == $past(ar_o))));
 
   AwHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !held_rst_n)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$past(aw_valid_o && !aw_ready_i) || (aw_valid_o && (aw_o == $past(aw_o))));
 
   WHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || !held_rst_n)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$past(w_valid_o && !w_ready_i) || (w_valid_o && (w_o == $past(w_o))));
 
   NothingNewWhileDraining :
