@@ -24,14 +24,11 @@ tile, so the tile leaves reset two cycles after ``rst_ni`` rises. While a tile
 is in reset, none of its ports accepts a transfer and none of its outputs
 presents one: from the second rising edge of ``clk_i`` after ``rst_ni``
 falls, every ready and every valid output is low, ``link_ready_o`` is low and
-``irq_o`` is low. The one exception is the AXI write channel, which
-completes a write of which one half (address or data) was accepted before the
-reset (see AXI4 master).
+``irq_o`` is low. The AXI valid outputs drop as soon as ``rst_ni`` falls (see
+AXI4 master).
 
-At power-on, hold ``rst_ni`` low for at least ``mem_latency_bound + 2``
-cycles (1,026 in the shipped build) with the clock running. The write
-channel's state is unknown until then, so it can present an address or data
-beat in that interval, and the memory system must not accept either.
+At power-on, hold ``rst_ni`` low for at least two rising edges of ``clk_i``,
+the depth of the reset synchronizer, as for any other reset.
 
 Configuration
 -------------
@@ -480,13 +477,32 @@ The port reads page table entries and writes them only to set A and D bits.
   that owns the ID has not taken an earlier response, which lasts at most one
   cycle.
 * The memory system must answer every access within ``mem_latency_bound``
-  cycles of its address handshake. For ``axi_drain`` cycles after a tile
-  leaves reset, the port accepts and drops every R and B response and issues
-  nothing, so a response to an access from before the reset never reaches a
-  new walk.
-* A write of which one half has been accepted always completes the other,
-  even when the tile is reset in between, because AXI4 write data carries no
-  ID and a lone address would pair with the data of a later write.
+  cycles of its address handshake.
+
+AXI4 defines one reset for both ends of an interface, so the interconnect's
+slave port for a tile is reset with the tile. You must meet these rules at
+that port:
+
+* The slave port's reset is the tile's ``rst_ni``. It asserts when ``rst_ni``
+  falls and ends before the tile raises its first valid after the reset,
+  which is at least ``axi_drain`` cycles after the tile leaves reset.
+* When ``rst_ni`` falls, the tile drops ``axi_ar_valid_o``,
+  ``axi_aw_valid_o`` and ``axi_w_valid_o`` at once, with or without a
+  handshake, and the slave port drops its R and B valids the same way. No
+  valid rises at either end while ``rst_ni`` is low.
+* Both ends forget every access that is outstanding at the reset, including
+  a write of which only the address or only the data was accepted. The slave
+  port finishes such accesses toward the memory itself (a write that lacks
+  its data beat gets one with every strobe low) and discards their
+  responses, so no response to an access from before the reset reaches the
+  tile.
+
+For ``axi_drain`` cycles after a tile leaves reset, the port issues nothing,
+and it accepts and drops every R and B response without an error record.
+Under the rules above no response arrives in that interval, so the drain is
+not needed by a conforming slave port. It is kept because the tile cannot
+tell a late response from a new one on a reused ID, and a slave port that
+let one through would fill a new walk with data from before the reset.
 
 APB4 registers and interrupt
 ----------------------------
@@ -525,9 +541,9 @@ A tile can be reset while the rest of the cluster runs.
        messages through retransmission. A shootdown in progress completes
        once the tile is back and acknowledges.
    * - AXI
-     - Nothing new is issued. A write of which one half was accepted
-       completes the other. For ``axi_drain`` cycles after reset every response is
-       dropped.
+     - The slave port is reset with the tile, and both ends forget every
+       outstanding access (see AXI4 master). For ``axi_drain`` cycles after
+       reset nothing is issued and every response is dropped.
    * - APB
      - No access is answered while the tile is in reset. Registers return to
        their reset values.

@@ -65,12 +65,6 @@ Shared primitives
      -
      - ``clk_i``, ``rst_ni``, ``rst_no`` (asynchronous assertion,
        two-flop synchronized deassertion)
-   * - ``wren_rst_hold``
-     - ``HoldCycles``
-     - ``clk_i``, ``rst_ni``, ``hold_i``, ``rst_no``. A reset that asserts
-       only while ``hold_i`` is low, for at most ``HoldCycles`` cycles after
-       ``rst_ni`` falls. It keeps the AXI write-data channel alive until an
-       accepted write address has sent its data.
 
 Tile-wide signals
 -----------------
@@ -612,8 +606,10 @@ Memory port (wren_axi)
 
 An exclusive write from a walker uses the ID of that walker's last exclusive
 read, which stays allocated until the write's response or a ``MemRelease``.
-A write whose address has been accepted always completes its data beat, even
-across a tile reset, because AXI4 write data carries no ID.
+The AR, AW and W registers, the response slots and the ID pool are all reset
+by the tile's reset, so a reset drops a half-accepted write and every
+outstanding access at once. A counter loaded with ``axi_drain`` at reset holds
+the request side closed and drops every response until it reaches zero.
 
 Shootdown engine (wren_sdn)
 ---------------------------

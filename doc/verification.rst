@@ -49,8 +49,9 @@ test a modified copy.
      - walk cache lookups, fills, parity and invalidation against a model
    * - ``test-axi``
      - ``dv/axi``
-     - ID pool, exclusive pairs, backpressure, errors, the drain interval and
-       a reset between a write's address and data
+     - ID pool, exclusive pairs, backpressure, errors, the drain interval, a
+       reset between a write's address and data, no valid during reset and a
+       request in the first cycle after reset
    * - ``test-sdn``
      - ``dv/sdn``
      - the shootdown engine on a ring model, and each counterexample of the
