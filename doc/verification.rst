@@ -76,6 +76,30 @@ Protocol models
 ``make model`` checks the shootdown protocol with rumur. It runs outside
 ``make test`` and is described in the protocol model document.
 
+Cross-check with QEMU
+---------------------
+
+``make xcheck`` checks single-stage Sv39 and Sv48 translations against an
+instruction-set simulator. The requirements name Spike, which no package
+registry reachable here serves, so the check uses QEMU's RISC-V system
+emulator (Debian package ``qemu-system-riscv``, machine ``virt``, CPU ``rv64``
+with Svnapot) and the bare-metal compiler from ``gcc-riscv64-unknown-elf``.
+The target installs both packages with ``apt-get`` when they are missing.
+
+The program in ``sw/xcheck`` builds the tables for both schemes with pages of
+every size (4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB, and 512 GiB in Sv48), fills
+every frame that it loads from with the frame's own number, and loads three
+words through each mapping with translation on. It prints each load's
+virtual address and value over the UART. The same table builder, compiled
+for the host, writes the table image that the cluster test ``xcheck`` loads
+into the AXI memory model. The test looks every loaded address up on both
+data ports of every tile and passes only if the tile's PPN, the reference
+model's translation and the value that QEMU loaded agree.
+
+The target fails on a QEMU exit other than a pass, on its 60 s time limit,
+on any UART line that does not parse, on a table checksum that differs from
+the image, on a missing load, and on any disagreement in the cluster test.
+
 Mutants
 -------
 

@@ -1377,6 +1377,8 @@ module wren_tb_tests
     expect_set("guest table outside the G stage", req, cycle, want);
   endtask
 
+  `include "dv/tb/wren_tb_xcheck.svh"
+
   // Select and run the test
 
   initial begin
@@ -1438,6 +1440,7 @@ module wren_tb_tests
       "dr_credit_reset": test_dr_credit_reset();
       "dr_stale_read": test_dr_stale_read();
       "model_selftest": test_model_selftest();
+      "xcheck": test_xcheck();
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
