@@ -798,6 +798,36 @@ module wren_axi_tb;
     finish_test(block_data ? "reset_between_aw_and_w" : "reset_between_w_and_aw", errors_at_start);
   endtask
 
+  // Directed: read address raised and stalled, tile reset, the read is forgotten
+  task automatic test_reset_with_read_address_raised();
+    int unsigned errors_at_start;
+    int unsigned waited;
+    int unsigned done_at_start;
+    errors_at_start = errors;
+    $display("RUN: reset with AR raised and not accepted");
+    ready_percent = 100;
+    block_ar = 1'b1;
+    script[1].push_back(make_op(MemRead, 1, 7));
+    waited = 0;
+    while (!ar_valid && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 200) begin
+      fail("read address never raised");
+    end
+    repeat (5) @(negedge clk);
+    tile_reset(2);
+    block_ar = 1'b0;
+    done_at_start = total_completed();
+    script[1].push_back(make_op(MemRead, 1, 7));
+    wait_idle(2000);
+    if (total_completed() != done_at_start + 1) begin
+      fail("read after the reset was not answered once");
+    end
+    finish_test("reset_with_ar_raised", errors_at_start);
+  endtask
+
   // Directed: request in the first cycle after reset, accepted when the drain ends
   task automatic test_first_cycle_after_reset();
     int unsigned errors_at_start;
@@ -892,6 +922,7 @@ module wren_axi_tb;
     test_exclusive_pair();
     test_reset_between_address_and_data(1'b1);
     test_reset_between_address_and_data(1'b0);
+    test_reset_with_read_address_raised();
     test_first_cycle_after_reset();
     test_random("random_traffic", 20000, 0);
     test_random("random_traffic_with_resets", 40000, 6);
