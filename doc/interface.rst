@@ -341,6 +341,13 @@ class in the reverse direction.
   round-robin. A stop injects a local flit of a class only when it holds at
   least two credits for that class, and passes a flit through with one, so
   every class always keeps a free slot on the ring.
+* A local flit that has waited 16 cycles makes its stop hold pass-through
+  flits of that class in its input buffer, for as long as the downstream stop
+  has returned at least two credits in the last eight cycles. The held flits
+  keep their credits until they leave. The stop injects as soon as it holds
+  two credits. If the downstream stop returns a credit at least every four
+  cycles, a local flit is sent within 26 cycles of being presented, however
+  much pass-through traffic the stop carries.
 * A hop, meaning one link crossed, costs two cycles.
 * Responses and invalidations are always ejected at their destination.
   Requests wait at ejection only for the slice's admission.

@@ -311,6 +311,14 @@ Routing and the ring:
   the matching valid.
 * The sender registers incoming credits, which makes the credit loop five
   cycles and is why the buffer has six slots.
+* Each stop counts the cycles its local flit waits (``wait_q``) and records
+  the downstream credits of the last eight cycles (``recent_q``). From the
+  16th cycle of waiting it holds pass-through while ``recent_q`` shows two
+  credits. A hold keeps a free slot of the class in place, and on a full ring
+  that slot may be the class's only one. Because a hold ends within eight
+  cycles of the downstream stop returning no more credits, a ring in which
+  nothing moves has no hold in force, and the two-credit rule keeps it free
+  of deadlock as before.
 
 L2 slice (wren_l2s) and miss tracker (wren_mtq)
 -----------------------------------------------

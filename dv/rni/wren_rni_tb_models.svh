@@ -16,6 +16,7 @@
   int unsigned bcast_percent;
   int unsigned local_ready_percent;
   int unsigned ring_ready_percent;
+  int unsigned ring_ready_period;
   int unsigned answer_delay_max;
   logic slice_answers;
   int unsigned corrupt_percent;
@@ -267,7 +268,8 @@
 
         // Slice admission and answers
         local_req_ready[t] <= $urandom_range(99) < local_ready_percent;
-        ring_req_ready[t]  <= $urandom_range(99) < ring_ready_percent;
+        ring_req_ready[t]  <= (ring_ready_period != 0) ? (cycle % ring_ready_period == 0) :
+            ($urandom_range(99) < ring_ready_percent);
         if (may_issue(t, SourceRsp, 1'b0)) begin
           queue_synthetic(t);
         end

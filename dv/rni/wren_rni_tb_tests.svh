@@ -12,6 +12,7 @@
     bcast_percent = 0;
     local_ready_percent = 100;
     ring_ready_percent = 100;
+    ring_ready_period = 0;
     answer_delay_max = 0;
     slice_answers = 1'b0;
     corrupt_percent = 0;
@@ -59,6 +60,7 @@
     inject_percent = 0;
     local_ready_percent = 100;
     ring_ready_percent = 100;
+    ring_ready_period = 0;
     waited = 0;
     while ((outstanding() != 0 || !models_idle()) && waited < bound) begin
       @(negedge clk);
@@ -374,6 +376,64 @@
     finish_test("full_ring");
   endtask
 
+  // Pass-through keeps a stop one credit short while the stop injects
+  task automatic test_starvation(int unsigned cycles);
+    int unsigned victim;
+    int unsigned waited;
+    int unsigned longest;
+    int unsigned sent;
+    int unsigned short_cycles;
+    victim = 1;
+    $display("test starvation: tiles %0d to 0 stream requests through tile %0d to tile 2, %0d cycles",
+             Tiles - 2, victim, cycles);
+    quiet();
+    reset_all(1'b0);
+    gen_tiles = '0;
+    gen_tiles[Tiles-2] = 1'b1;
+    gen_tiles[Tiles-1] = 1'b1;
+    gen_tiles[0] = 1'b1;
+    target_tile = 2;
+    ring_ready_period = 2;
+    gen_percent = '{100, 0, 0, 0};
+
+    // Fill the downstream buffer with pass-through, so the stop holds one credit at most
+    repeat (100) @(negedge clk);
+    short_cycles = 0;
+    repeat (100) begin
+      @(negedge clk);
+      short_cycles += int'(mon_count[victim][ClassReq] <= 1);
+    end
+    $display("  tile %0d held at most one credit in %0d of 100 cycles", victim, short_cycles);
+    if (short_cycles < 100) begin
+      report("pass-through traffic does not keep the downstream buffer within one slot of full");
+    end
+    gen_tiles[victim] = 1'b1;
+
+    // Time every local request of the stop in the middle
+    waited = 0;
+    longest = 0;
+    sent = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (imiss_valid[victim]) begin
+        waited++;
+        if (imiss_ready[victim]) begin
+          longest = (waited > longest) ? waited : longest;
+          sent++;
+          waited = 0;
+        end
+      end
+    end
+    longest = (waited > longest) ? waited : longest;
+    $display("  tile %0d sent %0d requests, the longest waited %0d cycles", victim, sent, longest);
+    if (sent == 0 || longest > StarveBound) begin
+      report($sformatf("a local request of tile %0d waited %0d cycles, over %0d", victim, longest,
+                       StarveBound));
+    end
+    drain(DrainCycles);
+    finish_test("starvation");
+  endtask
+
   initial begin
     logic [31:0] seed;
     passed = 0;
@@ -409,6 +469,7 @@
     test_latency();
     if (Tiles > 2) begin
       test_fairness(1000);
+      test_starvation(2000);
     end
     test_full_ring(400);
 

@@ -54,6 +54,13 @@ module wren_ring_stop
   localparam int unsigned PassCredits = 1;
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
 
+  // A local flit that waits StarveCycles holds pass-through while credits keep arriving
+  localparam int unsigned StarveCycles = 16;
+  localparam int unsigned HoldWindow = 8;
+  localparam int unsigned HoldCredits = 2;
+  localparam int unsigned WaitWidth = $clog2(StarveCycles + 1);
+  localparam logic [WaitWidth-1:0] StarveCount = WaitWidth'(StarveCycles);
+
   typedef struct packed {
     flit_t flit;
     logic [ParityWidth-1:0] parity;
@@ -77,6 +84,7 @@ module wren_ring_stop
   logic      [ CountWidth-1:0] free_slots;
   logic      [ CountWidth-1:0] credits;
   logic                        pass_request;
+  logic                        pass_ready;
   logic                        pass_eligible;
   logic                        inject_eligible;
   logic                        grant_pass;
@@ -86,6 +94,11 @@ module wren_ring_stop
   logic                        retire;
   logic                        flip;
   turn_e                       turn_q;
+  logic      [  WaitWidth-1:0] wait_q;
+  logic      [ HoldWindow-1:0] recent_q;
+  logic                        draining;
+  logic                        starving;
+  logic                        hold;
   logic                        out_valid_q;
   flit_t                       out_flit_q;
   logic      [ParityWidth-1:0] out_parity_q;
@@ -122,8 +135,9 @@ module wren_ring_stop
   assign pass_request = head_valid && !head.bad && head.forward;
   assign retire = head_valid && !head.bad && !head.forward && !head.eject;
 
-  // Check credits
-  assign pass_eligible = pass_request && down_ready_i && (credits >= CountWidth'(PassCredits));
+  // Check credits, holding pass-through while a starved injection gathers two
+  assign pass_ready = pass_request && down_ready_i && (credits >= CountWidth'(PassCredits));
+  assign pass_eligible = pass_ready && !hold;
   assign inject_eligible = down_ready_i && (credits >= CountWidth'(InjectCredits));
 
   // Share the output round-robin
@@ -155,6 +169,34 @@ module wren_ring_stop
       .free_slots_i(free_slots),
       .credit_o    (in_credit_o)
   );
+
+  // Count the cycles a local flit waits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q <= '0;
+    end else if (!inject_valid_i || grant_inject) begin
+      wait_q <= '0;
+    end else if (wait_q != StarveCount) begin
+      wait_q <= wait_q + 1'b1;
+    end
+  end
+
+  // Record the downstream credits of the last HoldWindow cycles
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_q <= '0;
+    end else begin
+      recent_q <= {recent_q[HoldWindow-2:0], out_credit_i};
+    end
+  end
+
+  // Hold pass-through for a starved flit only while the downstream drains
+  // A hold keeps a free slot of the class in place. A stop holds only after two credits in the
+  // window, so a single free slot circling a full ring is never held and every hold ends within
+  // HoldWindow cycles of the downstream stopping.
+  assign draining = $countones(recent_q) >= HoldCredits;
+  assign starving = wait_q == StarveCount;
+  assign hold = starving && draining;
 
   // Pass the turn after each grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -223,6 +265,13 @@ module wren_ring_stop
 
   OneGrant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_pass && grant_inject));
+
+  HoldOnlyWhileWaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !hold || inject_valid_i);
+
+  StarvedFlitLeavesWithTwoCredits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(hold && down_ready_i && credits >= CountWidth'(InjectCredits)) || grant_inject);
 
   SendOnlyWithCredit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !send || (down_ready_i && credits != '0));
