@@ -28,6 +28,14 @@ falls, every ready and every valid output is low, ``link_ready_o`` is low and
 completes a write of which one half (address or data) was accepted before the
 reset (see AXI4 master).
 
+The ring outputs that reach another tile's flops (the flit valids of
+``ring_out_o``, ``ring_in_credit_o`` and ``link_ready_o``) change only at a
+rising edge of ``clk_i``, also when ``rst_ni`` falls between edges. They are
+driven by flops whose reset is synchronized on both edges, and they go low at
+the first rising edge after ``rst_ni`` falls. The flit payloads are registers
+without reset and also change only at an edge. A neighbour can therefore
+sample every ring input without a synchronizer.
+
 At power-on, hold ``rst_ni`` low for at least ``mem_latency_bound + 2``
 cycles (1,026 in the shipped build) with the clock running. The write
 channel's state is unknown until then, so it can present an address or data
@@ -333,10 +341,11 @@ class in the reverse direction.
   send a flit of a class only when it holds a credit for that class, and a
   credit pulse returns one slot.
 * A sender's credit count is zero out of reset and stays zero while its
-  ``down_link_ready_i`` is low. A receiver returns no credit while its
-  ``up_link_ready_i`` is low, and when it rises it returns exactly its free
-  slots, one a cycle. A flit that arrives while ``up_link_ready_i`` is low is
-  ignored.
+  ``down_link_ready_i`` or its own ``link_ready_o`` is low. A receiver
+  returns no credit while its ``up_link_ready_i`` or its own
+  ``link_ready_o`` is low, and once both are high it returns exactly its
+  free slots, one a cycle. A flit that arrives while ``up_link_ready_i`` is
+  low is ignored.
 * At each stop, pass-through and local injection share the output
   round-robin. A stop injects a local flit of a class only when it holds at
   least two credits for that class, and passes a flit through with one, so

@@ -319,6 +319,14 @@ Routing and the ring:
   cycles of the downstream stop returning no more credits, a ring in which
   nothing moves has no hold in force, and the two-credit rule keeps it free
   of deadlock as before.
+* Flit valids, credit returns and ``link_ready_o`` are flops in a link reset
+  domain, whose reset ``wren_rst_edge_sync`` samples on both edges. Their
+  next state is low from the moment the stop's own reset asserts, so they
+  clear at the first edge even before the link reset arrives.
+  ``link_ready_o`` follows the stop's internal link-ready one cycle later.
+  A stop counts credits and returns them only while both are high, because a
+  credit that was in flight across a short reset would otherwise be counted
+  by the sender and owed again by the receiver.
 
 L2 slice (wren_l2s) and miss tracker (wren_mtq)
 -----------------------------------------------

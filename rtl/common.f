@@ -8,3 +8,4 @@ common/wren_secded_dec.sv
 common/wren_parity.sv
 common/wren_rst_sync.sv
 common/wren_rst_hold.sv
+common/wren_rst_edge_sync.sv

@@ -19,6 +19,7 @@ module wren_rni_tb
   localparam int unsigned SynthEpochFlag = 16'h8000;
   localparam longint unsigned WatchdogCycles = 400000;
   localparam int unsigned DrainCycles = 40000;
+  localparam int unsigned ClockPeriod = 10;
   localparam int unsigned StarveBound = 26;
 
   // Bit offsets of each class inside wren_ring_flits_t, from the least significant end
@@ -153,7 +154,7 @@ module wren_rni_tb
   // Clock and watchdog
   initial begin
     clk = 1'b0;
-    forever #5 clk = !clk;
+    forever #(ClockPeriod / 2) clk = !clk;
   end
 
   always @(posedge clk) begin

@@ -345,7 +345,7 @@
         end else if (bad) begin
           sb_inv.delete(key);
         end else if (sb_inv[key].bcast && 32'(sb_inv[key].src) == tile) begin
-          if (sb_inv_mask[key] != '0) begin
+          if (sb_inv_mask[key] != '0 && !sb_inv_lose[key]) begin
             report($sformatf(
                    "broadcast %h back at its source before reaching %b", key, sb_inv_mask[key]));
           end
@@ -361,7 +361,7 @@
     end
   endfunction
 
-  // Allow the loss of a flit held by a tile in reset, or sent into one
+  // Allow the loss of a flit held by a tile in reset, or sent into one, and of its later copies
   function automatic void allow_loss(int unsigned class_index, int unsigned key);
     unique case (class_index)
       ClassReq: begin

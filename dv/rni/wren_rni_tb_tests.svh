@@ -434,6 +434,73 @@
     finish_test("starvation");
   endtask
 
+  // Ring outputs of a stop that is reset between clock edges
+  function automatic void check_outputs_held(int unsigned tile, wren_ring_flits_t flits,
+                                             wren_ring_credits_t credits, logic ready);
+    if (ring_out[tile] != flits || ring_in_credit[tile] != credits || link_ready[tile] != ready)
+    begin
+      report($sformatf("tile %0d ring outputs changed before the edge at %0t", tile, $time));
+    end
+  endfunction
+
+  task automatic reset_between_edges(int unsigned tile, int unsigned offset, int unsigned cycles);
+    wren_ring_flits_t flits;
+    wren_ring_credits_t credits;
+    logic ready;
+
+    // Assert the reset at the offset after a rising edge
+    @(posedge clk);
+    #(offset - 1);
+    flits = ring_out[tile];
+    credits = ring_in_credit[tile];
+    ready = link_ready[tile];
+    allow_loss_at(tile);
+    #1 rst_n[tile] = 1'b0;
+    $display("  tile %0d in reset %0d after the edge of cycle %0d, link-ready %0b", tile, offset,
+             cycle, ready);
+
+    // Check the outputs until just before the next edge
+    #1 check_outputs_held(tile, flits, credits, ready);
+    #(ClockPeriod - offset - 2) check_outputs_held(tile, flits, credits, ready);
+
+    // Check that the next edge clears them
+    @(posedge clk);
+    #1;
+    if (link_ready[tile] || ring_out[tile].req_valid || ring_out[tile].rsp_valid ||
+        ring_out[tile].inv_valid || ring_in_credit[tile] != '0) begin
+      report($sformatf("tile %0d ring outputs not low after the first edge in reset", tile));
+    end
+
+    repeat (cycles) @(negedge clk);
+    rst_n[tile] = 1'b1;
+    $display("  tile %0d out of reset at cycle %0d", tile, cycle);
+  endtask
+
+  // Stops reset between edges under full-rate traffic
+  task automatic test_reset_between_edges(int unsigned cycles);
+    int unsigned victim;
+    victim = (Tiles > 2) ? 5 : 1;
+    $display("test reset_between_edges: tiles %0d and 0 reset between clock edges under traffic",
+             victim);
+    quiet();
+    reset_all(1'b0);
+    gen_percent = '{100, 100, 30, 100};
+    bcast_percent = 25;
+    slice_answers = 1'b1;
+    answer_delay_max = 4;
+    local_ready_percent = 60;
+    ring_ready_percent = 60;
+    repeat (cycles) @(negedge clk);
+    reset_between_edges(victim, 3, 4);
+    repeat (cycles) @(negedge clk);
+    reset_between_edges(0, 7, 2);
+    repeat (cycles) @(negedge clk);
+    reset_between_edges(victim, 2, 1);
+    repeat (cycles) @(negedge clk);
+    drain(DrainCycles);
+    finish_test("reset_between_edges");
+  endtask
+
   initial begin
     logic [31:0] seed;
     passed = 0;
@@ -466,6 +533,7 @@
     test_local_share();
     test_parity(3000);
     test_neighbor_reset(800);
+    test_reset_between_edges(600);
     test_latency();
     if (Tiles > 2) begin
       test_fairness(1000);

@@ -12,7 +12,9 @@ module wren_ring_stop
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
     input logic rst_ni,
+    input logic link_rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input logic link_ready_i,
 
     // Link from upstream, with the checks of the arriving flit
     input  logic                    in_valid_i,
@@ -160,10 +162,12 @@ module wren_ring_stop
   ) u_credit (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .link_rst_ni (link_rst_ni),
       .credit_i    (out_credit_i),
       .down_ready_i(down_ready_i),
       .take_i      (send),
       .count_o     (credits),
+      .link_ready_i(link_ready_i),
       .up_ready_i  (up_ready_i),
       .free_i      (pop),
       .free_slots_i(free_slots),
@@ -212,13 +216,19 @@ module wren_ring_stop
   // Flip one parity bit of the next flit sent
   assign flip = fault_i && !fault_done_q && send;
 
-  // Load the output register
+  // Load the output register, its valid in the link reset domain
+  always_ff @(posedge clk_i or negedge link_rst_ni) begin
+    if (!link_rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      out_valid_q <= send;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
       fault_done_q <= 1'b0;
     end else begin
-      out_valid_q  <= send;
       fault_done_q <= flip;
     end
   end
@@ -265,6 +275,9 @@ module wren_ring_stop
 
   OneGrant :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(grant_pass && grant_inject));
+
+  SendOnlyWhileLinked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !send || link_ready_i);
 
   HoldOnlyWhileWaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !hold || inject_valid_i);

@@ -74,7 +74,10 @@ module wren_rni
   localparam int unsigned ClassRsp = 1;
   localparam int unsigned ClassInv = 0;
 
+  logic                             link_rst_n;
   logic                             link_ready_q;
+  logic                             link_ready_out_q;
+  logic                             link_up;
 
   logic       [      TileWidth-1:0] imiss_home;
   logic       [      TileWidth-1:0] dmiss_home;
@@ -143,6 +146,16 @@ module wren_rni
   logic                             unused_inv_eject_valid;
   /* verilator lint_on UNUSED */
 
+  // Reset the ring outputs only at an edge
+  // The neighbours sample flit valids, credits and link-ready without a synchronizer, so these
+  // flops take a reset that asserts at an edge. Their next state is low from the moment rst_ni
+  // falls, which clears them at the first edge even before that reset arrives.
+  wren_rst_edge_sync u_link_rst (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(link_rst_n)
+  );
+
   // Raise link-ready out of reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -152,7 +165,16 @@ module wren_rni
     end
   end
 
-  assign link_ready_o = link_ready_q;
+  always_ff @(posedge clk_i or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      link_ready_out_q <= 1'b0;
+    end else begin
+      link_ready_out_q <= link_ready_q;
+    end
+  end
+
+  assign link_ready_o = link_ready_out_q;
+  assign link_up = link_ready_q && link_ready_out_q;
 
   // Hash misses to their home tiles
   assign imiss_home = home_hash(
@@ -236,6 +258,8 @@ module wren_rni
   ) u_req_stop (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .link_rst_ni    (link_rst_n),
+      .link_ready_i   (link_up),
       .in_valid_i     (ring_in_i.req_valid),
       .in_flit_i      (ring_in_i.req),
       .in_parity_i    (ring_in_i.req_parity),
@@ -285,6 +309,8 @@ module wren_rni
   ) u_rsp_stop (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .link_rst_ni    (link_rst_n),
+      .link_ready_i   (link_up),
       .in_valid_i     (ring_in_i.rsp_valid),
       .in_flit_i      (ring_in_i.rsp),
       .in_parity_i    (ring_in_i.rsp_parity),
@@ -350,6 +376,8 @@ module wren_rni
   ) u_inv_stop (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .link_rst_ni    (link_rst_n),
+      .link_ready_i   (link_up),
       .in_valid_i     (ring_in_i.inv_valid),
       .in_flit_i      (ring_in_i.inv),
       .in_parity_i    (ring_in_i.inv_parity),
@@ -471,6 +499,13 @@ module wren_rni
     !(ring_dfill && local_fill && slice_rsp_i.requester.port == PortD));
 
   LinkReadyOutOfReset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(rst_ni) || link_ready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(rst_ni) || link_ready_q);
+
+  LinkReadyFollows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      rst_ni && link_rst_n
+  ) || link_ready_o == $past(
+      link_ready_q
+  ));
 
 endmodule
