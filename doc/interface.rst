@@ -32,7 +32,8 @@ The ring outputs that reach another tile's flops (the flit valids of
 ``ring_out_o``, ``ring_in_credit_o`` and ``link_ready_o``) change only at a
 rising edge of ``clk_i``, also when ``rst_ni`` falls between edges. They are
 driven by flops whose reset is synchronized on both edges, and they go low at
-the first rising edge after ``rst_ni`` falls. The flit payloads are registers
+the first rising edge after ``rst_ni`` falls. ``link_ready_o`` rises at the
+third rising edge after the tile leaves reset. The flit payloads are registers
 without reset and also change only at an edge. A neighbour can therefore
 sample every ring input without a synchronizer.
 
@@ -355,8 +356,8 @@ class in the reverse direction.
   has returned at least two credits in the last eight cycles. The held flits
   keep their credits until they leave. The stop injects as soon as it holds
   two credits. If the downstream stop returns a credit at least every four
-  cycles, a local flit is sent within 26 cycles of being presented, however
-  much pass-through traffic the stop carries.
+  cycles, the stop sends its next local flit of the class within 26 cycles,
+  however much pass-through traffic it carries.
 * A hop, meaning one link crossed, costs two cycles.
 * Responses and invalidations are always ejected at their destination.
   Requests wait at ejection only for the slice's admission.

@@ -20,6 +20,7 @@ module wren_rni_tb
   localparam longint unsigned WatchdogCycles = 400000;
   localparam int unsigned DrainCycles = 40000;
   localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned LinkUpEdges = 3;
   localparam int unsigned StarveBound = 26;
 
   // Bit offsets of each class inside wren_ring_flits_t, from the least significant end

@@ -384,8 +384,8 @@
     int unsigned sent;
     int unsigned short_cycles;
     victim = 1;
-    $display("test starvation: tiles %0d to 0 stream requests through tile %0d to tile 2, %0d cycles",
-             Tiles - 2, victim, cycles);
+    $display("test starvation: tiles %0d to 0 stream requests through tile %0d to tile 2",
+             Tiles - 2, victim);
     quiet();
     reset_all(1'b0);
     gen_tiles = '0;
@@ -474,6 +474,16 @@
     repeat (cycles) @(negedge clk);
     rst_n[tile] = 1'b1;
     $display("  tile %0d out of reset at cycle %0d", tile, cycle);
+
+    // Check that link-ready rises at the third edge
+    for (int edge_count = 1; edge_count <= LinkUpEdges; edge_count++) begin
+      @(posedge clk);
+      #1;
+      if (link_ready[tile] != (edge_count == LinkUpEdges)) begin
+        report($sformatf("tile %0d link-ready is %0b at edge %0d out of reset", tile,
+                         link_ready[tile], edge_count));
+      end
+    end
   endtask
 
   // Stops reset between edges under full-rate traffic
