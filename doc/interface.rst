@@ -27,6 +27,15 @@ falls, every ready and every valid output is low, ``link_ready_o`` is low and
 ``irq_o`` is low. The AXI valid outputs drop as soon as ``rst_ni`` falls (see
 AXI4 master).
 
+The ring outputs that reach another tile's flops (the flit valids of
+``ring_out_o``, ``ring_in_credit_o`` and ``link_ready_o``) change only at a
+rising edge of ``clk_i``, also when ``rst_ni`` falls between edges. They are
+driven by flops whose reset is synchronized on both edges, and they go low at
+the first rising edge after ``rst_ni`` falls. ``link_ready_o`` rises at the
+third rising edge after the tile leaves reset. The flit payloads are registers
+without reset and also change only at an edge. A neighbour can therefore
+sample every ring input without a synchronizer.
+
 At power-on, hold ``rst_ni`` low for at least two rising edges of ``clk_i``,
 the depth of the reset synchronizer, as for any other reset.
 
@@ -330,14 +339,22 @@ class in the reverse direction.
   send a flit of a class only when it holds a credit for that class, and a
   credit pulse returns one slot.
 * A sender's credit count is zero out of reset and stays zero while its
-  ``down_link_ready_i`` is low. A receiver returns no credit while its
-  ``up_link_ready_i`` is low, and when it rises it returns exactly its free
-  slots, one a cycle. A flit that arrives while ``up_link_ready_i`` is low is
-  ignored.
+  ``down_link_ready_i`` or its own ``link_ready_o`` is low. A receiver
+  returns no credit while its ``up_link_ready_i`` or its own
+  ``link_ready_o`` is low, and once both are high it returns exactly its
+  free slots, one a cycle. A flit that arrives while ``up_link_ready_i`` is
+  low is ignored.
 * At each stop, pass-through and local injection share the output
   round-robin. A stop injects a local flit of a class only when it holds at
   least two credits for that class, and passes a flit through with one, so
   every class always keeps a free slot on the ring.
+* A local flit that has waited 16 cycles makes its stop hold pass-through
+  flits of that class in its input buffer, for as long as the downstream stop
+  has returned at least two credits in the last eight cycles. The held flits
+  keep their credits until they leave. The stop injects as soon as it holds
+  two credits. If the downstream stop returns a credit at least every four
+  cycles, the stop sends its next local flit of the class within 26 cycles,
+  however much pass-through traffic it carries.
 * A hop, meaning one link crossed, costs two cycles.
 * Responses and invalidations are always ejected at their destination.
   Requests wait at ejection only for the slice's admission.

@@ -12,6 +12,7 @@
     bcast_percent = 0;
     local_ready_percent = 100;
     ring_ready_percent = 100;
+    ring_ready_period = 0;
     answer_delay_max = 0;
     slice_answers = 1'b0;
     corrupt_percent = 0;
@@ -59,6 +60,7 @@
     inject_percent = 0;
     local_ready_percent = 100;
     ring_ready_percent = 100;
+    ring_ready_period = 0;
     waited = 0;
     while ((outstanding() != 0 || !models_idle()) && waited < bound) begin
       @(negedge clk);
@@ -374,6 +376,141 @@
     finish_test("full_ring");
   endtask
 
+  // Pass-through keeps a stop one credit short while the stop injects
+  task automatic test_starvation(int unsigned cycles);
+    int unsigned victim;
+    int unsigned waited;
+    int unsigned longest;
+    int unsigned sent;
+    int unsigned short_cycles;
+    victim = 1;
+    $display("test starvation: tiles %0d to 0 stream requests through tile %0d to tile 2",
+             Tiles - 2, victim);
+    quiet();
+    reset_all(1'b0);
+    gen_tiles = '0;
+    gen_tiles[Tiles-2] = 1'b1;
+    gen_tiles[Tiles-1] = 1'b1;
+    gen_tiles[0] = 1'b1;
+    target_tile = 2;
+    ring_ready_period = 2;
+    gen_percent = '{100, 0, 0, 0};
+
+    // Fill the downstream buffer with pass-through, so the stop holds one credit at most
+    repeat (100) @(negedge clk);
+    short_cycles = 0;
+    repeat (100) begin
+      @(negedge clk);
+      short_cycles += int'(mon_count[victim][ClassReq] <= 1);
+    end
+    $display("  tile %0d held at most one credit in %0d of 100 cycles", victim, short_cycles);
+    if (short_cycles < 100) begin
+      report("pass-through traffic does not keep the downstream buffer within one slot of full");
+    end
+    gen_tiles[victim] = 1'b1;
+
+    // Time every local request of the stop in the middle
+    waited = 0;
+    longest = 0;
+    sent = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (imiss_valid[victim]) begin
+        waited++;
+        if (imiss_ready[victim]) begin
+          longest = (waited > longest) ? waited : longest;
+          sent++;
+          waited = 0;
+        end
+      end
+    end
+    longest = (waited > longest) ? waited : longest;
+    $display("  tile %0d sent %0d requests, the longest waited %0d cycles", victim, sent, longest);
+    if (sent == 0 || longest > StarveBound) begin
+      report($sformatf("a local request of tile %0d waited %0d cycles, over %0d", victim, longest,
+                       StarveBound));
+    end
+    drain(DrainCycles);
+    finish_test("starvation");
+  endtask
+
+  // Ring outputs of a stop that is reset between clock edges
+  function automatic void check_outputs_held(int unsigned tile, wren_ring_flits_t flits,
+                                             wren_ring_credits_t credits, logic ready);
+    if (ring_out[tile] != flits || ring_in_credit[tile] != credits || link_ready[tile] != ready)
+    begin
+      report($sformatf("tile %0d ring outputs changed before the edge at %0t", tile, $time));
+    end
+  endfunction
+
+  task automatic reset_between_edges(int unsigned tile, int unsigned offset, int unsigned cycles);
+    wren_ring_flits_t flits;
+    wren_ring_credits_t credits;
+    logic ready;
+
+    // Assert the reset at the offset after a rising edge
+    @(posedge clk);
+    #(offset - 1);
+    flits = ring_out[tile];
+    credits = ring_in_credit[tile];
+    ready = link_ready[tile];
+    allow_loss_at(tile);
+    #1 rst_n[tile] = 1'b0;
+    $display("  tile %0d in reset %0d after the edge of cycle %0d, link-ready %0b", tile, offset,
+             cycle, ready);
+
+    // Check the outputs until just before the next edge
+    #1 check_outputs_held(tile, flits, credits, ready);
+    #(ClockPeriod - offset - 2) check_outputs_held(tile, flits, credits, ready);
+
+    // Check that the next edge clears them
+    @(posedge clk);
+    #1;
+    if (link_ready[tile] || ring_out[tile].req_valid || ring_out[tile].rsp_valid ||
+        ring_out[tile].inv_valid || ring_in_credit[tile] != '0) begin
+      report($sformatf("tile %0d ring outputs not low after the first edge in reset", tile));
+    end
+
+    repeat (cycles) @(negedge clk);
+    rst_n[tile] = 1'b1;
+    $display("  tile %0d out of reset at cycle %0d", tile, cycle);
+
+    // Check that link-ready rises at the third edge
+    for (int edge_count = 1; edge_count <= LinkUpEdges; edge_count++) begin
+      @(posedge clk);
+      #1;
+      if (link_ready[tile] != (edge_count == LinkUpEdges)) begin
+        report($sformatf("tile %0d link-ready is %0b at edge %0d out of reset", tile,
+                         link_ready[tile], edge_count));
+      end
+    end
+  endtask
+
+  // Stops reset between edges under full-rate traffic
+  task automatic test_reset_between_edges(int unsigned cycles);
+    int unsigned victim;
+    victim = (Tiles > 2) ? 5 : 1;
+    $display("test reset_between_edges: tiles %0d and 0 reset between clock edges under traffic",
+             victim);
+    quiet();
+    reset_all(1'b0);
+    gen_percent = '{100, 100, 30, 100};
+    bcast_percent = 25;
+    slice_answers = 1'b1;
+    answer_delay_max = 4;
+    local_ready_percent = 60;
+    ring_ready_percent = 60;
+    repeat (cycles) @(negedge clk);
+    reset_between_edges(victim, 3, 4);
+    repeat (cycles) @(negedge clk);
+    reset_between_edges(0, 7, 2);
+    repeat (cycles) @(negedge clk);
+    reset_between_edges(victim, 2, 1);
+    repeat (cycles) @(negedge clk);
+    drain(DrainCycles);
+    finish_test("reset_between_edges");
+  endtask
+
   initial begin
     logic [31:0] seed;
     passed = 0;
@@ -406,9 +543,11 @@
     test_local_share();
     test_parity(3000);
     test_neighbor_reset(800);
+    test_reset_between_edges(600);
     test_latency();
     if (Tiles > 2) begin
       test_fairness(1000);
+      test_starvation(2000);
     end
     test_full_ring(400);
 
