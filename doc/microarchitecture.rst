@@ -552,6 +552,10 @@ A walk is stamped with the tile epoch at its start and its result carries that
 epoch. A walk marked no-fill makes no L2 or PWC fill, abandons itself when its
 outstanding read returns and restarts from the root with a new start epoch.
 
+A walk that starts from a walk cache hit takes the entry's G bit as the G bit
+of the levels it skipped. The G bit of a walk cache fill is the OR of the G
+bits of every non-leaf PTE from the root down to the one filled.
+
 Walk caches (wren_pwc)
 ----------------------
 
@@ -582,6 +586,8 @@ Walk caches (wren_pwc)
      - out
      -
      - counter pulses
+
+A hit answers with the deepest matching entry's level, table and G bit.
 
 Memory port (wren_axi)
 ----------------------

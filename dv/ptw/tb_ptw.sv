@@ -186,7 +186,6 @@ module tb_ptw;
     logic [GpaWidth-1:0] gpa;
     logic implicit_access;
     wren_xlate_t xlate;
-    logic leaf_global;
     logic update;
     int path_len;
     logic [PpnWidth-1:0] path_ppn[4];
@@ -355,7 +354,6 @@ module tb_ptw;
     r.gpa = '0;
     r.implicit_access = 1'b0;
     r.xlate = '0;
-    r.leaf_global = 1'b0;
     r.update = 1'b0;
     r.path_len = 0;
     for (int k = 0; k < 4; k++) begin
@@ -465,7 +463,6 @@ module tb_ptw;
       r.update = 1'b1;
     end
     vs_size = size_of_level(i, pte[63]);
-    r.leaf_global = pte[5];
     r.xlate.ppn = ppn & ~ppn_mask(vs_size);
     r.xlate.size = vs_size;
     r.xlate.vs_size = vs_size;
@@ -495,8 +492,6 @@ module tb_ptw;
   function automatic bit xlate_matches(wren_xlate_t got, ref_t r, bit store, bit loose_d);
     wren_xlate_t want;
     want = r.xlate;
-    // A walk cache hit does not carry the G bits of the levels it skips
-    if (!got.global_map && !r.leaf_global) want.global_map = 1'b0;
     if (store && !loose_d) return got == want;
     if (!loose_d && ((got.s1.d && !want.s1.d) || (got.s2.d && !want.s2.d))) return 0;
     got.s1.d  = 1'b0;
@@ -1154,7 +1149,8 @@ module tb_ptw;
           end
         end
         if (best >= 0 && $urandom_range(0, 99) >= pwc_forget_pct) begin
-          r.hit   = 1'b1;
+          r.hit = 1'b1;
+          r.global_map = pwc_table[best].global_map;
           r.level = pwc_table[best].level;
           r.ppn   = pwc_table[best].ppn;
           pwc_hits++;
@@ -1989,6 +1985,36 @@ module tb_ptw;
     finish_test("cleaning window bypasses the walk cache", start_errors);
   endtask
 
+  // A walk that starts from a cached table keeps the G bit of the levels above it
+  task automatic test_global_from_pwc();
+    int unsigned start_errors;
+    int unsigned hits_before;
+    int ci;
+    logic [VpnWidth-1:0] vpn;
+    start_errors = errors;
+    setup_contexts(1);
+    pwc_forget_pct = 0;
+    // Map two pages under global non-leaf PTEs, in Sv39, Sv48 and a guest
+    for (int k = 0; k < 3; k++) begin
+      ci = k;
+      vpn = 38'h5_0000 + 38'(k * 'h400);
+      void'(map_page(ci, vpn, 0, 0, 44'h7000 + 44'(k * 2), 10'h0c3, 2'd0, 1));
+      void'(map_page(ci, vpn + 1'b1, 0, 0, 44'h7001 + 44'(k * 2), 10'h0c3, 2'd0, 1));
+      walk_one(ci, vpn, AccLoad);
+      // Walk the second page from the cached last-level table
+      hits_before = pwc_hits;
+      walk_one(ci, vpn + 1'b1, AccLoad);
+      if (pwc_hits == hits_before) begin
+        fail($sformatf("context %0d: the second walk missed the walk cache", ci));
+      end
+      if (!last_result[ci][vpn+1'b1].xlate.global_map) begin
+        fail($sformatf("context %0d: a walk from a cached table lost the G bit", ci));
+      end
+    end
+    pwc_forget_pct = 10;
+    finish_test("global bit through the walk cache", start_errors);
+  endtask
+
   // Every leaf size and every fault kind, one walk at a time
   task automatic test_directed_faults();
     int unsigned start_errors;
@@ -2215,6 +2241,7 @@ module tb_ptw;
     test_directed_nested();
     test_fill_marking();
     test_window();
+    test_global_from_pwc();
     test_walk_rate();
     test_random("random walks", 1500, 0, 0);
     test_random("random walks with errors and rival stores", 1500, 1, 0);

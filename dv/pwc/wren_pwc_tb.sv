@@ -46,6 +46,7 @@ module wren_pwc_tb;
     wren_pwc_stage_e stage;
     int unsigned may_level[$];
     logic [PpnWidth-1:0] may_ppn[$];
+    logic may_global[$];
   } expect_t;
 
   logic clk;
@@ -211,17 +212,19 @@ module wren_pwc_tb;
           // Entries that tie at the deepest level are all acceptable
           found = 0;
           foreach (pending.may_level[i]) begin
-            if (pending.may_level[i] == pending.level && pending.may_ppn[i] == rsp.ppn) begin
+            if (pending.may_level[i] == pending.level && pending.may_ppn[i] == rsp.ppn
+                && pending.may_global[i] == rsp.global_map) begin
               found = 1;
             end
           end
           if (rsp.hit != pending.hit || (pending.hit && (32'(rsp.level) != pending.level
               || found == 0))) begin
             fail($sformatf(
-                 "lookup: hit %b level %0d ppn %h, expected %b %0d %h",
+                 "lookup: hit %b level %0d ppn %h global %b, expected %b %0d %h",
                  rsp.hit,
                  rsp.level,
                  rsp.ppn,
+                 rsp.global_map,
                  pending.hit,
                  pending.level,
                  pending.ppn
@@ -234,7 +237,8 @@ module wren_pwc_tb;
           // Without exactness the answer must still be a live matching entry
           found = 0;
           foreach (pending.may_level[i]) begin
-            if (pending.may_level[i] == 32'(rsp.level) && pending.may_ppn[i] == rsp.ppn) begin
+            if (pending.may_level[i] == 32'(rsp.level) && pending.may_ppn[i] == rsp.ppn
+                && pending.may_global[i] == rsp.global_map) begin
               found = 1;
             end
           end
@@ -265,6 +269,7 @@ module wren_pwc_tb;
       next.ppn = '0;
       next.may_level.delete();
       next.may_ppn.delete();
+      next.may_global.delete();
       stage = int'(req.stage);
       next.checked = exact[stage];
       if (req_valid) begin
@@ -277,6 +282,7 @@ module wren_pwc_tb;
           if (live && !model[stage][i].bad) begin
             next.may_level.push_back(model[stage][i].level);
             next.may_ppn.push_back(model[stage][i].ppn);
+            next.may_global.push_back(model[stage][i].global_map);
           end
           if (lookup_matches(model[stage][i], req) && model[stage][i].bad) begin
             next.parity_event = 1'b1;

@@ -555,6 +555,7 @@ package wren_pkg;
   typedef struct packed {
     logic [WalkerIndexWidth-1:0] walker;
     logic hit;
+    logic global_map;
     logic [LevelWidth-1:0] level;
     logic [PpnWidth-1:0] ppn;
   } wren_pwc_rsp_t;

@@ -375,6 +375,7 @@ module wren_ptw_walker
               level_d = pwc_rsp_i.level;
               table_d = pwc_rsp_i.ppn;
               host_table_d = pwc_rsp_i.ppn;
+              global_d = pwc_rsp_i.global_map;
             end
             if (two_stage_q) begin
               guest_begin = 1'b1;

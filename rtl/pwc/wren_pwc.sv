@@ -51,11 +51,13 @@ module wren_pwc
   logic inject_used_q;
 
   logic s_hit;
+  logic s_global;
   logic [LevelWidth-1:0] s_level;
   logic [PpnWidth-1:0] s_ppn;
   logic s_parity_error;
   logic [SIndexWidth-1:0] s_parity_index;
   logic g_hit;
+  logic g_global;
   logic [LevelWidth-1:0] g_level;
   logic [PpnWidth-1:0] g_ppn;
   logic g_parity_error;
@@ -99,6 +101,7 @@ module wren_pwc
       .lookup_valid_i(lookup_s),
       .lookup_i(req_i),
       .hit_o(s_hit),
+      .global_o(s_global),
       .level_o(s_level),
       .ppn_o(s_ppn),
       .fill_valid_i(fill_s),
@@ -123,6 +126,7 @@ module wren_pwc
       .lookup_valid_i(lookup_g),
       .lookup_i(req_i),
       .hit_o(g_hit),
+      .global_o(g_global),
       .level_o(g_level),
       .ppn_o(g_ppn),
       .fill_valid_i(fill_g),
@@ -154,6 +158,7 @@ module wren_pwc
   assign rsp_valid_o = rsp_valid_q;
   assign rsp_o.walker = walker_q;
   assign rsp_o.hit = (stage_q == PwcStageS) ? s_hit : g_hit;
+  assign rsp_o.global_map = (stage_q == PwcStageS) ? s_global : g_global;
   assign rsp_o.level = (stage_q == PwcStageS) ? s_level : g_level;
   assign rsp_o.ppn = (stage_q == PwcStageS) ? s_ppn : g_ppn;
   assign hit_s_event_o = s_hit;

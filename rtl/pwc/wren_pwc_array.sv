@@ -20,6 +20,7 @@ module wren_pwc_array
     input  req_t                   lookup_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic                   hit_o,
+    output logic                   global_o,
     output logic  [LevelWidth-1:0] level_o,
     output logic  [  PpnWidth-1:0] ppn_o,
     input  logic                   fill_valid_i,
@@ -172,6 +173,7 @@ module wren_pwc_array
   end
 
   always_ff @(posedge clk_i) begin
+    global_o <= chosen_entry.global_map;
     level_o <= chosen_entry.level;
     ppn_o <= chosen_entry.ppn;
     parity_index_o <= index_of(lowest_one(lookup_bad));
