@@ -1152,7 +1152,7 @@ module tb_ptw;
           r.hit = 1'b1;
           r.global_map = pwc_table[best].global_map;
           r.level = pwc_table[best].level;
-          r.ppn   = pwc_table[best].ppn;
+          r.ppn = pwc_table[best].ppn;
           pwc_hits++;
         end
         pwc_rsp <= r;
@@ -1412,17 +1412,16 @@ module tb_ptw;
         end
 
         r = ref_walk(-1, w.ci, w.req.req.vpn, w.req.req.needs);
-        ok = (walk_rsp.fault == r.fault) &&
+        ok = (walk_rsp.fault == r.fault) && (walk_rsp.implicit_access == r.implicit_access) &&
             (r.fault != FaultNone || xlate_matches(walk_rsp.xlate, r, store, 0)) &&
-            (r.fault != FaultGuest ||
-             (walk_rsp.gpa == r.gpa && walk_rsp.implicit_access == r.implicit_access));
+            (r.fault != FaultGuest || walk_rsp.gpa == r.gpa);
         if (!ok && (walk_rsp.nofill || walk_rsp.epoch != epoch)) begin
           for (int s = 0; s < snapshots.size(); s++) begin
             ref_t rs;
             rs = ref_walk(s, w.ci, w.req.req.vpn, w.req.req.needs);
-            if (walk_rsp.fault == rs.fault && (rs.fault != FaultNone || xlate_matches(
-                    walk_rsp.xlate, rs, store, 1
-                )) && (rs.fault != FaultGuest || walk_rsp.gpa == rs.gpa)) begin
+            if (walk_rsp.fault == rs.fault && walk_rsp.implicit_access == rs.implicit_access
+                && (rs.fault != FaultNone || xlate_matches(walk_rsp.xlate, rs, store, 1))
+                && (rs.fault != FaultGuest || walk_rsp.gpa == rs.gpa)) begin
               ok = 1;
               stale_results++;
             end
