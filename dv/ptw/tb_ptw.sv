@@ -1072,7 +1072,8 @@ module tb_ptw;
             end
             excl_open[w] = 0;
             if (reserved[w] && reserved_addr[w] == addr) begin
-              mem[addr]  = mem_req.wdata;
+              // A successful store breaks every other walker's reservation of the address
+              agent_store(addr, mem_req.wdata);
               p.rsp.resp = RespExOkay;
               ad_writes++;
             end else begin
