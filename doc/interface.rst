@@ -567,5 +567,5 @@ Where requests meet
    * - Crossing global invalidates between clusters
      - Both complete. Inbound invalidates never wait on outbound ones.
    * - A fence while a walk for a matching context is in flight
-     - The walk is restarted from the root and fills nothing from before the
-       fence.
+     - The walk fills nothing from before the fence. It is restarted from the
+       root once the fence's cleaning has completed on its tile.

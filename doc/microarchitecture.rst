@@ -532,6 +532,10 @@ Walkers (wren_ptw)
      - ``wren_inv_op_t``
      - no-fill marking from ``wren_sdn``, done pulse when every matching walk
        and queued fill has been marked
+   * - ``mark_epoch_i``
+     - in
+     - ``logic [EpochWidth-1:0]``
+     - epoch of the invalidation being cleaned, valid with ``mark_valid_i``
    * - ``walk_hold_o``
      - out
      - ``logic``
@@ -549,8 +553,12 @@ Walkers (wren_ptw)
        exclusive write answered EXOKAY or OKAY
 
 A walk is stamped with the tile epoch at its start and its result carries that
-epoch. A walk marked no-fill makes no L2 or PWC fill, abandons itself when its
-outstanding read returns and restarts from the root with a new start epoch.
+epoch. A walk marked no-fill makes no L2 or PWC fill and keeps the marking
+epoch (the newest one if it is marked again). It abandons itself when its
+outstanding read returns, waits until the tile epoch is not older than the
+marking epoch, and then restarts from the root with the tile epoch as its new
+start epoch. A restarted walk reads its VS-stage or single-stage tables from
+the root.
 
 A walk that starts from a walk cache hit takes the entry's G bit as the G bit
 of the levels it skipped. The G bit of a walk cache fill is the OR of the G

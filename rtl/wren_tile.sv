@@ -456,6 +456,7 @@ module wren_tile
     .mem_rsp_i          (mem_rsp),
     .mark_valid_i       (mark_valid),
     .mark_i             (mark),
+    .mark_epoch_i       (l1_clean.epoch),
     .mark_done_o        (mark_done),
     .walk_hold_o        (walk_hold),
     .epoch_i            (epoch),

@@ -44,6 +44,7 @@ module tb_ptw;
   wren_mem_rsp_t mem_rsp;
   logic mark_valid;
   wren_inv_op_t mark_op;
+  logic [EpochWidth-1:0] mark_epoch;
   logic mark_done;
   logic walk_hold;
   logic [EpochWidth-1:0] epoch;
@@ -86,6 +87,7 @@ module tb_ptw;
       .mem_rsp_i          (mem_rsp),
       .mark_valid_i       (mark_valid),
       .mark_i             (mark_op),
+      .mark_epoch_i       (mark_epoch),
       .mark_done_o        (mark_done),
       .walk_hold_o        (walk_hold),
       .epoch_i            (epoch),
@@ -1571,6 +1573,7 @@ module tb_ptw;
 
   task automatic send_mark(wren_inv_op_t op);
     mark_op <= op;
+    mark_epoch <= epoch + 1'b1;
     mark_valid <= 1'b1;
     @(posedge clk);
     last_mark_cycle = cycle;
@@ -2125,6 +2128,49 @@ module tb_ptw;
     finish_test("restart limit raises walk_hold", start_errors);
   endtask
 
+  // A marked walk restarts only once the tile epoch has reached the marking epoch
+  task automatic test_restart_after_epoch();
+    int unsigned start_errors;
+    int unsigned reads_before;
+    walk_t w;
+    wren_needs_t n;
+    start_errors = errors;
+    setup_contexts(1);
+    void'(map_page(0, 38'h43, 0, 0, 44'h778, 10'h0c3, 2'd0, 0));
+    n = '0;
+    n.access = AccLoad;
+    n.priv = PrivS;
+    w.ci = 0;
+    w.req = make_req(0, 38'h43, n);
+    lat_min = 20;
+    lat_max = 30;
+    pending.push_back(w);
+
+    // Mark the walk while its first read is outstanding
+    do @(posedge clk); while (!(mem_req_valid && mem_req_ready));
+    repeat (2) @(posedge clk);
+    send_mark(context_op(0));
+    while (!mark_done) @(posedge clk);
+
+    // Hold the tile epoch well past the return of the read
+    reads_before = mem_reads;
+    repeat (200) @(posedge clk);
+    if (mem_reads != reads_before) fail("a marked walk restarted before the epoch of its mark");
+    if (!busy_any()) fail("a marked walk answered before the epoch of its mark");
+
+    // Advance the epoch, the walk restarts and answers with the new epoch
+    pwc_invalidate(context_op(0));
+    epoch <= epoch + 1'b1;
+    wait_idle(2000);
+    if (last_result[0][38'h43].nofill || last_result[0][38'h43].epoch != epoch) begin
+      fail($sformatf("restarted walk answered epoch %0d nofill %0d, want epoch %0d",
+                     last_result[0][38'h43].epoch, last_result[0][38'h43].nofill, epoch));
+    end
+    lat_min = 2;
+    lat_max = 60;
+    finish_test("restart waits for the marking epoch", start_errors);
+  endtask
+
   // Single walker busy time with warm walk caches and 40-cycle memory
   task automatic test_walk_rate();
     int unsigned start_errors;
@@ -2225,6 +2271,7 @@ module tb_ptw;
     int unsigned seed;
     mark_valid = 1'b0;
     mark_op = '0;
+    mark_epoch = '0;
     epoch = 16'd7;
     ctrl = '0;
     ctrl.walk_restart_limit = 4'd4;
@@ -2250,6 +2297,7 @@ module tb_ptw;
     test_random("random walks, walk cache disabled", 400, 1, 0);
     ctrl.pwc_enable = 1'b1;
     test_restart_hold();
+    test_restart_after_epoch();
     test_reset();
 
     $display("tb_ptw: %0d walks, faults none/page/guest/access %0d/%0d/%0d/%0d", walks_done,

@@ -57,10 +57,11 @@ module wren_ptw
     input  mem_rsp_t mem_rsp_i,
 
     // Cleaning
-    input  logic    mark_valid_i,
-    input  inv_op_t mark_i,
-    output logic    mark_done_o,
-    output logic    walk_hold_o,
+    input  logic                  mark_valid_i,
+    input  inv_op_t               mark_i,
+    input  logic [EpochWidth-1:0] mark_epoch_i,
+    output logic                  mark_done_o,
+    output logic                  walk_hold_o,
 
     input logic       [EpochWidth-1:0] epoch_i,
     input wren_ctrl_t                  ctrl_i,
@@ -208,6 +209,7 @@ module wren_ptw
         .finish_grant_i(finish_grant[w]),
         .mark_valid_i(mark_valid_i),
         .mark_i(mark_i),
+        .mark_epoch_i(mark_epoch_i),
         .window_i(window_q),
         .hold_o(hold[w]),
         .epoch_i(epoch_i),

@@ -76,10 +76,11 @@ module wren_ptw_walker
     input  logic      finish_grant_i,
 
     // Cleaning and starvation
-    input  logic         mark_valid_i,
-    input  wren_inv_op_t mark_i,
-    input  logic         window_i,
-    output logic         hold_o,
+    input  logic                  mark_valid_i,
+    input  wren_inv_op_t          mark_i,
+    input  logic [EpochWidth-1:0] mark_epoch_i,
+    input  logic                  window_i,
+    output logic                  hold_o,
 
     input logic       [EpochWidth-1:0] epoch_i,
     /* verilator lint_off UNUSEDSIGNAL */  // other controls belong to other units
@@ -105,7 +106,8 @@ module wren_ptw_walker
     StateWriteWait   = 4'd10,
     StateRelease     = 4'd11,
     StateGuestFill   = 4'd12,
-    StateAnswer      = 4'd13
+    StateAnswer      = 4'd13,
+    StateRestartWait = 4'd14
   } state_e;
 
   typedef enum logic [2:0] {
@@ -127,6 +129,8 @@ module wren_ptw_walker
   logic [EpochWidth-1:0] epoch_d;
   logic nofill_q;
   logic nofill_d;
+  logic [EpochWidth-1:0] mark_epoch_q;
+  logic [EpochWidth-1:0] mark_epoch_d;
   logic root_only_q;
   logic root_only_d;
   logic [RetryWidth-1:0] restarts_q;
@@ -259,6 +263,7 @@ module wren_ptw_walker
     after_d = after_q;
     epoch_d = epoch_q;
     nofill_d = nofill_q || mark_hit;
+    mark_epoch_d = mark_hit ? mark_epoch_i : mark_epoch_q;
     root_only_d = root_only_q;
     restarts_d = restarts_q;
     two_stage_d = two_stage_q;
@@ -599,6 +604,13 @@ module wren_ptw_walker
         end
       end
 
+      StateRestartWait: begin
+        if (!epoch_newer(mark_epoch_d, epoch_i)) begin
+          after_d = AfterRestart;
+          state_d = StateRead;
+        end
+      end
+
       default: begin
         state_d = StateIdle;
       end
@@ -634,6 +646,12 @@ module wren_ptw_walker
           state_d = StateAnswer;
         end
       endcase
+    end
+
+    // Wait for the tile epoch to reach the marking epoch before a restart
+    if ((state_d == StateRead) && (after_d == AfterRestart) && (state_q != StateIdle)
+        && epoch_newer(mark_epoch_d, epoch_i)) begin
+      state_d = StateRestartWait;
     end
 
     // Restart from the root with a new start epoch
@@ -715,6 +733,7 @@ module wren_ptw_walker
       state_q <= StateIdle;
       after_q <= AfterAnswer;
       nofill_q <= 1'b0;
+      mark_epoch_q <= '0;
       root_only_q <= 1'b0;
       restarts_q <= '0;
       two_stage_q <= 1'b0;
@@ -727,6 +746,7 @@ module wren_ptw_walker
       state_q <= state_d;
       after_q <= after_d;
       nofill_q <= nofill_d;
+      mark_epoch_q <= mark_epoch_d;
       root_only_q <= root_only_d;
       restarts_q <= restarts_d;
       two_stage_q <= two_stage_d;
