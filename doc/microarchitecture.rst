@@ -560,6 +560,14 @@ marking epoch, and then restarts from the root with the tile epoch as its new
 start epoch. A restarted walk reads its VS-stage or single-stage tables from
 the root.
 
+A mark opens a cleaning window that stays open until the tile epoch changes.
+``wren_ptw`` keeps the mark's operands for the window, and a second mark
+before the epoch changes widens it to every context. A walk that starts, or
+restarts, while the window is open bypasses the walk caches and the slice's
+G-stage entries only if its context matches the window's operands by the
+no-fill rule (address ignored). Other walks use the caches, because the
+cleaning cannot have removed an entry that they could hit.
+
 A walk that starts from a walk cache hit takes the entry's G bit as the G bit
 of the levels it skipped. The G bit of a walk cache fill is the OR of the G
 bits of every non-leaf PTE from the root down to the one filled.

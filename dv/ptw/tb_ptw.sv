@@ -2172,6 +2172,9 @@ module tb_ptw;
   endtask
 
   // Single walker busy time with warm walk caches and 40-cycle memory
+  bit fence_stream = 0;
+  bit fence_stream_done = 0;
+
   task automatic test_walk_rate();
     int unsigned start_errors;
     wren_needs_t n;
@@ -2222,6 +2225,43 @@ module tb_ptw;
       wait_idle(20000);
       $display("[%0d] 64 warm walks on %0d walkers took %0d cycles", cycle, Walkers,
                cycle - t0 - 20);
+    end
+
+    // Repeat them under a stream of fences for another context
+    begin
+      longint unsigned t0;
+      longint unsigned took;
+      int unsigned fences;
+      int unsigned hits_before;
+      fences = 0;
+      fence_stream = 1;
+      hits_before = pwc_hits;
+      t0 = cycle;
+      fork
+        begin
+          while (fence_stream) begin
+            shootdown(context_op(1), 4);
+            fences++;
+            repeat (8) @(posedge clk);
+          end
+          fence_stream_done = 1;
+        end
+      join_none
+      for (int k = 0; k < 64; k++) begin
+        walk_t w;
+        w.ci  = 0;
+        w.req = make_req(0, 38'h1000 + 38'(k), n);
+        pending.push_back(w);
+      end
+      while (pending.size() > 0 || busy_any()) @(posedge clk);
+      took = cycle - t0;
+      fence_stream = 0;
+      wait (fence_stream_done);
+      fence_stream_done = 0;
+      $display("[%0d] 64 warm walks under %0d fences took %0d cycles, %0d walk cache hits", cycle,
+               fences, took, pwc_hits - hits_before);
+      if (took > 64 * 16) fail("fences of another context slow the walks below one per 16 cycles");
+      wait_idle(2000);
     end
     measure = 0;
     dispatch_gap = 3;

@@ -143,6 +143,7 @@ module wren_ptw
   walk_rsp_t walk_rsp_d;
   logic mark_done_q;
   logic window_q;
+  inv_op_t window_op_q;
   logic [EpochWidth-1:0] epoch_seen_q;
 
   // Busy walkers by memory-port index, for the response check
@@ -211,6 +212,7 @@ module wren_ptw
         .mark_i(mark_i),
         .mark_epoch_i(mark_epoch_i),
         .window_i(window_q),
+        .window_op_i(window_op_q),
         .hold_o(hold[w]),
         .epoch_i(epoch_i),
         .ctrl_i(ctrl_i)
@@ -472,17 +474,21 @@ module wren_ptw
   assign walk_rsp_valid_o = walk_rsp_valid_q;
   assign walk_rsp_o = walk_rsp_q;
 
-  // Keep the cleaning window open until the epoch moves
+  // Keep the cleaning window and its operands until the epoch moves
+  // A second mark before the epoch moves widens the window to every context.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mark_done_q <= 1'b0;
       window_q <= 1'b0;
+      window_op_q <= '0;
       epoch_seen_q <= '0;
     end else begin
       mark_done_q  <= mark_valid_i;
       epoch_seen_q <= epoch_i;
       if (mark_valid_i) begin
         window_q <= 1'b1;
+        window_op_q <= mark_i;
+        window_op_q.full <= mark_i.full || (window_q && (epoch_i == epoch_seen_q));
       end else if (epoch_i != epoch_seen_q) begin
         window_q <= 1'b0;
       end

@@ -80,6 +80,7 @@ module wren_ptw_walker
     input  wren_inv_op_t          mark_i,
     input  logic [EpochWidth-1:0] mark_epoch_i,
     input  logic                  window_i,
+    input  wren_inv_op_t          window_op_i,
     output logic                  hold_o,
 
     input logic       [EpochWidth-1:0] epoch_i,
@@ -204,6 +205,8 @@ module wren_ptw_walker
   logic [LevelWidth-1:0] guest_top;
   logic [VmidWidth-1:0] vmid;
   logic mark_hit;
+  logic start_bypass;
+  logic restart_bypass;
   logic mem_rsp_here;
   logic mem_error;
   logic [RetryWidth-1:0] restarts_next;
@@ -257,6 +260,25 @@ module wren_ptw_walker
       mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid
   );
 
+  // Bypass the caches in walks that an open cleaning could have invalidated entries for
+  assign start_bypass = !ctrl_i.pwc_enable || (window_i && mark_hits(
+      window_op_i,
+      start_req_i.req.needs.virt,
+      1'b0,
+      start_req_i.req.stage1.asid,
+      start_req_i.req.stage2.vmid
+  )) || (mark_valid_i && mark_hits(
+      mark_i,
+      start_req_i.req.needs.virt,
+      1'b0,
+      start_req_i.req.stage1.asid,
+      start_req_i.req.stage2.vmid
+  ));
+
+  assign restart_bypass = !ctrl_i.pwc_enable
+      || (window_i && mark_hits(window_op_i, guest, 1'b0, req_q.req.stage1.asid, vmid))
+      || (mark_valid_i && mark_hits(mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid));
+
   // Step the walk
   always_comb begin
     state_d = state_q;
@@ -301,7 +323,7 @@ module wren_ptw_walker
           load_req = 1'b1;
           epoch_d = epoch_i;
           nofill_d = 1'b0;
-          root_only_d = window_i || mark_valid_i || !ctrl_i.pwc_enable;
+          root_only_d = start_bypass;
           restarts_d = '0;
           two_stage_d = new_two_stage;
           stage_d = PwcStageS;
@@ -325,7 +347,7 @@ module wren_ptw_walker
           end else if (!new_canonical) begin
             fault_d = FaultPage;
             state_d = StateAnswer;
-          end else if (window_i || mark_valid_i || !ctrl_i.pwc_enable) begin
+          end else if (start_bypass) begin
             after_d = new_two_stage ? AfterRestart : AfterAnswer;
             state_d = StateRead;
           end else begin
@@ -660,7 +682,7 @@ module wren_ptw_walker
       if (state_q != StateIdle) begin
         epoch_d = epoch_i;
         restarts_d = restarts_next;
-        root_only_d = 1'b1;
+        root_only_d = restart_bypass;
       end
       nofill_d = 1'b0;
       stage_d = PwcStageS;
