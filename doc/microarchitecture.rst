@@ -605,6 +605,21 @@ Walk caches (wren_pwc)
 
 A hit answers with the deepest matching entry's level, table and G bit.
 
+Every entry is held in flops with one parity bit over tag and data, and the
+parity of every valid entry is checked in every cycle, not only on lookups.
+Each array reports its lowest bad entry and invalidates it, one entry a
+cycle, and the G-stage array reports only in cycles where the S-stage array
+(single-stage and VS-stage tables) has none. A lookup skips bad entries. The
+info field of the event holds the stage (bit 7) and the entry index (bits 6
+to 0).
+
+An armed injection flips bit 0 of the stored table number in the next fill
+that is written. A fill that the same cycle's invalidation cancels is
+skipped. With no fill written, it flips the same bit of the lowest good
+valid entry that no invalidation clears in that cycle, S-stage array first.
+``inject_done_o`` pulses in the next cycle, and the parity event follows one
+cycle after that, whether or not a lookup reads the entry.
+
 Memory port (wren_axi)
 ----------------------
 

@@ -111,6 +111,8 @@ module wren_pwc_tb;
   int unsigned parity_events;
   int unsigned evictions;
   logic inject_armed;
+  logic unread_events_allowed;
+  int unsigned unread_events;
 
   function automatic void fail(string message);
     $display("  cycle %0d: %s", cycle, message);
@@ -255,6 +257,8 @@ module wren_pwc_tb;
           fail("hit event does not match the response");
         end
         hits += rsp.hit ? 1 : 0;
+      end else if (err_parity.valid && unread_events_allowed) begin
+        unread_events++;
       end else if (err_parity.valid || hit_s_event || hit_g_event) begin
         fail("event without a lookup");
       end
@@ -593,6 +597,58 @@ module wren_pwc_tb;
     finish_test("parity_injection", errors_at_start);
   endtask
 
+  // Inject past a cancelled fill into an entry that no lookup reads
+  task automatic test_inject_unread();
+    int unsigned errors_at_start;
+    wren_pwc_fill_t base;
+    int unsigned done_pulses;
+    errors_at_start = errors;
+    done_pulses = 0;
+    $display("RUN: injection into an unread entry, past a cancelled fill");
+    full_clear();
+    base = random_fill();
+    base.stage = PwcStageG;
+    base.mode = ModeSv39;
+    base.guest = 1'b1;
+    base.global_map = 1'b0;
+    base.level = 2'd1;
+    @(negedge clk);
+    fill_valid = 1'b1;
+    fill = base;
+
+    // Arm with a fill that an SFENCE.VMA of every address space cancels
+    @(negedge clk);
+    unread_events_allowed = 1'b1;
+    unread_events = 0;
+    inject = 1'b1;
+    fill.stage = PwcStageS;
+    fill.guest = 1'b0;
+    inv_valid = 1'b1;
+    inv.kind = FenceSfenceVma;
+    inv.full = 1'b0;
+    inv.use_addr = 1'b0;
+    inv.use_id = 1'b0;
+    @(negedge clk);
+    fill_valid = 1'b0;
+    inv_valid = 1'b0;
+    done_pulses += inject_done ? 1 : 0;
+
+    // The G-stage entry takes the fault, found without a lookup
+    for (int n = 0; n < 4; n++) begin
+      @(negedge clk);
+      done_pulses += inject_done ? 1 : 0;
+      if (inject_done) inject = 1'b0;
+    end
+    inject = 1'b0;
+    repeat (4) @(negedge clk);
+    if (done_pulses != 1) fail($sformatf("%0d injection done pulses, expected 1", done_pulses));
+    if (unread_events != 1) fail($sformatf("%0d parity events, expected 1", unread_events));
+    unread_events_allowed = 1'b0;
+    full_clear();
+    @(negedge clk);
+    finish_test("injection into an unread entry", errors_at_start);
+  endtask
+
   // A recently used entry survives the next eviction
   task automatic test_replacement();
     int unsigned errors_at_start;
@@ -654,6 +710,8 @@ module wren_pwc_tb;
     capacity[0] = Cfg.pwc_s_entries;
     capacity[1] = Cfg.pwc_g_entries;
     inject = 1'b0;
+    unread_events_allowed = 1'b0;
+    unread_events = 0;
     idle_inputs();
     req   = '0;
     fill  = '0;
@@ -670,6 +728,7 @@ module wren_pwc_tb;
 
     test_deepest();
     test_parity();
+    test_inject_unread();
     test_replacement();
     test_random("random_within_capacity", 20000, 3, 8, 1'b0);
     test_random("random_with_eviction", 20000, 30, 4, 1'b0);

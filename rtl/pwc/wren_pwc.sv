@@ -48,18 +48,27 @@ module wren_pwc
   logic fill_s;
   logic fill_g;
   logic corrupt;
+  logic inject_armed;
+  logic inject_s;
+  logic inject_g;
   logic inject_used_q;
 
   logic s_hit;
   logic s_global;
   logic [LevelWidth-1:0] s_level;
   logic [PpnWidth-1:0] s_ppn;
+  logic s_fill_write;
+  logic s_live;
+  logic s_bad;
   logic s_parity_error;
   logic [SIndexWidth-1:0] s_parity_index;
   logic g_hit;
   logic g_global;
   logic [LevelWidth-1:0] g_level;
   logic [PpnWidth-1:0] g_ppn;
+  logic g_fill_write;
+  logic g_live;
+  logic g_bad;
   logic g_parity_error;
   logic [GIndexWidth-1:0] g_parity_index;
 
@@ -75,8 +84,12 @@ module wren_pwc
   assign fill_s = fill_valid_i && fill_i.stage == PwcStageS;
   assign fill_g = fill_valid_i && fill_i.stage == PwcStageG;
 
-  // Corrupt the next fill once per armed injection
-  assign corrupt = inject_i && !inject_used_q && fill_valid_i;
+  // Corrupt the next written fill, else a good entry, once per armed injection
+  // A fill cancelled by the same cycle's invalidation is skipped, since its fault would be lost.
+  assign inject_armed = inject_i && !inject_used_q;
+  assign inject_s = inject_armed && (s_fill_write || (!g_fill_write && s_live));
+  assign inject_g = inject_armed && !inject_s && (g_fill_write || g_live);
+  assign corrupt = inject_s || inject_g;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -106,9 +119,13 @@ module wren_pwc
       .ppn_o(s_ppn),
       .fill_valid_i(fill_s),
       .fill_i(fill_i),
-      .fill_corrupt_i(corrupt),
+      .fill_write_o(s_fill_write),
+      .live_o(s_live),
+      .inject_i(inject_s),
       .inv_valid_i(inv_valid_i),
       .inv_i(inv_i),
+      .bad_o(s_bad),
+      .report_ready_i(1'b1),
       .parity_error_o(s_parity_error),
       .parity_index_o(s_parity_index)
   );
@@ -131,9 +148,13 @@ module wren_pwc
       .ppn_o(g_ppn),
       .fill_valid_i(fill_g),
       .fill_i(fill_i),
-      .fill_corrupt_i(corrupt),
+      .fill_write_o(g_fill_write),
+      .live_o(g_live),
+      .inject_i(inject_g),
       .inv_valid_i(inv_valid_i),
       .inv_i(inv_i),
+      .bad_o(g_bad),
+      .report_ready_i(!s_bad),
       .parity_error_o(g_parity_error),
       .parity_index_o(g_parity_index)
   );
@@ -164,7 +185,7 @@ module wren_pwc
   assign hit_s_event_o = s_hit;
   assign hit_g_event_o = g_hit;
 
-  // Report a parity error from either array
+  // Report a parity error from either array, the G-stage array when the other has none
   always_comb begin
     err_parity_o.valid = s_parity_error || g_parity_error;
     err_parity_o.severity = SevCorrected;

@@ -27,9 +27,13 @@ module wren_pwc_array
     /* verilator lint_off UNUSEDSIGNAL */  // stage is used by wren_pwc
     input  fill_t                  fill_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                   fill_corrupt_i,
+    output logic                   fill_write_o,
+    output logic                   live_o,
+    input  logic                   inject_i,
     input  logic                   inv_valid_i,
     input  inv_t                   inv_i,
+    output logic                   bad_o,
+    input  logic                   report_ready_i,
     output logic                   parity_error_o,
     output logic  [IndexWidth-1:0] parity_index_o
 );
@@ -83,7 +87,11 @@ module wren_pwc_array
   logic [Entries-1:0] entry_bad;
   logic [Entries-1:0] lookup_match;
   logic [Entries-1:0] lookup_hit;
-  logic [Entries-1:0] lookup_bad;
+  logic [Entries-1:0] bad_valid;
+  logic [Entries-1:0] report_slot;
+  logic report;
+  logic [Entries-1:0] live;
+  logic [Entries-1:0] inject_slot;
   logic [NumLevels-1:0] level_hit;
   logic [Entries-1:0] deepest_hit;
   logic [Entries-1:0] chosen;
@@ -129,8 +137,13 @@ module wren_pwc_array
     end
   end
 
-  // Drop bad and invalidated entries, then keep the deepest level
-  assign lookup_bad = lookup_valid_i ? (lookup_match & entry_bad) : '0;
+  // Report and drop one bad entry a cycle, whether or not a lookup reads it
+  assign bad_valid = valid_q & entry_bad;
+  assign report_slot = lowest_one(bad_valid);
+  assign bad_o = bad_valid != '0;
+  assign report = bad_o && report_ready_i;
+
+  // Skip bad and invalidated entries, then keep the deepest level
   assign lookup_hit = lookup_match & ~entry_bad & ~inv_match;
 
   always_comb begin
@@ -168,7 +181,7 @@ module wren_pwc_array
       parity_error_o <= 1'b0;
     end else begin
       hit_o <= lookup_valid_i && (chosen != '0);
-      parity_error_o <= lookup_bad != '0;
+      parity_error_o <= report;
     end
   end
 
@@ -176,7 +189,7 @@ module wren_pwc_array
     global_o <= chosen_entry.global_map;
     level_o <= chosen_entry.level;
     ppn_o <= chosen_entry.ppn;
-    parity_index_o <= index_of(lowest_one(lookup_bad));
+    parity_index_o <= index_of(report_slot);
   end
 
   // Match every entry against the invalidation
@@ -228,7 +241,7 @@ module wren_pwc_array
     fill_entry.root = fill_i.root;
     fill_entry.ppn = fill_i.ppn;
     stored_entry = fill_entry;
-    stored_entry.ppn[0] = fill_entry.ppn[0] ^ fill_corrupt_i;
+    stored_entry.ppn[0] = fill_entry.ppn[0] ^ inject_i;
   end
 
   // A fill that the same cycle's invalidation would clear is dropped
@@ -286,13 +299,19 @@ module wren_pwc_array
   end
 
   assign fill_write = fill_valid_i && !fill_cancelled;
+  assign fill_write_o = fill_write;
+
+  // Without a fill, inject into a good entry that stays valid this cycle
+  assign live = valid_q & ~entry_bad & ~inv_match;
+  assign live_o = live != '0;
+  assign inject_slot = (inject_i && !fill_write) ? lowest_one(live) : '0;
 
   // Update valid bits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= (valid_q & ~inv_match & ~lookup_bad) | (fill_write ? fill_slot : '0);
+      valid_q <= (valid_q & ~inv_match & ~(report ? report_slot : '0)) | (fill_write ? fill_slot : '0);
     end
   end
 
@@ -302,6 +321,8 @@ module wren_pwc_array
       if (fill_write && fill_slot[entry]) begin
         entry_q[entry]  <= stored_entry;
         parity_q[entry] <= ^fill_entry;
+      end else if (inject_slot[entry]) begin
+        entry_q[entry].ppn[0] <= !entry_q[entry].ppn[0];
       end
     end
   end
@@ -339,6 +360,10 @@ module wren_pwc_array
 
   NoDuplicateEntries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(fill_same) <= 1);
+
+  InjectLandsOnce :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !inject_i || fill_write || ($countones(inject_slot) == 1));
 
   HitOnlyAfterLookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !hit_o || $past(lookup_valid_i));
