@@ -214,6 +214,9 @@ module wren_pwc
   ResponseOnlyAfterRequest :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(s_hit || g_hit) || rsp_valid_o);
 
+  BadEntryReported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (s_bad || g_bad) |=> err_parity_o.valid);
+
   InjectDoneOnce :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(inject_done_o && !inject_i && $past(inject_done_o)));
 
