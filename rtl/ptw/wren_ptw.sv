@@ -57,20 +57,20 @@ module wren_ptw
     input  mem_rsp_t mem_rsp_i,
 
     // Cleaning
-    input  logic                  mark_valid_i,
-    input  inv_op_t               mark_i,
-    input  logic [EpochWidth-1:0] mark_epoch_i,
-    output logic                  mark_done_o,
-    output logic                  walk_hold_o,
+    input  logic                     mark_valid_i,
+    input  inv_op_t                  mark_i,
+    input  logic    [EpochWidth-1:0] mark_epoch_i,
+    output logic                     mark_done_o,
+    output logic                     walk_hold_o,
 
     input logic       [EpochWidth-1:0] epoch_i,
     input wren_ctrl_t                  ctrl_i,
 
     // Counter events
-    output logic                        walk_event_o,
-    output logic [WalkerIndexWidth:0]   busy_count_o,
-    output logic                        ad_update_event_o,
-    output logic                        excl_fail_event_o
+    output logic                      walk_event_o,
+    output logic [WalkerIndexWidth:0] busy_count_o,
+    output logic                      ad_update_event_o,
+    output logic                      excl_fail_event_o
 );
 
   localparam int unsigned Walkers = Cfg.walkers;

@@ -76,12 +76,12 @@ module wren_ptw_walker
     input  logic      finish_grant_i,
 
     // Cleaning and starvation
-    input  logic                  mark_valid_i,
-    input  wren_inv_op_t          mark_i,
-    input  logic [EpochWidth-1:0] mark_epoch_i,
-    input  logic                  window_i,
-    input  wren_inv_op_t          window_op_i,
-    output logic                  hold_o,
+    input  logic                          mark_valid_i,
+    input  wren_inv_op_t                  mark_i,
+    input  logic         [EpochWidth-1:0] mark_epoch_i,
+    input  logic                          window_i,
+    input  wren_inv_op_t                  window_op_i,
+    output logic                          hold_o,
 
     input logic       [EpochWidth-1:0] epoch_i,
     /* verilator lint_off UNUSEDSIGNAL */  // other controls belong to other units
@@ -275,9 +275,11 @@ module wren_ptw_walker
       start_req_i.req.stage2.vmid
   ));
 
-  assign restart_bypass = !ctrl_i.pwc_enable
-      || (window_i && mark_hits(window_op_i, guest, 1'b0, req_q.req.stage1.asid, vmid))
-      || (mark_valid_i && mark_hits(mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid));
+  assign restart_bypass = !ctrl_i.pwc_enable || (window_i && mark_hits(
+      window_op_i, guest, 1'b0, req_q.req.stage1.asid, vmid
+  )) || (mark_valid_i && mark_hits(
+      mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid
+  ));
 
   // Step the walk
   always_comb begin
@@ -672,7 +674,9 @@ module wren_ptw_walker
 
     // Wait for the tile epoch to reach the marking epoch before a restart
     if ((state_d == StateRead) && (after_d == AfterRestart) && (state_q != StateIdle)
-        && epoch_newer(mark_epoch_d, epoch_i)) begin
+        && epoch_newer(
+            mark_epoch_d, epoch_i
+        )) begin
       state_d = StateRestartWait;
     end
 

@@ -311,7 +311,8 @@ module wren_pwc_array
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= (valid_q & ~inv_match & ~(report ? report_slot : '0)) | (fill_write ? fill_slot : '0);
+      valid_q <= (valid_q & ~inv_match & ~(report ? report_slot : '0))
+          | (fill_write ? fill_slot : '0);
     end
   end
 
