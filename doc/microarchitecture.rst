@@ -542,6 +542,10 @@ Walkers (wren_ptw)
      - ``wren_inv_op_t``
      - no-fill marking from ``wren_sdn``, done pulse when every matching walk
        and queued fill has been marked
+   * - ``mark_epoch_i``
+     - in
+     - ``logic [EpochWidth-1:0]``
+     - epoch of the invalidation being cleaned, valid with ``mark_valid_i``
    * - ``walk_hold_o``
      - out
      - ``logic``
@@ -559,8 +563,24 @@ Walkers (wren_ptw)
        exclusive write answered EXOKAY or OKAY
 
 A walk is stamped with the tile epoch at its start and its result carries that
-epoch. A walk marked no-fill makes no L2 or PWC fill, abandons itself when its
-outstanding read returns and restarts from the root with a new start epoch.
+epoch. A walk marked no-fill makes no L2 or PWC fill and keeps the marking
+epoch (the newest one if it is marked again). It abandons itself when its
+outstanding read returns, waits until the tile epoch is not older than the
+marking epoch, and then restarts from the root with the tile epoch as its new
+start epoch. A restarted walk reads its VS-stage or single-stage tables from
+the root.
+
+A mark opens a cleaning window that stays open until the tile epoch changes.
+``wren_ptw`` keeps the mark's operands for the window, and a second mark
+before the epoch changes widens it to every context. A walk that starts, or
+restarts, while the window is open bypasses the walk caches and the slice's
+G-stage entries only if its context matches the window's operands by the
+no-fill rule (address ignored). Other walks use the caches, because the
+cleaning cannot have removed an entry that they could hit.
+
+A walk that starts from a walk cache hit takes the entry's G bit as the G bit
+of the levels it skipped. The G bit of a walk cache fill is the OR of the G
+bits of every non-leaf PTE from the root down to the one filled.
 
 Walk caches (wren_pwc)
 ----------------------
@@ -592,6 +612,23 @@ Walk caches (wren_pwc)
      - out
      -
      - counter pulses
+
+A hit answers with the deepest matching entry's level, table and G bit.
+
+Every entry is held in flops with one parity bit over tag and data, and the
+parity of every valid entry is checked in every cycle, not only on lookups.
+Each array reports its lowest bad entry and invalidates it, one entry a
+cycle, and the G-stage array reports only in cycles where the S-stage array
+(single-stage and VS-stage tables) has none. A lookup skips bad entries. The
+info field of the event holds the stage (bit 7) and the entry index (bits 6
+to 0).
+
+An armed injection flips bit 0 of the stored table number in the next fill
+that is written. A fill that the same cycle's invalidation cancels is
+skipped. With no fill written, it flips the same bit of the lowest good
+valid entry that no invalidation clears in that cycle, S-stage array first.
+``inject_done_o`` pulses in the next cycle, and the parity event follows one
+cycle after that, whether or not a lookup reads the entry.
 
 Memory port (wren_axi)
 ----------------------

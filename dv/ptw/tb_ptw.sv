@@ -44,6 +44,7 @@ module tb_ptw;
   wren_mem_rsp_t mem_rsp;
   logic mark_valid;
   wren_inv_op_t mark_op;
+  logic [EpochWidth-1:0] mark_epoch;
   logic mark_done;
   logic walk_hold;
   logic [EpochWidth-1:0] epoch;
@@ -86,6 +87,7 @@ module tb_ptw;
       .mem_rsp_i          (mem_rsp),
       .mark_valid_i       (mark_valid),
       .mark_i             (mark_op),
+      .mark_epoch_i       (mark_epoch),
       .mark_done_o        (mark_done),
       .walk_hold_o        (walk_hold),
       .epoch_i            (epoch),
@@ -186,7 +188,6 @@ module tb_ptw;
     logic [GpaWidth-1:0] gpa;
     logic implicit_access;
     wren_xlate_t xlate;
-    logic leaf_global;
     logic update;
     int path_len;
     logic [PpnWidth-1:0] path_ppn[4];
@@ -355,7 +356,6 @@ module tb_ptw;
     r.gpa = '0;
     r.implicit_access = 1'b0;
     r.xlate = '0;
-    r.leaf_global = 1'b0;
     r.update = 1'b0;
     r.path_len = 0;
     for (int k = 0; k < 4; k++) begin
@@ -465,7 +465,6 @@ module tb_ptw;
       r.update = 1'b1;
     end
     vs_size = size_of_level(i, pte[63]);
-    r.leaf_global = pte[5];
     r.xlate.ppn = ppn & ~ppn_mask(vs_size);
     r.xlate.size = vs_size;
     r.xlate.vs_size = vs_size;
@@ -495,8 +494,6 @@ module tb_ptw;
   function automatic bit xlate_matches(wren_xlate_t got, ref_t r, bit store, bit loose_d);
     wren_xlate_t want;
     want = r.xlate;
-    // A walk cache hit does not carry the G bits of the levels it skips
-    if (!got.global_map && !r.leaf_global) want.global_map = 1'b0;
     if (store && !loose_d) return got == want;
     if (!loose_d && ((got.s1.d && !want.s1.d) || (got.s2.d && !want.s2.d))) return 0;
     got.s1.d  = 1'b0;
@@ -1077,7 +1074,8 @@ module tb_ptw;
             end
             excl_open[w] = 0;
             if (reserved[w] && reserved_addr[w] == addr) begin
-              mem[addr]  = mem_req.wdata;
+              // A successful store breaks every other walker's reservation of the address
+              agent_store(addr, mem_req.wdata);
               p.rsp.resp = RespExOkay;
               ad_writes++;
             end else begin
@@ -1154,9 +1152,10 @@ module tb_ptw;
           end
         end
         if (best >= 0 && $urandom_range(0, 99) >= pwc_forget_pct) begin
-          r.hit   = 1'b1;
+          r.hit = 1'b1;
+          r.global_map = pwc_table[best].global_map;
           r.level = pwc_table[best].level;
-          r.ppn   = pwc_table[best].ppn;
+          r.ppn = pwc_table[best].ppn;
           pwc_hits++;
         end
         pwc_rsp <= r;
@@ -1416,17 +1415,16 @@ module tb_ptw;
         end
 
         r = ref_walk(-1, w.ci, w.req.req.vpn, w.req.req.needs);
-        ok = (walk_rsp.fault == r.fault) &&
+        ok = (walk_rsp.fault == r.fault) && (walk_rsp.implicit_access == r.implicit_access) &&
             (r.fault != FaultNone || xlate_matches(walk_rsp.xlate, r, store, 0)) &&
-            (r.fault != FaultGuest ||
-             (walk_rsp.gpa == r.gpa && walk_rsp.implicit_access == r.implicit_access));
+            (r.fault != FaultGuest || walk_rsp.gpa == r.gpa);
         if (!ok && (walk_rsp.nofill || walk_rsp.epoch != epoch)) begin
           for (int s = 0; s < snapshots.size(); s++) begin
             ref_t rs;
             rs = ref_walk(s, w.ci, w.req.req.vpn, w.req.req.needs);
-            if (walk_rsp.fault == rs.fault && (rs.fault != FaultNone || xlate_matches(
-                    walk_rsp.xlate, rs, store, 1
-                )) && (rs.fault != FaultGuest || walk_rsp.gpa == rs.gpa)) begin
+            if (walk_rsp.fault == rs.fault && walk_rsp.implicit_access == rs.implicit_access
+                && (rs.fault != FaultNone || xlate_matches(walk_rsp.xlate, rs, store, 1))
+                && (rs.fault != FaultGuest || walk_rsp.gpa == rs.gpa)) begin
               ok = 1;
               stale_results++;
             end
@@ -1575,6 +1573,7 @@ module tb_ptw;
 
   task automatic send_mark(wren_inv_op_t op);
     mark_op <= op;
+    mark_epoch <= epoch + 1'b1;
     mark_valid <= 1'b1;
     @(posedge clk);
     last_mark_cycle = cycle;
@@ -1989,6 +1988,36 @@ module tb_ptw;
     finish_test("cleaning window bypasses the walk cache", start_errors);
   endtask
 
+  // A walk that starts from a cached table keeps the G bit of the levels above it
+  task automatic test_global_from_pwc();
+    int unsigned start_errors;
+    int unsigned hits_before;
+    int ci;
+    logic [VpnWidth-1:0] vpn;
+    start_errors = errors;
+    setup_contexts(1);
+    pwc_forget_pct = 0;
+    // Map two pages under global non-leaf PTEs, in Sv39, Sv48 and a guest
+    for (int k = 0; k < 3; k++) begin
+      ci = k;
+      vpn = 38'h5_0000 + 38'(k * 'h400);
+      void'(map_page(ci, vpn, 0, 0, 44'h7000 + 44'(k * 2), 10'h0c3, 2'd0, 1));
+      void'(map_page(ci, vpn + 1'b1, 0, 0, 44'h7001 + 44'(k * 2), 10'h0c3, 2'd0, 1));
+      walk_one(ci, vpn, AccLoad);
+      // Walk the second page from the cached last-level table
+      hits_before = pwc_hits;
+      walk_one(ci, vpn + 1'b1, AccLoad);
+      if (pwc_hits == hits_before) begin
+        fail($sformatf("context %0d: the second walk missed the walk cache", ci));
+      end
+      if (!last_result[ci][vpn+1'b1].xlate.global_map) begin
+        fail($sformatf("context %0d: a walk from a cached table lost the G bit", ci));
+      end
+    end
+    pwc_forget_pct = 10;
+    finish_test("global bit through the walk cache", start_errors);
+  endtask
+
   // Every leaf size and every fault kind, one walk at a time
   task automatic test_directed_faults();
     int unsigned start_errors;
@@ -2099,7 +2128,53 @@ module tb_ptw;
     finish_test("restart limit raises walk_hold", start_errors);
   endtask
 
+  // A marked walk restarts only once the tile epoch has reached the marking epoch
+  task automatic test_restart_after_epoch();
+    int unsigned start_errors;
+    int unsigned reads_before;
+    walk_t w;
+    wren_needs_t n;
+    start_errors = errors;
+    setup_contexts(1);
+    void'(map_page(0, 38'h43, 0, 0, 44'h778, 10'h0c3, 2'd0, 0));
+    n = '0;
+    n.access = AccLoad;
+    n.priv = PrivS;
+    w.ci = 0;
+    w.req = make_req(0, 38'h43, n);
+    lat_min = 20;
+    lat_max = 30;
+    pending.push_back(w);
+
+    // Mark the walk while its first read is outstanding
+    do @(posedge clk); while (!(mem_req_valid && mem_req_ready));
+    repeat (2) @(posedge clk);
+    send_mark(context_op(0));
+    while (!mark_done) @(posedge clk);
+
+    // Hold the tile epoch well past the return of the read
+    reads_before = mem_reads;
+    repeat (200) @(posedge clk);
+    if (mem_reads != reads_before) fail("a marked walk restarted before the epoch of its mark");
+    if (!busy_any()) fail("a marked walk answered before the epoch of its mark");
+
+    // Advance the epoch, the walk restarts and answers with the new epoch
+    pwc_invalidate(context_op(0));
+    epoch <= epoch + 1'b1;
+    wait_idle(2000);
+    if (last_result[0][38'h43].nofill || last_result[0][38'h43].epoch != epoch) begin
+      fail($sformatf("restarted walk answered epoch %0d nofill %0d, want epoch %0d",
+                     last_result[0][38'h43].epoch, last_result[0][38'h43].nofill, epoch));
+    end
+    lat_min = 2;
+    lat_max = 60;
+    finish_test("restart waits for the marking epoch", start_errors);
+  endtask
+
   // Single walker busy time with warm walk caches and 40-cycle memory
+  bit fence_stream = 0;
+  bit fence_stream_done = 0;
+
   task automatic test_walk_rate();
     int unsigned start_errors;
     wren_needs_t n;
@@ -2151,6 +2226,43 @@ module tb_ptw;
       $display("[%0d] 64 warm walks on %0d walkers took %0d cycles", cycle, Walkers,
                cycle - t0 - 20);
     end
+
+    // Repeat them under a stream of fences for another context
+    begin
+      longint unsigned t0;
+      longint unsigned took;
+      int unsigned fences;
+      int unsigned hits_before;
+      fences = 0;
+      fence_stream = 1;
+      hits_before = pwc_hits;
+      t0 = cycle;
+      fork
+        begin
+          while (fence_stream) begin
+            shootdown(context_op(1), 4);
+            fences++;
+            repeat (8) @(posedge clk);
+          end
+          fence_stream_done = 1;
+        end
+      join_none
+      for (int k = 0; k < 64; k++) begin
+        walk_t w;
+        w.ci  = 0;
+        w.req = make_req(0, 38'h1000 + 38'(k), n);
+        pending.push_back(w);
+      end
+      while (pending.size() > 0 || busy_any()) @(posedge clk);
+      took = cycle - t0;
+      fence_stream = 0;
+      wait (fence_stream_done);
+      fence_stream_done = 0;
+      $display("[%0d] 64 warm walks under %0d fences took %0d cycles, %0d walk cache hits", cycle,
+               fences, took, pwc_hits - hits_before);
+      if (took > 64 * 16) fail("fences of another context slow the walks below one per 16 cycles");
+      wait_idle(2000);
+    end
     measure = 0;
     dispatch_gap = 3;
     pwc_forget_pct = 10;
@@ -2199,6 +2311,7 @@ module tb_ptw;
     int unsigned seed;
     mark_valid = 1'b0;
     mark_op = '0;
+    mark_epoch = '0;
     epoch = 16'd7;
     ctrl = '0;
     ctrl.walk_restart_limit = 4'd4;
@@ -2215,6 +2328,7 @@ module tb_ptw;
     test_directed_nested();
     test_fill_marking();
     test_window();
+    test_global_from_pwc();
     test_walk_rate();
     test_random("random walks", 1500, 0, 0);
     test_random("random walks with errors and rival stores", 1500, 1, 0);
@@ -2223,6 +2337,7 @@ module tb_ptw;
     test_random("random walks, walk cache disabled", 400, 1, 0);
     ctrl.pwc_enable = 1'b1;
     test_restart_hold();
+    test_restart_after_epoch();
     test_reset();
 
     $display("tb_ptw: %0d walks, faults none/page/guest/access %0d/%0d/%0d/%0d", walks_done,

@@ -46,6 +46,7 @@ module wren_pwc_tb;
     wren_pwc_stage_e stage;
     int unsigned may_level[$];
     logic [PpnWidth-1:0] may_ppn[$];
+    logic may_global[$];
   } expect_t;
 
   logic clk;
@@ -110,6 +111,8 @@ module wren_pwc_tb;
   int unsigned parity_events;
   int unsigned evictions;
   logic inject_armed;
+  logic unread_events_allowed;
+  int unsigned unread_events;
 
   function automatic void fail(string message);
     $display("  cycle %0d: %s", cycle, message);
@@ -211,17 +214,19 @@ module wren_pwc_tb;
           // Entries that tie at the deepest level are all acceptable
           found = 0;
           foreach (pending.may_level[i]) begin
-            if (pending.may_level[i] == pending.level && pending.may_ppn[i] == rsp.ppn) begin
+            if (pending.may_level[i] == pending.level && pending.may_ppn[i] == rsp.ppn
+                && pending.may_global[i] == rsp.global_map) begin
               found = 1;
             end
           end
           if (rsp.hit != pending.hit || (pending.hit && (32'(rsp.level) != pending.level
               || found == 0))) begin
             fail($sformatf(
-                 "lookup: hit %b level %0d ppn %h, expected %b %0d %h",
+                 "lookup: hit %b level %0d ppn %h global %b, expected %b %0d %h",
                  rsp.hit,
                  rsp.level,
                  rsp.ppn,
+                 rsp.global_map,
                  pending.hit,
                  pending.level,
                  pending.ppn
@@ -234,7 +239,8 @@ module wren_pwc_tb;
           // Without exactness the answer must still be a live matching entry
           found = 0;
           foreach (pending.may_level[i]) begin
-            if (pending.may_level[i] == 32'(rsp.level) && pending.may_ppn[i] == rsp.ppn) begin
+            if (pending.may_level[i] == 32'(rsp.level) && pending.may_ppn[i] == rsp.ppn
+                && pending.may_global[i] == rsp.global_map) begin
               found = 1;
             end
           end
@@ -251,6 +257,8 @@ module wren_pwc_tb;
           fail("hit event does not match the response");
         end
         hits += rsp.hit ? 1 : 0;
+      end else if (err_parity.valid && unread_events_allowed) begin
+        unread_events++;
       end else if (err_parity.valid || hit_s_event || hit_g_event) begin
         fail("event without a lookup");
       end
@@ -265,6 +273,7 @@ module wren_pwc_tb;
       next.ppn = '0;
       next.may_level.delete();
       next.may_ppn.delete();
+      next.may_global.delete();
       stage = int'(req.stage);
       next.checked = exact[stage];
       if (req_valid) begin
@@ -277,6 +286,7 @@ module wren_pwc_tb;
           if (live && !model[stage][i].bad) begin
             next.may_level.push_back(model[stage][i].level);
             next.may_ppn.push_back(model[stage][i].ppn);
+            next.may_global.push_back(model[stage][i].global_map);
           end
           if (lookup_matches(model[stage][i], req) && model[stage][i].bad) begin
             next.parity_event = 1'b1;
@@ -587,6 +597,58 @@ module wren_pwc_tb;
     finish_test("parity_injection", errors_at_start);
   endtask
 
+  // Inject past a cancelled fill into an entry that no lookup reads
+  task automatic test_inject_unread();
+    int unsigned errors_at_start;
+    wren_pwc_fill_t base;
+    int unsigned done_pulses;
+    errors_at_start = errors;
+    done_pulses = 0;
+    $display("RUN: injection into an unread entry, past a cancelled fill");
+    full_clear();
+    base = random_fill();
+    base.stage = PwcStageG;
+    base.mode = ModeSv39;
+    base.guest = 1'b1;
+    base.global_map = 1'b0;
+    base.level = 2'd1;
+    @(negedge clk);
+    fill_valid = 1'b1;
+    fill = base;
+
+    // Arm with a fill that an SFENCE.VMA of every address space cancels
+    @(negedge clk);
+    unread_events_allowed = 1'b1;
+    unread_events = 0;
+    inject = 1'b1;
+    fill.stage = PwcStageS;
+    fill.guest = 1'b0;
+    inv_valid = 1'b1;
+    inv.kind = FenceSfenceVma;
+    inv.full = 1'b0;
+    inv.use_addr = 1'b0;
+    inv.use_id = 1'b0;
+    @(negedge clk);
+    fill_valid = 1'b0;
+    inv_valid = 1'b0;
+    done_pulses += inject_done ? 1 : 0;
+
+    // The G-stage entry takes the fault, found without a lookup
+    for (int n = 0; n < 4; n++) begin
+      @(negedge clk);
+      done_pulses += inject_done ? 1 : 0;
+      if (inject_done) inject = 1'b0;
+    end
+    inject = 1'b0;
+    repeat (4) @(negedge clk);
+    if (done_pulses != 1) fail($sformatf("%0d injection done pulses, expected 1", done_pulses));
+    if (unread_events != 1) fail($sformatf("%0d parity events, expected 1", unread_events));
+    unread_events_allowed = 1'b0;
+    full_clear();
+    @(negedge clk);
+    finish_test("injection into an unread entry", errors_at_start);
+  endtask
+
   // A recently used entry survives the next eviction
   task automatic test_replacement();
     int unsigned errors_at_start;
@@ -648,6 +710,8 @@ module wren_pwc_tb;
     capacity[0] = Cfg.pwc_s_entries;
     capacity[1] = Cfg.pwc_g_entries;
     inject = 1'b0;
+    unread_events_allowed = 1'b0;
+    unread_events = 0;
     idle_inputs();
     req   = '0;
     fill  = '0;
@@ -664,6 +728,7 @@ module wren_pwc_tb;
 
     test_deepest();
     test_parity();
+    test_inject_unread();
     test_replacement();
     test_random("random_within_capacity", 20000, 3, 8, 1'b0);
     test_random("random_with_eviction", 20000, 30, 4, 1'b0);

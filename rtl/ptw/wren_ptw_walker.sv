@@ -76,10 +76,12 @@ module wren_ptw_walker
     input  logic      finish_grant_i,
 
     // Cleaning and starvation
-    input  logic         mark_valid_i,
-    input  wren_inv_op_t mark_i,
-    input  logic         window_i,
-    output logic         hold_o,
+    input  logic                          mark_valid_i,
+    input  wren_inv_op_t                  mark_i,
+    input  logic         [EpochWidth-1:0] mark_epoch_i,
+    input  logic                          window_i,
+    input  wren_inv_op_t                  window_op_i,
+    output logic                          hold_o,
 
     input logic       [EpochWidth-1:0] epoch_i,
     /* verilator lint_off UNUSEDSIGNAL */  // other controls belong to other units
@@ -105,7 +107,8 @@ module wren_ptw_walker
     StateWriteWait   = 4'd10,
     StateRelease     = 4'd11,
     StateGuestFill   = 4'd12,
-    StateAnswer      = 4'd13
+    StateAnswer      = 4'd13,
+    StateRestartWait = 4'd14
   } state_e;
 
   typedef enum logic [2:0] {
@@ -127,6 +130,8 @@ module wren_ptw_walker
   logic [EpochWidth-1:0] epoch_d;
   logic nofill_q;
   logic nofill_d;
+  logic [EpochWidth-1:0] mark_epoch_q;
+  logic [EpochWidth-1:0] mark_epoch_d;
   logic root_only_q;
   logic root_only_d;
   logic [RetryWidth-1:0] restarts_q;
@@ -200,6 +205,8 @@ module wren_ptw_walker
   logic [LevelWidth-1:0] guest_top;
   logic [VmidWidth-1:0] vmid;
   logic mark_hit;
+  logic start_bypass;
+  logic restart_bypass;
   logic mem_rsp_here;
   logic mem_error;
   logic [RetryWidth-1:0] restarts_next;
@@ -253,12 +260,34 @@ module wren_ptw_walker
       mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid
   );
 
+  // Bypass the caches in walks that an open cleaning could have invalidated entries for
+  assign start_bypass = !ctrl_i.pwc_enable || (window_i && mark_hits(
+      window_op_i,
+      start_req_i.req.needs.virt,
+      1'b0,
+      start_req_i.req.stage1.asid,
+      start_req_i.req.stage2.vmid
+  )) || (mark_valid_i && mark_hits(
+      mark_i,
+      start_req_i.req.needs.virt,
+      1'b0,
+      start_req_i.req.stage1.asid,
+      start_req_i.req.stage2.vmid
+  ));
+
+  assign restart_bypass = !ctrl_i.pwc_enable || (window_i && mark_hits(
+      window_op_i, guest, 1'b0, req_q.req.stage1.asid, vmid
+  )) || (mark_valid_i && mark_hits(
+      mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid
+  ));
+
   // Step the walk
   always_comb begin
     state_d = state_q;
     after_d = after_q;
     epoch_d = epoch_q;
     nofill_d = nofill_q || mark_hit;
+    mark_epoch_d = mark_hit ? mark_epoch_i : mark_epoch_q;
     root_only_d = root_only_q;
     restarts_d = restarts_q;
     two_stage_d = two_stage_q;
@@ -296,7 +325,7 @@ module wren_ptw_walker
           load_req = 1'b1;
           epoch_d = epoch_i;
           nofill_d = 1'b0;
-          root_only_d = window_i || mark_valid_i || !ctrl_i.pwc_enable;
+          root_only_d = start_bypass;
           restarts_d = '0;
           two_stage_d = new_two_stage;
           stage_d = PwcStageS;
@@ -320,7 +349,7 @@ module wren_ptw_walker
           end else if (!new_canonical) begin
             fault_d = FaultPage;
             state_d = StateAnswer;
-          end else if (window_i || mark_valid_i || !ctrl_i.pwc_enable) begin
+          end else if (start_bypass) begin
             after_d = new_two_stage ? AfterRestart : AfterAnswer;
             state_d = StateRead;
           end else begin
@@ -375,6 +404,7 @@ module wren_ptw_walker
               level_d = pwc_rsp_i.level;
               table_d = pwc_rsp_i.ppn;
               host_table_d = pwc_rsp_i.ppn;
+              global_d = pwc_rsp_i.global_map;
             end
             if (two_stage_q) begin
               guest_begin = 1'b1;
@@ -598,6 +628,13 @@ module wren_ptw_walker
         end
       end
 
+      StateRestartWait: begin
+        if (!epoch_newer(mark_epoch_d, epoch_i)) begin
+          after_d = AfterRestart;
+          state_d = StateRead;
+        end
+      end
+
       default: begin
         state_d = StateIdle;
       end
@@ -635,13 +672,21 @@ module wren_ptw_walker
       endcase
     end
 
+    // Wait for the tile epoch to reach the marking epoch before a restart
+    if ((state_d == StateRead) && (after_d == AfterRestart) && (state_q != StateIdle)
+        && epoch_newer(
+            mark_epoch_d, epoch_i
+        )) begin
+      state_d = StateRestartWait;
+    end
+
     // Restart from the root with a new start epoch
     if ((state_d == StateRead) && (after_d == AfterRestart)) begin
       after_d = AfterAnswer;
       if (state_q != StateIdle) begin
         epoch_d = epoch_i;
         restarts_d = restarts_next;
-        root_only_d = 1'b1;
+        root_only_d = restart_bypass;
       end
       nofill_d = 1'b0;
       stage_d = PwcStageS;
@@ -714,6 +759,7 @@ module wren_ptw_walker
       state_q <= StateIdle;
       after_q <= AfterAnswer;
       nofill_q <= 1'b0;
+      mark_epoch_q <= '0;
       root_only_q <= 1'b0;
       restarts_q <= '0;
       two_stage_q <= 1'b0;
@@ -726,6 +772,7 @@ module wren_ptw_walker
       state_q <= state_d;
       after_q <= after_d;
       nofill_q <= nofill_d;
+      mark_epoch_q <= mark_epoch_d;
       root_only_q <= root_only_d;
       restarts_q <= restarts_d;
       two_stage_q <= two_stage_d;
