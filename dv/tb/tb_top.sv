@@ -97,6 +97,43 @@ module tb_top
     logic [31:0] apb_prdata;
     logic apb_pslverr;
     logic irq;
+    wren_ring_flits_t ring_in;
+    logic drop_inv;
+
+    // Lose one invalidation flit on the upstream link by flipping its parity
+    initial drop_inv = 1'b0;
+    always @(negedge clk) begin
+      drop_inv <= 1'b0;
+      if (ring_flits[Up].inv_valid && inv_drop_match(ring_flits[Up].inv)) begin
+        drop_inv <= 1'b1;
+        inv_drop_armed = 1'b0;
+        inv_drop_cycle = cycle;
+        inv_drop_tile = t;
+        inv_drop_epoch = ring_flits[Up].inv.epoch;
+      end
+    end
+
+    always_comb begin
+      ring_in = ring_flits[Up];
+      ring_in.inv_parity[0] = ring_flits[Up].inv_parity[0] ^ drop_inv;
+    end
+
+    // Count the flits arriving on each class
+    always @(posedge clk) begin
+      if (ring_flits[Up].req_valid) link_busy[t][0]++;
+      if (ring_flits[Up].rsp_valid) link_busy[t][1]++;
+      if (ring_flits[Up].inv_valid) begin
+        link_busy[t][2]++;
+        inv_seen_count[t][int'(ring_flits[Up].inv.msg)]++;
+        inv_seen_cycle[t][int'(ring_flits[Up].inv.msg)] = cycle;
+        inv_seen_epoch[t][int'(ring_flits[Up].inv.msg)] = ring_flits[Up].inv.epoch;
+        if (inv_drop_armed && ring_flits[Up].inv.msg == InvBroadcast &&
+            int'(ring_flits[Up].inv.origin) == inv_drop_origin) begin
+          inv_drop_ack_known = 1'b1;
+          inv_drop_ack_epoch = ring_flits[Up].inv.epoch;
+        end
+      end
+    end
 
     wren_tile #(
       .Cfg(Cfg)
@@ -138,7 +175,7 @@ module tb_top
       .cluster_in_ack_o(cluster_in_ack),
       .ring_out_o(ring_flits[t]),
       .ring_out_credit_i(ring_credits[Down]),
-      .ring_in_i(ring_flits[Up]),
+      .ring_in_i(ring_in),
       .ring_in_credit_o(ring_credits[t]),
       .link_ready_o(link_ready[t]),
       .up_link_ready_i(link_ready[Up]),

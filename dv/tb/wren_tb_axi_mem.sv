@@ -142,6 +142,7 @@ module wren_tb_axi_mem
       rd.early_data = mem.read(rd.addr);
       id_busy[rd.id] = 1'b1;
       reads.push_back(rd);
+      read_taken(Tile, rd.addr);
       ar_count[Tile]++;
       if (rd.addr >= count_lo && rd.addr < count_hi) range_reads[Tile]++;
       progress();
@@ -167,7 +168,7 @@ module wren_tb_axi_mem
     if (!(axi_r_valid_o && !axi_r_ready_i) && !chance(r_stall_pct[Tile])) begin
       automatic int found = -1;
       foreach (reads[i]) begin
-        if (found < 0 && reads[i].due <= cycle) found = i;
+        if (found < 0 && reads[i].due <= cycle && !read_held(reads[i].addr)) found = i;
       end
       if (found >= 0) begin
         wren_axi_r_t beat;

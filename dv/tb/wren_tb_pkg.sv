@@ -156,8 +156,58 @@ package wren_tb_pkg;
   apb_op_t apb_q[MaxTiles][$];
   apb_result_t apb_results[MaxTiles][$];
 
+  // Ring taps, indexed by the receiving tile
+  bit inv_drop_armed;
+  wren_inv_msg_e inv_drop_msg;
+  int inv_drop_origin;
+  bit inv_drop_ack_known;
+  logic [EpochWidth-1:0] inv_drop_ack_epoch;
+  longint unsigned inv_drop_cycle;
+  int inv_drop_tile;
+  logic [EpochWidth-1:0] inv_drop_epoch;
+  longint unsigned inv_seen_count[MaxTiles][8];
+  longint unsigned inv_seen_cycle[MaxTiles][8];
+  logic [EpochWidth-1:0] inv_seen_epoch[MaxTiles][8];
+  longint unsigned link_busy[MaxTiles][3];
+
+  // Pick the one invalidation flit a test asks to lose
+  function automatic bit inv_drop_match(wren_inv_msg_t inv);
+    if (!inv_drop_armed || inv.msg != inv_drop_msg) return 1'b0;
+    case (inv.msg)
+      InvRequest: return int'(inv.src) == inv_drop_origin;
+      InvBroadcast: return int'(inv.origin) == inv_drop_origin;
+      InvDone: return int'(inv.dst) == inv_drop_origin;
+      InvAck: return inv_drop_ack_known && inv.epoch == inv_drop_ack_epoch;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Read held back by the memory model until a test releases it
+  bit rd_hold_on;
+  longint unsigned rd_hold_addr;
+  int unsigned rd_hold_seen;
+  longint unsigned rd_hold_cycle;
+  int rd_hold_tile;
+
+  function automatic bit read_held(longint unsigned addr);
+    return rd_hold_on && addr == rd_hold_addr;
+  endfunction
+
+  function automatic void read_taken(int tile, longint unsigned addr);
+    if (read_held(addr)) begin
+      rd_hold_seen++;
+      rd_hold_cycle = cycle;
+      rd_hold_tile = tile;
+    end
+  endfunction
+
   // Reset every control to its quiet default
   function automatic void set_defaults();
+    inv_drop_armed = 1'b0;
+    inv_drop_cycle = 0;
+    inv_drop_tile = -1;
+    rd_hold_on = 1'b0;
+    rd_hold_seen = 0;
     for (int t = 0; t < MaxTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
         lookup_q[t][p].delete();
@@ -195,6 +245,12 @@ package wren_tb_pkg;
       apb_results[t].delete();
       tile_in_reset[t] = 1'b1;
       tile_up_cycle[t] = 0;
+      for (int m = 0; m < 8; m++) begin
+        inv_seen_count[t][m] = 0;
+        inv_seen_cycle[t][m] = 0;
+        inv_seen_epoch[t][m] = '0;
+      end
+      for (int c = 0; c < 3; c++) link_busy[t][c] = 0;
     end
   endfunction
 
