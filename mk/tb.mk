@@ -4,6 +4,7 @@ TB_DIR := dv/tb
 TB_FILES := $(addprefix $(TB_DIR)/,wren_tb_pkg.sv wren_tb_ptb_pkg.sv wren_tb_ref_pkg.sv \
   wren_tb_core.sv wren_tb_axi_mem.sv wren_tb_cluster.sv wren_tb_apb.sv wren_tb_tests.sv tb_top.sv)
 TB_RTL := $(shell find $(RTL) -name '*.sv' 2>/dev/null)
+TB_INCLUDES := $(TB_DIR)/wren_tb_corner.sv
 TB_KNOWN_FAILURES ?= $(TB_DIR)/known_failures.txt
 
 # Each entry is a test name with an optional seed
@@ -13,7 +14,9 @@ TB_TESTS ?= \
   tile_reset:5 sequencer_reset:6 reset_first_cycle \
   latency walk_rate shootdown_time nested_sv39x4 nested_sv48x4 registers inject:11 \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
-  dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read
+  dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read \
+  latency_hops walk_rate_slices shootdown_load corner_nested_hold corner_ad_ppn \
+  corner_l2_double corner_misaligned corner_inv_drop
 
 # Build the cluster testbenches after the unit tests and one at a time, because
 # each build takes several gigabytes and the eight-tile one more than the rest
@@ -27,17 +30,17 @@ $(RTL)/tile.f:
 	@echo "tb: $@ is missing, so the testbench cannot be built"
 	@exit 1
 
-$(BUILD)/tb2/Vtb_top: $(TB_FILES) $(RTL)/tile.f $(TB_RTL) | $(TB_AFTER)
+$(BUILD)/tb2/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(RTL)/tile.f $(TB_RTL) | $(TB_AFTER)
 	@echo "tb: building the two-tile testbench in $(BUILD)/tb2"
 	@mkdir -p $(BUILD)/tb2
-	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 4 --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 2 --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) \
 	  -GNumTiles=2 --Mdir $(BUILD)/tb2 -o Vtb_top > $(BUILD)/tb2/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/tb2/build.log; exit 1; }
 
-$(BUILD)/tb8/Vtb_top: $(TB_FILES) $(RTL)/tile.f $(TB_RTL) | test-top2
+$(BUILD)/tb8/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(RTL)/tile.f $(TB_RTL) | test-top2
 	@echo "tb: building the eight-tile testbench in $(BUILD)/tb8"
 	@mkdir -p $(BUILD)/tb8
-	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 4 --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 2 --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) \
 	  -GNumTiles=8 --Mdir $(BUILD)/tb8 -o Vtb_top > $(BUILD)/tb8/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/tb8/build.log; exit 1; }
 

@@ -1377,6 +1377,8 @@ module wren_tb_tests
     expect_set("guest table outside the G stage", req, cycle, want);
   endtask
 
+  `include "wren_tb_corner.sv"
+
   // Select and run the test
 
   initial begin
@@ -1439,7 +1441,9 @@ module wren_tb_tests
       "dr_stale_read": test_dr_stale_read();
       "model_selftest": test_model_selftest();
       default: begin
-        fail($sformatf("unknown test %s", test_name));
+        bit known;
+        run_corner(test_name, known);
+        if (!known) fail($sformatf("unknown test %s", test_name));
       end
     endcase
     wait_idle("the end of the test");

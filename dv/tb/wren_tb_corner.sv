@@ -1,0 +1,811 @@
+// Corner cases and ring-size targets
+
+  // Run a test of this group, telling whether the name belongs to it
+  task automatic run_corner(string name, output bit known);
+    known = 1'b1;
+    case (name)
+      "latency_hops": test_latency_hops();
+      "walk_rate_slices": test_walk_rate_slices();
+      "shootdown_load": test_shootdown_load();
+      "corner_nested_hold": test_corner_nested_hold();
+      "corner_ad_ppn": test_corner_ad_ppn();
+      "corner_l2_double": test_corner_l2_double();
+      "corner_misaligned": test_corner_misaligned();
+      "corner_inv_drop": test_corner_inv_drop();
+      default: known = 1'b0;
+    endcase
+  endtask
+
+  // Wait for a broadcast to reach a tile's ring input, or give up
+  task automatic wait_broadcast(int tile, longint unsigned last_count, int unsigned limit, output bit seen);
+    int unsigned waited = 0;
+    while (inv_seen_count[tile][int'(InvBroadcast)] <= last_count && waited < limit) begin
+      step(1);
+      waited++;
+    end
+    seen = inv_seen_count[tile][int'(InvBroadcast)] > last_count;
+  endtask
+
+  function automatic void clear_logs();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) done_log[t][p].delete();
+    end
+  endfunction
+
+  function automatic void drop_queued();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) lookup_q[t][p].delete();
+      fence_q[t].delete();
+    end
+  endfunction
+
+  // Check that every logged response has the fault a rule demands
+  function automatic void expect_logged(string what, wren_fault_e want, string rule);
+    int count = 0;
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int i = 0; i < done_log[t][p].size(); i++) begin
+          lookup_done_t entry = done_log[t][p][i];
+          count++;
+          if (entry.rsp.fault != want) begin
+            fail($sformatf("%s: tile %0d port %s accepted %0d va %h %s expected %s seen %s (%s)", what, t,
+                           port_name(p), entry.accepted, entry.req.vaddr, access_name(entry.req.access),
+                           fault_name(want), rsp_text(entry.rsp), rule), what);
+          end else begin
+            pass_check();
+          end
+        end
+      end
+    end
+    if (count == 0) fail($sformatf("%s: no response was logged", what));
+    note($sformatf("%s: %0d responses checked for %s", what, count, fault_name(want)));
+    clear_logs();
+  endfunction
+
+  // L1 miss to fill at every distance of the home slice
+
+  task automatic test_latency_hops();
+    wren_tb_space sp = new(TbSv39, 16'h151);
+    longint unsigned worst [MaxTiles];
+    int next_page = 0;
+    for (int i = 0; i < 16 * NumTiles * NumTiles + 64; i++) begin
+      void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    end
+    for (int d = 0; d < MaxTiles; d++) worst[d] = 0;
+    wait_drain();
+    for (int s = 0; s < NumTiles; s++) begin
+      for (int d = 0; d < NumTiles; d++) begin
+        int home = (s + d) % NumTiles;
+        int filler = (s + 1) % NumTiles;
+        int page = page_homed(sp, home, next_page);
+        longint unsigned latency;
+        if (page < 0) begin
+          fail($sformatf("no page homed on tile %0d left", home));
+          continue;
+        end
+        next_page = page + 1;
+
+        // Fill the home slice from another tile, so the measured tile misses only in its L1
+        lookup(filler, PortData0, make_req(sp.page_va[page], AccLoad, PrivS, sp.ctx()));
+        wait_idle("home slice fill");
+        step(50);
+        measure(s, make_req(sp.page_va[page] + 8, AccLoad, PrivS, sp.ctx()), latency);
+        note($sformatf("tile %0d: L1 miss, home slice on tile %0d, %0d hops out and %0d back, %0d cycles", s, home,
+                       d, (d == 0) ? 0 : NumTiles - d, latency));
+        if (latency > worst[d]) worst[d] = latency;
+      end
+    end
+    for (int d = 0; d < NumTiles; d++) begin
+      int unsigned bound = (d == 0) ? 8 : 8 + 2 * NumTiles;
+      target($sformatf("L1 miss to fill, home slice %0d hops away", d),
+             $sformatf("at most 8 + 2 x (%0d out + %0d back) = %0d cycles", d, (d == 0) ? 0 : NumTiles - d, bound),
+             $sformatf("worst %0d over %0d tiles", worst[d], NumTiles), worst[d] <= bound);
+    end
+  endtask
+
+  // Walk rate of every slice
+
+  task automatic test_walk_rate_slices();
+    wren_tb_space sp = new(TbSv39, 16'h161);
+    int unsigned pages = 16384;
+    longint unsigned start_reads [MaxTiles];
+    longint unsigned window = 4000;
+
+    note("mapping 64 MiB of 4 KiB pages with A and D set, one address space");
+    for (int i = 0; i < pages; i++) begin
+      void'(sp.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    end
+    count_lo = sp.leaf_of(0) & ~64'hfff;
+    count_hi = (sp.leaf_of(pages - 1) & ~64'hfff) + 64'h1000;
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 40;
+      rd_lat_max[t] = 40;
+    end
+    wait_drain();
+
+    note("warming every slice's walk cache with one walk per leaf table");
+    for (int region = 0; region < pages / 512; region++) begin
+      for (int h = 0; h < NumTiles; h++) begin
+        for (int i = region * 512; i < region * 512 + 512; i++) begin
+          if (home_of(sp.page_va[i], '0) == h) begin
+            lookup(h, PortData0, make_req(sp.page_va[i], AccLoad, PrivS, sp.ctx()));
+            break;
+          end
+        end
+      end
+    end
+    wait_idle("walk cache warm-up");
+
+    note("random 4 KiB loads from every data port of every tile");
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = PortData0; p <= PortData1; p++) begin
+        for (int n = 0; n < 3000; n++) lookup(t, p, make_req(sp.page_va[$urandom % pages], AccLoad, PrivS, sp.ctx()));
+      end
+    end
+    step(500);
+    for (int t = 0; t < NumTiles; t++) start_reads[t] = range_reads[t];
+    step(int'(window));
+    for (int t = 0; t < NumTiles; t++) begin
+      longint unsigned walks = range_reads[t] - start_reads[t];
+      real per_walk = (walks == 0) ? 1.0e9 : real'(window) / real'(walks);
+      target($sformatf("walk rate, slice %0d", t), "at least one single-stage walk per 16 cycles",
+             $sformatf("%0d leaf reads in %0d cycles, %.1f cycles a walk", walks, window, per_walk), per_walk <= 16.0);
+    end
+    drop_queued();
+    wait_idle("walk rate drain");
+  endtask
+
+  // Shootdown time with the load shown
+
+  task automatic test_shootdown_load();
+    wren_tb_space sp = new(TbSv39, 16'h171);
+    wren_tb_space busy = new(TbSv39, 16'h172);
+    int unsigned pages = 16384;
+    int origin = 1 % NumTiles;
+    longint unsigned idle_time;
+    longint unsigned busy_time;
+    longint unsigned walk_before [MaxTiles];
+    longint unsigned walk_after [MaxTiles];
+    longint unsigned read_before [MaxTiles];
+    longint unsigned read_after [MaxTiles];
+    longint unsigned offered = 0;
+    longint unsigned accepted_start;
+    longint unsigned start_cycle;
+    longint unsigned window;
+    for (int i = 0; i < 64; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    for (int i = 0; i < pages; i++) begin
+      void'(busy.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteX | PteA | PteD,
+                     2'd0));
+    end
+    wait_drain();
+
+    note("idle global single-page invalidate");
+    cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[3], 1'b1, sp.asid, '0));
+    wait_idle("idle invalidate");
+    idle_time = cmd_done_cycle[origin] - cmd_issue_cycle[origin];
+
+    note("every lookup port of every tile offering a lookup each cycle over 64 MiB");
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        for (int n = 0; n < 4000; n++) begin
+          lookup(t, p, make_req(busy.page_va[$urandom % pages], (p == PortInst) ? AccExec : AccLoad, PrivS,
+                                busy.ctx()));
+        end
+      end
+    end
+    step(600);
+    for (int t = 0; t < NumTiles; t++) begin
+      read_counter(t, 9, walk_before[t]);
+      read_before[t] = cycle;
+    end
+
+    // Sample the offered lookups while the invalidate runs
+    start_cycle = cycle;
+    accepted_start = lookups_accepted;
+    cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[5], 1'b1, sp.asid, '0));
+    while (cmd_q[origin].size() > 0 || cmd_busy[origin]) begin
+      step(1);
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) offered += presenting[t][p] ? 1 : 0;
+      end
+    end
+    busy_time = cmd_done_cycle[origin] - cmd_issue_cycle[origin];
+    window = cycle - start_cycle;
+    for (int t = 0; t < NumTiles; t++) begin
+      read_counter(t, 9, walk_after[t]);
+      read_after[t] = cycle;
+    end
+    note($sformatf("load during the invalidate: %.2f lookups offered and %.2f accepted a cycle over %0d ports, %0d cycles",
+                   real'(offered) / real'(window), real'(lookups_accepted - accepted_start) / real'(window),
+                   NumTiles * NumPorts, window));
+    for (int t = 0; t < NumTiles; t++) begin
+      real occupancy = real'(walk_after[t] - walk_before[t]) / real'((read_after[t] - read_before[t]) * Cfg.walkers);
+      note($sformatf("tile %0d: walkers busy %.0f%% of %0d cycles (WALK_CYCLES %0d)", t, 100.0 * occupancy,
+                     read_after[t] - read_before[t], walk_after[t] - walk_before[t]));
+    end
+    drop_queued();
+    wait_idle("busy invalidate drain");
+    target("shootdown time, idle", "global single-page invalidate within 80 cycles", $sformatf("%0d", idle_time),
+           idle_time <= 80);
+    target("shootdown time, busy", "within 400 cycles under full lookup and walk traffic",
+           $sformatf("%0d", busy_time), busy_time <= 400);
+  endtask
+
+  // Nested walk held on a G-stage fetch across a global invalidate
+
+  // Two-stage context over a G stage and a VS root
+  function automatic wren_ctx_t nested_ctx(tb_scheme_e vs_scheme, tb_scheme_e g_scheme, longint unsigned vs_root,
+                                           longint unsigned g_root, logic [VmidWidth-1:0] vmid);
+    wren_ctx_t ctx = '0;
+    ctx.vsatp_mode = mode_field(vs_scheme);
+    ctx.vsatp_asid = 16'h9;
+    ctx.vsatp_ppn = PpnWidth'(vs_root);
+    ctx.hgatp_mode = mode_field(g_scheme);
+    ctx.hgatp_vmid = vmid;
+    ctx.hgatp_ppn = PpnWidth'(g_root);
+    ctx.adue = 1'b1;
+    ctx.vs_adue = 1'b1;
+    ctx.pbmte = 1'b1;
+    ctx.vs_pbmte = 1'b1;
+    return ctx;
+  endfunction
+
+  function automatic wren_lookup_req_t guest_req(logic [63:0] va, wren_access_e access, wren_ctx_t ctx);
+    wren_lookup_req_t req = make_req(va, access, PrivS, ctx);
+    req.virt = 1'b1;
+    return req;
+  endfunction
+
+  task automatic test_corner_nested_hold();
+    logic [VmidWidth-1:0] vmid = 14'h5;
+    longint unsigned g_root = ptb.new_root(TbSv39x4);
+    longint unsigned vs_root;
+    wren_ctx_t ctx;
+    logic [63:0] gva [$];
+    logic [63:0] gpa [$];
+    int walker = NumTiles - 1;
+    int requester = 0;
+    int origin = 0;
+    int rounds = 0;
+    ptb.set_guest(TbSv39x4, g_root);
+    vs_root = ptb.new_guest_root();
+    for (int i = 0; i < 64; i++) begin
+      logic [63:0] va = 64'h3000_0000 + 64'(i) * 64'h1000;
+      logic [63:0] page = 64'h90000 + 64'(i);
+      ptb.map(TbSv39, vs_root, 1'b1, va, page, Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      ptb.map(TbSv39x4, g_root, 1'b0, page << 12, data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteU | PteA | PteD,
+              2'd0);
+      gva.push_back(va);
+      gpa.push_back(page << 12);
+    end
+    ctx = nested_ctx(TbSv39, TbSv39x4, vs_root, g_root, vmid);
+    wait_drain();
+
+    note("warming the VS-stage tables' G-stage translations with one page");
+    lookup(requester, PortData1, guest_req(gva[0], AccLoad, ctx));
+    wait_idle("warm-up");
+
+    for (int i = 1; i < gva.size() && rounds < 4; i++) begin
+      longint unsigned leaf = ptb.slot(TbSv39x4, g_root, 1'b0, gpa[i], 0);
+      longint unsigned new_ppn = data_ppn(Size4K);
+      longint unsigned last_count;
+      bit seen;
+      if (home_of(gva[i], vmid) != walker) continue;
+      rounds++;
+      note($sformatf("round %0d: guest page %h walked on tile %0d, its G-stage leaf %h held in memory", rounds,
+                     gva[i], walker, leaf));
+      rd_hold_addr = leaf;
+      rd_hold_seen = 0;
+      rd_hold_on = 1'b1;
+      rd_sample_early[walker] = 1'b1;
+      log_done = 1'b1;
+      clear_logs();
+      lookup(requester, PortData0, guest_req(gva[i] + 64'h18, AccLoad, ctx));
+      while (rd_hold_seen == 0 && !idle()) step(1);
+      if (rd_hold_seen == 0) begin
+        fail($sformatf("the walk of %h was answered without reading the G-stage leaf %h", gva[i], leaf));
+        rd_hold_on = 1'b0;
+        rd_sample_early[walker] = 1'b0;
+        continue;
+      end
+      note($sformatf("G-stage leaf read by tile %0d at cycle %0d and held", rd_hold_tile, rd_hold_cycle));
+
+      // Move the guest page, then invalidate it from the cluster
+      ptb.who = "store";
+      mem.store(leaf, make_pte(new_ppn, PteV | PteR | PteW | PteX | PteU | PteA | PteD, 2'd0));
+      last_count = inv_seen_count[walker][int'(InvBroadcast)];
+      cmd_q[origin].push_back(make_fence(FenceHfenceGvma, 1'b1, gpa[i], 1'b1, '0, vmid));
+      wait_broadcast(walker, last_count, 2000, seen);
+      rd_hold_on = 1'b0;
+      if (!seen) begin
+        fail($sformatf("no broadcast reached tile %0d within 2000 cycles of the invalidate", walker));
+      end else begin
+        note($sformatf("broadcast of epoch %h reached tile %0d at cycle %0d, held read released",
+                       inv_seen_epoch[walker][int'(InvBroadcast)], walker, inv_seen_cycle[walker][int'(InvBroadcast)]));
+      end
+      wait_idle("held walk and invalidate");
+      rd_sample_early[walker] = 1'b0;
+
+      // The walk restarts from the root after the invalidate, so it sees the moved page
+      if (done_log[requester][PortData0].size() != 1) begin
+        fail($sformatf("the held lookup of %h logged %0d responses", gva[i], done_log[requester][PortData0].size()));
+      end else begin
+        lookup_done_t entry = done_log[requester][PortData0][0];
+        if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != new_ppn) begin
+          fail($sformatf("held nested walk: tile %0d accepted %0d va %h expected {ok ppn %h} seen %s (a walk in flight across a fence restarts from the root and fills nothing from before it)",
+                         requester, entry.accepted, gva[i], new_ppn, rsp_text(entry.rsp)), "held nested walk");
+        end else begin
+          pass_check();
+        end
+      end
+      clear_logs();
+      log_done = 1'b0;
+
+      // Look for a stale fill in every L1 and L2
+      for (int t = 0; t < NumTiles; t++) begin
+        lookup(t, PortData0, guest_req(gva[i], AccLoad, ctx));
+        lookup(t, PortData1, guest_req(gva[i] + 64'h40, AccStore, ctx));
+        lookup(t, PortInst, guest_req(gva[i] + 64'h80, AccExec, ctx));
+      end
+      wait_idle("lookups after the invalidate");
+      for (int t = 0; t < NumTiles; t++) begin
+        lookup(t, PortData1, guest_req(gva[i] + 64'h100, AccLoad, ctx));
+      end
+      wait_idle("second lookups after the invalidate");
+    end
+    if (rounds == 0) fail($sformatf("no guest page homed on tile %0d", walker));
+  endtask
+
+  // Exclusive A/D update lost to a rewrite that moves the page
+
+  task automatic test_corner_ad_ppn();
+    wren_tb_space sp = new(TbSv39, 16'h1a1);
+    int pages = 12;
+    for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA, 2'd0));
+    for (int i = 8; i < pages; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW, 2'd0));
+    wait_drain();
+    log_done = 1'b1;
+    for (int i = 0; i < pages; i++) begin
+      longint unsigned leaf = sp.leaf_of(i);
+      longint unsigned new_ppn = data_ppn(Size4K);
+      logic [63:0] flags = (i < 8) ? (PteV | PteR | PteW | PteA) : (PteV | PteR | PteW);
+      wren_access_e access = (i < 8 || i % 2 == 0) ? AccStore : AccLoad;
+      int tile = i % NumTiles;
+      longint unsigned fails_before = 0;
+      longint unsigned fails_after = 0;
+      logic [63:0] want_bits = (access == AccStore) ? (PteA | PteD) : PteA;
+      logic [63:0] pte;
+      if (new_ppn == sp.page_ppn[i]) new_ppn = new_ppn + 1;
+      note($sformatf("page %h: %s needing %s, entry rewritten to frame %h after the exclusive read", sp.page_va[i],
+                     access_name(access), (access == AccStore) ? "A and D" : "A", new_ppn));
+      mem.interfere[leaf] = make_pte(new_ppn, flags, 2'd0);
+      for (int t = 0; t < NumTiles; t++) fails_before += excl_fail_count[t];
+      clear_logs();
+      lookup(tile, PortData0, make_req(sp.addr_in(i), access, PrivS, sp.ctx()));
+      wait_idle("A/D update against a rewrite");
+      for (int t = 0; t < NumTiles; t++) fails_after += excl_fail_count[t];
+      pte = mem.read(leaf);
+      if (mem.interfere.exists(leaf)) begin
+        fail($sformatf("entry %h was never read exclusively", leaf));
+        mem.interfere.delete(leaf);
+      end else if (fails_after == fails_before) begin
+        fail($sformatf("no exclusive write to entry %h failed", leaf));
+      end else if (pte_ppn(pte) != new_ppn || (pte & want_bits) != want_bits) begin
+        fail($sformatf("entry %h ends as %h, expected frame %h with %s set (the walker reads the new entry and walks with it)",
+                       leaf, pte, new_ppn, (access == AccStore) ? "A and D" : "A"));
+      end else begin
+        pass_check();
+      end
+      if (done_log[tile][PortData0].size() != 1) begin
+        fail($sformatf("lookup of %h logged %0d responses", sp.page_va[i], done_log[tile][PortData0].size()));
+      end else begin
+        lookup_done_t entry = done_log[tile][PortData0][0];
+        if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != new_ppn) begin
+          fail($sformatf("A/D retry: tile %0d accepted %0d va %h %s expected {ok ppn %h} seen %s (after a failed exclusive write the walker reads the new entry and walks with it)",
+                         tile, entry.accepted, entry.req.vaddr, access_name(access), new_ppn, rsp_text(entry.rsp)),
+               "A/D retry translation");
+        end else begin
+          pass_check();
+        end
+      end
+    end
+    clear_logs();
+    log_done = 1'b0;
+
+    note("the moved pages from every tile");
+    for (int i = 0; i < pages; i++) touch_all_ports(sp, i, PrivS);
+    wait_idle("lookups of the moved pages");
+  endtask
+
+  // Double-bit L2 error during a shootdown
+
+  task automatic read_reg(int tile, logic [11:0] addr, output logic [31:0] data);
+    bit err;
+    apb_access(tile, 1'b0, addr, '0, data, err);
+  endtask
+
+  task automatic write_reg(int tile, logic [11:0] addr, logic [31:0] value);
+    logic [31:0] data;
+    bit err;
+    apb_access(tile, 1'b1, addr, value, data, err);
+  endtask
+
+  task automatic clear_records();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int n = 0; n < 14; n++) write_reg(t, 12'(12'h100 + 8 * n), 32'h1);
+    end
+  endtask
+
+  task automatic test_corner_l2_double();
+    wren_tb_space sp = new(TbSv39, 16'h1c1);
+    int slice = NumTiles - 1;
+    int filler = 0;
+    int prober = (filler + 1) % NumTiles;
+    int homed[$];
+    string cases [2] = '{"the invalidated page", "another page of the slice"};
+    int thrash[$];
+    for (int i = 0; i < 64 * NumTiles + 256; i++) begin
+      void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    end
+    for (int i = 0; i < 64 * NumTiles; i++) if (home_of(sp.page_va[i], '0) == slice) homed.push_back(i);
+    for (int i = 64 * NumTiles; i < sp.page_va.size(); i++) begin
+      if (home_of(sp.page_va[i], '0) != slice && thrash.size() < 96) thrash.push_back(i);
+    end
+    wait_drain();
+
+    for (int round = 0; round < 2; round++) begin
+      int victim = homed[round * 12];
+      int others[$];
+      longint unsigned hits_before;
+      longint unsigned hits_after;
+      longint unsigned last_count;
+      longint unsigned armed_cycle = 0;
+      logic [31:0] armed_left;
+      logic [31:0] status;
+      bit seen;
+      for (int k = 1; k <= 8; k++) others.push_back(homed[round * 12 + k]);
+      note($sformatf("round %0d: double-bit error armed on slice %0d during its cleaning, lookups hitting %s", round,
+                     slice, cases[round]));
+
+      // Fill the slice from one tile, so another tile misses in its L1 and hits the slice
+      lookup(filler, PortData0, make_req(sp.page_va[victim], AccLoad, PrivS, sp.ctx()));
+      foreach (others[k]) lookup(filler, PortData1, make_req(sp.page_va[others[k]], AccLoad, PrivS, sp.ctx()));
+      wait_idle("slice fill");
+      read_counter(slice, 6, hits_before);
+
+      // Move the victim and invalidate it from tile 0
+      ptb.who = "store";
+      mem.store(sp.leaf_of(victim), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
+      last_count = inv_seen_count[slice][int'(InvBroadcast)];
+      cmd_q[0].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[victim], 1'b0, '0, '0));
+      wait_broadcast(slice, last_count, 2000, seen);
+      if (!seen) begin
+        fail($sformatf("no broadcast reached tile %0d within 2000 cycles", slice));
+        continue;
+      end
+
+      // Arm the error as the cleaning starts, with L2 hits right behind it
+      if (round == 0) begin
+        for (int t = 0; t < NumTiles; t++) begin
+          lookup(t, PortData0, make_req(sp.addr_in(victim), AccLoad, PrivS, sp.ctx()));
+          lookup(t, PortData1, make_req(sp.addr_in(victim), AccLoad, PrivS, sp.ctx()), 1);
+        end
+      end else begin
+        log_done = 1'b1;
+        clear_logs();
+        foreach (others[k]) lookup(prober, 1 + k % 2, make_req(sp.addr_in(others[k]), AccLoad, PrivS, sp.ctx()));
+      end
+      write_reg(slice, 12'h088, 32'h10);
+      armed_cycle = cycle;
+      note($sformatf("broadcast of epoch %h reached tile %0d at cycle %0d, L2 double-bit error armed at cycle %0d",
+                     inv_seen_epoch[slice][int'(InvBroadcast)], slice, inv_seen_cycle[slice][int'(InvBroadcast)],
+                     armed_cycle));
+      wait_idle("lookups across the cleaning");
+      if (log_done) begin
+        for (int p = PortData0; p <= PortData1; p++) begin
+          for (int i = 0; i < done_log[prober][p].size(); i++) begin
+            note($sformatf("tile %0d port %s: va %h answered %s after %0d cycles", prober, port_name(p),
+                           done_log[prober][p][i].req.vaddr, rsp_text(done_log[prober][p][i].rsp),
+                           done_log[prober][p][i].answered - done_log[prober][p][i].accepted));
+          end
+        end
+        clear_logs();
+        log_done = 1'b0;
+      end
+
+      // Evict the slice's pages from every L1D, then read every page this test cached in the slice
+      // from every tile, so that the flipped word is read from the slice
+      for (int t = 0; t < NumTiles; t++) begin
+        foreach (thrash[k]) lookup(t, 1 + k % 2, make_req(sp.page_va[thrash[k]], AccLoad, PrivS, sp.ctx()));
+      end
+      wait_idle("L1 eviction");
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int k = 0; k <= round * 12 + 8; k++) begin
+          lookup(t, 1 + k % 2, make_req(sp.addr_in(homed[k]), AccLoad, PrivS, sp.ctx()));
+        end
+      end
+      wait_idle("sweep of the slice");
+      read_counter(slice, 6, hits_after);
+      begin
+        longint unsigned misses;
+        longint unsigned walks;
+        read_counter(slice, 7, misses);
+        read_counter(slice, 8, walks);
+        note($sformatf("slice %0d counters since reset: L2_MISS %0d, WALK %0d", slice, misses, walks));
+      end
+      read_reg(slice, 12'h088, armed_left);
+      read_reg(slice, 12'h100 + 8 * 4, status);
+      note($sformatf("slice %0d: L2_HIT %0d before the invalidate, %0d after the sweep", slice, hits_before,
+                     hits_after));
+      note($sformatf("slice %0d: %0d L2 hits, RAS_INJECT %h, L2_DOUBLE record %h", slice, hits_after - hits_before,
+                     armed_left, status));
+      if (armed_left[4]) begin
+        fail($sformatf("slice %0d: the L2 double-bit injection is still armed after %0d slice hits", slice,
+                       hits_after - hits_before));
+      end else begin
+        pass_check();
+      end
+
+      // A flip on a page that stays cached must be found by the sweep
+      if (round == 1) begin
+        if (!status[0]) fail($sformatf("slice %0d: the double-bit error on a cached page was never recorded", slice));
+        else pass_check();
+      end
+      clear_records();
+    end
+  endtask
+
+  // Misaligned superpages and bad NAPOT encodings
+
+  // Region of one test mapping, aligned for its level or not
+  function automatic logic [63:0] corner_region(int level, bit aligned);
+    case (level)
+      3: return aligned ? 64'h180_0000_0000 : 64'h100_0000_0000;
+      2: return aligned ? 64'h1_c000_0000 : 64'h1_0000_0000;
+      default: return aligned ? 64'h1_4040_0000 : 64'h1_4020_0000;
+    endcase
+  endfunction
+
+  function automatic wren_size_e size_of_level(int level);
+    case (level)
+      3: return Size512G;
+      2: return Size1G;
+      1: return Size2M;
+      default: return Size4K;
+    endcase
+  endfunction
+
+  // A frame number with one bit set that the level requires clear
+  function automatic longint unsigned misaligned_ppn(int level);
+    longint unsigned ppn = data_ppn(size_of_level(level));
+    return (level == 1) ? (ppn | 64'h1) : (ppn | (64'h1 << (9 * level - 1)));
+  endfunction
+
+  // A guest frame number inside the guest width with one bit set that the level requires clear
+  function automatic longint unsigned misaligned_guest_ppn(int level);
+    longint unsigned ppn = 64'h2 << (9 * level);
+    return (level == 1) ? (ppn | 64'h1) : (ppn | (64'h1 << (9 * level - 1)));
+  endfunction
+
+  task automatic lookups_at(logic [63:0] va, bit virt, wren_ctx_t ctx);
+    for (int t = 0; t < NumTiles; t++) begin
+      wren_lookup_req_t req = make_req(va + 64'h28, AccLoad, PrivS, ctx);
+      req.virt = virt;
+      lookup(t, PortData0, req);
+      req.access = AccStore;
+      lookup(t, PortData1, req);
+      req.access = AccExec;
+      lookup(t, PortInst, req);
+    end
+  endtask
+
+  task automatic test_corner_misaligned();
+    tb_scheme_e schemes [2] = '{TbSv39, TbSv48};
+    tb_scheme_e g_schemes [2] = '{TbSv39x4, TbSv48x4};
+    logic [63:0] flags = PteR | PteW | PteX | PteA | PteD;
+    logic [63:0] g_flags = PteR | PteW | PteX | PteU | PteA | PteD;
+    log_done = 1'b1;
+    wait_drain();
+    foreach (schemes[s]) begin
+      tb_scheme_e scheme = schemes[s];
+      tb_scheme_e g_scheme = g_schemes[s];
+      int levels = levels_of(scheme);
+      string name = (s == 0) ? "Sv39" : "Sv48";
+      wren_tb_space sp = new(scheme, 16'(16'h1d1 + s));
+      longint unsigned g_root = ptb.new_root(g_scheme);
+      longint unsigned vs_root;
+      wren_ctx_t ctx;
+      logic [63:0] gva = 64'h2000_0000;
+      ptb.set_guest(g_scheme, g_root);
+      vs_root = ptb.new_guest_root();
+      ctx = nested_ctx(scheme, g_scheme, vs_root, g_root, 14'(14'h7 + s));
+      ctx.vsatp_asid = 16'(16'h1e1 + s);
+
+      // Single stage
+      for (int level = 1; level < levels; level++) begin
+        void'(sp.add(corner_region(level, 1'b0), misaligned_ppn(level), size_of_level(level), flags, 2'd0));
+      end
+      void'(sp.add(64'h1_8000_0000, 64'h123450, Size4K, flags | PteN, 2'd0));
+      void'(sp.add(64'h1_8000_1000, 64'h123454, Size4K, flags | PteN, 2'd0));
+      void'(sp.add(64'h1_8000_2000, 64'h12345f, Size4K, flags | PteN, 2'd0));
+      void'(sp.add(64'h1_8020_0000, data_ppn(Size2M) | 64'h8, Size2M, flags | PteN, 2'd0));
+      note($sformatf("%s single stage: misaligned superpages at levels 1 to %0d and bad NAPOT entries", name,
+                     levels - 1));
+      for (int level = 1; level < levels; level++) lookups_at(corner_region(level, 1'b0), 1'b0, sp.ctx());
+      for (int i = 0; i < 4; i++) lookups_at(sp.page_va[levels - 1 + i], 1'b0, sp.ctx());
+      wait_idle("misaligned single-stage lookups");
+      expect_logged($sformatf("%s misaligned or bad NAPOT", name), FaultPage, "page fault by the translation rules");
+
+      for (int level = 1; level < levels; level++) begin
+        void'(sp.add(corner_region(level, 1'b1), data_ppn(size_of_level(level)), size_of_level(level), flags, 2'd0));
+        lookups_at(corner_region(level, 1'b1), 1'b0, sp.ctx());
+      end
+      wait_idle("aligned single-stage lookups");
+      expect_logged($sformatf("%s aligned superpages", name), FaultNone, "aligned superpages translate");
+
+      // VS stage, guest tables and guest pages mapped 4 KiB by the G stage
+      for (int level = 1; level < levels; level++) begin
+        ptb.map(scheme, vs_root, 1'b1, corner_region(level, 1'b0), misaligned_guest_ppn(level), size_of_level(level),
+                flags, 2'd0);
+      end
+      ptb.map(scheme, vs_root, 1'b1, 64'h1_8000_0000, 64'h50, Size4K, flags | PteN, 2'd0);
+      note($sformatf("%s VS stage: misaligned superpages and a bad NAPOT entry", name));
+      for (int level = 1; level < levels; level++) lookups_at(corner_region(level, 1'b0), 1'b1, ctx);
+      lookups_at(64'h1_8000_0000, 1'b1, ctx);
+      wait_idle("misaligned VS-stage lookups");
+      expect_logged($sformatf("%s VS stage misaligned or bad NAPOT", name), FaultPage,
+                    "page fault at the VS stage by the translation rules");
+
+      // G stage under VS-stage 4 KiB pages
+      for (int level = 1; level < levels; level++) begin
+        logic [63:0] gpa = corner_region(level, 1'b0);
+        ptb.map(scheme, vs_root, 1'b1, gva, gpa >> 12, Size4K, flags, 2'd0);
+        ptb.map(g_scheme, g_root, 1'b0, gpa, misaligned_ppn(level), size_of_level(level), g_flags, 2'd0);
+        lookups_at(gva, 1'b1, ctx);
+        gva += 64'h1000;
+      end
+      ptb.map(scheme, vs_root, 1'b1, gva, 64'h1_8000_0000 >> 12, Size4K, flags, 2'd0);
+      ptb.map(g_scheme, g_root, 1'b0, 64'h1_8000_0000, 64'h123454, Size4K, g_flags | PteN, 2'd0);
+      note($sformatf("%s G stage: misaligned superpages and a bad NAPOT entry", name));
+      lookups_at(gva, 1'b1, ctx);
+      gva += 64'h1000;
+      wait_idle("misaligned G-stage lookups");
+      expect_logged($sformatf("%s G stage misaligned or bad NAPOT", name), FaultGuest,
+                    "guest page fault in a G-stage table");
+
+      for (int level = 1; level < levels; level++) begin
+        logic [63:0] gpa = corner_region(level, 1'b1);
+        ptb.map(scheme, vs_root, 1'b1, gva, gpa >> 12, Size4K, flags, 2'd0);
+        ptb.map(g_scheme, g_root, 1'b0, gpa, data_ppn(size_of_level(level)), size_of_level(level), g_flags, 2'd0);
+        lookups_at(gva, 1'b1, ctx);
+        gva += 64'h1000;
+      end
+      wait_idle("aligned G-stage lookups");
+      expect_logged($sformatf("%s G stage aligned superpages", name), FaultNone, "aligned superpages translate");
+    end
+    log_done = 1'b0;
+  endtask
+
+  // Lost invalidation flit on a full ring
+
+  task automatic test_corner_inv_drop();
+    wren_tb_space load = new(TbSv39, 16'h1e1);
+    wren_tb_space sp = new(TbSv39, 16'h1e2);
+    int unsigned pages = 512 * NumTiles;
+    int origin = NumTiles - 1;
+    wren_inv_msg_e kinds [4] = '{InvRequest, InvBroadcast, InvAck, InvDone};
+    string kind_names [4] = '{"request", "broadcast", "acknowledgement", "done"};
+    longint unsigned bound = longint'(Cfg.sdn_timeout) * (Cfg.sdn_retries + 1) + 2000;
+    for (int i = 0; i < pages; i++) begin
+      void'(load.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteX | PteA | PteD,
+                     2'd0));
+    end
+    for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
+    wait_drain();
+    note($sformatf("filling every L2 slice with %0d pages", pages));
+    for (int i = 0; i < pages; i++) begin
+      lookup(i % NumTiles, PortData0 + i / NumTiles % 2, make_req(load.page_va[i], AccLoad, PrivS, load.ctx()));
+    end
+    wait_idle("slice fill");
+
+    foreach (kinds[k]) begin
+      longint unsigned retransmits_before = 0;
+      longint unsigned retransmits_after = 0;
+      longint unsigned busy_start [MaxTiles][3];
+      longint unsigned start;
+      longint unsigned waited;
+      bit parity_seen = 1'b0;
+      for (int t = 0; t < NumTiles; t++) begin
+        longint unsigned value;
+        read_counter(t, 16, value);
+        retransmits_before += value;
+      end
+
+      // Fill the request and response classes with remote L2 hits from every port, with a few fences
+      note($sformatf("round %0d: losing an invalidation %s of a command from tile %0d on a full ring", k,
+                     kind_names[k], origin));
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          for (int n = 0; n < 3000; n++) begin
+            int index = $urandom % pages;
+            while (home_of(load.page_va[index], '0) == t) index = $urandom % pages;
+            lookup(t, p, make_req(load.addr_in(index), (p == PortInst) ? AccExec : AccLoad, PrivS, load.ctx()));
+          end
+        end
+        if (t != origin) begin
+          for (int n = 0; n < 4; n++) begin
+            fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
+          end
+        end
+      end
+      step(400);
+      for (int t = 0; t < NumTiles; t++) for (int c = 0; c < 3; c++) busy_start[t][c] = link_busy[t][c];
+      start = cycle;
+      step(300);
+      for (int t = 0; t < NumTiles; t++) begin
+        note($sformatf("link into tile %0d: request %.0f%%, response %.0f%%, invalidation %.0f%% of %0d cycles busy", t,
+                       100.0 * real'(link_busy[t][0] - busy_start[t][0]) / real'(cycle - start),
+                       100.0 * real'(link_busy[t][1] - busy_start[t][1]) / real'(cycle - start),
+                       100.0 * real'(link_busy[t][2] - busy_start[t][2]) / real'(cycle - start), cycle - start));
+      end
+
+      // Move a page and invalidate it globally with one flit of the chosen type lost
+      ptb.who = "store";
+      mem.store(sp.leaf_of(k), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
+      inv_drop_msg = kinds[k];
+      inv_drop_origin = origin;
+      inv_drop_cycle = 0;
+      inv_drop_ack_known = 1'b0;
+      inv_drop_armed = 1'b1;
+      cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[k], 1'b0, '0, '0));
+      waited = 0;
+      while ((cmd_q[origin].size() > 0 || cmd_busy[origin]) && waited < bound) begin
+        step(1);
+        waited++;
+      end
+      inv_drop_armed = 1'b0;
+      if (inv_drop_cycle == 0) begin
+        fail($sformatf("no invalidation %s crossed a link while the loss was armed", kind_names[k]));
+      end else begin
+        note($sformatf("invalidation %s of epoch %h lost on the link into tile %0d at cycle %0d", kind_names[k],
+                       inv_drop_epoch, inv_drop_tile, inv_drop_cycle));
+      end
+      if (cmd_q[origin].size() > 0 || cmd_busy[origin]) begin
+        fail($sformatf("command from tile %0d not complete %0d cycles after the lost %s", origin, bound,
+                       kind_names[k]));
+      end else begin
+        pass_check();
+        note($sformatf("command completed in %0d cycles", cmd_done_cycle[origin] - cmd_issue_cycle[origin]));
+      end
+      drop_queued();
+      wait_idle("traffic after the lost flit");
+
+      // The receiver records the parity error and some tile retransmits
+      if (inv_drop_cycle != 0) begin
+        logic [31:0] status;
+        read_reg(inv_drop_tile, 12'h100 + 8 * 8, status);
+        parity_seen = status[0];
+        if (!parity_seen) fail($sformatf("tile %0d dropped an invalidation flit without a RING_INV record", inv_drop_tile));
+        else pass_check();
+      end
+      for (int t = 0; t < NumTiles; t++) begin
+        longint unsigned value;
+        read_counter(t, 16, value);
+        retransmits_after += value;
+      end
+      if (retransmits_after == retransmits_before) begin
+        fail($sformatf("the lost invalidation %s was recovered without any retransmission counted", kind_names[k]));
+      end else begin
+        pass_check();
+        note($sformatf("%0d retransmissions counted", retransmits_after - retransmits_before));
+      end
+
+      // Every tile sees the moved page
+      for (int t = 0; t < NumTiles; t++) begin
+        lookup(t, PortData0, make_req(sp.addr_in(k), AccLoad, PrivS, sp.ctx()));
+        lookup(t, PortData1, make_req(sp.addr_in(k), AccStore, PrivS, sp.ctx()));
+      end
+      wait_idle("lookups of the moved page");
+      clear_records();
+    end
+  endtask
