@@ -64,6 +64,51 @@ test a modified copy.
      - the cluster testbench on two and eight tiles, checked by the
        transaction-level reference model
 
+Cluster targets and corner cases
+--------------------------------
+
+These cluster tests run on either ring size, taking the tile count from the
+testbench's ``NumTiles``. Each measured target prints a ``TARGET`` line with
+its requirement, the measured value and PASS or FAIL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it does
+   * - ``latency_hops``
+     - measures an L1 miss that hits the home slice at every distance, from
+       every tile, against 8 cycles locally and 8 plus 2 per link crossed
+   * - ``walk_rate_slices``
+     - measures the walk rate of each slice with 40-cycle memory, warm walk
+       caches and random loads over 64 MiB
+   * - ``shootdown_load``
+     - times a global single-page invalidate idle and under load, and prints
+       the lookups offered and accepted a cycle and each tile's walker
+       occupancy from ``WALK_CYCLES``
+   * - ``corner_nested_hold``
+     - holds a nested walk's G-stage leaf read until the invalidate's
+       broadcast reaches the walker's tile, with the page moved before the
+       invalidate, and checks the lookup and every later lookup for the new
+       page
+   * - ``corner_ad_ppn``
+     - lets another agent move a page between the exclusive read and write of
+       an A/D update, and checks that the retry walks the new entry
+   * - ``corner_l2_double``
+     - arms an L2 double-bit error as the slice's cleaning starts, with hits
+       on the invalidated page and on other pages of the slice
+   * - ``corner_misaligned``
+     - misaligned superpages at every level of Sv39 and Sv48 at the single,
+       VS and G stages, bad NAPOT encodings, and aligned controls
+   * - ``corner_inv_drop``
+     - drops one invalidation request, broadcast, acknowledgement and done by
+       flipping its parity on a link while lookups and fences load the ring,
+       and checks the retransmission, the records and the moved page
+
+The testbench can hold one AXI read by address until the test releases it, and
+can flip the parity of one invalidation flit on the link into a tile. It counts
+the flits of each class that arrive at every tile's ring input.
+
 A cluster test that fails on the design as it stands is listed, with its
 reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,
 but does not fail ``make test``. The README's known-issues list names the
