@@ -1377,7 +1377,8 @@ module wren_tb_tests
     expect_set("guest table outside the G stage", req, cycle, want);
   endtask
 
-  `include "dv/tb/wren_tb_xcheck.svh"
+  `include "wren_tb_xcheck.svh"
+  `include "wren_tb_corner.svh"
 
   // Select and run the test
 
@@ -1408,39 +1409,49 @@ module wren_tb_tests
     $display("TEST %s tiles %0d seed %0d: starting", test_name, NumTiles, seed);
 
     reset_all();
+    // Run each test in a process of its own, so the simulator compiles
+    // each one as a separate function rather than one very large one
     case (test_name)
-      "sv39_basic": test_basic(TbSv39);
-      "sv48_basic": test_basic(TbSv48);
-      "page_sizes": test_page_sizes();
-      "faults": test_faults();
-      "ad_update": test_ad_update();
-      "ad_exclusive": test_ad_exclusive();
-      "bus_errors": test_bus_errors();
-      "random_sv39": test_random(TbSv39, 150, 1'b0);
-      "random_sv48": test_random(TbSv48, 150, 1'b0);
-      "backpressure": test_random(TbSv39, 100, 1'b1);
-      "fences": test_fences();
-      "tile_reset": test_tile_reset(1 % NumTiles);
-      "sequencer_reset": test_tile_reset(0);
-      "reset_first_cycle": test_reset_first_cycle();
-      "latency": test_latency();
-      "walk_rate": test_walk_rate();
-      "shootdown_time": test_shootdown_time();
-      "nested_sv39x4": test_nested(TbSv39, TbSv39x4);
-      "nested_sv48x4": test_nested(TbSv48, TbSv48x4);
-      "registers": test_registers();
-      "inject": test_inject();
-      "dr_clean_race": test_dr_clean_race(1'b0);
-      "dr_walk_race": test_dr_clean_race(1'b1);
-      "dr_store_dirty": test_dr_store_dirty();
-      "dr_crossing": test_dr_crossing();
-      "dr_mtq_full": test_dr_mtq_full();
-      "dr_fence_after_reset": test_dr_fence_after_reset();
-      "dr_epoch_reset": test_dr_epoch_reset();
-      "dr_credit_reset": test_dr_credit_reset();
-      "dr_stale_read": test_dr_stale_read();
-      "model_selftest": test_model_selftest();
-      "xcheck": test_xcheck();
+      "sv39_basic": fork test_basic(TbSv39); join
+      "sv48_basic": fork test_basic(TbSv48); join
+      "page_sizes": fork test_page_sizes(); join
+      "faults": fork test_faults(); join
+      "ad_update": fork test_ad_update(); join
+      "ad_exclusive": fork test_ad_exclusive(); join
+      "bus_errors": fork test_bus_errors(); join
+      "random_sv39": fork test_random(TbSv39, 150, 1'b0); join
+      "random_sv48": fork test_random(TbSv48, 150, 1'b0); join
+      "backpressure": fork test_random(TbSv39, 100, 1'b1); join
+      "fences": fork test_fences(); join
+      "tile_reset": fork test_tile_reset(1 % NumTiles); join
+      "sequencer_reset": fork test_tile_reset(0); join
+      "reset_first_cycle": fork test_reset_first_cycle(); join
+      "latency": fork test_latency(); join
+      "walk_rate": fork test_walk_rate(); join
+      "shootdown_time": fork test_shootdown_time(); join
+      "nested_sv39x4": fork test_nested(TbSv39, TbSv39x4); join
+      "nested_sv48x4": fork test_nested(TbSv48, TbSv48x4); join
+      "registers": fork test_registers(); join
+      "inject": fork test_inject(); join
+      "dr_clean_race": fork test_dr_clean_race(1'b0); join
+      "dr_walk_race": fork test_dr_clean_race(1'b1); join
+      "dr_store_dirty": fork test_dr_store_dirty(); join
+      "dr_crossing": fork test_dr_crossing(); join
+      "dr_mtq_full": fork test_dr_mtq_full(); join
+      "dr_fence_after_reset": fork test_dr_fence_after_reset(); join
+      "dr_epoch_reset": fork test_dr_epoch_reset(); join
+      "dr_credit_reset": fork test_dr_credit_reset(); join
+      "dr_stale_read": fork test_dr_stale_read(); join
+      "model_selftest": fork test_model_selftest(); join
+      "xcheck": fork test_xcheck(); join
+      "latency_hops": fork test_latency_hops(); join
+      "walk_rate_slices": fork test_walk_rate_slices(); join
+      "shootdown_load": fork test_shootdown_load(); join
+      "corner_nested_hold": fork test_corner_nested_hold(); join
+      "corner_ad_ppn": fork test_corner_ad_ppn(); join
+      "corner_l2_double": fork test_corner_l2_double(); join
+      "corner_misaligned": fork test_corner_misaligned(); join
+      "corner_inv_drop": fork test_corner_inv_drop(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
