@@ -11,10 +11,12 @@ const
   EPOCH_MOD: 32;
   EPOCH_HALF: 16;
   EPOCH_START: 29;
+  EPOCH_JUMP: 8;
   NUM_MOD: 16;
   CHAN_CAP: 3;
   LCHAN_CAP: 2;
   SEQ_RETRIES: 1;
+  SLOT_RETRIES: 1;
   QUERY_RETRIES: 1;
   RESTART_LIMIT: 1;
   LOSS_BUDGET: 1;
@@ -39,6 +41,8 @@ const
   RULE_QUERY_RECEIVED: true;
   RULE_ALWAYS_ACCEPT: true;
   RULE_CATCH_UP: true;
+  RULE_RECOVERY_JUMP: true;
+  RULE_SLOT_GIVES_UP: true;
 
 type
   Tile: 0..NUM_TILES-1;
@@ -98,6 +102,7 @@ type
     num: ReqNum;
     sync: boolean;
     ver: Ver;
+    repeats: 0..SLOT_RETRIES;
   end;
 
   MtqEntry: record
@@ -502,6 +507,7 @@ begin
       tl.slot[s].st := SlotIdle;
       tl.slot[s].num := 0;
       tl.slot[s].sync := false;
+      tl.slot[s].repeats := 0;
     endfor;
     tl.l2_valid := false;
     for r: Tile do
@@ -605,7 +611,9 @@ end;
 procedure FinishQuery();
 begin
   -- Without any valid reply the flush starts from an arbitrary epoch
-  if seq.q_valid then
+  if seq.q_valid & RULE_RECOVERY_JUMP then
+    seq.epoch := (seq.q_max + 1 + EPOCH_JUMP) % EPOCH_MOD;
+  elsif seq.q_valid then
     seq.epoch := Next(seq.q_max);
   else
     seq.epoch := EPOCH_START;
@@ -676,6 +684,7 @@ ruleset t: Tile; s: Slot do
       sl.sync := false;
       sl.ver := mem_ver;
       sl.num := (sl.num + 1) % NUM_MOD;
+      sl.repeats := 0;
       tiles[t].oreq[s] := MkReq(s, sl.num, false, sl.ver);
       tiles[t].oreq_v[s] := true;
     end;
@@ -692,7 +701,17 @@ ruleset t: Tile; s: Slot do
     alias sl: tiles[t].slot[s] do
       if sl.sync & RULE_SYNC_NEW_NUMBER then
         SendSync(t);
+      elsif !sl.sync & RULE_SLOT_GIVES_UP & sl.repeats = SLOT_RETRIES then
+        -- The slot completes with failed status and a fatal record naming tile 0
+        sl.st := SlotIdle;
+        sl.repeats := 0;
+        undefine sl.ver;
+        tiles[t].oreq_v[s] := false;
+        undefine tiles[t].oreq[s];
       else
+        if !sl.sync then
+          sl.repeats := sl.repeats + 1;
+        endif;
         tiles[t].oreq[s] := MkReq(s, sl.num, sl.sync, sl.sync ? 0 : sl.ver);
         tiles[t].oreq_v[s] := true;
       endif;
@@ -830,6 +849,7 @@ ruleset t: Tile do
         else
           assert m.ver = sl.ver "done completed a request that it was not sent for";
           sl.st := SlotIdle;
+          sl.repeats := 0;
           if !m.failed & m.ver > required then
             required := m.ver;
           endif;
