@@ -260,8 +260,9 @@ own tile and every L2 slice, walk cache and walk of the cluster. Its response
 means that no lookup accepted on this tile after the response is taken
 returns a translation that the fence invalidated, and no L2 slice or walker of
 the cluster will return one to any tile. ``StatusFailed`` means that a tile
-did not acknowledge within the retry limit. The invalidation was still
-applied on every tile that did.
+did not acknowledge within the retry limit, or that the sequencer on tile 0
+could not be reached within the retry limit. The invalidation was still
+applied on every tile that acknowledged.
 
 Command port
 ------------
@@ -270,7 +271,9 @@ The command port (``cmd_*``, same signals and types as the fence port) takes
 a global invalidate with the operands of a fence. A global invalidate also
 invalidates the L1s of every tile and is sent out of the cluster port. Its
 response comes once every tile has acknowledged and the fabric's
-acknowledgement has arrived on ``cluster_out_ack_i``. The command port and the
+acknowledgement has arrived on ``cluster_out_ack_i``, with ``StatusFailed``
+when either the shootdown in this cluster failed or the fabric reported a
+failure with ``cluster_out_ack_failed_i``. The command port and the
 fence port share the tile's originator slot, so one of them is in progress at
 a time, and a new command is also held until the fabric has acknowledged the
 previous one.
@@ -293,6 +296,11 @@ Cluster port
      - in
      - ``logic``
      - one-cycle pulse, the fabric has applied the last outbound invalidate
+   * - ``cluster_out_ack_failed_i``
+     - in
+     - ``logic``
+     - valid with ``cluster_out_ack_i``, the fabric reports that the
+       outbound invalidate failed
    * - ``cluster_in_valid_i``, ``cluster_in_ready_o``, ``cluster_in_i``
      - in, out, in
      - ``wren_fence_req_t``
@@ -301,10 +309,19 @@ Cluster port
      - out
      - ``logic``
      - one-cycle pulse, the inbound invalidate has completed in this cluster
+   * - ``cluster_in_ack_failed_o``
+     - out
+     - ``logic``
+     - valid with ``cluster_in_ack_o``, the shootdown of the inbound
+       invalidate in this cluster failed
 
 One outbound invalidate is outstanding per tile. One inbound invalidate is
 taken at a time, and ``cluster_in_ready_o`` stays low until its
-acknowledgement has been sent. Accepting and completing an inbound
+acknowledgement has been sent. The acknowledgement is sent whatever the
+status of the shootdown in this cluster, and ``cluster_in_ack_failed_o``
+reports a failure with the same status rule as a fence response. A failed
+acknowledgement from the fabric (``cluster_out_ack_failed_i``) completes the
+command with ``StatusFailed``. Accepting and completing an inbound
 invalidate never waits on an outbound acknowledgement, so two clusters whose
 global invalidates cross do not wait on each other. An ack that arrives with
 no outbound invalidate outstanding is ignored and recorded as an unexpected
@@ -428,9 +445,14 @@ processed. The sequencer repeats a broadcast to the tiles that have not
 acknowledged within the shootdown timeout, and after the retry limit it
 completes the request with ``StatusFailed`` and records a fatal error naming
 the missing tiles, then sends one catch-up broadcast (``sync`` set, no
-operands) so that the missing tiles resynchronize. After its own reset the
-sequencer sends an epoch query, and then a recovery flush (``sync`` and
-``op.full`` set) with the epoch after the newest one reported. The detailed
+operands) so that the missing tiles resynchronize. The timeout counts from
+the cycle in which a broadcast is accepted onto the ring. An originating tile
+repeats its request when the sequencer does not answer, and after the retry
+limit completes it with ``StatusFailed`` and records a fatal error naming
+tile 0. After its own reset the sequencer sends an epoch query, and then a
+recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the
+newest one reported, so that it is newer than any epoch that a tile which
+did not answer, or tile 0 before its reset, may have used. The detailed
 protocol rules are in the protocol model document.
 
 AXI4 master

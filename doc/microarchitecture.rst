@@ -636,8 +636,9 @@ Shootdown engine (wren_sdn)
      - ``wren_fence_req_t``, ``wren_fence_rsp_t``
      - core command port (global invalidate)
    * - ``cluster_out_valid_o``, ``cluster_out_ready_i``, ``cluster_out_o``,
-       ``cluster_out_ack_i``, ``cluster_in_valid_i``, ``cluster_in_ready_o``,
-       ``cluster_in_i``, ``cluster_in_ack_o``
+       ``cluster_out_ack_i``, ``cluster_out_ack_failed_i``,
+       ``cluster_in_valid_i``, ``cluster_in_ready_o``, ``cluster_in_i``,
+       ``cluster_in_ack_o``, ``cluster_in_ack_failed_o``
      -
      - ``wren_fence_req_t``
      - cluster port
@@ -664,10 +665,12 @@ Shootdown engine (wren_sdn)
      -
      - ``wren_inv_op_t``
      - walk cache cleaning
-   * - ``mark_valid_o``, ``mark_o``, ``mark_done_i``, ``walk_hold_i``
+   * - ``mark_valid_o``, ``mark_o``, ``mark_epoch_o``, ``mark_done_i``,
+       ``walk_hold_i``
      -
      - ``wren_inv_op_t``
-     - no-fill marking of walks and queued fills, and the starvation hold
+     - no-fill marking of walks and queued fills with the epoch of the
+       marking broadcast, and the starvation hold
    * - ``ctrl_i``, ``tile_id_i``
      - in
      -
@@ -684,6 +687,18 @@ later. Cleaning at a tile runs in this order: the L1 cleaning window opens, the 
 and queued fills are marked and ``mark_done_i`` is awaited, then the slice
 command and the PWC invalidation are issued, and when both are done the tile
 epoch advances, the window closes and the acknowledgement is sent.
+``mark_epoch_o`` is valid with ``mark_valid_o`` and gives the epoch that the
+tile adopts at the end of this cleaning, which a marked walk waits for before
+it restarts.
+
+The sequencer's timer is held at zero while one of its flits waits in its
+output register or in the tile's ring output register, so it counts from
+the cycle the last broadcast or repeat went onto the ring. Each slot counts
+the repeats of its request, and after ``sdn_retries`` repeats and a further
+``sdn_retries + 2`` timeout periods it gives up: the fence or command
+completes with ``StatusFailed``, an inbound invalidate is acknowledged with
+``cluster_in_ack_failed_o`` high, and ``err_fatal_o`` names tile 0 in bit 0
+of its information.
 
 Errors and registers (wren_ras, wren_csr)
 -----------------------------------------

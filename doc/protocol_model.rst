@@ -132,11 +132,17 @@ What the models leave out
 * The ``loss`` run loses at most one invalidation message, and the
   ``silent`` runs at most two, which is what it takes for a tile to miss a
   broadcast and its repeat. The other runs lose none. At most one timeout
-  fires early in the ``early`` and ``sync`` runs, and the sequencer gives up
-  after one repeat. The ``sync`` run has two resets of tile 1 and no
+  fires early in the ``early`` and ``sync`` runs. The sequencer and each
+  originator slot give up after one repeat. The ``sync`` run has two resets of tile 1 and no
   lookups, and every other run has at most one reset.
 * The cluster port and the fabric are not modelled. The inbound slot is
   modelled as a second originator on tile 1.
+* Timers are not counted. A timeout is a rule, so starting the sequencer's
+  timer when its flit leaves changes nothing in the model.
+* The recovery flush jumps 8 of the model's 32 epochs past the highest
+  reply, against 256 of 65,536 in the hardware, and every run has at most
+  one sequencer reset, so the model does not check the jump against several
+  resets in a row.
 * Liveness is checked in the rumur sense: from every reachable state a
   completion state is reachable. Fairness, and so a bound on the number of
   retries that a miss may see, is not checked. The ``early``, ``seqreset``
@@ -164,33 +170,33 @@ the row says otherwise.
    * - ``loss``
      - message
      - none (the file's defaults: one loss, fences from both tiles)
-     - 388,040
-     - 28 s
+     - 399,295
+     - 32 s
    * - ``home``
      - message
      - ``LOOKUPS_TILE1=true``, no loss, no liveness
      - 750,371
-     - 19 s
+     - 23 s
    * - ``early``
      - message
      - no loss, one early timeout, no liveness
-     - 983,773
-     - 39 s
+     - 1,025,327
+     - 35 s
    * - ``reset``
      - message
      - no loss, one reset of tile 1
      - 843,824
-     - 118 s
+     - 79 s
    * - ``seqreset``
      - message
      - no loss, one reset of the sequencer, no liveness
-     - 3,339,572
-     - 63 s
+     - 3,769,817
+     - 54 s
    * - ``sync``
      - message
      - no lookups, no loss, one early timeout, two resets of tile 1, two fences from tile 1 only, no liveness
-     - 833,318
-     - 12 s
+     - 836,943
+     - 17 s
    * - ``silent``
      - message
      - two losses, one fence from tile 0
@@ -199,13 +205,13 @@ the row says otherwise.
    * - ``silent2``
      - message
      - two losses, no liveness
-     - 2,697,424
+     - 2,629,663
      - 61 s
    * - ``inbound``
      - message
      - no loss, an inbound invalidate on tile 1
      - 1,228,741
-     - 51 s
+     - 77 s
    * - ``hold``
      - message
      - no loss, two fences from tile 0
@@ -215,10 +221,10 @@ the row says otherwise.
      - slice
      - none (two fences)
      - 357,283
-     - 11 s
+     - 15 s
 
 Every run ended with no error found. The times are from one ``make model`` on
-a shared eight-core machine, which took 20 minutes in all, most of it in
+a shared eight-core machine, which took 24 minutes in all, most of it in
 compiling the generated verifiers.
 
 Counterexamples
@@ -294,6 +300,36 @@ testbench's ring model.
        marks the walk once more. This is within the rules, and the case
        checks that nothing hangs.
      - The hold bounds restarts between sequencer resets (rule 10)
+   * - ``own_epoch_lost_in_reset.case``
+     - cluster test ``sequencer_reset``, seed 6
+     - Tile 0 cleaned its own copy of a broadcast and issued a miss with its
+       epoch while the ring copy waited in its output. Both were lost in its
+       reset, the recovery flush reused that epoch, and the late response to
+       the old miss matched a new miss of the same entry and generation,
+       which installed a translation of another address space.
+     - The recovery flush jumps past every epoch in use (rule 14)
+   * - ``silent_tile_in_recovery.case``
+     - rule 14 as first built
+     - A tile that did not answer the query held the epochs of two failed
+       broadcasts, and the recovery flush with the next epoch after the
+       highest reply moved its epoch back.
+     - The recovery flush jumps past every epoch in use (rule 14)
+   * - ``slot_gives_up.case``
+     - rule 11 as first built
+     - A slot repeated its request until a done arrived, so a fence, command
+       or inbound invalidate hung while tile 0 could not be reached.
+     - A slot gives up after the retry limit (rule 11)
+   * - ``fabric_reports_failure.case``
+     - rule 15 as first built
+     - An inbound invalidate was acknowledged to the fabric with no status
+       when its shootdown failed, and a command ignored a failure in the
+       fabric.
+     - Failed status on the cluster port (rule 15)
+   * - ``stalled_ring_repeat.case``
+     - rule 4 as first built
+     - The sequencer's timer started when a broadcast was loaded, so a stalled
+       ring output caused repeats and a failure before any tile could answer.
+     - The timer starts when the flit leaves (rule 4)
 
 The first two findings of the design review (a read during cleaning stamped
 with the new epoch, and a queued fill written after the probe) are
@@ -368,9 +404,13 @@ fields that a message does not use are zero.
    with the previous epoch plus one.
 
 4. **Acknowledgements and repeats.** The sequencer counts an acknowledgement
-   only when its epoch is the epoch of the broadcast in progress. When
-   ``sdn_timeout`` cycles pass without every acknowledgement, it repeats the
-   broadcast to each missing tile, one flit a cycle, and restarts the timer.
+   only when its epoch is the epoch of the broadcast in progress. Its timer
+   stays at zero while a flit of the sequencer waits in its own output
+   register or in the tile's ring output register, and counts from the cycle
+   in which the last one is accepted onto the ring, so a stalled ring delays
+   the timeout instead of causing repeats. When ``sdn_timeout`` cycles pass
+   without every acknowledgement, it repeats the broadcast to each missing
+   tile, one flit a cycle, and restarts the timer.
    At the timeout after ``sdn_retries`` repeats it sends the done with
    ``StatusFailed`` and raises a fatal event whose information holds the
    bitmap of missing tiles in its low bits and the epoch in its top 16 bits.
@@ -411,7 +451,9 @@ fields that a message does not use are zero.
 9. **Walk restart.** A walk marked no-fill makes no fill, abandons itself when
    its read returns, and restarts from the root once the tile epoch has
    reached the epoch of the invalidation that marked it, taking that epoch as
-   its start epoch. A walk restarted earlier would carry the old epoch, and
+   its start epoch. The marking gives that epoch (``mark_epoch_o``, the epoch
+   of the broadcast being cleaned, which the tile adopts at the
+   acknowledgement) with ``mark_valid_o``. A walk restarted earlier would carry the old epoch, and
    every L1 that has cleaned would drop its answer.
 
 10. **Starvation hold.** ``wren_ptw`` raises ``walk_hold`` while a walk has
@@ -429,7 +471,14 @@ fields that a message does not use are zero.
     done, which is longer than the sequencer needs to finish or fail the
     broadcast, so a slow shootdown is not broadcast twice. A done completes a
     slot only if its slot, number and sync flag match, and every other done
-    is dropped. The slot keeps repeating until a done arrives.
+    is dropped. When ``sdn_retries`` repeats have gone out and a further
+    ``sdn_retries + 2`` periods pass without the done, the slot gives up. Its
+    fence, command or inbound invalidate completes with ``StatusFailed``, and
+    the tile raises a fatal event whose bitmap names tile 0, the sequencer,
+    with the tile epoch in the top 16 bits. A done that arrives later carries
+    an old number and is dropped. Because the sequencer fails a broadcast
+    within ``sdn_retries + 1`` periods, a slot gives up only when the
+    sequencer cannot be reached. A sync never gives up.
 
 12. **Sync after a reset.** A tile other than 0 leaves reset with its epoch
     not valid and sends a sync on its originator slot with the next number.
@@ -455,18 +504,38 @@ fields that a message does not use are zero.
     pending broadcast, the one being cleaned, or its tile epoch) and whether
     it has one. When every tile has answered, or after ``sdn_retries``
     repeats of the query, the sequencer sends the recovery flush with the
-    highest epoch plus one (1 when no tile has one), collects its
+    highest epoch plus 257, 256 past the next one (257 when no tile has
+    one). It collects the flush's
     acknowledgements like any broadcast and then serves its queue. Requests
     lost in the reset are repeated by their slots.
+
+    The jump is needed because the replies can miss epochs that were used.
+    Tile 0 takes its own copy of a broadcast inside the tile as soon as it
+    leaves the sequencer, while the ring copy may still wait in the tile's
+    output, so tile 0 can have cleaned, and issued misses with, an epoch that
+    is lost in its reset and that no other tile received. A tile that does
+    not answer the query may hold the epochs of failed broadcasts that no
+    answering tile received. With the next epoch, the flush could be older
+    than an epoch that a tile holds, or equal to the issue epoch of a miss
+    from before the reset, whose late response would then match a new miss
+    of the same entry and generation. The jump is safe while fewer than 256
+    broadcasts in a row fail at every tile that answers, each of which
+    raises a fatal event. It is kept small because a request issued before
+    a reset must still compare as older than the tile epochs after several
+    sequencer resets in a row, and a quarter of the epoch space per
+    recovery broke that comparison after two resets.
 
 15. **Global invalidates and the cluster port.** A command takes the
     originator slot with ``global_inv`` set and is sent out of the cluster
     port at the same time. The slot is freed at the local done. The command
     port accepts no new command until the response of the previous one, which
-    is given when both the local done and ``cluster_out_ack_i`` have arrived,
-    with the local done's status. An inbound invalidate takes the inbound
-    slot, with ``global_inv`` set, and ``cluster_in_ack_o`` pulses at its
-    local done whatever its status. The inbound slot waits on nothing
+    is given when both the local done and ``cluster_out_ack_i`` have arrived.
+    Its status is ``StatusFailed`` when the local done failed or
+    ``cluster_out_ack_failed_i`` was high with the fabric's acknowledgement.
+    An inbound invalidate takes the inbound slot, with ``global_inv`` set,
+    and ``cluster_in_ack_o`` pulses at its local done whatever its status,
+    with ``cluster_in_ack_failed_o`` high when that status is
+    ``StatusFailed`` or the slot gave up. The inbound slot waits on nothing
     outbound.
 
 16. **Catch-up after a failure.** After a broadcast ends with
@@ -487,11 +556,6 @@ Open points
   different classes. The L1 then drops it and reissues, and the starvation
   can repeat. Bounding this needs the release to come from the requester, or
   a response class that is ordered with the invalidation class.
-* When a tile does not answer the epoch query within the retries, the
-  recovery flush may still reuse an epoch that the tile has received, as in
-  ``recovery_epoch_collision.case``. No margin added to the highest reply is
-  safe in general, because any number of failed broadcasts may have reached
-  only the silent tile.
 * The interface specification describes the epoch query as one flit that
   circulates and collects the highest epoch. ``wren_rni`` forwards broadcast
   flits unchanged, so ``wren_sdn`` sends the query as a broadcast and each

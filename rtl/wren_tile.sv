@@ -57,10 +57,12 @@ module wren_tile
   input  logic                  cluster_out_ready_i,
   output fence_req_t            cluster_out_o,
   input  logic                  cluster_out_ack_i,
+  input  logic                  cluster_out_ack_failed_i,
   input  logic                  cluster_in_valid_i,
   output logic                  cluster_in_ready_o,
   input  fence_req_t            cluster_in_i,
   output logic                  cluster_in_ack_o,
+  output logic                  cluster_in_ack_failed_o,
 
   // Ring
   output ring_flits_t           ring_out_o,
@@ -216,6 +218,9 @@ module wren_tile
   logic pwc_inv_done;
   logic mark_valid;
   wren_inv_op_t mark;
+  /* verilator lint_off UNUSEDSIGNAL */  // for the walkers' restart after a marking
+  logic [EpochWidth-1:0] mark_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic mark_done;
   logic walk_hold;
 
@@ -542,10 +547,12 @@ module wren_tile
     .cluster_out_ready_i(cluster_out_ready_i),
     .cluster_out_o      (cluster_out_o),
     .cluster_out_ack_i  (cluster_out_ack_i),
+    .cluster_out_ack_failed_i(cluster_out_ack_failed_i),
     .cluster_in_valid_i (cluster_in_valid_i),
     .cluster_in_ready_o (cluster_in_ready_o),
     .cluster_in_i       (cluster_in_i),
     .cluster_in_ack_o   (cluster_in_ack_o),
+    .cluster_in_ack_failed_o(cluster_in_ack_failed_o),
     .inv_tx_valid_o     (inv_tx_valid),
     .inv_tx_ready_i     (inv_tx_ready),
     .inv_tx_o           (inv_tx),
@@ -567,6 +574,7 @@ module wren_tile
     .pwc_inv_done_i     (pwc_inv_done),
     .mark_valid_o       (mark_valid),
     .mark_o             (mark),
+    .mark_epoch_o       (mark_epoch),
     .mark_done_i        (mark_done),
     .walk_hold_i        (walk_hold),
     .ctrl_i             (ctrl),

@@ -46,10 +46,12 @@ module wren_sdn_tb
   logic cluster_out_ready[NumTiles];
   wren_fence_req_t cluster_out[NumTiles];
   logic cluster_out_ack[NumTiles];
+  logic cluster_out_ack_failed[NumTiles];
   logic cluster_in_valid[NumTiles];
   logic cluster_in_ready[NumTiles];
   wren_fence_req_t cluster_in[NumTiles];
   logic cluster_in_ack[NumTiles];
+  logic cluster_in_ack_failed[NumTiles];
   logic inv_tx_valid[NumTiles];
   logic inv_tx_ready[NumTiles];
   wren_inv_msg_t inv_tx[NumTiles];
@@ -71,6 +73,7 @@ module wren_sdn_tb
   logic pwc_inv_done[NumTiles];
   logic mark_valid[NumTiles];
   wren_inv_op_t mark[NumTiles];
+  logic [EpochWidth-1:0] mark_epoch[NumTiles];
   logic mark_done[NumTiles];
   logic walk_hold[NumTiles];
   wren_err_t err_retry[NumTiles];
@@ -83,58 +86,61 @@ module wren_sdn_tb
     wren_sdn #(
         .Cfg(Cfg)
     ) u_sdn (
-        .clk_i              (clk),
-        .rst_ni             (rst_n[tile]),
-        .tile_id_i          (TileWidth'(tile)),
-        .fence_valid_i      (fence_valid[tile]),
-        .fence_ready_o      (fence_ready[tile]),
-        .fence_i            (fence_req[tile]),
-        .fence_rsp_valid_o  (fence_rsp_valid[tile]),
-        .fence_rsp_ready_i  (fence_rsp_ready[tile]),
-        .fence_rsp_o        (fence_rsp[tile]),
-        .cmd_valid_i        (cmd_valid[tile]),
-        .cmd_ready_o        (cmd_ready[tile]),
-        .cmd_i              (cmd_req[tile]),
-        .cmd_rsp_valid_o    (cmd_rsp_valid[tile]),
-        .cmd_rsp_ready_i    (cmd_rsp_ready[tile]),
-        .cmd_rsp_o          (cmd_rsp[tile]),
-        .cluster_out_valid_o(cluster_out_valid[tile]),
-        .cluster_out_ready_i(cluster_out_ready[tile]),
-        .cluster_out_o      (cluster_out[tile]),
-        .cluster_out_ack_i  (cluster_out_ack[tile]),
-        .cluster_in_valid_i (cluster_in_valid[tile]),
-        .cluster_in_ready_o (cluster_in_ready[tile]),
-        .cluster_in_i       (cluster_in[tile]),
-        .cluster_in_ack_o   (cluster_in_ack[tile]),
-        .inv_tx_valid_o     (inv_tx_valid[tile]),
-        .inv_tx_ready_i     (inv_tx_ready[tile]),
-        .inv_tx_o           (inv_tx[tile]),
-        .inv_rx_valid_i     (inv_rx_valid[tile]),
-        .inv_rx_i           (inv_rx[tile]),
-        .epoch_o            (epoch[tile]),
-        .epoch_valid_o      (epoch_valid[tile]),
-        .accept_o           (accept[tile]),
-        .l1i_clean_valid_o  (l1i_clean_valid[tile]),
-        .l1d_clean_valid_o  (l1d_clean_valid[tile]),
-        .l1_clean_start_o   (l1_clean_start[tile]),
-        .l1_clean_o         (l1_clean[tile]),
-        .l2_clean_valid_o   (l2_clean_valid[tile]),
-        .l2_clean_ready_i   (l2_clean_ready[tile]),
-        .l2_clean_o         (l2_clean[tile]),
-        .l2_clean_done_i    (l2_clean_done[tile]),
-        .pwc_inv_valid_o    (pwc_inv_valid[tile]),
-        .pwc_inv_o          (pwc_inv[tile]),
-        .pwc_inv_done_i     (pwc_inv_done[tile]),
-        .mark_valid_o       (mark_valid[tile]),
-        .mark_o             (mark[tile]),
-        .mark_done_i        (mark_done[tile]),
-        .walk_hold_i        (walk_hold[tile]),
-        .ctrl_i             (ctrl),
-        .err_retry_o        (err_retry[tile]),
-        .err_fatal_o        (err_fatal[tile]),
-        .err_unexpected_o   (err_unexpected[tile]),
-        .shootdown_event_o  (shootdown_event[tile]),
-        .retransmit_event_o (retransmit_event[tile])
+        .clk_i                   (clk),
+        .rst_ni                  (rst_n[tile]),
+        .tile_id_i               (TileWidth'(tile)),
+        .fence_valid_i           (fence_valid[tile]),
+        .fence_ready_o           (fence_ready[tile]),
+        .fence_i                 (fence_req[tile]),
+        .fence_rsp_valid_o       (fence_rsp_valid[tile]),
+        .fence_rsp_ready_i       (fence_rsp_ready[tile]),
+        .fence_rsp_o             (fence_rsp[tile]),
+        .cmd_valid_i             (cmd_valid[tile]),
+        .cmd_ready_o             (cmd_ready[tile]),
+        .cmd_i                   (cmd_req[tile]),
+        .cmd_rsp_valid_o         (cmd_rsp_valid[tile]),
+        .cmd_rsp_ready_i         (cmd_rsp_ready[tile]),
+        .cmd_rsp_o               (cmd_rsp[tile]),
+        .cluster_out_valid_o     (cluster_out_valid[tile]),
+        .cluster_out_ready_i     (cluster_out_ready[tile]),
+        .cluster_out_o           (cluster_out[tile]),
+        .cluster_out_ack_i       (cluster_out_ack[tile]),
+        .cluster_out_ack_failed_i(cluster_out_ack_failed[tile]),
+        .cluster_in_valid_i      (cluster_in_valid[tile]),
+        .cluster_in_ready_o      (cluster_in_ready[tile]),
+        .cluster_in_i            (cluster_in[tile]),
+        .cluster_in_ack_o        (cluster_in_ack[tile]),
+        .cluster_in_ack_failed_o (cluster_in_ack_failed[tile]),
+        .inv_tx_valid_o          (inv_tx_valid[tile]),
+        .inv_tx_ready_i          (inv_tx_ready[tile]),
+        .inv_tx_o                (inv_tx[tile]),
+        .inv_rx_valid_i          (inv_rx_valid[tile]),
+        .inv_rx_i                (inv_rx[tile]),
+        .epoch_o                 (epoch[tile]),
+        .epoch_valid_o           (epoch_valid[tile]),
+        .accept_o                (accept[tile]),
+        .l1i_clean_valid_o       (l1i_clean_valid[tile]),
+        .l1d_clean_valid_o       (l1d_clean_valid[tile]),
+        .l1_clean_start_o        (l1_clean_start[tile]),
+        .l1_clean_o              (l1_clean[tile]),
+        .l2_clean_valid_o        (l2_clean_valid[tile]),
+        .l2_clean_ready_i        (l2_clean_ready[tile]),
+        .l2_clean_o              (l2_clean[tile]),
+        .l2_clean_done_i         (l2_clean_done[tile]),
+        .pwc_inv_valid_o         (pwc_inv_valid[tile]),
+        .pwc_inv_o               (pwc_inv[tile]),
+        .pwc_inv_done_i          (pwc_inv_done[tile]),
+        .mark_valid_o            (mark_valid[tile]),
+        .mark_o                  (mark[tile]),
+        .mark_epoch_o            (mark_epoch[tile]),
+        .mark_done_i             (mark_done[tile]),
+        .walk_hold_i             (walk_hold[tile]),
+        .ctrl_i                  (ctrl),
+        .err_retry_o             (err_retry[tile]),
+        .err_fatal_o             (err_fatal[tile]),
+        .err_unexpected_o        (err_unexpected[tile]),
+        .shootdown_event_o       (shootdown_event[tile]),
+        .retransmit_event_o      (retransmit_event[tile])
     );
   end
 
@@ -179,6 +185,8 @@ module wren_sdn_tb
   int unsigned delay_max;
   bit tile_stuck[NumTiles];
   bit fabric_silent[NumTiles];
+  bit fabric_fails[NumTiles];
+  bit tx_blocked[NumTiles];
   int unsigned dropped_flits;
 
   function automatic bit take_drop(wren_inv_msg_t msg, int dst);
@@ -265,7 +273,9 @@ module wren_sdn_tb
       end
     end
     for (int tile = 0; tile < NumTiles; tile++) begin
-      inv_tx_ready[tile] <= rst_n[tile] && ($urandom_range(99) >= stall_percent);
+      inv_tx_ready[tile] <= rst_n[tile] && !tx_blocked[tile] && ($urandom_range(
+          99
+      ) >= stall_percent);
       inv_rx_valid[tile] <= 1'b0;
       if (!rst_n[tile]) begin
         flights[tile].delete();
@@ -304,6 +314,7 @@ module wren_sdn_tb
   int fatal_seen[NumTiles];
   longint unsigned last_fatal_cycle;
   logic [NumTiles-1:0] fatal_missing;
+  logic [NumTiles-1:0] fatal_missing_at[NumTiles];
   int retry_seen;
   int unexpected_seen;
   int fabric_delay[NumTiles][$];
@@ -314,6 +325,7 @@ module wren_sdn_tb
       pwc_inv_done[tile] <= 1'b0;
       mark_done[tile] <= 1'b0;
       cluster_out_ack[tile] <= 1'b0;
+      cluster_out_ack_failed[tile] <= 1'b0;
       if (!rst_n[tile]) begin
         l2_delay[tile].delete();
         pwc_delay[tile].delete();
@@ -372,6 +384,7 @@ module wren_sdn_tb
             !fabric_silent[tile]) begin
           void'(fabric_delay[tile].pop_front());
           cluster_out_ack[tile] <= 1'b1;
+          cluster_out_ack_failed[tile] <= fabric_fails[tile];
         end
       end
       cluster_out_ready[tile] <= $urandom_range(1) != 0;
@@ -383,6 +396,7 @@ module wren_sdn_tb
         fatal_seen[tile]++;
         last_fatal_cycle = cycle;
         fatal_missing = err_fatal[tile].info[NumTiles-1:0];
+        fatal_missing_at[tile] = err_fatal[tile].info[NumTiles-1:0];
       end
       if (rst_n[tile] && err_retry[tile].valid) retry_seen++;
       if (rst_n[tile] && err_unexpected[tile].valid) unexpected_seen++;
@@ -445,10 +459,16 @@ module wren_sdn_tb
     return -1;
   endfunction
 
-  function automatic bit inbound_overlaps_fatal(int tile);
-    int index;
-    index = open_work(KindInbound, tile);
-    return (index >= 0) && (last_fatal_cycle >= works[index].accepted) && (last_fatal_cycle != 0);
+  // Latest completed work of a kind from a tile
+  function automatic int last_work(kind_e kind, int tile);
+    int found;
+    found = -1;
+    foreach (works[index]) begin
+      if ((works[index].kind == kind) && (works[index].tile == tile) && works[index].done) begin
+        found = index;
+      end
+    end
+    return found;
   endfunction
 
   task automatic complete(kind_e kind, int tile, bit ok);
@@ -495,10 +515,8 @@ module wren_sdn_tb
         if (cmd_rsp_valid[tile] && cmd_rsp_ready[tile]) begin
           complete(KindCmd, tile, cmd_rsp[tile].status == StatusOk);
         end
-        // The cluster port's acknowledgement carries no status, so an inbound invalidate
-        // counts as failed when a shootdown failed while it was outstanding
         if (cluster_in_ack[tile]) begin
-          complete(KindInbound, tile, !inbound_overlaps_fatal(tile));
+          complete(KindInbound, tile, !cluster_in_ack_failed[tile]);
         end
       end
     end
@@ -506,6 +524,7 @@ module wren_sdn_tb
 
   // Epoch advances only after the marking and the slice's done, and the slice waits for the marking
   bit mark_since[NumTiles];
+  logic [EpochWidth-1:0] marked_epoch[NumTiles];
   bit l2_since[NumTiles];
   bit l2_done_since[NumTiles];
   logic [EpochWidth-1:0] epoch_before[NumTiles];
@@ -517,7 +536,10 @@ module wren_sdn_tb
         l2_since[tile] = 1'b0;
         l2_done_since[tile] = 1'b0;
       end else begin
-        if (mark_valid[tile]) mark_since[tile] = 1'b1;
+        if (mark_valid[tile]) begin
+          mark_since[tile]   = 1'b1;
+          marked_epoch[tile] = mark_epoch[tile];
+        end
         if (l2_clean_valid[tile] && l2_clean_ready[tile]) begin
           if (!mark_since[tile]) begin
             order_errors++;
@@ -533,12 +555,39 @@ module wren_sdn_tb
             $display("FAIL [%s] cycle %0d: tile %0d epoch advanced before the slice's done",
                      test_name, cycle, tile);
           end
+          if (mark_since[tile] && (epoch[tile] != marked_epoch[tile])) begin
+            order_errors++;
+            $display("FAIL [%s] cycle %0d: tile %0d marked walks with epoch %0d and adopted %0d",
+                     test_name, cycle, tile, marked_epoch[tile], epoch[tile]);
+          end
           mark_since[tile] = 1'b0;
           l2_since[tile] = 1'b0;
           l2_done_since[tile] = 1'b0;
         end
       end
       epoch_before[tile] <= epoch[tile];
+    end
+  end
+
+  // Count epochs that move back outside a reset
+  int backward_moves;
+  logic [EpochWidth-1:0] epoch_seen[NumTiles];
+  bit epoch_seen_valid[NumTiles];
+  always @(posedge clk) begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (!rst_n[tile]) begin
+        epoch_seen_valid[tile] = 1'b0;
+      end else if (epoch_valid[tile]) begin
+        if (epoch_seen_valid[tile] && (epoch[tile] != epoch_seen[tile]) && !epoch_newer(
+                epoch[tile], epoch_seen[tile]
+            )) begin
+          backward_moves++;
+          $display("FAIL [%s] cycle %0d: tile %0d epoch moved back from %0d to %0d", test_name,
+                   cycle, tile, epoch_seen[tile], epoch[tile]);
+        end
+        epoch_seen[tile] = epoch[tile];
+        epoch_seen_valid[tile] = 1'b1;
+      end
     end
   end
 
@@ -710,6 +759,9 @@ module wren_sdn_tb
     for (int tile = 0; tile < NumTiles; tile++) begin
       tile_stuck[tile] = 1'b0;
       fabric_silent[tile] = 1'b0;
+      fabric_fails[tile] = 1'b0;
+      tx_blocked[tile] = 1'b0;
+      fatal_missing_at[tile] = '0;
       walk_hold[tile] <= 1'b0;
       l1_log[tile].delete();
       l2_log[tile].delete();
@@ -719,6 +771,7 @@ module wren_sdn_tb
     end
     works.delete();
     retry_seen = 0;
+    backward_moves = 0;
   endtask
 
   task automatic add_drop(wren_inv_msg_e msg, int src, int dst, int count);
@@ -1094,6 +1147,10 @@ module wren_sdn_tb
     int count;
     int value;
     string msg_name;
+    string status_name;
+    logic [EpochWidth-1:0] noted_epoch;
+    kind_e kind;
+    int index;
     file = $fopen(path, "r");
     check(file != 0, $sformatf("case file %s opens", path));
     if (file == 0) return;
@@ -1136,6 +1193,46 @@ module wren_sdn_tb
       end else if (word == "reset") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         reset_tile(tile, value);
+      end else if (word == "command") begin
+        void'($sscanf(line, "%s %d", word, tile));
+        fork
+          automatic int command_tile = tile;
+          issue_cmd(command_tile, make_op(0, 64'h40000, 1, 0, 1'b1, 1'b1));
+        join_none
+      end else if (word == "block") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        tx_blocked[tile] = value[0];
+      end else if (word == "fabricfail") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        fabric_fails[tile] = value[0];
+      end else if (word == "retries") begin
+        void'($sscanf(line, "%s %d", word, value));
+        check(retry_seen == value, $sformatf("%0d retransmissions, expected %0d", retry_seen, value
+              ));
+      end else if (word == "fatal") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        check((fatal_seen[tile] != 0) && (fatal_missing_at[tile] == NumTiles'(value)), $sformatf(
+              "tile %0d fatal record names tiles %b, expected %b",
+              tile,
+              fatal_missing_at[tile],
+              NumTiles'(value)
+              ));
+      end else if (word == "expect") begin
+        void'($sscanf(line, "%s %s %d %s", word, msg_name, tile, status_name));
+        kind  = msg_name == "fence" ? KindFence : msg_name == "command" ? KindCmd : KindInbound;
+        index = last_work(kind, tile);
+        check((index >= 0) && (works[index].ok == (status_name == "ok")), $sformatf(
+              "%s from tile %0d completed %s", msg_name, tile, status_name));
+      end else if (word == "note") begin
+        void'($sscanf(line, "%s %d", word, tile));
+        check(l1_log[tile].size() != 0, $sformatf("tile %0d opened an L1 window", tile));
+        if (l1_log[tile].size() != 0) noted_epoch = l1_log[tile][l1_log[tile].size()-1].epoch;
+      end else if (word == "newer") begin
+        void'($sscanf(line, "%s %d", word, tile));
+        check(epoch_newer(epoch[tile], noted_epoch), $sformatf(
+              "tile %0d epoch %0d newer than the noted %0d", tile, epoch[tile], noted_epoch));
+      end else if (word == "forward") begin
+        check(backward_moves == 0, $sformatf("%0d tile epochs moved back", backward_moves));
       end else if (word == "stuck") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         tile_stuck[tile] = value[0];
@@ -1212,6 +1309,7 @@ module wren_sdn_tb
 
   string case_list;
   string case_paths[$];
+  bit cases_only;
 
   initial begin
     int seed;
@@ -1250,18 +1348,22 @@ module wren_sdn_tb
     $display("wren_sdn_tb: seed %0d, %0d tiles", seed, NumTiles);
     wait_accept(4000);
 
-    test_single();
-    test_latency();
-    test_collide();
-    test_global();
-    test_crossing();
-    test_lost_messages();
-    test_silent_tile();
-    test_tile_reset();
-    test_sequencer_reset();
-    test_hold();
-    test_clean_commands();
-    test_command_pair();
+    // Skip the directed and random tests with +cases_only, to replay cases alone
+    cases_only = $test$plusargs("cases_only");
+    if (!cases_only) begin
+      test_single();
+      test_latency();
+      test_collide();
+      test_global();
+      test_crossing();
+      test_lost_messages();
+      test_silent_tile();
+      test_tile_reset();
+      test_sequencer_reset();
+      test_hold();
+      test_clean_commands();
+      test_command_pair();
+    end
 
     // Replay every case named in the list file
     if ($value$plusargs("cases=%s", case_list)) begin
@@ -1279,8 +1381,10 @@ module wren_sdn_tb
       foreach (case_paths[index]) run_case(case_paths[index]);
     end
 
-    test_random(150, 0);
-    test_random(150, 5);
+    if (!cases_only) begin
+      test_random(150, 0);
+      test_random(150, 5);
+    end
 
     check(order_errors == 0, $sformatf("%0d epoch or marking order errors", order_errors));
     check(unexpected_seen == 0, $sformatf("%0d unexpected messages", unexpected_seen));

@@ -67,10 +67,12 @@ module tb_top
     logic cluster_out_ready;
     wren_fence_req_t cluster_out;
     logic cluster_out_ack;
+    logic cluster_out_ack_failed;
     logic cluster_in_valid;
     logic cluster_in_ready;
     wren_fence_req_t cluster_in;
     logic cluster_in_ack;
+    logic cluster_in_ack_failed;
     logic axi_aw_valid;
     logic axi_aw_ready;
     wren_axi_ax_t axi_aw;
@@ -132,10 +134,12 @@ module tb_top
       .cluster_out_ready_i(cluster_out_ready),
       .cluster_out_o(cluster_out),
       .cluster_out_ack_i(cluster_out_ack),
+      .cluster_out_ack_failed_i(cluster_out_ack_failed),
       .cluster_in_valid_i(cluster_in_valid),
       .cluster_in_ready_o(cluster_in_ready),
       .cluster_in_i(cluster_in),
       .cluster_in_ack_o(cluster_in_ack),
+      .cluster_in_ack_failed_o(cluster_in_ack_failed),
       .ring_out_o(ring_flits[t]),
       .ring_out_credit_i(ring_credits[Down]),
       .ring_in_i(ring_flits[Up]),
@@ -224,6 +228,9 @@ module tb_top
       .axi_r_ready_i(axi_r_ready),
       .axi_r_o(axi_r)
     );
+
+    // Fabric status, driven by the cluster-port model once it reports failures
+    assign cluster_out_ack_failed = 1'b0;
 
     wren_tb_cluster #(
       .Tile(t)

@@ -32,10 +32,12 @@ module wren_sdn
     input  logic                            cluster_out_ready_i,
     output fence_req_t                      cluster_out_o,
     input  logic                            cluster_out_ack_i,
+    input  logic                            cluster_out_ack_failed_i,
     input  logic                            cluster_in_valid_i,
     output logic                            cluster_in_ready_o,
     input  fence_req_t                      cluster_in_i,
     output logic                            cluster_in_ack_o,
+    output logic                            cluster_in_ack_failed_o,
     // Invalidation class of the ring
     output logic                            inv_tx_valid_o,
     input  logic                            inv_tx_ready_i,
@@ -63,6 +65,7 @@ module wren_sdn
     // Walks and queued fills
     output logic                            mark_valid_o,
     output wren_inv_op_t                    mark_o,
+    output logic           [EpochWidth-1:0] mark_epoch_o,
     input  logic                            mark_done_i,
     input  logic                            walk_hold_i,
     // Control and events
@@ -94,6 +97,7 @@ module wren_sdn
 
   logic tx_valid_q;
   inv_msg_t tx_q;
+  logic tx_seq_q;
   logic tx_free;
 
   logic rx_for_seq;
@@ -130,6 +134,8 @@ module wren_sdn
   logic l1_clean_valid;
   logic seq_retransmit;
   logic [1:0] slot_retransmit;
+  logic [1:0] slot_give_up;
+  wren_err_t seq_fatal;
   logic start_event;
   /* verilator lint_off UNUSEDSIGNAL */  // cleanings are counted by the originator's start event
   logic cleaned;
@@ -177,40 +183,43 @@ module wren_sdn
       .fence_rsp_t(fence_rsp_t),
       .inv_msg_t  (inv_msg_t)
   ) u_slots (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .tile_id_i          (tile_id_i),
-      .ctrl_i             (ctrl_i),
-      .fence_valid_i      (fence_valid_i),
-      .fence_ready_o      (fence_ready_o),
-      .fence_i            (fence_i),
-      .fence_rsp_valid_o  (fence_rsp_valid_o),
-      .fence_rsp_ready_i  (fence_rsp_ready_i),
-      .fence_rsp_o        (fence_rsp_o),
-      .cmd_valid_i        (cmd_valid_i),
-      .cmd_ready_o        (cmd_ready_o),
-      .cmd_i              (cmd_i),
-      .cmd_rsp_valid_o    (cmd_rsp_valid_o),
-      .cmd_rsp_ready_i    (cmd_rsp_ready_i),
-      .cmd_rsp_o          (cmd_rsp_o),
-      .cluster_out_valid_o(cluster_out_valid_o),
-      .cluster_out_ready_i(cluster_out_ready_i),
-      .cluster_out_o      (cluster_out_o),
-      .cluster_out_ack_i  (cluster_out_ack_i),
-      .cluster_in_valid_i (cluster_in_valid_i),
-      .cluster_in_ready_o (cluster_in_ready_o),
-      .cluster_in_i       (cluster_in_i),
-      .cluster_in_ack_o   (cluster_in_ack_o),
-      .done_valid_i       (done_valid),
-      .done_i             (done_msg),
-      .req_valid_o        (req_valid),
-      .req_ready_i        (req_ready),
-      .req_o              (req_msg),
-      .epoch_valid_i      (epoch_valid),
-      .adopting_i         (adopting),
-      .synced_o           (synced),
-      .start_event_o      (start_event),
-      .retransmit_o       (slot_retransmit)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .tile_id_i               (tile_id_i),
+      .ctrl_i                  (ctrl_i),
+      .fence_valid_i           (fence_valid_i),
+      .fence_ready_o           (fence_ready_o),
+      .fence_i                 (fence_i),
+      .fence_rsp_valid_o       (fence_rsp_valid_o),
+      .fence_rsp_ready_i       (fence_rsp_ready_i),
+      .fence_rsp_o             (fence_rsp_o),
+      .cmd_valid_i             (cmd_valid_i),
+      .cmd_ready_o             (cmd_ready_o),
+      .cmd_i                   (cmd_i),
+      .cmd_rsp_valid_o         (cmd_rsp_valid_o),
+      .cmd_rsp_ready_i         (cmd_rsp_ready_i),
+      .cmd_rsp_o               (cmd_rsp_o),
+      .cluster_out_valid_o     (cluster_out_valid_o),
+      .cluster_out_ready_i     (cluster_out_ready_i),
+      .cluster_out_o           (cluster_out_o),
+      .cluster_out_ack_i       (cluster_out_ack_i),
+      .cluster_out_ack_failed_i(cluster_out_ack_failed_i),
+      .cluster_in_valid_i      (cluster_in_valid_i),
+      .cluster_in_ready_o      (cluster_in_ready_o),
+      .cluster_in_i            (cluster_in_i),
+      .cluster_in_ack_o        (cluster_in_ack_o),
+      .cluster_in_ack_failed_o (cluster_in_ack_failed_o),
+      .done_valid_i            (done_valid),
+      .done_i                  (done_msg),
+      .req_valid_o             (req_valid),
+      .req_ready_i             (req_ready),
+      .req_o                   (req_msg),
+      .epoch_valid_i           (epoch_valid),
+      .adopting_i              (adopting),
+      .synced_o                (synced),
+      .start_event_o           (start_event),
+      .retransmit_o            (slot_retransmit),
+      .give_up_o               (slot_give_up)
   );
 
   wren_sdn_clean #(
@@ -244,6 +253,7 @@ module wren_sdn
       .pwc_inv_done_i  (pwc_inv_done_i),
       .mark_valid_o    (mark_valid_o),
       .mark_o          (mark_o),
+      .mark_epoch_o    (mark_epoch_o),
       .mark_done_i     (mark_done_i),
       .walk_hold_i     (walk_hold_i),
       .cleaned_o       (cleaned)
@@ -264,8 +274,9 @@ module wren_sdn
       .tx_valid_o   (seq_tx_valid),
       .tx_ready_i   (seq_tx_ready),
       .tx_o         (seq_tx),
+      .tx_pending_i (tx_valid_q && tx_seq_q),
       .retransmit_o (seq_retransmit),
-      .err_fatal_o  (err_fatal_o)
+      .err_fatal_o  (seq_fatal)
   );
 
   // Share the ring output among the five message registers
@@ -307,6 +318,7 @@ module wren_sdn
     if (!rst_ni) begin
       tx_valid_q <= 1'b0;
       tx_q <= '0;
+      tx_seq_q <= 1'b0;
     end else begin
       if (tx_valid_q && inv_tx_ready_i) begin
         tx_valid_q <= 1'b0;
@@ -314,6 +326,7 @@ module wren_sdn
       if (take_grant && granted_ring) begin
         tx_valid_q <= 1'b1;
         tx_q <= granted;
+        tx_seq_q <= grant[SrcSeq];
       end
     end
   end
@@ -335,6 +348,18 @@ module wren_sdn
       err_retry_o.severity = SevCorrected;
       err_retry_o.info = ErrInfoWidth'({seq_retransmit, slot_retransmit});
     end
+
+    // A slot that gives up names the sequencer, tile 0, as the missing tile
+    err_fatal_o = seq_fatal;
+    if (slot_give_up != '0) begin
+      err_fatal_o.valid = 1'b1;
+      err_fatal_o.severity = SevFatal;
+      err_fatal_o.info[0] = 1'b1;
+      if (!seq_fatal.valid) begin
+        err_fatal_o.info[ErrInfoWidth-1-:EpochWidth] = epoch_o;
+      end
+    end
+
     err_unexpected_o = '0;
     if (rx_unexpected) begin
       err_unexpected_o.valid = 1'b1;

@@ -44,6 +44,7 @@ module wren_sdn_clean
     // Walks and queued fills
     output logic                            mark_valid_o,
     output wren_inv_op_t                    mark_o,
+    output logic           [EpochWidth-1:0] mark_epoch_o,
     input  logic                            mark_done_i,
     input  logic                            walk_hold_i,
     // Events
@@ -305,6 +306,7 @@ module wren_sdn_clean
 
   assign mark_valid_o = (state_q == CleanMark);
   assign mark_o = clean_op_q;
+  assign mark_epoch_o = clean_epoch_q;
 
   // Pick the slice command from the operands
   always_comb begin

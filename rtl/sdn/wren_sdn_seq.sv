@@ -25,6 +25,7 @@ module wren_sdn_seq
     output logic                       tx_valid_o,
     input  logic                       tx_ready_i,
     output inv_msg_t                   tx_o,
+    input  logic                       tx_pending_i,
     // Events
     output logic                       retransmit_o,
     output wren_err_t                  err_fatal_o
@@ -35,6 +36,7 @@ module wren_sdn_seq
   localparam int unsigned EntryWidth = $clog2(NumEntries);
   localparam int unsigned TileIndexWidth = (NumTiles > 1) ? $clog2(NumTiles) : 1;
   localparam logic [EpochWidth-1:0] EpochOne = EpochWidth'(1);
+  localparam logic [EpochWidth-1:0] RecoveryJump = EpochWidth'(256);
 
   typedef enum logic [2:0] {
     SeqBoot    = 3'd0,
@@ -102,6 +104,7 @@ module wren_sdn_seq
   logic tx_valid_q;
   inv_msg_t tx_q;
   logic tx_free;
+  logic unsent;
 
   logic [NumTiles-1:0] present;
   logic [NumTiles-1:0] ack_set;
@@ -120,9 +123,14 @@ module wren_sdn_seq
   logic [TileWidth-1:0] retx_tile;
   logic query_found;
   logic [EpochWidth-1:0] query_best;
+  logic [EpochWidth-1:0] recovery_epoch;
 
   assign active  = (tile_id_i == '0);
   assign tx_free = !tx_valid_q || tx_ready_i;
+
+  // Hold the timer at zero until the last flit is on the ring, so that a stalled ring
+  // delays the timeout instead of causing early repeats
+  assign unsent  = tx_valid_q || tx_pending_i;
 
   assign present = '1;
 
@@ -232,6 +240,13 @@ module wren_sdn_seq
     end
   end
 
+  // Jump the recovery epoch 256 past the highest reply. This tile cleans its own copy of a
+  // broadcast before the ring copy leaves, and a tile that does not answer may hold epochs
+  // that no other tile received, so an epoch used before the reset can be newer than every
+  // reply. The jump stays small because requests from before several resets in a row must
+  // still compare as older than the tile epochs.
+  assign recovery_epoch = (query_found ? query_best : '0) + EpochOne + RecoveryJump;
+
   // Message builders
   function automatic inv_msg_t broadcast_msg(
       logic [TileWidth-1:0] tile, logic bcast, logic [TileWidth-1:0] dst,
@@ -284,7 +299,7 @@ module wren_sdn_seq
       if (tx_valid_q && tx_ready_i) begin
         tx_valid_q <= 1'b0;
       end
-      timer_q <= timer_q + 1'b1;
+      timer_q <= unsent ? '0 : timer_q + 1'b1;
 
       // Take the winner out of the queue, a same-cycle request below refills it
       if (start) begin
@@ -337,8 +352,8 @@ module wren_sdn_seq
           query_valid_q <= query_found;
           query_max_q <= query_best;
           if ((all_replied || (expired && out_of_retries)) && tx_free) begin
-            epoch_q <= (query_found ? query_best : '0) + EpochOne;
-            act_epoch_q <= (query_found ? query_best : '0) + EpochOne;
+            epoch_q <= recovery_epoch;
+            act_epoch_q <= recovery_epoch;
             act_recovery_q <= 1'b1;
             act_catchup_q <= 1'b0;
             act_origin_q <= tile_id_i;
@@ -351,14 +366,7 @@ module wren_sdn_seq
             hold_req_q <= 1'b0;
             tx_valid_q <= 1'b1;
             tx_q <= broadcast_msg(
-                tile_id_i,
-                1'b1,
-                '0,
-                (query_found ? query_best : '0) + EpochOne,
-                1'b1,
-                tile_id_i,
-                SlotOriginator,
-                '0
+                tile_id_i, 1'b1, '0, recovery_epoch, 1'b1, tile_id_i, SlotOriginator, '0
             );
             state_q <= SeqCollect;
           end else if (expired && tx_free) begin

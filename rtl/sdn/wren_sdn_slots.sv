@@ -37,10 +37,12 @@ module wren_sdn_slots
     input  logic                       cluster_out_ready_i,
     output fence_req_t                 cluster_out_o,
     input  logic                       cluster_out_ack_i,
+    input  logic                       cluster_out_ack_failed_i,
     input  logic                       cluster_in_valid_i,
     output logic                       cluster_in_ready_o,
     input  fence_req_t                 cluster_in_i,
     output logic                       cluster_in_ack_o,
+    output logic                       cluster_in_ack_failed_o,
     // Dones from the sequencer, always accepted
     input  logic                       done_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a done is matched on its slot, number and sync
@@ -56,7 +58,8 @@ module wren_sdn_slots
     output logic                       synced_o,
     // Events
     output logic                       start_event_o,
-    output logic       [          1:0] retransmit_o
+    output logic       [          1:0] retransmit_o,
+    output logic       [          1:0] give_up_o
 );
 
   localparam int unsigned NumSlots = 2;
@@ -73,6 +76,7 @@ module wren_sdn_slots
   logic [NumSlots-1:0][ReqNumWidth-1:0] reqnum_q;
   logic [NumSlots-1:0][TimeoutWidth-1:0] timer_q;
   logic [NumSlots-1:0][RetryWidth:0] periods_q;
+  logic [NumSlots-1:0][RetryWidth-1:0] repeats_q;
   logic [NumSlots-1:0] period_end;
   logic [NumSlots-1:0] req_valid_q;
   inv_msg_t [NumSlots-1:0] req_q;
@@ -84,10 +88,12 @@ module wren_sdn_slots
   logic cmd_busy_q;
   logic cmd_out_pending_q;
   logic cmd_fabric_acked_q;
+  logic cmd_fabric_failed_q;
   logic cmd_local_done_q;
   wren_status_e cmd_status_q;
   logic cmd_rsp_valid_q;
   logic cluster_in_ack_q;
+  logic cluster_in_ack_failed_q;
 
   logic take_fence;
   logic take_cmd;
@@ -95,6 +101,7 @@ module wren_sdn_slots
   logic orig_free;
   logic [NumSlots-1:0] done_match;
   logic [NumSlots-1:0] timeout;
+  logic [NumSlots-1:0] give_up;
   logic sync_complete;
   logic sync_again;
 
@@ -150,6 +157,8 @@ module wren_sdn_slots
     assign period_end[slot] = (state_q[slot] != SlotIdle) && (timer_q[slot] >= ctrl_i.sdn_timeout);
     assign timeout[slot] = period_end[slot] &&
         (periods_q[slot] >= {1'b0, ctrl_i.sdn_retries} + (RetryWidth + 1)'(1));
+    assign give_up[slot] = timeout[slot] && (state_q[slot] == SlotWait) &&
+        (repeats_q[slot] >= ctrl_i.sdn_retries);
   end
 
   // A sync completes once the tile has adopted an epoch, otherwise the next sync goes out
@@ -164,6 +173,7 @@ module wren_sdn_slots
       reqnum_q <= '0;
       timer_q <= '0;
       periods_q <= '0;
+      repeats_q <= '0;
       req_valid_q <= '0;
       req_q <= '0;
       synced_q <= 1'b0;
@@ -202,9 +212,15 @@ module wren_sdn_slots
         end else begin
           periods_q[slot] <= '0;
         end
-        // Repeat a request on timeout with the same number
-        if (timeout[slot] && (state_q[slot] == SlotWait)) begin
+        // Repeat a request on timeout with the same number, and give up after the retry limit,
+        // which only happens when the sequencer cannot be reached, since it fails a broadcast
+        // earlier
+        if (give_up[slot]) begin
+          state_q[slot] <= SlotIdle;
+          req_valid_q[slot] <= 1'b0;
+        end else if (timeout[slot] && (state_q[slot] == SlotWait)) begin
           req_valid_q[slot] <= 1'b1;
+          repeats_q[slot]   <= repeats_q[slot] + 1'b1;
         end
         // Withdraw a repeat still waiting when the done arrives, which saves a broadcast
         if (done_match[slot] && (state_q[slot] == SlotWait)) begin
@@ -234,6 +250,7 @@ module wren_sdn_slots
         reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
         timer_q[Originator] <= '0;
         periods_q[Originator] <= '0;
+        repeats_q[Originator] <= '0;
         req_valid_q[Originator] <= 1'b1;
         orig_is_cmd_q <= take_cmd;
         req_q[Originator] <= request_msg(
@@ -255,6 +272,7 @@ module wren_sdn_slots
         reqnum_q[Inbound] <= reqnum_q[Inbound] + 1'b1;
         timer_q[Inbound] <= '0;
         periods_q[Inbound] <= '0;
+        repeats_q[Inbound] <= '0;
         req_valid_q[Inbound] <= 1'b1;
         req_q[Inbound] <= request_msg(
             tile_id_i, SlotInbound, reqnum_q[Inbound] + 1'b1, 1'b1, 1'b0, to_op(cluster_in_i)
@@ -271,10 +289,12 @@ module wren_sdn_slots
       cmd_busy_q <= 1'b0;
       cmd_out_pending_q <= 1'b0;
       cmd_fabric_acked_q <= 1'b0;
+      cmd_fabric_failed_q <= 1'b0;
       cmd_local_done_q <= 1'b0;
       cmd_status_q <= StatusOk;
       cmd_rsp_valid_q <= 1'b0;
       cluster_in_ack_q <= 1'b0;
+      cluster_in_ack_failed_q <= 1'b0;
     end else begin
       if (fence_rsp_valid_q && fence_rsp_ready_i) begin
         fence_rsp_valid_q <= 1'b0;
@@ -282,6 +302,9 @@ module wren_sdn_slots
       if (done_match[Originator] && (state_q[Originator] == SlotWait) && !orig_is_cmd_q) begin
         fence_rsp_valid_q  <= 1'b1;
         fence_rsp_q.status <= done_i.status;
+      end else if (give_up[Originator] && !orig_is_cmd_q) begin
+        fence_rsp_valid_q  <= 1'b1;
+        fence_rsp_q.status <= StatusFailed;
       end
 
       // Send the command to the fabric and collect both acknowledgements
@@ -289,17 +312,22 @@ module wren_sdn_slots
         cmd_busy_q <= 1'b1;
         cmd_out_pending_q <= 1'b1;
         cmd_fabric_acked_q <= 1'b0;
+        cmd_fabric_failed_q <= 1'b0;
         cmd_local_done_q <= 1'b0;
       end
       if (cmd_out_pending_q && cluster_out_ready_i) begin
         cmd_out_pending_q <= 1'b0;
       end
       if (cmd_busy_q && (!cmd_out_pending_q || cluster_out_ready_i) && cluster_out_ack_i) begin
-        cmd_fabric_acked_q <= 1'b1;
+        cmd_fabric_acked_q  <= 1'b1;
+        cmd_fabric_failed_q <= cluster_out_ack_failed_i;
       end
       if (done_match[Originator] && (state_q[Originator] == SlotWait) && orig_is_cmd_q) begin
         cmd_local_done_q <= 1'b1;
         cmd_status_q <= done_i.status;
+      end else if (give_up[Originator] && orig_is_cmd_q) begin
+        cmd_local_done_q <= 1'b1;
+        cmd_status_q <= StatusFailed;
       end
       if (cmd_busy_q && cmd_local_done_q && cmd_fabric_acked_q && !cmd_rsp_valid_q) begin
         cmd_rsp_valid_q <= 1'b1;
@@ -309,10 +337,14 @@ module wren_sdn_slots
         cmd_busy_q <= 1'b0;
         cmd_local_done_q <= 1'b0;
         cmd_fabric_acked_q <= 1'b0;
+        cmd_fabric_failed_q <= 1'b0;
       end
 
-      // Acknowledge an inbound invalidate at its local done
-      cluster_in_ack_q <= done_match[Inbound] && (state_q[Inbound] == SlotWait);
+      // Acknowledge an inbound invalidate at its local done, or when its slot gives up
+      cluster_in_ack_q <= (done_match[Inbound] && (state_q[Inbound] == SlotWait)) ||
+          give_up[Inbound];
+      cluster_in_ack_failed_q <= give_up[Inbound] ||
+          (done_match[Inbound] && (done_i.status == StatusFailed));
     end
   end
 
@@ -333,13 +365,15 @@ module wren_sdn_slots
   assign fence_rsp_valid_o = fence_rsp_valid_q;
   assign fence_rsp_o = fence_rsp_q;
   assign cmd_rsp_valid_o = cmd_rsp_valid_q;
-  assign cmd_rsp_o.status = cmd_status_q;
+  assign cmd_rsp_o.status = cmd_fabric_failed_q ? StatusFailed : cmd_status_q;
   assign cluster_out_valid_o = cmd_out_pending_q;
   assign cluster_out_o = cmd_q;
   assign cluster_in_ack_o = cluster_in_ack_q;
+  assign cluster_in_ack_failed_o = cluster_in_ack_q && cluster_in_ack_failed_q;
   assign start_event_o = take_fence || take_cmd || take_inbound;
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_retransmit
-    assign retransmit_o[slot] = timeout[slot];
+    assign retransmit_o[slot] = timeout[slot] && !give_up[slot];
+    assign give_up_o[slot] = give_up[slot];
   end
 
   // Assertions
@@ -358,12 +392,13 @@ module wren_sdn_slots
 
   ReqHeld0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_o[0] && !req_ready_i[0] && !done_match[Originator] && !sync_complete |=>
+    req_valid_o[0] && !req_ready_i[0] && !done_match[Originator] && !sync_complete &&
+    !give_up[Originator] |=>
     req_valid_o[0]);
 
   ReqHeld1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_o[1] && !req_ready_i[1] && !done_match[Inbound] |=>
+    req_valid_o[1] && !req_ready_i[1] && !done_match[Inbound] && !give_up[Inbound] |=>
     req_valid_o[1] && $stable(req_o[1]));
 
   NoWorkBeforeSync :
@@ -384,6 +419,14 @@ module wren_sdn_slots
 
   OneCommandAtATime :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_cmd |-> !cmd_busy_q);
+
+  GiveUpOnlyWaiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    give_up_o[Originator] |-> !fence_rsp_valid_q && (orig_is_cmd_q -> !cmd_local_done_q));
+
+  InboundFailedOnlyWithAck :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cluster_in_ack_failed_o |-> cluster_in_ack_o);
 
   SlotStateKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
