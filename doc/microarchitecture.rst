@@ -700,6 +700,11 @@ completes with ``StatusFailed``, an inbound invalidate is acknowledged with
 ``cluster_in_ack_failed_o`` high, and ``err_fatal_o`` names tile 0 in bit 0
 of its information.
 
+``err_retry_o`` is a corrected event. Bits 1:0 of its information mark a
+repeat from the originator and inbound slots, bit 2 a repeat from the
+sequencer and bit 3 a starvation hold that ended at the timeout without a
+release.
+
 Errors and registers (wren_ras, wren_csr)
 -----------------------------------------
 

@@ -330,6 +330,11 @@ testbench's ring model.
      - The sequencer's timer started when a broadcast was loaded, so a stalled
        ring output caused repeats and a failure before any tile could answer.
      - The timer starts when the flit leaves (rule 4)
+   * - ``hold_times_out.case``
+     - rule 10 as first built
+     - A hold that no release ended left the sequencer silently at the
+       timeout, so a lost release could not be seen.
+     - A hold timeout raises a corrected event (rule 10)
 
 The first two findings of the design review (a read during cleaning stamped
 with the new epoch, and a queued fill written after the probe) are
@@ -463,7 +468,10 @@ fields that a message does not use are zero.
     release (an acknowledgement with ``hold`` clear and the tile epoch).
     After the done of a broadcast whose acknowledgements asked for a hold,
     the sequencer starts nothing until the release from that tile or
-    ``sdn_timeout`` cycles. The hold is lost in a reset of the sequencer.
+    ``sdn_timeout`` cycles. A hold that ends at the timeout raises a
+    corrected event (bit 3 of the retry record's information), so a lost
+    release can be told from a walk that answered. The hold is lost in a
+    reset of the sequencer.
 
 11. **Request numbers and timeouts.** Each slot counts its requests in a
     4-bit number. A request is repeated with the same number when

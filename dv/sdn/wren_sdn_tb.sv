@@ -316,6 +316,7 @@ module wren_sdn_tb
   logic [NumTiles-1:0] fatal_missing;
   logic [NumTiles-1:0] fatal_missing_at[NumTiles];
   int retry_seen;
+  int hold_timeouts_seen;
   int unexpected_seen;
   int fabric_delay[NumTiles][$];
 
@@ -399,6 +400,7 @@ module wren_sdn_tb
         fatal_missing_at[tile] = err_fatal[tile].info[NumTiles-1:0];
       end
       if (rst_n[tile] && err_retry[tile].valid) retry_seen++;
+      if (rst_n[tile] && err_retry[tile].valid && err_retry[tile].info[3]) hold_timeouts_seen++;
       if (rst_n[tile] && err_unexpected[tile].valid) unexpected_seen++;
     end
   end
@@ -771,6 +773,7 @@ module wren_sdn_tb
     end
     works.delete();
     retry_seen = 0;
+    hold_timeouts_seen = 0;
     backward_moves = 0;
   endtask
 
@@ -1231,6 +1234,10 @@ module wren_sdn_tb
         void'($sscanf(line, "%s %d", word, tile));
         check(epoch_newer(epoch[tile], noted_epoch), $sformatf(
               "tile %0d epoch %0d newer than the noted %0d", tile, epoch[tile], noted_epoch));
+      end else if (word == "holdtimeouts") begin
+        void'($sscanf(line, "%s %d", word, value));
+        check(hold_timeouts_seen >= value, $sformatf(
+              "%0d hold timeout records, expected at least %0d", hold_timeouts_seen, value));
       end else if (word == "forward") begin
         check(backward_moves == 0, $sformatf("%0d tile epochs moved back", backward_moves));
       end else if (word == "stuck") begin

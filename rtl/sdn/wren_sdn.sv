@@ -133,6 +133,7 @@ module wren_sdn
   logic synced;
   logic l1_clean_valid;
   logic seq_retransmit;
+  logic hold_timeout;
   logic [1:0] slot_retransmit;
   logic [1:0] slot_give_up;
   wren_err_t seq_fatal;
@@ -263,20 +264,21 @@ module wren_sdn
       .Cfg      (Cfg),
       .inv_msg_t(inv_msg_t)
   ) u_seq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .tile_id_i    (tile_id_i),
-      .ctrl_i       (ctrl_i),
-      .ring_valid_i (rx_for_seq),
-      .ring_i       (inv_rx_i),
-      .local_valid_i(local_valid && local_for_seq),
-      .local_i      (local_msg),
-      .tx_valid_o   (seq_tx_valid),
-      .tx_ready_i   (seq_tx_ready),
-      .tx_o         (seq_tx),
-      .tx_pending_i (tx_valid_q && tx_seq_q),
-      .retransmit_o (seq_retransmit),
-      .err_fatal_o  (seq_fatal)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .tile_id_i     (tile_id_i),
+      .ctrl_i        (ctrl_i),
+      .ring_valid_i  (rx_for_seq),
+      .ring_i        (inv_rx_i),
+      .local_valid_i (local_valid && local_for_seq),
+      .local_i       (local_msg),
+      .tx_valid_o    (seq_tx_valid),
+      .tx_ready_i    (seq_tx_ready),
+      .tx_o          (seq_tx),
+      .tx_pending_i  (tx_valid_q && tx_seq_q),
+      .retransmit_o  (seq_retransmit),
+      .hold_timeout_o(hold_timeout),
+      .err_fatal_o   (seq_fatal)
   );
 
   // Share the ring output among the five message registers
@@ -343,10 +345,10 @@ module wren_sdn
   // Events
   always_comb begin
     err_retry_o = '0;
-    if (seq_retransmit || (slot_retransmit != '0)) begin
+    if (seq_retransmit || (slot_retransmit != '0) || hold_timeout) begin
       err_retry_o.valid = 1'b1;
       err_retry_o.severity = SevCorrected;
-      err_retry_o.info = ErrInfoWidth'({seq_retransmit, slot_retransmit});
+      err_retry_o.info = ErrInfoWidth'({hold_timeout, seq_retransmit, slot_retransmit});
     end
 
     // A slot that gives up names the sequencer, tile 0, as the missing tile

@@ -28,6 +28,7 @@ module wren_sdn_seq
     input  logic                       tx_pending_i,
     // Events
     output logic                       retransmit_o,
+    output logic                       hold_timeout_o,
     output wren_err_t                  err_fatal_o
 );
 
@@ -515,6 +516,7 @@ module wren_sdn_seq
 
   assign tx_valid_o = tx_valid_q;
   assign tx_o = tx_q;
+  assign hold_timeout_o = (state_q == SeqHold) && !release_seen && expired;
   assign retransmit_o = ((state_q == SeqRetx) && tx_free && ((retx_q & ~ack_set) != '0)) ||
       ((state_q == SeqQuery) && expired && !out_of_retries && !all_replied && tx_free);
 
