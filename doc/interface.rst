@@ -319,9 +319,8 @@ One outbound invalidate is outstanding per tile. One inbound invalidate is
 taken at a time, and ``cluster_in_ready_o`` stays low until its
 acknowledgement has been sent. The acknowledgement is sent whatever the
 status of the shootdown in this cluster, and ``cluster_in_ack_failed_o``
-reports a failure with the same status rule as a fence response. A failed
-acknowledgement from the fabric (``cluster_out_ack_failed_i``) completes the
-command with ``StatusFailed``. Accepting and completing an inbound
+reports a failure with the same status rule as a fence response. Accepting
+and completing an inbound
 invalidate never waits on an outbound acknowledgement, so two clusters whose
 global invalidates cross do not wait on each other. An ack that arrives with
 no outbound invalidate outstanding is ignored and recorded as an unexpected
