@@ -688,7 +688,7 @@ and queued fills are marked and ``mark_done_i`` is awaited, then the slice
 command and the PWC invalidation are issued, and when both are done the tile
 epoch advances, the window closes and the acknowledgement is sent.
 ``mark_epoch_o`` is valid with ``mark_valid_o`` and gives the epoch that the
-tile adopts at the end of this cleaning, which a marked walk waits for before
+tile adopts at the end of this cleaning, for a marked walk to wait for before
 it restarts.
 
 The sequencer's timer is held at zero while one of its flits waits in its
