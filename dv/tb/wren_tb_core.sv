@@ -150,6 +150,7 @@ module wren_tb_core
         late_reported[p][tag] = 1'b0;
         outstanding[Tile][p]++;
         lookups_accepted++;
+        model.note_enables(req_data[p], cycle);
         progress();
         presenting[Tile][p] = 1'b0;
         req_valid[p] <= 1'b0;

@@ -98,14 +98,61 @@ package wren_tb_ref_pkg;
     endfunction
   endclass
 
+  // Run of accepted lookups that gave one PBMTE enable the same value
+  typedef struct {
+    bit value;
+    longint unsigned from;
+    longint unsigned till;
+  } enable_run_t;
+
+  localparam int EnablePbmte = 0;
+  localparam int EnableVsPbmte = 1;
+
   class wren_ref;
     fence_rec_t fences[$];
     longint unsigned checked;
     longint unsigned mismatches;
+    enable_run_t enable_runs[2][$];
+
+    // Stages walked with a PBMTE enable that an earlier lookup gave
+    bit stale_enable[2];
+    longint unsigned stale_last[2];
 
     function new();
       checked = 0;
       mismatches = 0;
+      stale_enable = '{1'b0, 1'b0};
+      stale_last = '{0, 0};
+    endfunction
+
+    // Record the PBMTE enables of an accepted lookup
+    function void note_enables(wren_lookup_req_t req, longint unsigned accepted);
+      if (req.priv == PrivM) return;
+      note_enable(EnablePbmte, req.ctx.pbmte, accepted);
+      if (req.virt) note_enable(EnableVsPbmte, req.ctx.vs_pbmte, accepted);
+    endfunction
+
+    function void note_enable(int which, bit value, longint unsigned accepted);
+      int last = enable_runs[which].size() - 1;
+      if (last >= 0 && enable_runs[which][last].value == value) begin
+        if (accepted > enable_runs[which][last].till) enable_runs[which][last].till = accepted;
+      end else begin
+        enable_run_t run;
+        run.value = value;
+        run.from = accepted;
+        run.till = accepted;
+        enable_runs[which].push_back(run);
+      end
+    endfunction
+
+    // Latest cycle before a lookup at which an enable had a value, or 0 for none
+    function longint unsigned enable_seen(int which, bit value, longint unsigned limit);
+      for (int i = enable_runs[which].size() - 1; i >= 0; i--) begin
+        if (enable_runs[which][i].value == value && enable_runs[which][i].from < limit) begin
+          return (enable_runs[which][i].till < limit) ? enable_runs[which][i].till : limit - 1;
+        end
+      end
+      return 0;
     endfunction
 
     // Record a completed fence
@@ -179,6 +226,10 @@ package wren_tb_ref_pkg;
         bit pointer = values[i][0] && values[i][3:1] == 3'b000;
         bit global_map = parent_global || (stage != StageG && values[i][5]);
         longint unsigned floor = floor_of(tile, accepted, stage, !pointer, level, va, asid, vmid, global_map);
+        int which = (stage == StageVs) ? EnableVsPbmte : EnablePbmte;
+
+        // Keep a leaf read under an earlier enable only if no covering fence followed that lookup
+        if (!pointer && stale_enable[which] && stale_last[which] <= floor) continue;
         if (ends[i] > floor) begin
           picked.push_back(values[i]);
           picked_start.push_back(starts[i]);
@@ -481,9 +532,37 @@ package wren_tb_ref_pkg;
       end
     endfunction
 
-    // Every legal response to a lookup
+    // Every legal response to a lookup, including those of translations cached under earlier
+    // PBMTE enables that no fence has covered since
     function void expected(int tile, wren_lookup_req_t req, longint unsigned accepted,
                            longint unsigned till, ref wren_result out[$]);
+      longint unsigned seen_s;
+      longint unsigned seen_vs;
+      expected_now(tile, req, accepted, till, out);
+      if (req.priv == PrivM) return;
+      seen_s = enable_seen(EnablePbmte, !req.ctx.pbmte, accepted);
+      seen_vs = req.virt ? enable_seen(EnableVsPbmte, !req.ctx.vs_pbmte, accepted) : 0;
+      for (int flips = 1; flips < 4; flips++) begin
+        wren_lookup_req_t earlier = req;
+        wren_result more[$];
+        if (flips[0] && seen_s == 0) continue;
+        if (flips[1] && seen_vs == 0) continue;
+        earlier.ctx.pbmte = req.ctx.pbmte ^ flips[0];
+        earlier.ctx.vs_pbmte = req.ctx.vs_pbmte ^ flips[1];
+        stale_enable = '{flips[0], flips[1]};
+        stale_last = '{seen_s, seen_vs};
+        expected_now(tile, earlier, accepted, till, more);
+        stale_enable = '{1'b0, 1'b0};
+        foreach (more[i]) begin
+          more[i].path = {more[i].path, " (under an earlier PBMTE)"};
+          out.push_back(more[i]);
+        end
+      end
+    endfunction
+
+    // Every legal response to a lookup under its own enables
+    function void expected_now(int tile, wren_lookup_req_t req, longint unsigned accepted,
+                               longint unsigned till, ref wren_result out[$]);
       bit bare;
       out.delete();
       bare = (req.priv == PrivM) ||
