@@ -259,8 +259,7 @@ module tb_top
 
     // Check outputs that a tile in reset must hold low, once per reset
     // The first edge of a reset is where the flops are cleared, so the check starts at the second.
-    // The write channel may finish a half-accepted write in reset, so its address channel is
-    // not checked here.
+    // The memory model checks the AXI write channels.
     bit reported_in_reset;
     bit reset_seen = 1'b0;
     always @(posedge clk) begin

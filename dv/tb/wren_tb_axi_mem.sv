@@ -56,13 +56,30 @@ module wren_tb_axi_mem
   int unsigned r_wait;
   int unsigned b_wait;
   bit was_in_reset;
+  bit reset_seen;
+  bit reported_in_reset;
+
+  // The slave port is reset with the tile, so every ready and valid falls with rst_ni
+  logic aw_ready;
+  logic w_ready;
+  logic ar_ready;
+  logic b_valid;
+  logic r_valid;
+
+  assign axi_aw_ready_o = aw_ready && rst_ni;
+  assign axi_w_ready_o = w_ready && rst_ni;
+  assign axi_ar_ready_o = ar_ready && rst_ni;
+  assign axi_b_valid_o = b_valid && rst_ni;
+  assign axi_r_valid_o = r_valid && rst_ni;
 
   initial begin
-    axi_aw_ready_o = 1'b0;
-    axi_w_ready_o = 1'b0;
-    axi_ar_ready_o = 1'b0;
-    axi_b_valid_o = 1'b0;
-    axi_r_valid_o = 1'b0;
+    aw_ready = 1'b0;
+    w_ready = 1'b0;
+    ar_ready = 1'b0;
+    b_valid = 1'b0;
+    r_valid = 1'b0;
+    reset_seen = 1'b0;
+    reported_in_reset = 1'b0;
     axi_b_o = '0;
     axi_r_o = '0;
     up_cycle = 0;
@@ -118,17 +135,66 @@ module wren_tb_axi_mem
     b_queue.push_back(b);
   endfunction
 
+  // Forget every access of the tile and its reservations
+  function automatic void forget_all();
+    if (reads.size() > 0 || aw_queue.size() > 0 || w_queue.size() > 0 || b_queue.size() > 0 || r_valid || b_valid) begin
+      note($sformatf("tile %0d: reset drops %0d reads, %0d write addresses, %0d write data beats and %0d write responses",
+                     Tile, reads.size() + int'(r_valid), aw_queue.size(), w_queue.size(), b_queue.size() + int'(b_valid)));
+    end
+    reads.delete();
+    aw_queue.delete();
+    w_queue.delete();
+    b_queue.delete();
+    foreach (id_busy[i]) id_busy[i] = 1'b0;
+    for (int i = 0; i < 16; i++) mem.resv_valid[Tile][i] = 1'b0;
+    r_valid <= 1'b0;
+    b_valid <= 1'b0;
+    aw_ready <= 1'b0;
+    w_ready <= 1'b0;
+    ar_ready <= 1'b0;
+    r_wait = 0;
+    b_wait = 0;
+    axi_reads_open[Tile] = 0;
+    axi_locked_open[Tile] = 0;
+    axi_writes_open[Tile] = 0;
+  endfunction
+
+  // Count the accesses still open, for tests that reset a tile in mid-access
+  function automatic void count_open();
+    int unsigned locked = 0;
+    foreach (reads[i]) if (reads[i].lock) locked++;
+    if (r_valid && r_current.lock) locked++;
+    axi_reads_open[Tile] = reads.size() + int'(r_valid);
+    axi_locked_open[Tile] = locked + aw_queue.size() + b_queue.size() + int'(b_valid);
+    axi_writes_open[Tile] = aw_queue.size() + b_queue.size() + int'(b_valid);
+  endfunction
+
   always @(posedge clk_i) begin
+    reset_seen <= !rst_ni;
+
+    // Check that the tile raises no valid in reset, from the second edge on
+    if (rst_ni) begin
+      reported_in_reset = 1'b0;
+    end else if (reset_seen && (axi_ar_valid_i || axi_aw_valid_i || axi_w_valid_i) && !reported_in_reset) begin
+      reported_in_reset = 1'b1;
+      fail($sformatf("tile %0d raises an AXI valid while in reset (AR %0d AW %0d W %0d)", Tile, axi_ar_valid_i,
+                     axi_aw_valid_i, axi_w_valid_i), "AXI valid in reset");
+    end
 
     // Track the end of reset, which the tile sees two cycles later
     if (!rst_ni) begin
       was_in_reset = 1'b1;
-      r_wait = 0;
-      b_wait = 0;
+      forget_all();
     end else if (was_in_reset) begin
       was_in_reset = 1'b0;
       up_cycle = cycle + 2;
     end
+
+    if (rst_ni) serve();
+  end
+
+  // Serve the channels for one cycle
+  task automatic serve();
 
     // Take a read address
     if (axi_ar_valid_i && axi_ar_ready_o) begin
@@ -156,7 +222,7 @@ module wren_tb_axi_mem
                        Tile, r_current.addr, cycle - r_current.accepted, mem_latency_bound));
       end
       id_busy[r_current.id] = 1'b0;
-      axi_r_valid_o <= 1'b0;
+      r_valid <= 1'b0;
       r_wait = 0;
     end else if (axi_r_valid_o && rst_ni && cycle >= up_cycle) begin
       r_wait++;
@@ -200,7 +266,7 @@ module wren_tb_axi_mem
           beat.resp = RespOkay;
         end
         axi_r_o <= beat;
-        axi_r_valid_o <= 1'b1;
+        r_valid <= 1'b1;
       end
     end
 
@@ -239,7 +305,7 @@ module wren_tb_axi_mem
                        Tile, cycle - b_current.accepted, mem_latency_bound));
       end
       id_busy[b_current.id] = 1'b0;
-      axi_b_valid_o <= 1'b0;
+      b_valid <= 1'b0;
       b_wait = 0;
     end else if (axi_b_valid_o && rst_ni && cycle >= up_cycle) begin
       b_wait++;
@@ -253,13 +319,14 @@ module wren_tb_axi_mem
       beat.id = b_current.id;
       beat.resp = b_current.resp;
       axi_b_o <= beat;
-      axi_b_valid_o <= 1'b1;
+      b_valid <= 1'b1;
     end
 
     // Draw channel backpressure
-    axi_ar_ready_o <= chance(ar_ready_pct[Tile]);
-    axi_aw_ready_o <= !power_on && chance(aw_ready_pct[Tile]);
-    axi_w_ready_o <= !power_on && chance(w_ready_pct[Tile]);
-  end
+    ar_ready <= chance(ar_ready_pct[Tile]);
+    aw_ready <= chance(aw_ready_pct[Tile]);
+    w_ready <= chance(w_ready_pct[Tile]);
+    count_open();
+  endtask
 
 endmodule

@@ -110,6 +110,8 @@ package wren_tb_pkg;
   longint unsigned cmd_done_cycle[MaxTiles];
   int unsigned fences_done;
   bit allow_failed_status = 1'b0;
+  wren_status_e fence_status[MaxTiles];
+  wren_status_e cmd_status[MaxTiles];
 
   // AXI memory controls, one set per tile
   int unsigned rd_lat_min[MaxTiles];
@@ -140,6 +142,26 @@ package wren_tb_pkg;
   longint unsigned cl_out_ack_cycle[MaxTiles];
   longint unsigned cl_in_ack_cycle[MaxTiles];
   int unsigned cl_out_count[MaxTiles];
+
+  // Cluster port status: outbound acknowledgements to fail, and the inbound status expected
+  int unsigned cl_ack_fail_count[MaxTiles];
+  bit cl_out_ack_failed[MaxTiles];
+  int cl_in_expect[MaxTiles];
+  int unsigned cl_in_failed_count[MaxTiles];
+  localparam int InStatusAny = -1;
+  localparam int InStatusOk = 0;
+  localparam int InStatusFailed = 1;
+
+  // Invalidation flits dropped at their destination tile's ring input, by source tile and message
+  bit inv_drop[MaxTiles][8];
+  longint unsigned inv_dropped[MaxTiles];
+  longint unsigned recovery_flush_cycle;
+  logic [EpochWidth-1:0] recovery_flush_epoch;
+
+  // AXI accesses the memory model holds for each tile
+  int unsigned axi_reads_open[MaxTiles];
+  int unsigned axi_locked_open[MaxTiles];
+  int unsigned axi_writes_open[MaxTiles];
 
   // APB operations
   typedef struct {
@@ -191,11 +213,24 @@ package wren_tb_pkg;
       cl_in_busy[t] = 1'b0;
       cl_out_busy[t] = 1'b0;
       cl_out_count[t] = 0;
+      cl_ack_fail_count[t] = 0;
+      cl_out_ack_failed[t] = 1'b0;
+      cl_in_expect[t] = InStatusOk;
+      cl_in_failed_count[t] = 0;
+      for (int m = 0; m < 8; m++) inv_drop[t][m] = 1'b0;
+      inv_dropped[t] = 0;
+      axi_reads_open[t] = 0;
+      axi_locked_open[t] = 0;
+      axi_writes_open[t] = 0;
+      fence_status[t] = StatusOk;
+      cmd_status[t] = StatusOk;
       apb_q[t].delete();
       apb_results[t].delete();
       tile_in_reset[t] = 1'b1;
       tile_up_cycle[t] = 0;
     end
+    recovery_flush_cycle = 0;
+    recovery_flush_epoch = '0;
   endfunction
 
   // True when a percentage draw succeeds

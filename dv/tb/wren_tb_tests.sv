@@ -18,6 +18,7 @@ module wren_tb_tests
   localparam int unsigned StallLimit = ResponseBound + 2000;
   localparam longint unsigned TablesBase = 64'h8000_0000;
   localparam longint unsigned TablesSize = 64'h1000_0000;
+  localparam int unsigned PowerOnCycles = 2;
 
   longint unsigned watchdog_limit;
   int unsigned targets_failed;
@@ -71,12 +72,12 @@ module wren_tb_tests
     end
   endfunction
 
-  // Reset every tile, then wait out the AXI drain interval
+  // Reset every tile for the synchronizer's cycles, since the memory system is reset with it
   task automatic reset_all();
     rst_no = '0;
     power_on = 1'b1;
     for (int t = 0; t < NumTiles; t++) tile_in_reset[t] = 1'b1;
-    step(Cfg.mem_latency_bound + 4);
+    step(PowerOnCycles);
     power_on = 1'b0;
     @(negedge clk_i);
     rst_no = '1;
