@@ -23,6 +23,7 @@ module tb_top
   // Ring links, indexed by the sending tile
   wren_ring_flits_t ring_flits [NumTiles];
   wren_ring_credits_t ring_credits [NumTiles];
+  wren_ring_credits_t ring_credits_up [NumTiles];
   logic [NumTiles-1:0] link_ready;
 
   // Clock and cycle count
@@ -67,10 +68,12 @@ module tb_top
     logic cluster_out_ready;
     wren_fence_req_t cluster_out;
     logic cluster_out_ack;
+    logic cluster_out_ack_failed;
     logic cluster_in_valid;
     logic cluster_in_ready;
     wren_fence_req_t cluster_in;
     logic cluster_in_ack;
+    logic cluster_in_ack_failed;
     logic axi_aw_valid;
     logic axi_aw_ready;
     wren_axi_ax_t axi_aw;
@@ -97,6 +100,52 @@ module tb_top
     logic [31:0] apb_prdata;
     logic apb_pslverr;
     logic irq;
+    wren_ring_flits_t ring_in;
+    logic inv_dropped_now;
+    int unsigned inv_credits_owed;
+
+    // Drop the invalidation flits that the test selects at their destination's input
+    always_comb begin
+      ring_in = ring_flits[Up];
+      inv_dropped_now = 1'b0;
+      if (ring_in.inv_valid && !ring_in.inv.bcast && int'(ring_in.inv.dst) == t &&
+          inv_drop[ring_in.inv.src][ring_in.inv.msg]) begin
+        ring_in.inv_valid = 1'b0;
+        inv_dropped_now = link_ready[t] && link_ready[Up];
+      end
+    end
+
+    // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free
+    always_comb begin
+      ring_credits_up[t] = ring_credits[t];
+      if (inv_credits_owed > 0 && !ring_credits[t].inv) ring_credits_up[t].inv = 1'b1;
+    end
+
+    always @(posedge clk) begin
+      if (!link_ready[t] || !link_ready[Up]) begin
+        inv_credits_owed <= 0;
+      end else begin
+        inv_credits_owed <= inv_credits_owed + int'(inv_dropped_now) -
+                            int'(inv_credits_owed > 0 && !ring_credits[t].inv);
+      end
+      if (inv_dropped_now) begin
+        inv_dropped[t]++;
+        note($sformatf("ring: dropped %s from tile %0d to tile %0d", ring_flits[Up].inv.msg.name(),
+                       ring_flits[Up].inv.src, t));
+      end
+    end
+
+    // Note the sequencer's recovery flush as it leaves tile 0
+    if (t == 0) begin : g_recovery
+      always @(posedge clk) begin
+        if (ring_flits[t].inv_valid && ring_flits[t].inv.msg == InvBroadcast && ring_flits[t].inv.sync &&
+            ring_flits[t].inv.op.full && recovery_flush_cycle < tile_up_cycle[t]) begin
+          recovery_flush_cycle = cycle;
+          recovery_flush_epoch = ring_flits[t].inv.epoch;
+          note($sformatf("ring: recovery flush with epoch %0d leaves tile 0", ring_flits[t].inv.epoch));
+        end
+      end
+    end
 
     wren_tile #(
       .Cfg(Cfg)
@@ -132,13 +181,15 @@ module tb_top
       .cluster_out_ready_i(cluster_out_ready),
       .cluster_out_o(cluster_out),
       .cluster_out_ack_i(cluster_out_ack),
+      .cluster_out_ack_failed_i(cluster_out_ack_failed),
       .cluster_in_valid_i(cluster_in_valid),
       .cluster_in_ready_o(cluster_in_ready),
       .cluster_in_i(cluster_in),
       .cluster_in_ack_o(cluster_in_ack),
+      .cluster_in_ack_failed_o(cluster_in_ack_failed),
       .ring_out_o(ring_flits[t]),
-      .ring_out_credit_i(ring_credits[Down]),
-      .ring_in_i(ring_flits[Up]),
+      .ring_out_credit_i(ring_credits_up[Down]),
+      .ring_in_i(ring_in),
       .ring_in_credit_o(ring_credits[t]),
       .link_ready_o(link_ready[t]),
       .up_link_ready_i(link_ready[Up]),
@@ -234,10 +285,12 @@ module tb_top
       .cluster_out_ready_o(cluster_out_ready),
       .cluster_out_i(cluster_out),
       .cluster_out_ack_o(cluster_out_ack),
+      .cluster_out_ack_failed_o(cluster_out_ack_failed),
       .cluster_in_valid_o(cluster_in_valid),
       .cluster_in_ready_i(cluster_in_ready),
       .cluster_in_o(cluster_in),
-      .cluster_in_ack_i(cluster_in_ack)
+      .cluster_in_ack_i(cluster_in_ack),
+      .cluster_in_ack_failed_i(cluster_in_ack_failed)
     );
 
     wren_tb_apb #(

@@ -14,10 +14,12 @@ module wren_tb_cluster
   output logic             cluster_out_ready_o,
   input  wren_fence_req_t  cluster_out_i,
   output logic             cluster_out_ack_o,
+  output logic             cluster_out_ack_failed_o,
   output logic             cluster_in_valid_o,
   input  logic             cluster_in_ready_i,
   output wren_fence_req_t  cluster_in_o,
-  input  logic             cluster_in_ack_i
+  input  logic             cluster_in_ack_i,
+  input  logic             cluster_in_ack_failed_i
 );
 
   longint unsigned ack_due;
@@ -29,6 +31,7 @@ module wren_tb_cluster
   initial begin
     cluster_out_ready_o = 1'b0;
     cluster_out_ack_o = 1'b0;
+    cluster_out_ack_failed_o = 1'b0;
     cluster_in_valid_o = 1'b0;
     cluster_in_o = '0;
     ack_pending = 1'b0;
@@ -41,11 +44,12 @@ module wren_tb_cluster
 
   always @(posedge clk_i) begin
     cluster_out_ack_o <= 1'b0;
+    cluster_out_ack_failed_o <= 1'b0;
     reset_seen <= !rst_ni;
 
     // A reset drops the inbound invalidate the tile held, and the fabric sends it again
     if (!rst_ni) begin
-      if (reset_seen && (cluster_out_valid_i || cluster_in_ready_i || cluster_in_ack_i)) begin
+      if (reset_seen && (cluster_out_valid_i || cluster_in_ready_i || cluster_in_ack_i || cluster_in_ack_failed_i)) begin
         fail($sformatf("tile %0d cluster port active while in reset", Tile), "cluster port in reset");
       end
       if (in_handed) begin
@@ -70,6 +74,14 @@ module wren_tb_cluster
     end
     if (ack_pending && cycle >= ack_due) begin
       cluster_out_ack_o <= 1'b1;
+
+      // Fail the acknowledgement when the test asks for it
+      cl_out_ack_failed[Tile] = cl_ack_fail_count[Tile] > 0;
+      if (cl_ack_fail_count[Tile] > 0) begin
+        cluster_out_ack_failed_o <= 1'b1;
+        cl_ack_fail_count[Tile]--;
+        note($sformatf("tile %0d: fabric acknowledges the outbound invalidate as failed", Tile));
+      end
       cl_out_ack_cycle[Tile] = cycle + 1;
       cl_out_busy[Tile] = 1'b0;
       ack_pending = 1'b0;
@@ -84,7 +96,21 @@ module wren_tb_cluster
       if (!in_handed) begin
         fail($sformatf("tile %0d inbound acknowledgement with no inbound invalidate outstanding", Tile));
       end else begin
-        model.fence_done(-1, in_sent, in_issue, cycle);
+
+        // Check the inbound status, and count only a completed invalidate in the model
+        if (cl_in_expect[Tile] != InStatusAny && int'(cluster_in_ack_failed_i) != cl_in_expect[Tile]) begin
+          string seen_status = cluster_in_ack_failed_i ? "failed" : "OK";
+          string want_status = (cl_in_expect[Tile] == InStatusFailed) ? "failed" : "OK";
+          fail($sformatf("tile %0d inbound invalidate issued %0d acknowledged with %s status, expected %s", Tile,
+                         in_issue, seen_status, want_status), "inbound acknowledgement status");
+        end else begin
+          pass_check();
+        end
+        if (cluster_in_ack_failed_i) begin
+          cl_in_failed_count[Tile]++;
+        end else begin
+          model.fence_done(-1, in_sent, in_issue, cycle);
+        end
         cl_in_ack_cycle[Tile] = cycle;
         cl_in_busy[Tile] = 1'b0;
         in_handed = 1'b0;

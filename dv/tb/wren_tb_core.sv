@@ -267,6 +267,7 @@ module wren_tb_core
           fail($sformatf("tile %0d fence response with no fence in progress", Tile));
         end else begin
           fence_done_cycle[Tile] = cycle;
+          fence_status[Tile] = fence_rsp_i.status;
           fences_done++;
           if (fence_rsp_i.status == StatusFailed) begin
             if (!allow_failed_status) fail($sformatf("tile %0d fence completed with failed status", Tile));
@@ -297,10 +298,15 @@ module wren_tb_core
           fail($sformatf("tile %0d command response with no command in progress", Tile));
         end else begin
           cmd_done_cycle[Tile] = cycle;
+          cmd_status[Tile] = cmd_rsp_i.status;
           fences_done++;
           if (cl_out_ack_cycle[Tile] < cmd_issue_cycle[Tile] || cl_out_accept_cycle[Tile] < cmd_issue_cycle[Tile]) begin
             fail($sformatf("tile %0d command issued %0d completed before its cluster-port invalidate was acknowledged",
                            Tile, cmd_issue_cycle[Tile]));
+          end
+          if (cl_out_ack_failed[Tile] && cmd_rsp_i.status != StatusFailed) begin
+            fail($sformatf("tile %0d command issued %0d completed with OK status after the fabric acknowledged it as failed",
+                           Tile, cmd_issue_cycle[Tile]), "command status after a failed fabric acknowledgement");
           end
           if (cmd_rsp_i.status == StatusFailed) begin
             if (!allow_failed_status) fail($sformatf("tile %0d command completed with failed status", Tile));
