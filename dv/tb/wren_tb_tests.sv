@@ -183,10 +183,22 @@ module wren_tb_tests
     end
   endfunction
 
+  int unsigned spaces_placed = 0;
+
+  // Give each space its own range of addresses
+  // Random spaces hold global pages, and a global page that another space maps differently at the same
+  // address may legally be returned to that space, which the reference model does not predict.
+  function automatic void place(wren_tb_space space);
+    if (space.scheme == TbSv39) space.next_va = 64'h1000_0000 + 64'(spaces_placed) * 64'h8_0000_0000;
+    else space.next_va = 64'h1000_0000 + 64'(spaces_placed + 1) * 64'h1000_0000_0000;
+    spaces_placed = (spaces_placed + 1) % 7;
+  endfunction
+
   // Build a space with pages of every allowed size
   function automatic wren_tb_space random_space(tb_scheme_e scheme, logic [AsidWidth-1:0] asid, int unsigned pages,
                                                 bit allow_clear_ad);
     wren_tb_space space = new(scheme, asid);
+    place(space);
     for (int i = 0; i < pages; i++) begin
       wren_size_e size;
       int unsigned draw = $urandom % 100;
