@@ -50,10 +50,6 @@ module wren_tb_tests
         report_pending();
         finish();
       end
-      if (cycle % 5000 == 0) begin
-        note($sformatf("progress: %0d lookups accepted, %0d answered, %0d fences done", lookups_accepted,
-                       lookups_answered, fences_done));
-      end
     end
   endtask
 
@@ -272,9 +268,17 @@ module wren_tb_tests
     else $fatal(1, "test failed");
   endfunction
 
-  // Stop a test that runs too long
+  // Print progress, and stop a test that runs too long
   always @(posedge clk_i) begin
-    if (watchdog_limit != 0 && cycle > watchdog_limit) begin
+    if (cycle % 5000 == 0 && cycle != 0) begin
+      note($sformatf("progress: %0d lookups accepted, %0d answered, %0d fences done", lookups_accepted,
+                     lookups_answered, fences_done));
+    end
+    if (watchdog_limit == 0) begin
+      fail("the test runs without a watchdog");
+      watchdog_limit = 400000;
+    end
+    if (cycle > watchdog_limit) begin
       fail($sformatf("watchdog: test still running at cycle %0d", cycle));
       report_pending();
       finish();
