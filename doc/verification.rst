@@ -62,7 +62,9 @@ test a modified copy.
    * - ``test-top2``, ``test-top8``
      - ``dv/tb``
      - the cluster testbench on two and eight tiles, checked by the
-       transaction-level reference model
+       transaction-level reference model, with resets of one tile in
+       mid-traffic and shootdown failures forced on the ring and at the
+       cluster port
 
 A cluster test that fails on the design as it stands is listed, with its
 reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,

@@ -13,7 +13,9 @@ TB_TESTS ?= \
   tile_reset:5 sequencer_reset:6 reset_first_cycle \
   latency walk_rate shootdown_time nested_sv39x4 nested_sv48x4 registers inject:11 \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
-  dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read
+  dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read \
+  reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
+  sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail
 
 # Build the cluster testbenches after the unit tests and one at a time, because
 # each build takes several gigabytes and the eight-tile one more than the rest
@@ -30,14 +32,14 @@ $(RTL)/tile.f:
 $(BUILD)/tb2/Vtb_top: $(TB_FILES) $(RTL)/tile.f $(TB_RTL) | $(TB_AFTER)
 	@echo "tb: building the two-tile testbench in $(BUILD)/tb2"
 	@mkdir -p $(BUILD)/tb2
-	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 4 --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 2 --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
 	  -GNumTiles=2 --Mdir $(BUILD)/tb2 -o Vtb_top > $(BUILD)/tb2/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/tb2/build.log; exit 1; }
 
 $(BUILD)/tb8/Vtb_top: $(TB_FILES) $(RTL)/tile.f $(TB_RTL) | test-top2
 	@echo "tb: building the eight-tile testbench in $(BUILD)/tb8"
 	@mkdir -p $(BUILD)/tb8
-	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 4 --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 2 --top-module tb_top -F $(RTL)/tile.f $(TB_FILES) \
 	  -GNumTiles=8 --Mdir $(BUILD)/tb8 -o Vtb_top > $(BUILD)/tb8/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/tb8/build.log; exit 1; }
 

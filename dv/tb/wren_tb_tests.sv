@@ -677,6 +677,374 @@ module wren_tb_tests
     end
   endtask
 
+  // A reset of one tile in mid-traffic, then lookups on the first cycle the ports may take them
+
+  localparam int ResetWalks = 0;
+  localparam int ResetShootdown = 1;
+  localparam int ResetAd = 2;
+
+  logic [63:0] first_va [NumPorts];
+
+  // Fail a test whose traffic never reached the state it needs
+  function automatic void expect_reached(bit reached, string what, int unsigned limit);
+    if (!reached) fail($sformatf("%s did not happen within %0d cycles", what, limit));
+    else pass_check();
+  endfunction
+
+  // Reset a tile, then present one lookup per port at the edge where the tile leaves reset
+  task automatic reset_then_lookup(int tile, int unsigned cycles, wren_tb_space sp, int page);
+    @(negedge clk_i);
+    rst_no[tile] = 1'b0;
+    tile_in_reset[tile] = 1'b1;
+    note($sformatf("tile %0d reset for %0d cycles, with %0d AXI reads, %0d exclusive accesses open", tile, cycles,
+                   axi_reads_open[tile], axi_locked_open[tile]));
+    for (int p = 0; p < NumPorts; p++) lookup_q[tile][p].delete();
+    step(cycles);
+    @(negedge clk_i);
+    rst_no[tile] = 1'b1;
+    tile_in_reset[tile] = 1'b0;
+    tile_up_cycle[tile] = cycle + 2;
+
+    // Queue after the first edge, so that valid rises at the second and the tile sees it at the third
+    @(posedge clk_i);
+    @(negedge clk_i);
+    for (int p = 0; p < NumPorts; p++) begin
+      lookup_item_t item;
+      first_va[p] = sp.page_va[page] + 64'h8 * (p + 1);
+      item.req = make_req(first_va[p], (p == PortInst) ? AccExec : ((p == PortData0) ? AccLoad : AccStore), PrivS,
+                          sp.ctx());
+      item.gap = 0;
+      lookup_q[tile][p].push_front(item);
+    end
+    note($sformatf("tile %0d leaves reset at cycle %0d, a lookup waits at every port", tile, tile_up_cycle[tile]));
+  endtask
+
+  // Check that each first lookup was taken once and answered
+  function automatic void check_first_lookups(int tile);
+    for (int p = 0; p < NumPorts; p++) begin
+      int found = 0;
+      longint unsigned taken = 0;
+      foreach (done_log[tile][p][i]) begin
+        if (done_log[tile][p][i].req.vaddr == first_va[p] && done_log[tile][p][i].accepted >= tile_up_cycle[tile]) begin
+          found++;
+          taken = done_log[tile][p][i].accepted;
+        end
+      end
+      if (found != 1) begin
+        fail($sformatf("tile %0d port %s lookup presented as the tile left reset was answered %0d times", tile,
+                       port_name(p), found));
+      end else begin
+        pass_check();
+        note($sformatf("tile %0d port %s: first lookup after reset accepted %0d cycles after the tile left reset",
+                       tile, port_name(p), taken - tile_up_cycle[tile]));
+      end
+    end
+  endfunction
+
+  task automatic test_reset_mid(int victim, int kind);
+    wren_tb_space spaces[$];
+    wren_tb_space sp = new(TbSv39, 16'hb1);
+    int origin = (victim + 1) % NumTiles;
+    int unsigned length = pick(2, 8);
+    string kinds [3] = '{"walks in flight", "a shootdown", "A/D updates"};
+    place(sp);
+    for (int i = 0; i < 16; i++) begin
+      void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    end
+    if (kind == ResetAd) begin
+      wren_tb_space clear = new(TbSv39, 16'hb2);
+      place(clear);
+      for (int i = 0; i < 64 * NumTiles; i++) void'(clear.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX, 2'd0));
+      spaces.push_back(clear);
+    end else begin
+      spaces.push_back(random_space(TbSv39, 16'hb3, 96, 1'b1));
+      spaces.push_back(random_space(TbSv48, 16'hb4, 48, 1'b1));
+    end
+    drive_in_reset = 1'b0;
+    log_done = 1'b1;
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 60;
+      rd_lat_max[t] = 300;
+    end
+    wait_drain();
+    ptb.who = "store";
+
+    note($sformatf("tile %0d reset during %s, lookups on every tile", victim, kinds[kind]));
+    random_lookups(spaces, (kind == ResetAd) ? 60 : 120, (kind == ResetAd) ? 60 : 30, 0, 2, 0);
+    case (kind)
+      ResetWalks: begin
+        step(200);
+        for (int n = 0; n < 5000 && axi_reads_open[victim] == 0; n++) step(1);
+        expect_reached(axi_reads_open[victim] != 0, $sformatf("a walk read on tile %0d", victim), 5000);
+      end
+      ResetShootdown: begin
+        longint unsigned start = cycle;
+        step(300);
+
+        // Move pages, then invalidate them from another tile and from the fabric
+        for (int i = 0; i < 8; i++) begin
+          mem.store(sp.leaf_of(i), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteX | PteA | PteD, 2'd0));
+        end
+        cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, sp.asid, '0));
+        if (NumTiles > 2) cluster_in_q[(victim + 2) % NumTiles].push_back(full_fence());
+        for (int n = 0; n < 20000 && cmd_issue_cycle[origin] <= start; n++) step(1);
+        expect_reached(cmd_issue_cycle[origin] > start, $sformatf("a global invalidate from tile %0d", origin), 20000);
+        step(pick(2, 12));
+      end
+      default: begin
+        step(100);
+        for (int n = 0; n < 5000 && axi_locked_open[victim] == 0; n++) step(1);
+        expect_reached(axi_locked_open[victim] != 0, $sformatf("an A/D update on tile %0d", victim), 5000);
+      end
+    endcase
+    reset_then_lookup(victim, length, sp, 12);
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 20;
+      rd_lat_max[t] = 80;
+    end
+    wait_idle("traffic across the reset");
+    check_first_lookups(victim);
+
+    note("lookups on every tile after the reset");
+    for (int i = 0; i < 16; i++) touch_all_ports(sp, i, PrivS);
+    random_lookups(spaces, 20, 30, 0, 2, 2);
+    wait_idle("traffic after the reset");
+  endtask
+
+  // Shootdown failures at the cluster level
+
+  localparam logic [11:0] RegSdnCtrl = 12'h044;
+  localparam logic [11:0] RegSdnFatalStatus = 12'h150;
+  localparam logic [11:0] RegSdnFatalInfo = 12'h154;
+  localparam int unsigned ShortTimeout = 64;
+  localparam int unsigned ShortRetries = 2;
+  localparam int unsigned FailLimit = 40000;
+
+  // Shorten the shootdown timeout on every tile
+  task automatic short_sdn_timeout();
+    logic [31:0] data;
+    bit err;
+    for (int t = 0; t < NumTiles; t++) begin
+      apb_access(t, 1'b1, RegSdnCtrl, (32'(ShortRetries) << 16) | 32'(ShortTimeout), data, err);
+    end
+  endtask
+
+  // Return the shootdown timeout to its reset value, which a slice scan needs
+  task automatic reset_sdn_timeout();
+    logic [31:0] data;
+    bit err;
+    for (int t = 0; t < NumTiles; t++) begin
+      apb_access(t, 1'b1, RegSdnCtrl, (32'(Cfg.sdn_retries) << 16) | 32'(Cfg.sdn_timeout), data, err);
+      expect_reg(t, RegSdnCtrl, (32'(Cfg.sdn_retries) << 16) | 32'(Cfg.sdn_timeout), 1'b0, "SDN_CTRL");
+    end
+  endtask
+
+  // Wait for a fence or command to complete, failing the test if it never does
+  task automatic wait_complete(string what, int tile, bit command, int unsigned limit, output bit done);
+    longint unsigned start = cycle;
+    done = 1'b0;
+    while (cycle - start < limit) begin
+      if (command ? (cmd_q[tile].size() == 0 && !cmd_busy[tile]) : (fence_q[tile].size() == 0 && !fence_busy[tile])) begin
+        done = 1'b1;
+        break;
+      end
+      step(1);
+    end
+    if (!done) begin
+      fail($sformatf("%s on tile %0d has not completed after %0d cycles", what, tile, limit), "shootdown hang");
+      report_pending();
+    end else begin
+      note($sformatf("%s on tile %0d completed with %s status after %0d cycles", what, tile,
+                     status_name(command ? cmd_status[tile] : fence_status[tile]), cycle - start));
+    end
+  endtask
+
+  function automatic string status_name(wren_status_e status);
+    return (status == StatusFailed) ? "failed" : "OK";
+  endfunction
+
+  task automatic expect_status(string what, int tile, wren_status_e seen, wren_status_e want);
+    if (seen != want) begin
+      fail($sformatf("%s on tile %0d completed with %s status, expected %s", what, tile, status_name(seen),
+                     status_name(want)));
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  // Check a tile's fatal shootdown record, and the missing tiles it names when given
+  task automatic expect_sdn_record(int tile, int missing);
+    logic [31:0] status;
+    logic [31:0] info;
+    bit err;
+    apb_access(tile, 1'b0, RegSdnFatalStatus, '0, status, err);
+    apb_access(tile, 1'b0, RegSdnFatalInfo, '0, info, err);
+    if (!status[0] || status[2:1] != 2'd3) begin
+      fail($sformatf("tile %0d SDN_FATAL record is %h, expected a valid fatal record", tile, status));
+    end else if (missing >= 0 && info[NumTiles-1:0] != (NumTiles)'(1 << missing)) begin
+      fail($sformatf("tile %0d SDN_FATAL record names tiles %b (information %h), expected tile %0d", tile,
+                     info[NumTiles-1:0], info, missing));
+    end else begin
+      pass_check();
+      note($sformatf("tile %0d SDN_FATAL record %h, information %h", tile, status, info));
+    end
+    apb_access(tile, 1'b1, RegSdnFatalStatus, 32'h1, status, err);
+  endtask
+
+  // Move every page of a space, fence it from every tile and check every tile's lookups
+  task automatic move_and_check(wren_tb_space sp, string what);
+    ptb.who = "store";
+    foreach (sp.page_va[i]) begin
+      mem.store(sp.leaf_of(i), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteX | PteA | PteD, 2'd0));
+    end
+    for (int t = 0; t < NumTiles; t++) fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, sp.asid, '0));
+    cmd_q[0].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, sp.asid, '0));
+    wait_idle($sformatf("fences %s", what));
+    foreach (sp.page_va[i]) touch_all_ports(sp, i, PrivS);
+    wait_idle($sformatf("lookups %s", what));
+  endtask
+
+  // A tile whose acknowledgements never reach the sequencer
+  task automatic test_sdn_silent_tile();
+    wren_tb_space sp = new(TbSv39, 16'hc1);
+    int silent = NumTiles - 1;
+    bit done;
+    for (int i = 0; i < 16; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    wait_drain();
+    short_sdn_timeout();
+    for (int i = 0; i < 16; i++) touch_all_ports(sp, i, PrivS);
+    wait_idle("fill");
+
+    note($sformatf("acknowledgements of tile %0d dropped, fence from tile 0 and inbound invalidate", silent));
+    inv_drop[silent][InvAck] = 1'b1;
+    allow_failed_status = 1'b1;
+    cl_in_expect[0] = InStatusFailed;
+    fence_q[0].push_back(full_fence());
+    wait_complete("fence", 0, 1'b0, FailLimit, done);
+    if (done) expect_status("fence", 0, fence_status[0], StatusFailed);
+    cluster_in_q[0].push_back(full_fence());
+    wait_idle("inbound invalidate with a silent tile");
+    if (cl_in_failed_count[0] == 0) fail("inbound invalidate with a silent tile was not acknowledged as failed");
+    step((ShortRetries + 2) * ShortTimeout * 2);
+    expect_sdn_record(0, silent);
+
+    note($sformatf("tile %0d acknowledges again", silent));
+    inv_drop[silent][InvAck] = 1'b0;
+    reset_sdn_timeout();
+    allow_failed_status = 1'b0;
+    cl_in_expect[0] = InStatusOk;
+    move_and_check(sp, "after the silent tile recovered");
+    begin
+      logic [31:0] status;
+      logic [31:0] info;
+      bit err;
+      apb_access(0, 1'b0, RegSdnFatalStatus, '0, status, err);
+      apb_access(0, 1'b0, RegSdnFatalInfo, '0, info, err);
+      if (status[0]) begin
+        fail($sformatf("tile 0 raised SDN_FATAL again after tile %0d acknowledged again: record %h, information %h",
+                       silent, status, info));
+      end else begin
+        pass_check();
+      end
+    end
+  endtask
+
+  // Requests that never reach the sequencer
+  task automatic test_sdn_no_sequencer();
+    wren_tb_space sp = new(TbSv39, 16'hc2);
+    int origin = 1 % NumTiles;
+    bit done;
+    for (int i = 0; i < 16; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    wait_drain();
+    short_sdn_timeout();
+    for (int i = 0; i < 16; i++) touch_all_ports(sp, i, PrivS);
+    wait_idle("fill");
+
+    note($sformatf("requests to tile 0 dropped, fence and command from tile %0d", origin));
+    for (int t = 1; t < NumTiles; t++) inv_drop[t][InvRequest] = 1'b1;
+    allow_failed_status = 1'b1;
+    fence_q[origin].push_back(full_fence());
+    wait_complete("fence", origin, 1'b0, FailLimit, done);
+    if (done) begin
+      expect_status("fence", origin, fence_status[origin], StatusFailed);
+      expect_sdn_record(origin, -1);
+    end
+    cmd_q[origin].push_back(full_fence());
+    wait_complete("command", origin, 1'b1, FailLimit, done);
+    if (done) begin
+      expect_status("command", origin, cmd_status[origin], StatusFailed);
+      expect_sdn_record(origin, -1);
+    end
+    note($sformatf("%0d requests dropped", inv_dropped[0]));
+
+    note("tile 0 reachable again");
+    for (int t = 1; t < NumTiles; t++) inv_drop[t][InvRequest] = 1'b0;
+    reset_sdn_timeout();
+    wait_idle("the fence and command repeated once tile 0 is reachable");
+    allow_failed_status = 1'b0;
+    move_and_check(sp, "after the sequencer became reachable");
+  endtask
+
+  // A tile that does not answer the epoch query after a sequencer reset, then recovers
+  task automatic test_sdn_query_silent();
+    wren_tb_space sp = new(TbSv39, 16'hc3);
+    wren_tb_space spaces[$];
+    int silent = NumTiles - 1;
+    for (int i = 0; i < 32; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    spaces.push_back(sp);
+    wait_drain();
+
+    note("advancing the epoch with many fences");
+    for (int n = 0; n < 40; n++) fence_q[n % NumTiles].push_back(full_fence());
+    random_lookups(spaces, 20, 30, 0, 0, 4);
+    wait_idle("epoch advance");
+    foreach (sp.page_va[i]) touch_all_ports(sp, i, PrivS);
+    wait_idle("fill");
+
+    note($sformatf("tile 0 reset with the query replies of tile %0d dropped", silent));
+    inv_drop[silent][InvQuery] = 1'b1;
+    random_lookups(spaces, 30, 30, 0, 0, 4);
+    reset_tile(0, 5);
+    for (int n = 0; n < 60000 && recovery_flush_cycle < tile_up_cycle[0]; n++) step(1);
+    expect_reached(recovery_flush_cycle >= tile_up_cycle[0], "the recovery flush", 60000);
+    inv_drop[silent][InvQuery] = 1'b0;
+    if (inv_dropped[0] == 0) fail($sformatf("no query reply of tile %0d was dropped", silent));
+    else note($sformatf("recovery flush with epoch %0d after %0d dropped replies", recovery_flush_epoch, inv_dropped[0]));
+    wait_idle("traffic across the sequencer reset");
+
+    note($sformatf("tile %0d refills, then pages move and are fenced", silent));
+    foreach (sp.page_va[i]) touch_all_ports(sp, i, PrivS);
+    wait_idle("refill");
+    move_and_check(sp, "after the recovery");
+    move_and_check(sp, "a second time");
+  endtask
+
+  // The fabric acknowledges a global invalidate as failed
+  task automatic test_sdn_fabric_fail();
+    wren_tb_space sp = new(TbSv39, 16'hc4);
+    int origin = 1 % NumTiles;
+    bit done;
+    for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    wait_drain();
+    for (int i = 0; i < 8; i++) touch_all_ports(sp, i, PrivS);
+    wait_idle("fill");
+
+    note($sformatf("command from tile %0d whose fabric acknowledgement fails", origin));
+    allow_failed_status = 1'b1;
+    cl_ack_fail_count[origin] = 1;
+    cl_ack_delay[origin] = 40;
+    cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[2], 1'b0, '0, '0));
+    wait_complete("command", origin, 1'b1, FailLimit, done);
+    if (done) expect_status("command", origin, cmd_status[origin], StatusFailed);
+
+    note("the next command is acknowledged normally");
+    allow_failed_status = 1'b0;
+    cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[3], 1'b0, '0, '0));
+    wait_complete("command", origin, 1'b1, FailLimit, done);
+    if (done) expect_status("command", origin, cmd_status[origin], StatusOk);
+    move_and_check(sp, "after the failed acknowledgement");
+  endtask
+
   // Measured targets
 
   // Find a mapped 4 KiB page of a space whose home is a given tile
@@ -1438,6 +1806,16 @@ module wren_tb_tests
       "tile_reset": test_tile_reset(1 % NumTiles);
       "sequencer_reset": test_tile_reset(0);
       "reset_first_cycle": test_reset_first_cycle();
+      "reset_walks_seq": test_reset_mid(0, ResetWalks);
+      "reset_walks_tile": test_reset_mid(NumTiles - 1, ResetWalks);
+      "reset_sdn_seq": test_reset_mid(0, ResetShootdown);
+      "reset_sdn_tile": test_reset_mid(NumTiles - 1, ResetShootdown);
+      "reset_ad_seq": test_reset_mid(0, ResetAd);
+      "reset_ad_tile": test_reset_mid(NumTiles - 1, ResetAd);
+      "sdn_silent_tile": test_sdn_silent_tile();
+      "sdn_no_sequencer": test_sdn_no_sequencer();
+      "sdn_query_silent": test_sdn_query_silent();
+      "sdn_fabric_fail": test_sdn_fabric_fail();
       "latency": test_latency();
       "walk_rate": test_walk_rate();
       "shootdown_time": test_shootdown_time();
