@@ -56,7 +56,6 @@ module wren_tb_axi_mem
   int unsigned r_wait;
   int unsigned b_wait;
   bit was_in_reset;
-  bit reset_seen;
   bit reported_in_reset;
 
   // The slave port is reset with the tile, so every ready and valid falls with rst_ni
@@ -78,7 +77,6 @@ module wren_tb_axi_mem
     ar_ready = 1'b0;
     b_valid = 1'b0;
     r_valid = 1'b0;
-    reset_seen = 1'b0;
     reported_in_reset = 1'b0;
     axi_b_o = '0;
     axi_r_o = '0;
@@ -170,12 +168,11 @@ module wren_tb_axi_mem
   endfunction
 
   always @(posedge clk_i) begin
-    reset_seen <= !rst_ni;
 
-    // Check that the tile raises no valid in reset, from the second edge on
+    // Check that the tile's AXI valids fall with rst_ni, at the first edge of a reset as at every later one
     if (rst_ni) begin
       reported_in_reset = 1'b0;
-    end else if (reset_seen && (axi_ar_valid_i || axi_aw_valid_i || axi_w_valid_i) && !reported_in_reset) begin
+    end else if ((axi_ar_valid_i || axi_aw_valid_i || axi_w_valid_i) && !reported_in_reset) begin
       reported_in_reset = 1'b1;
       fail($sformatf("tile %0d raises an AXI valid while in reset (AR %0d AW %0d W %0d)", Tile, axi_ar_valid_i,
                      axi_aw_valid_i, axi_w_valid_i), "AXI valid in reset");
