@@ -99,8 +99,10 @@ module wren_tb_cluster
 
         // Check the inbound status, and count only a completed invalidate in the model
         if (cl_in_expect[Tile] != InStatusAny && int'(cluster_in_ack_failed_i) != cl_in_expect[Tile]) begin
-          string seen_status = cluster_in_ack_failed_i ? "failed" : "OK";
-          string want_status = (cl_in_expect[Tile] == InStatusFailed) ? "failed" : "OK";
+          string seen_status;
+          string want_status;
+          seen_status = cluster_in_ack_failed_i ? "failed" : "OK";
+          want_status = (cl_in_expect[Tile] == InStatusFailed) ? "failed" : "OK";
           fail($sformatf("tile %0d inbound invalidate issued %0d acknowledged with %s status, expected %s", Tile,
                          in_issue, seen_status, want_status), "inbound acknowledgement status");
         end else begin
