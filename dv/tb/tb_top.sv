@@ -23,6 +23,7 @@ module tb_top
   // Ring links, indexed by the sending tile
   wren_ring_flits_t ring_flits [NumTiles];
   wren_ring_credits_t ring_credits [NumTiles];
+  wren_ring_credits_t ring_credits_up [NumTiles];
   logic [NumTiles-1:0] link_ready;
 
   // Clock and cycle count
@@ -100,9 +101,11 @@ module tb_top
     logic apb_pslverr;
     logic irq;
     wren_ring_flits_t ring_in;
+    logic inv_dropped_now;
+    int unsigned inv_credits_owed;
     logic drop_inv;
 
-    // Lose one invalidation flit on the upstream link by flipping its parity
+    // Flip the parity of the invalidation flit that the test selects
     initial drop_inv = 1'b0;
     always @(negedge clk) begin
       drop_inv <= 1'b0;
@@ -115,9 +118,17 @@ module tb_top
       end
     end
 
+    // Lose one invalidation flit on the upstream link by flipping its parity, or
+    // drop the flits that the test selects at their destination's input
     always_comb begin
       ring_in = ring_flits[Up];
       ring_in.inv_parity[0] = ring_flits[Up].inv_parity[0] ^ drop_inv;
+      inv_dropped_now = 1'b0;
+      if (ring_in.inv_valid && !ring_in.inv.bcast && int'(ring_in.inv.dst) == t &&
+          inv_drop[ring_in.inv.src][ring_in.inv.msg]) begin
+        ring_in.inv_valid = 1'b0;
+        inv_dropped_now = link_ready[t] && link_ready[Up];
+      end
     end
 
     // Count the flits arriving on each class
@@ -133,6 +144,38 @@ module tb_top
             int'(ring_flits[Up].inv.origin) == inv_drop_origin) begin
           inv_drop_ack_known = 1'b1;
           inv_drop_ack_epoch = ring_flits[Up].inv.epoch;
+        end
+      end
+    end
+
+    // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free
+    always_comb begin
+      ring_credits_up[t] = ring_credits[t];
+      if (inv_credits_owed > 0 && !ring_credits[t].inv) ring_credits_up[t].inv = 1'b1;
+    end
+
+    always @(posedge clk) begin
+      if (!link_ready[t] || !link_ready[Up]) begin
+        inv_credits_owed <= 0;
+      end else begin
+        inv_credits_owed <= inv_credits_owed + int'(inv_dropped_now) -
+                            int'(inv_credits_owed > 0 && !ring_credits[t].inv);
+      end
+      if (inv_dropped_now) begin
+        inv_dropped[t]++;
+        note($sformatf("ring: dropped %s from tile %0d to tile %0d", ring_flits[Up].inv.msg.name(),
+                       ring_flits[Up].inv.src, t));
+      end
+    end
+
+    // Note the sequencer's recovery flush as it leaves tile 0
+    if (t == 0) begin : g_recovery
+      always @(posedge clk) begin
+        if (ring_flits[t].inv_valid && ring_flits[t].inv.msg == InvBroadcast && ring_flits[t].inv.sync &&
+            ring_flits[t].inv.op.full && recovery_flush_cycle < tile_up_cycle[t]) begin
+          recovery_flush_cycle = cycle;
+          recovery_flush_epoch = ring_flits[t].inv.epoch;
+          note($sformatf("ring: recovery flush with epoch %0d leaves tile 0", ring_flits[t].inv.epoch));
         end
       end
     end
@@ -178,7 +221,7 @@ module tb_top
       .cluster_in_ack_o(cluster_in_ack),
       .cluster_in_ack_failed_o(cluster_in_ack_failed),
       .ring_out_o(ring_flits[t]),
-      .ring_out_credit_i(ring_credits[Down]),
+      .ring_out_credit_i(ring_credits_up[Down]),
       .ring_in_i(ring_in),
       .ring_in_credit_o(ring_credits[t]),
       .link_ready_o(link_ready[t]),
@@ -266,9 +309,6 @@ module tb_top
       .axi_r_o(axi_r)
     );
 
-    // Fabric status, driven by the cluster-port model once it reports failures
-    assign cluster_out_ack_failed = 1'b0;
-
     wren_tb_cluster #(
       .Tile(t)
     ) u_cluster (
@@ -278,10 +318,12 @@ module tb_top
       .cluster_out_ready_o(cluster_out_ready),
       .cluster_out_i(cluster_out),
       .cluster_out_ack_o(cluster_out_ack),
+      .cluster_out_ack_failed_o(cluster_out_ack_failed),
       .cluster_in_valid_o(cluster_in_valid),
       .cluster_in_ready_i(cluster_in_ready),
       .cluster_in_o(cluster_in),
-      .cluster_in_ack_i(cluster_in_ack)
+      .cluster_in_ack_i(cluster_in_ack),
+      .cluster_in_ack_failed_i(cluster_in_ack_failed)
     );
 
     wren_tb_apb #(
@@ -303,8 +345,7 @@ module tb_top
 
     // Check outputs that a tile in reset must hold low, once per reset
     // The first edge of a reset is where the flops are cleared, so the check starts at the second.
-    // The write channel may finish a half-accepted write in reset, so its address channel is
-    // not checked here.
+    // The memory model checks the AXI write channels.
     bit reported_in_reset;
     bit reset_seen = 1'b0;
     always @(posedge clk) begin
