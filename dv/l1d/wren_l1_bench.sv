@@ -358,7 +358,8 @@ module wren_l1_bench
     needs = needs_of(req);
     vpn = req.vaddr[PageOffsetWidth+:VpnWidth];
     if ((req.priv == PrivM) || (!ctxs[c].s1 && !ctxs[c].s2)) begin
-      answer.ppn = req.vaddr[PageOffsetWidth+:PpnWidth];
+      if (req.vaddr[VaWidth-1:PaWidth] != '0) answer.fault = FaultAccess;
+      else answer.ppn = req.vaddr[PageOffsetWidth+:PpnWidth];
       return answer;
     end
     answer.fault = address_fault(req, c);

@@ -77,6 +77,7 @@ module wren_l1_decode
       default: begin
         if (virt && (stage2.mode == ModeSv39) && !sv39x4_ok) fault_o = FaultGuest;
         if (virt && (stage2.mode == ModeSv48) && !sv48x4_ok) fault_o = FaultGuest;
+        if ((stage2.mode == ModeBare) && (|vaddr[VaWidth-1:PaWidth])) fault_o = FaultAccess;
       end
     endcase
   end
@@ -111,7 +112,7 @@ module wren_l1_decode
 
   // Assertions
   always_comb begin
-    BareNeverFaults : assert (!bare_o || (fault_o == FaultNone));
+    BareFaultsOnlyOutsidePa : assert (!bare_o || (fault_o == FaultNone) || (fault_o == FaultAccess));
   end
 
 endmodule
