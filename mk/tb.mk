@@ -20,9 +20,9 @@ TB_TESTS ?= \
   reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
   sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail
 
-# Build the cluster testbenches after the unit tests and one at a time, because
-# each build takes several gigabytes and the eight-tile one more than the rest
-TB_AFTER := $(if $(filter test,$(MAKECMDGOALS)),$(TESTS))
+# Build jobs of each cluster testbench, whose builds are the longest in the
+# test run and peak at about 2.5 GB a compiler process
+TB_BUILD_JOBS ?= 4
 
 TESTS += test-top2 test-top8
 
@@ -32,17 +32,17 @@ $(RTL)/tile.f:
 	@echo "tb: $@ is missing, so the testbench cannot be built"
 	@exit 1
 
-$(BUILD)/tb2/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(RTL)/tile.f $(TB_RTL) | $(TB_AFTER)
+$(BUILD)/tb2/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(RTL)/tile.f $(TB_RTL)
 	@echo "tb: building the two-tile testbench in $(BUILD)/tb2"
 	@mkdir -p $(BUILD)/tb2
-	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 2 --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) \
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs $(TB_BUILD_JOBS) --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) \
 	  -GNumTiles=2 --Mdir $(BUILD)/tb2 -o Vtb_top > $(BUILD)/tb2/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/tb2/build.log; exit 1; }
 
-$(BUILD)/tb8/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(RTL)/tile.f $(TB_RTL) | test-top2
+$(BUILD)/tb8/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(RTL)/tile.f $(TB_RTL)
 	@echo "tb: building the eight-tile testbench in $(BUILD)/tb8"
 	@mkdir -p $(BUILD)/tb8
-	$(VERILATOR) $(VSIM_FLAGS) --build-jobs 2 --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) \
+	$(VERILATOR) $(VSIM_FLAGS) --build-jobs $(TB_BUILD_JOBS) --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) \
 	  -GNumTiles=8 --Mdir $(BUILD)/tb8 -o Vtb_top > $(BUILD)/tb8/build.log 2>&1 || \
 	  { tail -n 40 $(BUILD)/tb8/build.log; exit 1; }
 
