@@ -320,6 +320,28 @@ entries, the merge logic, the epoch wait and walk dispatch. Their private
 interface is listed below with the directions seen from ``wren_l2s``. The
 matching ``wren_mtq`` port has the same name with the opposite suffix.
 
+``wren_l2s`` is built from the submodules below. Each is instantiated once per
+slice, except ``wren_l2s_way``, which is instantiated once per way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``wren_l2s_input``
+     - the local miss queue, the ring request skid register and the
+       alternation between local and ring requests
+   * - ``wren_l2s_clean``
+     - the cleaning engine: the command register, the probe set or scan
+       counter of the next step, and the count of steps still in the pipeline
+   * - ``wren_l2s_way``
+     - one way's RAM, its SECDED decoder and its tag and fence compare
+   * - ``wren_l2s_state``
+     - the valid, large, guest and global flags and the PLRU bits
+   * - ``wren_l2s_rsp``
+     - the queue of responses answered from the array and the merge with
+       MTQ answers onto ``rsp_o``
+
 .. list-table::
    :header-rows: 1
 

@@ -94,13 +94,9 @@ module wren_l2s
   localparam int unsigned SetBits = $clog2(Cfg.l2_sets);
   localparam int unsigned TileBits = $clog2(Cfg.num_tiles);
   localparam int unsigned CodeWidth = L2WordWidth + secded_checks(L2WordWidth);
-  localparam int unsigned InputDepth = 2;
   localparam int unsigned RetryDepth = 4;
-  localparam int unsigned RspDepth = Cfg.mtq_entries;
-  localparam int unsigned CleanCountWidth = 4;
   localparam int unsigned InjectBitLow = 0;
   localparam int unsigned InjectBitHigh = 1;
-  localparam logic [SetBits-1:0] LastSet = SetBits'(Sets - 1);
 
   typedef enum logic [2:0] {
     OpLookup  = 3'd0,
@@ -135,16 +131,9 @@ module wren_l2s
   endfunction
 
   // Input queues
-  logic local_push_ready;
-  logic local_valid;
   logic local_take;
-  req_t local_head;
-  logic ring_accept;
-  logic ring_valid;
   logic ring_take;
-  logic ring_skid_valid_q;
-  req_t ring_skid_q;
-  req_t ring_head;
+  req_t lookup_head;
 
   // Arbitration
   logic wb_slot;
@@ -158,7 +147,6 @@ module wren_l2s
   logic glookup_take;
   logic replay_take;
   logic lookup_free;
-  logic prefer_ring_q;
   op_t grant_op;
   logic grant_valid;
   logic [SetBits-1:0] fill_set;
@@ -173,12 +161,10 @@ module wren_l2s
   logic inject_double_now;
 
   // Cleaning engine
-  logic clean_busy_q;
-  logic clean_pending_q;
-  op_e clean_mode_q;
-  wren_inv_op_t clean_op_q;
-  logic [SetBits-1:0] clean_set_q;
-  logic [CleanCountWidth-1:0] clean_count_q;
+  wren_clean_e clean_mode;
+  wren_inv_op_t clean_operands;
+  logic [SetBits-1:0] clean_set;
+  logic clean_last;
   op_t clean_op;
   logic clean_retire;
 
@@ -238,17 +224,6 @@ module wren_l2s
   logic outcome_hit_d;
   logic outcome_miss_victim;
 
-  // Response path
-  logic hitq_push_ready;
-  logic hitq_valid;
-  logic hitq_pop;
-  rsp_t hitq_head;
-  logic sel_answer;
-  logic lock_valid_q;
-  logic lock_answer_q;
-  logic prefer_answer_q;
-  logic rsp_transfer;
-
   /* verilator lint_off UNUSEDSIGNAL */  // the slice needs neither the tile position nor most controls
   logic [TileWidth-1:0] unused_tile_id;
   wren_ctrl_t unused_ctrl;
@@ -257,120 +232,63 @@ module wren_l2s
   assign unused_ctrl = ctrl_i;
 
   /* verilator lint_off UNUSEDSIGNAL */  // queue occupancy is not needed, the handshakes suffice
-  logic [$clog2(InputDepth+1)-1:0] local_count;
   logic [$clog2(RetryDepth+1)-1:0] retry_count;
-  logic [  $clog2(RspDepth+1)-1:0] rsp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Queue local misses
-  assign local_req_ready_o = local_push_ready && epoch_valid_i;
-
-  wren_fifo #(
-      .data_t(req_t),
-      .Depth (InputDepth)
-  ) u_local_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(local_req_valid_i && epoch_valid_i),
-      .push_ready_o(local_push_ready),
-      .push_data_i (local_req_i),
-      .pop_valid_o (local_valid),
-      .pop_ready_i (local_take),
-      .pop_data_o  (local_head),
-      .count_o     (local_count)
+  // Queue local misses and take ring requests
+  wren_l2s_input #(
+      .Cfg  (Cfg),
+      .req_t(req_t)
+  ) u_input (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .local_req_valid_i(local_req_valid_i),
+      .local_req_ready_o(local_req_ready_o),
+      .local_req_i      (local_req_i),
+      .ring_req_valid_i (ring_req_valid_i),
+      .ring_req_ready_o (ring_req_ready_o),
+      .ring_req_i       (ring_req_i),
+      .epoch_valid_i    (epoch_valid_i),
+      .resv_avail_i     (resv_avail_i),
+      .free_i           (lookup_free),
+      .local_take_o     (local_take),
+      .ring_take_o      (ring_take),
+      .head_o           (lookup_head)
   );
 
-  // Take ring requests, with a skid register behind the registered ready
-  assign ring_req_ready_o = epoch_valid_i && !ring_skid_valid_q && resv_avail_i;
-  assign ring_accept = ring_req_valid_i && ring_req_ready_o;
-  assign ring_valid = ring_skid_valid_q || ring_accept;
-  assign ring_head = ring_skid_valid_q ? ring_skid_q : ring_req_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ring_skid_valid_q <= 1'b0;
-    end else if (ring_skid_valid_q) begin
-      ring_skid_valid_q <= !ring_take;
-    end else begin
-      ring_skid_valid_q <= ring_accept && !ring_take;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ring_accept && !ring_take) begin
-      ring_skid_q <= ring_req_i;
-    end
-  end
-
-  // Accept a cleaning command
-  assign clean_ready_o = !clean_busy_q;
-  assign clean_issue   = clean_busy_q && clean_pending_q;
-  assign clean_done_o  = clean_busy_q && !clean_pending_q && (clean_count_q == '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      clean_busy_q <= 1'b0;
-      clean_pending_q <= 1'b0;
-      clean_mode_q <= OpProbe;
-      clean_op_q <= '0;
-      clean_set_q <= '0;
-      clean_count_q <= '0;
-    end else begin
-      if (clean_valid_i && clean_ready_o) begin
-        clean_busy_q <= 1'b1;
-        clean_pending_q <= 1'b1;
-        clean_op_q <= clean_i.op;
-        clean_set_q <= '0;
-        if ((clean_i.cmd == CleanFlash) || clean_i.op.full) begin
-          clean_mode_q <= OpFlash;
-        end else if ((clean_i.cmd == CleanScan) || (clean_i.op.kind == FenceHfenceGvma)) begin
-          // Guest entries cannot be found by guest physical address, so scan for them
-          clean_mode_q <= OpScan;
-        end else begin
-          clean_mode_q <= OpProbe;
-        end
-      end else if (clean_done_o) begin
-        clean_busy_q <= 1'b0;
-      end
-      if (clean_take) begin
-        clean_set_q <= clean_set_q + 1'b1;
-        if (clean_op.last) begin
-          clean_pending_q <= 1'b0;
-        end
-      end
-      if (clean_take && !clean_retire) begin
-        clean_count_q <= clean_count_q + 1'b1;
-      end else if (clean_retire && !clean_take) begin
-        clean_count_q <= clean_count_q - 1'b1;
-      end
-    end
-  end
+  // Run probes, scans and flash clears
+  wren_l2s_clean #(
+      .Cfg    (Cfg),
+      .clean_t(clean_t)
+  ) u_clean (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clean_valid_i(clean_valid_i),
+      .clean_ready_o(clean_ready_o),
+      .clean_i      (clean_i),
+      .clean_done_o (clean_done_o),
+      .issue_o      (clean_issue),
+      .take_i       (clean_take),
+      .mode_o       (clean_mode),
+      .op_o         (clean_operands),
+      .set_o        (clean_set),
+      .last_o       (clean_last),
+      .retire_i     (clean_retire)
+  );
 
   // Build the next cleaning operation
   always_comb begin
     clean_op = '0;
-    clean_op.kind = clean_mode_q;
-    clean_op.read = clean_mode_q != OpFlash;
-    clean_op.clean = clean_op_q;
-    clean_op.epoch = epoch_i;
-    unique case (clean_mode_q)
-      OpScan: begin
-        clean_op.set  = clean_set_q;
-        clean_op.last = clean_set_q == LastSet;
-      end
-      OpProbe: begin
-        clean_op.set = SetBits'(set_hash(
-          clean_op_q.vpn,
-          (clean_op_q.kind == FenceSfenceVma) ? '0 : clean_op_q.vmid,
-          TileBits,
-          SetBits
-        ));
-        clean_op.last = 1'b1;
-      end
-      default: begin
-        clean_op.last = 1'b1;
-      end
+    unique case (clean_mode)
+      CleanScan: clean_op.kind = OpScan;
+      CleanFlash: clean_op.kind = OpFlash;
+      default: clean_op.kind = OpProbe;
     endcase
+    clean_op.read  = clean_mode != CleanFlash;
+    clean_op.clean = clean_operands;
+    clean_op.epoch = epoch_i;
+    clean_op.set   = clean_set;
+    clean_op.last  = clean_last;
   end
 
   // Replay operations that met a single-bit error
@@ -400,20 +318,9 @@ module wren_l2s
   assign replay_ready_o = glookup_ready_o && !glookup_valid_i;
   assign replay_take = replay_ready_o && replay_valid_i;
   assign lookup_free = replay_ready_o && !replay_valid_i && resv_avail_i;
-  // Alternate local and ring requests when both wait, so that neither starves
-  assign local_take = lookup_free && local_valid && !(ring_valid && prefer_ring_q);
-  assign ring_take = lookup_free && ring_valid && !(local_valid && !prefer_ring_q);
   assign resv_take_o = local_take || ring_take;
   assign grant_valid = retry_take || clean_take || fill_take || glookup_take || replay_take ||
       local_take || ring_take;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_ring_q <= 1'b0;
-    end else if (local_take || ring_take) begin
-      prefer_ring_q <= local_take;
-    end
-  end
 
   // Build the granted operation
   always_comb begin
@@ -439,12 +346,9 @@ module wren_l2s
       grant_op.replay = 1'b1;
       grant_op.entry = replay_entry_i;
       grant_op.req = replay_req_i;
-    end else if (local_take) begin
-      grant_op.kind = OpLookup;
-      grant_op.req  = local_head;
     end else begin
       grant_op.kind = OpLookup;
-      grant_op.req  = ring_head;
+      grant_op.req  = lookup_head;
     end
 
     // Stamp the epoch and hold requests newer than the tile
@@ -720,7 +624,7 @@ module wren_l2s
   end
 
   // Count lookup outcomes
-  assign hit_event_o = outcome_valid_o && outcome_hit_o;
+  assign hit_event_o  = outcome_valid_o && outcome_hit_o;
   assign miss_event_o = outcome_valid_o && !outcome_hit_o && !outcome_hold_o;
 
   // Answer G-stage lookups
@@ -753,46 +657,23 @@ module wren_l2s
     end
   end
 
-  // Queue responses answered from the array
-  wren_fifo #(
-      .data_t(rsp_t),
-      .Depth (RspDepth)
-  ) u_rsp_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(rsp_push),
-      .push_ready_o(hitq_push_ready),
-      .push_data_i (rsp_build),
-      .pop_valid_o (hitq_valid),
-      .pop_ready_i (hitq_pop),
-      .pop_data_o  (hitq_head),
-      .count_o     (rsp_count)
+  // Queue array responses and merge them with MTQ answers
+  wren_l2s_rsp #(
+      .Cfg  (Cfg),
+      .rsp_t(rsp_t)
+  ) u_rsp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .hit_push_i    (rsp_push),
+      .hit_rsp_i     (rsp_build),
+      .answer_valid_i(answer_valid_i),
+      .answer_ready_o(answer_ready_o),
+      .answer_i      (answer_i),
+      .rsp_valid_o   (rsp_valid_o),
+      .rsp_ready_i   (rsp_ready_i),
+      .rsp_o         (rsp_o),
+      .hit_return_o  (resv_return_o)
   );
-
-  // Merge array and MTQ responses, alternating under contention
-  assign sel_answer = lock_valid_q ? lock_answer_q :
-      (prefer_answer_q ? answer_valid_i : !hitq_valid);
-  assign rsp_valid_o = sel_answer ? answer_valid_i : hitq_valid;
-  assign rsp_o = sel_answer ? answer_i : hitq_head;
-  assign answer_ready_o = rsp_ready_i &&
-      (lock_valid_q ? lock_answer_q : (prefer_answer_q || !hitq_valid));
-  assign hitq_pop = rsp_ready_i && !sel_answer && hitq_valid;
-  assign rsp_transfer = rsp_valid_o && rsp_ready_i;
-  assign resv_return_o = hitq_pop;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      lock_valid_q <= 1'b0;
-      lock_answer_q <= 1'b0;
-      prefer_answer_q <= 1'b0;
-    end else begin
-      lock_valid_q  <= rsp_valid_o && !rsp_ready_i;
-      lock_answer_q <= sel_answer;
-      if (rsp_transfer) begin
-        prefer_answer_q <= !sel_answer;
-      end
-    end
-  end
 
   // Assertions
   // verilog_format: off
@@ -808,9 +689,6 @@ module wren_l2s
     $countones({retry_take, clean_take, fill_take, glookup_take, replay_take, local_take,
                 ring_take}) <= 1);
 
-  ResponseQueueNeverFull :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !rsp_push || hitq_push_ready);
-
   RetryQueueNeverFull :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !retry_now || retry_push_ready);
 
@@ -821,25 +699,9 @@ module wren_l2s
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(local_take || ring_take) || resv_avail_i);
 
-  RspHeldUntilReady :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$past(rsp_valid_o && !rsp_ready_i) || (rsp_valid_o && (rsp_o == $past(rsp_o))));
-
-  RingReqHeldUntilReady :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$past(ring_req_valid_i && !ring_req_ready_o) ||
-    (ring_req_valid_i && (ring_req_i == $past(ring_req_i))));
-
   FillHeldUntilReady :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$past(fill_valid_i && !fill_ready_o) || (fill_valid_i && (fill_i == $past(fill_i))));
-
-  CleanRetireCounted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !clean_retire || (clean_count_q != '0));
-
-  NoRequestWithoutEpoch :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    epoch_valid_i || (!local_req_ready_o && !ring_req_ready_o));
   // verilog_format: on
 
 endmodule
