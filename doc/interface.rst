@@ -190,6 +190,13 @@ translation process describes, with these outcomes:
 A store is never answered from a cached translation whose D bit is clear at
 either stage. It is walked again, and the walker sets D.
 
+A translation whose VS-stage or single-stage path has G set in any entry is
+cached as global. It answers a lookup of any ASID (under the same VMID for a
+guest) at that address, as the privileged specification allows for global
+mappings. An address space that maps the same address without G, differently,
+can therefore receive the global translation of another address space, with
+its permissions checked against the lookup's own access.
+
 Response bound
 ~~~~~~~~~~~~~~
 
