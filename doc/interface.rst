@@ -552,8 +552,9 @@ Where requests meet
    * - Case
      - Outcome
    * - Two lookups to one page, on one or two ports
-     - Both are answered. If both miss, they may share one walk, and their
-       responses may come in either order.
+     - Both are answered. If both miss under the same context and walk
+       enables, they may share one walk, and their responses may come in
+       either order. Each is checked against its own access.
    * - A lookup and a fence to the same page
      - A lookup accepted before the fence's response may return the old or
        the new translation. A lookup accepted after it returns no

@@ -212,7 +212,10 @@ Lookups, fills and cleaning:
 * A miss is issued and reissued with the newer of the tile epoch and its
   latest matching invalidation as its issue epoch, so that the home slice
   holds it until its own cleaning is done.
-* Misses merge by page and context. A fill answers every merged request. A
+* Misses merge by page and context, the context being each stage's mode, ASID
+  and VMID, and the walk enables (ADUE and PBMTE). A request under
+  other enables walks on its own, because its own enables decide whether a
+  clear A or D bit is set or faults. A fill answers every merged request. A
   request whose access fails a G-stage permission of the filled translation,
   or a store whose D bit is clear at either stage, is issued again as its own
   miss. A VS-stage permission failure is answered as a page fault. A fault

@@ -1018,6 +1018,45 @@ module wren_l1_bench
     finish_test("basic", start_errors);
   endtask
 
+  // Lookups of one page under different walk enables each send their own miss
+  task automatic test_enables();
+    int start_errors;
+    int r;
+    int misses;
+    longint mark;
+    logic [VpnWidth-1:0] page;
+    wren_inv_op_t op;
+    wren_lookup_req_t without_adue;
+    wren_lookup_req_t with_adue;
+    start_errors = errors;
+    $display("test enables: lookups under different walk enables do not share a miss");
+    r = find_region(HostSv39, regions[0].base);
+    page = regions[r].hot[1];
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    op = '0;
+    op.full = 1'b1;
+    fence(op, 4);
+    settle(400);
+
+    // Hold the fills until both lookups have missed, so the second cannot hit
+    hold_fills = 1'b1;
+    mark = cycle;
+    without_adue = make_request(HostSv39, page, DataSide ? AccStore : AccExec, PrivS);
+    without_adue.ctx.adue = 1'b0;
+    with_adue = without_adue;
+    with_adue.ctx.adue = 1'b1;
+    todo[0].push_back('{req: without_adue, ctx: HostSv39});
+    todo[Ports-1].push_back('{req: with_adue, ctx: HostSv39});
+    while ((todo[0].size() != 0) || (todo[Ports-1].size() != 0) || (drive_valid != '0)) step(1);
+    step(4);
+    hold_fills = 1'b0;
+    settle(400);
+    misses = misses_since(mark, page);
+    if (misses != 2)
+      fail($sformatf("lookups under different enables sent %0d misses, want 2", misses));
+    finish_test("enables", start_errors);
+  endtask
+
   // Misses issued in the cycle after the lookup, answered in the cycle after the fill
   task automatic test_timeline();
     int start_errors;
@@ -1595,6 +1634,7 @@ module wren_l1_bench
     accept = 1'b1;
 
     test_basic();
+    test_enables();
     test_timeline();
     test_fence_vs_size();
     test_miss_in_window();

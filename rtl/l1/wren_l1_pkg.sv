@@ -146,6 +146,7 @@ package wren_l1_pkg;
   function automatic logic same_page(wren_l1_miss_t a, wren_l1_miss_t b);
     return (a.vpn == b.vpn)
         && (a.needs.virt == b.needs.virt)
+        && (a.enables == b.enables)
         && (a.stage1.mode == b.stage1.mode)
         && (a.stage1.asid == b.stage1.asid)
         && (a.stage2.mode == b.stage2.mode)
