@@ -196,6 +196,13 @@ translation process describes, with these outcomes:
 A store is never answered from a cached translation whose D bit is clear at
 either stage. It is walked again, and the walker sets D.
 
+A translation whose VS-stage or single-stage path has G set in any entry is
+cached as global. It answers a lookup of any ASID (under the same VMID for a
+guest) at that address, as the privileged specification allows for global
+mappings. An address space that maps the same address without G, differently,
+can therefore receive the global translation of another address space, with
+its permissions checked against the lookup's own access.
+
 Response bound
 ~~~~~~~~~~~~~~
 
@@ -599,8 +606,9 @@ Where requests meet
    * - Case
      - Outcome
    * - Two lookups to one page, on one or two ports
-     - Both are answered. If both miss, they may share one walk, and their
-       responses may come in either order.
+     - Both are answered. If both miss under the same context and walk
+       enables, they may share one walk, and their responses may come in
+       either order. Each is checked against its own access.
    * - A lookup and a fence to the same page
      - A lookup accepted before the fence's response may return the old or
        the new translation. A lookup accepted after it returns no

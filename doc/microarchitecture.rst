@@ -206,7 +206,10 @@ Lookups, fills and cleaning:
 * A miss is issued and reissued with the newer of the tile epoch and its
   latest matching invalidation as its issue epoch, so that the home slice
   holds it until its own cleaning is done.
-* Misses merge by page and context. A fill answers every merged request. A
+* Misses merge by page and context, the context being each stage's mode, ASID
+  and VMID, and the walk enables (ADUE and PBMTE). A request under
+  other enables walks on its own, because its own enables decide whether a
+  clear A or D bit is set or faults. A fill answers every merged request. A
   request whose access fails a G-stage permission of the filled translation,
   or a store whose D bit is clear at either stage, is issued again as its own
   miss. A VS-stage permission failure is answered as a page fault. A fault
@@ -329,6 +332,28 @@ L2 slice (wren_l2s) and miss tracker (wren_mtq)
 entries, the merge logic, the epoch wait and walk dispatch. Their private
 interface is listed below with the directions seen from ``wren_l2s``. The
 matching ``wren_mtq`` port has the same name with the opposite suffix.
+
+``wren_l2s`` is built from the submodules below. Each is instantiated once per
+slice, except ``wren_l2s_way``, which is instantiated once per way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``wren_l2s_input``
+     - the local miss queue, the ring request skid register and the
+       alternation between local and ring requests
+   * - ``wren_l2s_clean``
+     - the cleaning engine: the command register, the probe set or scan
+       counter of the next step, and the count of steps still in the pipeline
+   * - ``wren_l2s_way``
+     - one way's RAM, its SECDED decoder and its tag and fence compare
+   * - ``wren_l2s_state``
+     - the valid, large, guest and global flags and the PLRU bits
+   * - ``wren_l2s_rsp``
+     - the queue of responses answered from the array and the merge with
+       MTQ answers onto ``rsp_o``
 
 .. list-table::
    :header-rows: 1
