@@ -222,6 +222,7 @@ module wren_l2s
   rsp_t rsp_build;
   logic outcome_valid_d;
   logic outcome_hit_d;
+  logic hit_event_q;
   logic outcome_miss_victim;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the slice needs neither the tile position nor most controls
@@ -608,8 +609,10 @@ module wren_l2s
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       outcome_valid_o <= 1'b0;
+      hit_event_q <= 1'b0;
     end else begin
       outcome_valid_o <= outcome_valid_d;
+      hit_event_q <= outcome_hit_d;
     end
   end
 
@@ -624,7 +627,9 @@ module wren_l2s
   end
 
   // Count lookup outcomes
-  assign hit_event_o  = outcome_valid_o && outcome_hit_o;
+  // A hit goes to the MTQ only when it answers a replayed request, so hits are
+  // counted from their own register.
+  assign hit_event_o  = hit_event_q;
   assign miss_event_o = outcome_valid_o && !outcome_hit_o && !outcome_hold_o;
 
   // Answer G-stage lookups
