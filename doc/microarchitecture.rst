@@ -200,8 +200,11 @@ Lookups, fills and cleaning:
   allocated during the window and whatever its address, takes
   ``clean_i.epoch`` as its latest matching invalidation. Cleaning has priority
   over lookups.
-* A fill whose generation differs from its entry's is ignored, because it
-  answers an earlier issue whose reissue is already on its way. A fill is
+* A fill of the generation abandoned by the latest timeout still answers the
+  miss, in whichever state its reissue is (queued, in the miss output
+  register or sent), because a slice that is slower than the timeout would
+  otherwise never answer in time. The reissue then goes out unanswered, and
+  its fill is ignored. A fill of any other generation is ignored. A fill is
   dropped, and the miss reissued with the next generation, when its
   ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch``
   is older than the entry's issue epoch or its latest matching invalidation.

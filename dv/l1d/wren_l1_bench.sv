@@ -144,6 +144,7 @@ module wren_l1_bench
   // Knobs
   int issue_percent = 100;
   int rsp_ready_percent = 100;
+  bit hold_ready[Ports];
   int miss_ready_percent = 100;
   int read_latency_min = 0;
   int read_latency_max = 4;
@@ -740,7 +741,7 @@ module wren_l1_bench
           tag_next++;
           while (outstanding.exists(p * 256 + (tag_next % 256))) tag_next++;
         end
-        rsp_ready[p] = $urandom_range(99) < rsp_ready_percent;
+        rsp_ready[p] = ($urandom_range(99) < rsp_ready_percent) && !hold_ready[p];
       end
       miss_ready = $urandom_range(99) < miss_ready_percent;
       fill_valid = 1'b0;
@@ -1380,6 +1381,56 @@ module wren_l1_bench
     finish_test("timeout", start_errors);
   endtask
 
+  // Fills slower than the timeout still answer, here while a hit waits in the response register
+  task automatic test_late_fill();
+    int start_errors;
+    int hit_region;
+    int miss_region;
+    int retries_before;
+    longint mark;
+    logic [VpnWidth-1:0] cached;
+    logic [VpnWidth-1:0] page;
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    $display("test fills later than the timeout, response held");
+    hit_region = find_region(HostSv39, regions[0].base);
+    miss_region = find_region(HostSv39, regions[4].base);
+    cached = regions[hit_region].base;
+    page = regions[miss_region].base;
+    for (int p = 0; p < Ports; p++) begin
+      // Clear the array and cache one page
+      set_version(hit_region, 1'b1, 1'b1, 1'b1);
+      set_version(miss_region, 1'b1, 1'b1, 1'b1);
+      send(p, HostSv39, cached, access, PrivS);
+      settle(400);
+
+      // Miss with every walk slower than the timeout, then fill the response register
+      hold_ready[p] = 1'b1;
+      read_latency_min = Timeout + 20;
+      retries_before = retry_events;
+      mark = cycle;
+      send(p, HostSv39, page, access, PrivS);
+      send(p, HostSv39, cached, access, PrivS);
+      step(Timeout + 40);
+      $display("late_fill: port %0d, %0d misses, %0d fills so far", p, misses_since(mark, page),
+               (last_fill > mark) ? 1 : 0);
+      if (!rsp_valid[p] || (outstanding.size() != 2)) fail("responses not held back");
+      if (last_fill <= mark) fail("no fill arrived while the response was held");
+
+      // Release the port and check the late answer was kept
+      hold_ready[p] = 1'b0;
+      settle(Timeout * (Retries + 3));
+      read_latency_min = 0;
+      if (misses_since(mark, page) != 2) begin
+        fail($sformatf("%0d misses for a slow page on port %0d, want 2", misses_since(mark, page),
+                       p));
+      end
+      if (retry_events != retries_before) fail("slow page reached the retry limit");
+    end
+    finish_test("late_fill", start_errors);
+  endtask
+
   // Injected parity errors are found, reported and missed
   task automatic test_parity();
     int start_errors;
@@ -1576,6 +1627,7 @@ module wren_l1_bench
     lookup_valid = '0;
     lookup_req = '0;
     rsp_ready = '0;
+    hold_ready = '{default: 1'b0};
     miss_ready = 1'b0;
     fill_valid = 1'b0;
     fill = '0;
@@ -1601,6 +1653,7 @@ module wren_l1_bench
     test_fill_across_reset();
     if (DataSide) test_dirty_and_stages();
     test_timeout();
+    test_late_fill();
     parity_events = 0;
     injections = 0;
     test_parity();

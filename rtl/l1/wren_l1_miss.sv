@@ -95,6 +95,10 @@ module wren_l1_miss
   logic [Entries-1:0][TimeoutWidth-1:0] timer_d;
   logic [Entries-1:0][RetryWidth-1:0] retries_q;
   logic [Entries-1:0][RetryWidth-1:0] retries_d;
+  logic [Entries-1:0] late_valid_q;
+  logic [Entries-1:0] late_valid_d;
+  logic [Entries-1:0][EpochWidth-1:0] late_issue_q;
+  logic [Entries-1:0][EpochWidth-1:0] late_issue_d;
   wren_l1_miss_t [Entries-1:0] req_q;
   wren_l1_miss_t [Entries-1:0] req_d;
   logic [Entries-1:0] req_write;
@@ -111,6 +115,8 @@ module wren_l1_miss
   // Fill checks
   logic fill_ours;
   logic [MissIndexWidth-1:0] fill_index;
+  logic [Entries-1:0] fill_current;
+  logic [Entries-1:0] fill_late;
   logic [Entries-1:0] fill_for;
   logic [Entries-1:0] epoch_ok;
   logic [Entries-1:0] fill_accept;
@@ -204,24 +210,30 @@ module wren_l1_miss
     end
   end
 
-  // Check the fill against its entry. A fill of another generation belongs to an abandoned
-  // request and is ignored without a reissue, because a slow answer that crosses a timeout
-  // reissue would otherwise reissue forever.
+  // Check the fill against its entry. The answer to the request abandoned by the latest
+  // timeout is still taken while the reissue is on its way, because a slice slower than the
+  // timeout would otherwise never answer in time. Older generations are ignored without a
+  // reissue, and so is a late answer that fails its epoch checks.
   assign fill_index = fill_i.requester.entry;
   assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
       && (fill_i.requester.port == Port);
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      fill_for[i] = fill_ours && (fill_index == MissIndexWidth'(i))
+      logic [EpochWidth-1:0] sent_epoch;
+      fill_current[i] = fill_ours && (fill_index == MissIndexWidth'(i))
           && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
-      epoch_ok[i] = (fill_i.issue_epoch == issue_q[i]) && !epoch_newer(issue_q[i], fill_i.epoch) &&
-          !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
+      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && late_valid_q[i]
+          && joinable(state_q[i]) && (gen_q[i] - 1'b1 == fill_i.requester.gen);
+      fill_for[i] = fill_current[i] || fill_late[i];
+      sent_epoch = fill_late[i] ? late_issue_q[i] : issue_q[i];
+      epoch_ok[i] = (fill_i.issue_epoch == sent_epoch) && !epoch_newer(sent_epoch, fill_i.epoch)
+          && !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
     end
   end
 
   assign fill_accept = fill_for & epoch_ok;
-  assign fill_drop   = fill_for & ~epoch_ok;
+  assign fill_drop   = fill_current & ~epoch_ok;
 
   // Select the accepted leader's request
   always_comb begin
@@ -478,6 +490,8 @@ module wren_l1_miss
     inv_d = inv_q;
     timer_d = timer_q;
     retries_d = retries_q;
+    late_valid_d = late_valid_q;
+    late_issue_d = late_issue_q;
     req_d = req_q;
     req_write = '0;
     answer_d = answer_q;
@@ -511,29 +525,35 @@ module wren_l1_miss
               inv_d[i] = clean_i.epoch;
               timer_d[i] = '0;
               retries_d[i] = '0;
+              late_valid_d[i] = 1'b0;
               req_d[i] = alloc_i[p];
               req_write[i] = 1'b1;
             end
           end
         end
-        MissIssue: begin
-          if (issue_load && issue_grant[i]) state_d[i] = MissOut;
-        end
-        MissOut: begin
-          if (issue_sent && (out_index_q == IndexWidth'(i))) begin
+        MissIssue, MissOut, MissWait, MissFollow: begin
+          // Move the request through the output register
+          if ((state_q[i] == MissIssue) && issue_load && issue_grant[i]) begin
+            state_d[i] = MissOut;
+          end
+          if ((state_q[i] == MissOut) && issue_sent && (out_index_q == IndexWidth'(i))) begin
             state_d[i] = MissWait;
             timer_d[i] = '0;
           end
-        end
-        MissWait, MissFollow: begin
+
+          // Settle the miss. A late answer can arrive while its reissue still waits for the
+          // output register, which then sends a request nobody waits for.
           if (fill_group[i] && !fill_own[i]) begin
-            state_d[i]  = MissAnswer;
+            state_d[i] = MissAnswer;
             answer_d[i] = fill_result[i];
+            late_valid_d[i] = 1'b0;
           end else if (fill_own[i] || fill_drop[i] || retry[i]) begin
             state_d[i] = MissIssue;
             leader_d[i] = IndexWidth'(i);
             gen_d[i] = gen_q[i] + 1'b1;
             issue_d[i] = reissue_epoch[i];
+            late_valid_d[i] = retry[i];
+            late_issue_d[i] = issue_q[i];
             timer_d[i] = '0;
             retries_d[i] = retry[i] ? retries_q[i] + 1'b1 : (fill_own[i] ? '0 : retries_q[i]);
           end else if (limit_group[i]) begin
@@ -551,6 +571,7 @@ module wren_l1_miss
             leader_d[i] = IndexWidth'(i);
             gen_d[i] = gen_q[i] + 1'b1;
             issue_d[i] = reissue_epoch[i];
+            late_valid_d[i] = 1'b0;
             timer_d[i] = '0;
             retries_d[i] = '0;
           end
@@ -572,6 +593,7 @@ module wren_l1_miss
       inv_valid_q <= '0;
       timer_q <= '0;
       retries_q <= '0;
+      late_valid_q <= '0;
     end else begin
       state_q <= state_d;
       port_q <= port_d;
@@ -580,12 +602,14 @@ module wren_l1_miss
       inv_valid_q <= inv_valid_d;
       timer_q <= timer_d;
       retries_q <= retries_d;
+      late_valid_q <= late_valid_d;
     end
   end
 
   // Update entry data
   always_ff @(posedge clk_i) begin
     issue_q <= issue_d;
+    late_issue_q <= late_issue_d;
     inv_q <= inv_d;
     answer_q <= answer_d;
     for (int i = 0; i < Entries; i++) begin
@@ -675,9 +699,11 @@ module wren_l1_miss
   AllocFits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_count <= free_count);
 
-  OutMatchesState :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !out_valid_q || (state_q[out_index_q] == MissOut));
+  for (genvar i = 0; i < Entries; i++) begin : g_out_check
+    OutHoldsEntry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q[i] != MissOut) || (out_valid_q && (out_index_q == IndexWidth'(i))));
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
     TakeOnlyOffered :
