@@ -194,11 +194,18 @@ Response bound
 ~~~~~~~~~~~~~~
 
 Every accepted request is answered within ``(miss_retries + 1) *
-miss_timeout + 64`` cycles, using the values of the miss timeout and retry
-registers. A miss whose response was lost on the ring, or that was held at a
-tile in reset, is reissued after the miss timeout, and after the retry limit
-it is answered with an access fault and a fatal error record. With the
-shipped reset values the bound is 16,448 cycles.
+miss_timeout + 64`` cycles from the cycle it was accepted, using the values
+of the miss timeout and retry registers. The miss timeout of an L1 miss runs
+from acceptance, while the miss waits for the ring to take it, waits for its
+response or waits behind another miss to the same page, and restarts only
+when it expires. Each expiry counts a retry. A miss that was sent is then
+reissued, and a miss that the ring has not taken yet goes on waiting. The
+expiry after ``miss_retries`` retries answers the request with an access
+fault and a fatal error record. A lost response, a tile held in reset and a
+ring that keeps refusing misses therefore all end within the bound. A
+response that arrives after its miss was reissued still answers it. With the
+shipped reset values the bound is 16,448 cycles, and a miss timeout of 0
+turns it off.
 
 Latency
 ~~~~~~~

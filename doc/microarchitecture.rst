@@ -208,10 +208,15 @@ Lookups, fills and cleaning:
   dropped, and the miss reissued with the next generation, when its
   ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch``
   is older than the entry's issue epoch or its latest matching invalidation.
-  The entry keeps its timeout, which reissues a miss whose response was lost
-  (a ``miss_timeout`` of 0 turns the timeout off). After ``ctrl.miss_retries``
-  reissues the requests are answered with an access fault and a fatal retry
-  event.
+* Every entry in use runs its timeout from allocation until it is answered
+  and restarts it only when it expires, through reissues and recalls alike
+  (a ``miss_timeout`` of 0 turns the timeout off). Each expiry counts a
+  retry, and reissues the miss when it was sent. A miss that is queued, held
+  in the miss output register or following a leader only counts the retry.
+  The expiry after ``ctrl.miss_retries`` retries answers the entry and its
+  followers with an access fault and a fatal retry event, one entry a cycle.
+  A request already in the miss output register is still sent, and its fill
+  is ignored.
 * A miss is issued and reissued with the newer of the tile epoch and its
   latest matching invalidation as its issue epoch, so that the home slice
   holds it until its own cleaning is done.

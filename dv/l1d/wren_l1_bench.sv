@@ -13,6 +13,7 @@ module wren_l1_bench
   localparam wren_port_e PortCode = DataSide ? PortD : PortI;
   localparam int unsigned Timeout = 80;
   localparam int unsigned Retries = 2;
+  localparam int unsigned RandomTimeout = 4 * Timeout;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
   localparam longint MaxAge = 3000;
   localparam longint WatchdogCycles = 400000;
@@ -138,6 +139,9 @@ module wren_l1_bench
   int lookups_counted = 0;
   int lookups_seen = 0;
   int access_faults_allowed = 0;
+  bit ring_refuses = 1'b0;
+  int access_faults = 0;
+  longint max_latency = 0;
   bit window_open = 1'b0;
   longint window_started = 0;
 
@@ -169,6 +173,7 @@ module wren_l1_bench
   wren_l2_req_t sample_miss_data;
   logic sample_parity;
   logic sample_retry;
+  wren_severity_e sample_retry_severity;
   logic sample_inject_done;
   logic sample_fill;
   logic [Ports-1:0] sample_lookup_event;
@@ -420,6 +425,8 @@ module wren_l1_bench
     pend = outstanding[key];
     last_latency = cycle - pend.accepted;
     last_accepted = pend.accepted;
+    if (last_latency > max_latency) max_latency = last_latency;
+    if (got.fault == FaultAccess) access_faults++;
     outstanding.delete(key);
     if (strict.exists(key)) strict.delete(key);
     r = find_region(pend.ctx, pend.req.vaddr[PageOffsetWidth+:VpnWidth]);
@@ -438,9 +445,9 @@ module wren_l1_bench
         end
       end
     end
-    if (!legal && (got.fault == FaultAccess) && lossy.exists(
+    if (!legal && (got.fault == FaultAccess) && (ring_refuses || lossy.exists(
             pend.req.vaddr[PageOffsetWidth+:VpnWidth]
-        )) begin
+        ))) begin
       legal = 1'b1;
     end
     if (!legal) begin
@@ -736,10 +743,12 @@ module wren_l1_bench
           item = todo[p].pop_front();
           drive_valid[p] = 1'b1;
           drive_req[p] = item.req;
+
+          // Skip tags still outstanding on this port, since the ports share one counter
+          while (outstanding.exists(p * 256 + (tag_next % 256))) tag_next++;
           drive_req[p].tag = CoreTagWidth'(tag_next);
           drive_ctx[p] = item.ctx;
           tag_next++;
-          while (outstanding.exists(p * 256 + (tag_next % 256))) tag_next++;
         end
         rsp_ready[p] = ($urandom_range(99) < rsp_ready_percent) && !hold_ready[p];
       end
@@ -780,6 +789,7 @@ module wren_l1_bench
     sample_miss_data = miss_req;
     sample_parity = err_parity.valid;
     sample_retry = err_retry.valid;
+    sample_retry_severity = err_retry.severity;
     sample_inject_done = inject_done;
     sample_fill = fill_valid;
     sample_lookup_event = lookup_event;
@@ -827,6 +837,7 @@ module wren_l1_bench
       end
       if (sample_parity) parity_events++;
       if (sample_retry) retry_events++;
+      if (sample_retry && (sample_retry_severity != SevFatal)) fail("retry event not fatal");
       if (sample_inject_done) injections++;
       if (sample_fill) last_fill = cycle;
     end
@@ -1431,6 +1442,58 @@ module wren_l1_bench
     finish_test("late_fill", start_errors);
   endtask
 
+  // A ring that never takes a miss still gets every lookup answered within the bound
+  task automatic test_ring_refuses();
+    int start_errors;
+    int sent;
+    int bound;
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    bound = (Retries + 1) * Timeout + 64;
+    $display("test misses refused by the ring, bound %0d cycles", bound);
+    fence('{kind: FenceSfenceVma, use_addr: 1'b0, use_id: 1'b0, full: 1'b1, vpn: '0, asid: '0,
+            vmid: '0}, 1);
+    settle(400);
+
+    // Refuse every miss and send more lookups than the miss buffer holds
+    miss_ready_percent = 0;
+    ring_refuses = 1'b1;
+    retry_events = 0;
+    access_faults = 0;
+    max_latency = 0;
+    sent = 0;
+    foreach (regions[i]) begin
+      if ((regions[i].ctx != HostSv39) && (regions[i].ctx != HostSv48)) continue;
+      for (int h = 0; h < 2; h++) begin
+        send(sent % Ports, regions[i].ctx, regions[i].hot[h], access, PrivS);
+        sent++;
+      end
+    end
+    send(0, HostSv39, regions[0].hot[0], access, PrivS);
+    send(Ports - 1, HostSv39, regions[0].hot[0], access, PrivS);
+    sent += 2;
+    for (int i = 0; (i < sent * bound) && ((outstanding.size() != 0) || (todo[0].size() != 0)
+         || (todo[Ports-1].size() != 0) || (drive_valid != '0)); i++) begin
+      step(1);
+    end
+    $display("ring_refuses: %0d lookups, %0d access faults, %0d retry events, longest %0d cycles",
+             sent, access_faults, retry_events, max_latency);
+    if (outstanding.size() != 0) fail($sformatf("%0d lookups unanswered", outstanding.size()));
+    if (access_faults != sent) fail($sformatf("%0d access faults for %0d lookups", access_faults,
+                                              sent));
+    if (max_latency > bound) fail($sformatf("answer after %0d cycles, bound %0d", max_latency,
+                                            bound));
+    if (retry_events == 0) fail("no retry-limit event");
+
+    // Let the held miss go, its late fill must be ignored
+    miss_ready_percent = 100;
+    settle(400);
+    ring_refuses = 1'b0;
+    retry_events = 0;
+    finish_test("ring_refuses", start_errors);
+  endtask
+
   // Injected parity errors are found, reported and missed
   task automatic test_parity();
     int start_errors;
@@ -1575,6 +1638,10 @@ module wren_l1_bench
     lose_permille = 10;
     duplicate_permille = 20;
     resets = 0;
+
+    // Lengthen the timeout, because it also runs while a miss queues for a port that may
+    // refuse nine cycles in ten
+    ctrl.miss_timeout = TimeoutWidth'(RandomTimeout);
     for (int i = 0; i < cycles; i++) begin
       for (int p = 0; p < Ports; p++) begin
         if (todo[p].size() < 3) random_lookup(p);
@@ -1611,6 +1678,7 @@ module wren_l1_bench
     lose_permille = 0;
     duplicate_permille = 0;
     settle(int'(MaxAge));
+    ctrl.miss_timeout = TimeoutWidth'(Timeout);
     if (parity_events != injections) begin
       fail($sformatf("%0d parity events for %0d injections", parity_events, injections));
     end
@@ -1654,6 +1722,7 @@ module wren_l1_bench
     if (DataSide) test_dirty_and_stages();
     test_timeout();
     test_late_fill();
+    test_ring_refuses();
     parity_events = 0;
     injections = 0;
     test_parity();

@@ -134,6 +134,7 @@ module wren_l1_miss
   logic [Entries-1:0] limit_pick;
   logic [Entries-1:0] limit_group;
   logic [Entries-1:0] retry;
+  logic [Entries-1:0] reissue;
   logic [IndexWidth-1:0] limit_index;
 
   // Issue
@@ -193,6 +194,11 @@ module wren_l1_miss
   // Leader states that a new miss may join
   function automatic logic joinable(miss_state_e state);
     return (state == MissIssue) || (state == MissOut) || (state == MissWait);
+  endfunction
+
+  // States that wait for an answer and run the timeout
+  function automatic logic waiting(miss_state_e state);
+    return joinable(state) || (state == MissFollow);
   endfunction
 
   // Mark entries matched by the cleaning window. A reissue carries the latest matching
@@ -276,13 +282,17 @@ module wren_l1_miss
     end
   end
 
-  // Time out issued misses, a zero timeout disables it
+  // Time out every waiting miss, a zero timeout disables it. The timeout runs from allocation
+  // and is restarted only when it expires, so queueing for the ring and reissues for other
+  // reasons spend the same retries and the response bound holds from acceptance. Only a miss
+  // that was sent is reissued, the others count the retry and keep waiting.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      expire[i] = (state_q[i] == MissWait) && !fill_for[i] && (ctrl_i.miss_timeout != '0)
-          && (timer_q[i] >= ctrl_i.miss_timeout);
+      expire[i] = waiting(state_q[i]) && !fill_for[i] && !fill_group[i]
+          && (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
       at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
       retry[i] = expire[i] && !at_limit[i];
+      reissue[i] = retry[i] && (state_q[i] == MissWait);
     end
   end
 
@@ -503,9 +513,13 @@ module wren_l1_miss
         inv_d[i] = clean_i.epoch;
       end
 
-      // Count cycles while waiting
-      if ((state_q[i] == MissWait) && (timer_q[i] != '1)) begin
+      // Count cycles while waiting, and restart at every expiry
+      if (waiting(state_q[i]) && (timer_q[i] != '1)) begin
         timer_d[i] = timer_q[i] + 1'b1;
+      end
+      if (retry[i]) begin
+        timer_d[i] = '0;
+        retries_d[i] = retries_q[i] + 1'b1;
       end
 
       unique case (state_q[i])
@@ -538,7 +552,6 @@ module wren_l1_miss
           end
           if ((state_q[i] == MissOut) && issue_sent && (out_index_q == IndexWidth'(i))) begin
             state_d[i] = MissWait;
-            timer_d[i] = '0;
           end
 
           // Settle the miss. A late answer can arrive while its reissue still waits for the
@@ -547,15 +560,13 @@ module wren_l1_miss
             state_d[i] = MissAnswer;
             answer_d[i] = fill_result[i];
             late_valid_d[i] = 1'b0;
-          end else if (fill_own[i] || fill_drop[i] || retry[i]) begin
+          end else if (fill_own[i] || fill_drop[i] || reissue[i]) begin
             state_d[i] = MissIssue;
             leader_d[i] = IndexWidth'(i);
             gen_d[i] = gen_q[i] + 1'b1;
             issue_d[i] = reissue_epoch[i];
-            late_valid_d[i] = retry[i];
+            late_valid_d[i] = reissue[i];
             late_issue_d[i] = issue_q[i];
-            timer_d[i] = '0;
-            retries_d[i] = retry[i] ? retries_q[i] + 1'b1 : (fill_own[i] ? '0 : retries_q[i]);
           end else if (limit_group[i]) begin
             state_d[i] = MissAnswer;
             answer_d[i] = '0;
@@ -572,8 +583,6 @@ module wren_l1_miss
             gen_d[i] = gen_q[i] + 1'b1;
             issue_d[i] = reissue_epoch[i];
             late_valid_d[i] = 1'b0;
-            timer_d[i] = '0;
-            retries_d[i] = '0;
           end
         end
         default: begin
