@@ -1,7 +1,7 @@
 # L1 TLB unit tests
 
 L1_BENCH := dv/l1d/wren_l1_bench.sv
-L1D_SEEDS := 1 2 3 4
+L1D_SEEDS := 1 2 3 4 10
 L1I_SEEDS := 1 2
 
 .PHONY: test-l1d test-l1i
