@@ -220,7 +220,9 @@ Lookups, fills and cleaning:
 * A miss is issued and reissued with the newer of the tile epoch and its
   latest matching invalidation as its issue epoch, so that the home slice
   holds it until its own cleaning is done.
-* Misses merge by page and context. A fill answers every merged request. A
+* Misses merge by page and context. A fill answers every merged request,
+  and also a miss of its page that allocates in the cycle the fill is
+  accepted, which could otherwise only walk the page again. A
   request whose access fails a G-stage permission of the filled translation,
   or a store whose D bit is clear at either stage, is issued again as its own
   miss. A VS-stage permission failure is answered as a page fault. A fault

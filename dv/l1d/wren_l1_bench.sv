@@ -1036,6 +1036,7 @@ module wren_l1_bench
     int r;
     longint issued;
     longint filled;
+    longint mark;
     wren_inv_op_t op;
     start_errors = errors;
     $display("test timeline: miss issue and fill answer cycles");
@@ -1055,6 +1056,19 @@ module wren_l1_bench
     if (issued != 1) fail($sformatf("miss issued in cycle %0d, want 1", issued));
     if (last_latency != filled + 1) begin
       fail($sformatf("answer %0d cycles after the fill, want 1", last_latency - filled));
+    end
+
+    // A second lookup of the page allocates in the cycle of the first one's fill
+    fence(op, 4);
+    settle(400);
+    mark = cycle;
+    send(0, HostSv39, regions[r].base, DataSide ? AccLoad : AccExec, PrivS);
+    send(0, HostSv39, regions[r].base, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    if (misses_since(mark, regions[r].base) != 1) begin
+      fail($sformatf(
+           "%0d misses for two lookups beside a fill, want 1", misses_since(mark, regions[r].base)
+           ));
     end
     read_latency_max = 4;
     deliver_latency_max = 4;
@@ -1434,8 +1448,8 @@ module wren_l1_bench
       settle(Timeout * (Retries + 3));
       read_latency_min = 0;
       if (misses_since(mark, page) != 2) begin
-        fail($sformatf("%0d misses for a slow page on port %0d, want 2", misses_since(mark, page),
-                       p));
+        fail($sformatf("%0d misses for a slow page on port %0d, want 2", misses_since(mark, page), p
+             ));
       end
       if (retry_events != retries_before) fail("slow page reached the retry limit");
     end
@@ -1452,8 +1466,17 @@ module wren_l1_bench
     access = DataSide ? AccLoad : AccExec;
     bound = (Retries + 1) * Timeout + 64;
     $display("test misses refused by the ring, bound %0d cycles", bound);
-    fence('{kind: FenceSfenceVma, use_addr: 1'b0, use_id: 1'b0, full: 1'b1, vpn: '0, asid: '0,
-            vmid: '0}, 1);
+    fence(
+        '{
+            kind: FenceSfenceVma,
+            use_addr: 1'b0,
+            use_id: 1'b0,
+            full: 1'b1,
+            vpn: '0,
+            asid: '0,
+            vmid: '0
+        },
+        1);
     settle(400);
 
     // Refuse every miss and send more lookups than the miss buffer holds
@@ -1473,17 +1496,21 @@ module wren_l1_bench
     send(0, HostSv39, regions[0].hot[0], access, PrivS);
     send(Ports - 1, HostSv39, regions[0].hot[0], access, PrivS);
     sent += 2;
-    for (int i = 0; (i < sent * bound) && ((outstanding.size() != 0) || (todo[0].size() != 0)
-         || (todo[Ports-1].size() != 0) || (drive_valid != '0)); i++) begin
+    for (
+        int i = 0;
+        (i < sent * bound) && ((outstanding.size() != 0) || (todo[0].size() != 0)
+         || (todo[Ports-1].size() != 0) || (drive_valid != '0));
+        i++
+    ) begin
       step(1);
     end
     $display("ring_refuses: %0d lookups, %0d access faults, %0d retry events, longest %0d cycles",
              sent, access_faults, retry_events, max_latency);
     if (outstanding.size() != 0) fail($sformatf("%0d lookups unanswered", outstanding.size()));
-    if (access_faults != sent) fail($sformatf("%0d access faults for %0d lookups", access_faults,
-                                              sent));
-    if (max_latency > bound) fail($sformatf("answer after %0d cycles, bound %0d", max_latency,
-                                            bound));
+    if (access_faults != sent)
+      fail($sformatf("%0d access faults for %0d lookups", access_faults, sent));
+    if (max_latency > bound)
+      fail($sformatf("answer after %0d cycles, bound %0d", max_latency, bound));
     if (retry_events == 0) fail("no retry-limit event");
 
     // Let the held miss go, its late fill must be ignored

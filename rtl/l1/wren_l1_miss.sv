@@ -127,6 +127,9 @@ module wren_l1_miss
   wren_l1_answer_t [Entries-1:0] fill_result;
   wren_needs_t leader_needs;
   wren_l1_miss_t leader_req;
+  logic [NumPorts-1:0] fill_join;
+  logic [NumPorts-1:0] join_answers;
+  wren_l1_answer_t [NumPorts-1:0] join_result;
 
   // Timeouts
   logic [Entries-1:0] expire;
@@ -229,12 +232,12 @@ module wren_l1_miss
       logic [EpochWidth-1:0] sent_epoch;
       fill_current[i] = fill_ours && (fill_index == MissIndexWidth'(i))
           && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
-      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && late_valid_q[i]
-          && joinable(state_q[i]) && (gen_q[i] - 1'b1 == fill_i.requester.gen);
+      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && late_valid_q[i] &&
+          joinable(state_q[i]) && (gen_q[i] - 1'b1 == fill_i.requester.gen);
       fill_for[i] = fill_current[i] || fill_late[i];
       sent_epoch = fill_late[i] ? late_issue_q[i] : issue_q[i];
-      epoch_ok[i] = (fill_i.issue_epoch == sent_epoch) && !epoch_newer(sent_epoch, fill_i.epoch)
-          && !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
+      epoch_ok[i] = (fill_i.issue_epoch == sent_epoch) && !epoch_newer(sent_epoch, fill_i.epoch) &&
+          !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
     end
   end
 
@@ -250,35 +253,57 @@ module wren_l1_miss
     leader_needs = leader_req.needs;
   end
 
+  // Answer of a fill for one merged request, and whether it answers that request
+  /* verilator lint_off UNUSEDSIGNAL */  // reads only the fields it checks
+  function automatic wren_l1_answer_t fill_answer(l2_rsp_t fill, wren_l1_miss_t miss, logic leader,
+                                                  wren_needs_t needs_of_leader,
+                                                  output logic answers);
+    wren_check_t check;
+    wren_l1_answer_t result;
+    check = perm_check(fill.xlate, miss.needs);
+    result = '0;
+    result.size = Size4K;
+    if (fill.fault != FaultNone) begin
+      answers = leader || (miss.needs == needs_of_leader);
+      result.fault = fill.fault;
+      // Keep the faulting PTE's address of an implicit access whole
+      if (fill.fault == FaultGuest) begin
+        result.addr = fill.implicit_access ? fill.gpa :
+            {fill.gpa[GpaWidth-1:PageOffsetWidth], miss.offset};
+        result.implicit_access = fill.implicit_access;
+      end
+    end else if (!check.s1_ok) begin
+      answers = 1'b1;
+      result.fault = FaultPage;
+    end else begin
+      answers = check.s2_ok && check.dirty_ok;
+      result.addr = GpaWidth'(page_ppn(fill.xlate.ppn, fill.xlate.size, miss.vpn));
+      result.size = fill.xlate.size;
+      result.pbmt = fill.xlate.pbmt;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Check every merged request on its own access
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      wren_check_t check;
-      check = perm_check(fill_i.xlate, req_q[i].needs);
       fill_group[i] = fill_accept[i] || ((fill_accept != '0) && (state_q[i] == MissFollow)
           && (leader_q[i] == IndexWidth'(fill_index)));
-      fill_result[i] = '0;
-      fill_result[i].size = Size4K;
-      if (fill_i.fault != FaultNone) begin
-        fill_answers[i] = fill_accept[i] || (req_q[i].needs == leader_needs);
-        fill_result[i].fault = fill_i.fault;
-        // Keep the faulting PTE's address of an implicit access whole
-        if (fill_i.fault == FaultGuest) begin
-          fill_result[i].addr = fill_i.implicit_access ? fill_i.gpa :
-              {fill_i.gpa[GpaWidth-1:PageOffsetWidth], req_q[i].offset};
-          fill_result[i].implicit_access = fill_i.implicit_access;
-        end
-      end else if (!check.s1_ok) begin
-        fill_answers[i] = 1'b1;
-        fill_result[i].fault = FaultPage;
-      end else begin
-        fill_answers[i] = check.s2_ok && check.dirty_ok;
-        fill_result[i].addr =
-            GpaWidth'(page_ppn(fill_i.xlate.ppn, fill_i.xlate.size, req_q[i].vpn));
-        fill_result[i].size = fill_i.xlate.size;
-        fill_result[i].pbmt = fill_i.xlate.pbmt;
-      end
+      fill_result[i] = fill_answer(fill_i, req_q[i], fill_accept[i], leader_needs, fill_answers[i]);
       fill_own[i] = fill_group[i] && !fill_answers[i];
+    end
+  end
+
+  // Let a miss that allocates in the cycle its leader is filled take the same fill, because
+  // it can no longer follow and would walk the page again
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      fill_join[p] = 1'b0;
+      for (int i = 0; i < Entries; i++) begin
+        if (fill_accept[i] && same_page(req_q[i], alloc_i[p])) fill_join[p] = 1'b1;
+      end
+      join_result[p] = fill_answer(fill_i, alloc_i[p], 1'b0, leader_needs, join_answers[p]);
     end
   end
 
@@ -288,8 +313,8 @@ module wren_l1_miss
   // that was sent is reissued, the others count the retry and keep waiting.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      expire[i] = waiting(state_q[i]) && !fill_for[i] && !fill_group[i]
-          && (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
+      expire[i] = waiting(state_q[i]) && !fill_for[i] && !fill_group[i] &&
+          (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
       at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
       retry[i] = expire[i] && !at_limit[i];
       reissue[i] = retry[i] && (state_q[i] == MissWait);
@@ -465,7 +490,7 @@ module wren_l1_miss
       follows[p] = candidate[p] != '0;
       follow_index[p] = encode(lowest(candidate[p]));
       for (int q = 0; q < p; q++) begin
-        if (!follows[p] && alloc_valid_i[q] && !follows[q] && same_page(
+        if (!follows[p] && !fill_join[p] && alloc_valid_i[q] && !follows[q] && same_page(
                 alloc_i[q], alloc_i[p]
             )) begin
           follows[p] = 1'b1;
@@ -518,7 +543,7 @@ module wren_l1_miss
         timer_d[i] = timer_q[i] + 1'b1;
       end
       if (retry[i]) begin
-        timer_d[i] = '0;
+        timer_d[i]   = '0;
         retries_d[i] = retries_q[i] + 1'b1;
       end
 
@@ -528,6 +553,9 @@ module wren_l1_miss
             if (alloc_valid_i[p] && slot[p][i]) begin
               if (direct_port[p]) begin
                 state_d[i] = miss_ready_i ? MissWait : MissOut;
+              end else if (fill_join[p] && join_answers[p]) begin
+                state_d[i]  = MissAnswer;
+                answer_d[i] = join_result[p];
               end else begin
                 state_d[i] = follows[p] ? MissFollow : MissIssue;
               end
@@ -703,6 +731,9 @@ module wren_l1_miss
   for (genvar p = 0; p < NumPorts; p++) begin : g_direct_check
     DirectHasNoLeader :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_port[p] || !follows[p]);
+
+    DirectJoinsNoFill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_port[p] || !fill_join[p]);
   end
 
   AllocFits :
