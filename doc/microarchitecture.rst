@@ -200,11 +200,15 @@ Lookups, fills and cleaning:
   allocated during the window and whatever its address, takes
   ``clean_i.epoch`` as its latest matching invalidation. Cleaning has priority
   over lookups.
-* A fill of the generation abandoned by the latest timeout still answers the
+* A fill of an earlier generation of the same allocation still answers the
   miss, in whichever state its reissue is (queued, in the miss output
   register or sent), because a slice that is slower than the timeout would
-  otherwise never answer in time. The reissue then goes out unanswered, and
-  its fill is ignored. A fill of any other generation is ignored. A fill is
+  otherwise never answer in time. Its ``issue_epoch`` must not be older than
+  the allocation, and its ``epoch`` not older than its ``issue_epoch`` or the
+  latest matching invalidation. The reissue then goes out unanswered, and its
+  fill is ignored. After seven reissues of one allocation, when the
+  generation count could wrap, only the current generation is taken. A fill
+  of any other generation is ignored. A fill of the current generation is
   dropped, and the miss reissued with the next generation, when its
   ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch``
   is older than the entry's issue epoch or its latest matching invalidation.

@@ -1423,35 +1423,44 @@ module wren_l1_bench
     miss_region = find_region(HostSv39, regions[4].base);
     cached = regions[hit_region].base;
     page = regions[miss_region].base;
-    for (int p = 0; p < Ports; p++) begin
-      // Clear the array and cache one page
-      set_version(hit_region, 1'b1, 1'b1, 1'b1);
-      set_version(miss_region, 1'b1, 1'b1, 1'b1);
-      send(p, HostSv39, cached, access, PrivS);
-      settle(400);
+    for (int late = 1; late <= Retries; late++) begin
+      for (int p = 0; p < Ports; p++) begin
+        // Clear the array and cache one page
+        set_version(hit_region, 1'b1, 1'b1, 1'b1);
+        set_version(miss_region, 1'b1, 1'b1, 1'b1);
+        send(p, HostSv39, cached, access, PrivS);
+        settle(400);
 
-      // Miss with every walk slower than the timeout, then fill the response register
-      hold_ready[p] = 1'b1;
-      read_latency_min = Timeout + 20;
-      retries_before = retry_events;
-      mark = cycle;
-      send(p, HostSv39, page, access, PrivS);
-      send(p, HostSv39, cached, access, PrivS);
-      step(Timeout + 40);
-      $display("late_fill: port %0d, %0d misses, %0d fills so far", p, misses_since(mark, page),
-               (last_fill > mark) ? 1 : 0);
-      if (!rsp_valid[p] || (outstanding.size() != 2)) fail("responses not held back");
-      if (last_fill <= mark) fail("no fill arrived while the response was held");
+        // Miss with every walk slower than the given number of timeouts, then fill the
+        // response register
+        hold_ready[p] = 1'b1;
+        read_latency_min = late * Timeout + 20;
+        retries_before = retry_events;
+        mark = cycle;
+        send(p, HostSv39, page, access, PrivS);
+        send(p, HostSv39, cached, access, PrivS);
+        step(late * Timeout + 40);
+        $display("late_fill: %0d timeouts, port %0d, %0d misses, %0d fills so far", late, p,
+                 misses_since(mark, page), (last_fill > mark) ? 1 : 0);
+        if (!rsp_valid[p] || (outstanding.size() != 2)) fail("responses not held back");
+        if (last_fill <= mark) fail("no fill arrived while the response was held");
 
-      // Release the port and check the late answer was kept
-      hold_ready[p] = 1'b0;
-      settle(Timeout * (Retries + 3));
-      read_latency_min = 0;
-      if (misses_since(mark, page) != 2) begin
-        fail($sformatf("%0d misses for a slow page on port %0d, want 2", misses_since(mark, page), p
-             ));
+        // Release the port and check the first answer was kept
+        hold_ready[p] = 1'b0;
+        settle(Timeout * (Retries + 3));
+        read_latency_min = 0;
+        if (misses_since(mark, page) != late + 1) begin
+          fail($sformatf(
+               "%0d misses for a slow page on port %0d, want %0d",
+               misses_since(
+                   mark, page
+               ),
+               p,
+               late + 1
+               ));
+        end
+        if (retry_events != retries_before) fail("slow page reached the retry limit");
       end
-      if (retry_events != retries_before) fail("slow page reached the retry limit");
     end
     finish_test("late_fill", start_errors);
   endtask

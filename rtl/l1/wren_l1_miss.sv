@@ -95,10 +95,12 @@ module wren_l1_miss
   logic [Entries-1:0][TimeoutWidth-1:0] timer_d;
   logic [Entries-1:0][RetryWidth-1:0] retries_q;
   logic [Entries-1:0][RetryWidth-1:0] retries_d;
-  logic [Entries-1:0] late_valid_q;
-  logic [Entries-1:0] late_valid_d;
-  logic [Entries-1:0][EpochWidth-1:0] late_issue_q;
-  logic [Entries-1:0][EpochWidth-1:0] late_issue_d;
+  logic [Entries-1:0][GenWidth-1:0] first_gen_q;
+  logic [Entries-1:0][GenWidth-1:0] first_gen_d;
+  logic [Entries-1:0][GenWidth-1:0] span_q;
+  logic [Entries-1:0][GenWidth-1:0] span_d;
+  logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_q;
+  logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_d;
   wren_l1_miss_t [Entries-1:0] req_q;
   wren_l1_miss_t [Entries-1:0] req_d;
   logic [Entries-1:0] req_write;
@@ -219,24 +221,29 @@ module wren_l1_miss
     end
   end
 
-  // Check the fill against its entry. The answer to the request abandoned by the latest
-  // timeout is still taken while the reissue is on its way, because a slice slower than the
-  // timeout would otherwise never answer in time. Older generations are ignored without a
-  // reissue, and so is a late answer that fails its epoch checks.
+  // Check the fill against its entry. The answer to a request of the same allocation that a
+  // timeout abandoned is still taken while the reissue is on its way, because a slice slower
+  // than the timeout would otherwise never answer in time. It must have been issued no earlier
+  // than the allocation and read after the latest matching invalidation. Other generations
+  // are ignored without a reissue, and so is a late answer that fails its epoch checks. Late
+  // answers are given up once the generations of one allocation could wrap.
   assign fill_index = fill_i.requester.entry;
   assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
       && (fill_i.requester.port == Port);
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      logic [EpochWidth-1:0] sent_epoch;
+      logic [GenWidth-1:0] age;
+      logic issue_ok;
+      age = fill_i.requester.gen - first_gen_q[i];
       fill_current[i] = fill_ours && (fill_index == MissIndexWidth'(i))
           && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
-      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && late_valid_q[i] &&
-          joinable(state_q[i]) && (gen_q[i] - 1'b1 == fill_i.requester.gen);
+      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && joinable(state_q[i]) &&
+          (span_q[i] != '1) && (age < span_q[i]);
       fill_for[i] = fill_current[i] || fill_late[i];
-      sent_epoch = fill_late[i] ? late_issue_q[i] : issue_q[i];
-      epoch_ok[i] = (fill_i.issue_epoch == sent_epoch) && !epoch_newer(sent_epoch, fill_i.epoch) &&
+      issue_ok = fill_late[i] ? !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch) &&
+          !epoch_newer(fill_i.issue_epoch, issue_q[i]) : (fill_i.issue_epoch == issue_q[i]);
+      epoch_ok[i] = issue_ok && !epoch_newer(fill_i.issue_epoch, fill_i.epoch) &&
           !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
     end
   end
@@ -525,8 +532,9 @@ module wren_l1_miss
     inv_d = inv_q;
     timer_d = timer_q;
     retries_d = retries_q;
-    late_valid_d = late_valid_q;
-    late_issue_d = late_issue_q;
+    first_gen_d = first_gen_q;
+    span_d = span_q;
+    alloc_epoch_d = alloc_epoch_q;
     req_d = req_q;
     req_write = '0;
     answer_d = answer_q;
@@ -567,7 +575,9 @@ module wren_l1_miss
               inv_d[i] = clean_i.epoch;
               timer_d[i] = '0;
               retries_d[i] = '0;
-              late_valid_d[i] = 1'b0;
+              first_gen_d[i] = gen_q[i] + 1'b1;
+              span_d[i] = '0;
+              alloc_epoch_d[i] = epoch_i;
               req_d[i] = alloc_i[p];
               req_write[i] = 1'b1;
             end
@@ -585,16 +595,14 @@ module wren_l1_miss
           // Settle the miss. A late answer can arrive while its reissue still waits for the
           // output register, which then sends a request nobody waits for.
           if (fill_group[i] && !fill_own[i]) begin
-            state_d[i] = MissAnswer;
+            state_d[i]  = MissAnswer;
             answer_d[i] = fill_result[i];
-            late_valid_d[i] = 1'b0;
           end else if (fill_own[i] || fill_drop[i] || reissue[i]) begin
             state_d[i] = MissIssue;
             leader_d[i] = IndexWidth'(i);
             gen_d[i] = gen_q[i] + 1'b1;
             issue_d[i] = reissue_epoch[i];
-            late_valid_d[i] = reissue[i];
-            late_issue_d[i] = issue_q[i];
+            span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
           end else if (limit_group[i]) begin
             state_d[i] = MissAnswer;
             answer_d[i] = '0;
@@ -610,7 +618,7 @@ module wren_l1_miss
             leader_d[i] = IndexWidth'(i);
             gen_d[i] = gen_q[i] + 1'b1;
             issue_d[i] = reissue_epoch[i];
-            late_valid_d[i] = 1'b0;
+            span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
           end
         end
         default: begin
@@ -630,7 +638,7 @@ module wren_l1_miss
       inv_valid_q <= '0;
       timer_q <= '0;
       retries_q <= '0;
-      late_valid_q <= '0;
+      span_q <= '0;
     end else begin
       state_q <= state_d;
       port_q <= port_d;
@@ -639,14 +647,15 @@ module wren_l1_miss
       inv_valid_q <= inv_valid_d;
       timer_q <= timer_d;
       retries_q <= retries_d;
-      late_valid_q <= late_valid_d;
+      span_q <= span_d;
     end
   end
 
   // Update entry data
   always_ff @(posedge clk_i) begin
     issue_q <= issue_d;
-    late_issue_q <= late_issue_d;
+    first_gen_q <= first_gen_d;
+    alloc_epoch_q <= alloc_epoch_d;
     inv_q <= inv_d;
     answer_q <= answer_d;
     for (int i = 0; i < Entries; i++) begin
