@@ -194,22 +194,36 @@ Lookups, fills and cleaning:
   allocated during the window and whatever its address, takes
   ``clean_i.epoch`` as its latest matching invalidation. Cleaning has priority
   over lookups.
-* A fill whose generation differs from its entry's is ignored, because it
-  answers an earlier issue whose reissue is already on its way. A fill is
+* A fill of an earlier generation of the same allocation still answers the
+  miss, in whichever state its reissue is (queued, in the miss output
+  register or sent), because a slice that is slower than the timeout would
+  otherwise never answer in time. Its ``issue_epoch`` must not be older than
+  the allocation, and its ``epoch`` not older than its ``issue_epoch`` or the
+  latest matching invalidation. The reissue then goes out unanswered, and its
+  fill is ignored. After seven reissues of one allocation, when the
+  generation count could wrap, only the current generation is taken. A fill
+  of any other generation is ignored. A fill of the current generation is
   dropped, and the miss reissued with the next generation, when its
   ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch``
   is older than the entry's issue epoch or its latest matching invalidation.
-  The entry keeps its timeout, which reissues a miss whose response was lost
-  (a ``miss_timeout`` of 0 turns the timeout off). After ``ctrl.miss_retries``
-  reissues the requests are answered with an access fault and a fatal retry
-  event.
+* Every entry in use runs its timeout from allocation until it is answered
+  and restarts it only when it expires, through reissues and recalls alike
+  (a ``miss_timeout`` of 0 turns the timeout off). Each expiry counts a
+  retry, and reissues the miss when it was sent. A miss that is queued, held
+  in the miss output register or following a leader only counts the retry.
+  The expiry after ``ctrl.miss_retries`` retries answers the entry and its
+  followers with an access fault and a fatal retry event, one entry a cycle.
+  A request already in the miss output register is still sent, and its fill
+  is ignored.
 * A miss is issued and reissued with the newer of the tile epoch and its
   latest matching invalidation as its issue epoch, so that the home slice
   holds it until its own cleaning is done.
 * Misses merge by page and context, the context being each stage's mode, ASID
   and VMID, and the walk enables (ADUE and PBMTE). A request under
   other enables walks on its own, because its own enables decide whether a
-  clear A or D bit is set or faults. A fill answers every merged request. A
+  clear A or D bit is set or faults. A fill answers every merged request,
+  and also a miss of its page that allocates in the cycle the fill is
+  accepted, which could otherwise only walk the page again. A
   request whose access fails a G-stage permission of the filled translation,
   or a store whose D bit is clear at either stage, is issued again as its own
   miss. A VS-stage permission failure is answered as a page fault. A fault

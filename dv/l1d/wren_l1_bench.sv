@@ -13,6 +13,7 @@ module wren_l1_bench
   localparam wren_port_e PortCode = DataSide ? PortD : PortI;
   localparam int unsigned Timeout = 80;
   localparam int unsigned Retries = 2;
+  localparam int unsigned RandomTimeout = 4 * Timeout;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
   localparam longint MaxAge = 3000;
   localparam longint WatchdogCycles = 400000;
@@ -138,12 +139,16 @@ module wren_l1_bench
   int lookups_counted = 0;
   int lookups_seen = 0;
   int access_faults_allowed = 0;
+  bit ring_refuses = 1'b0;
+  int access_faults = 0;
+  longint max_latency = 0;
   bit window_open = 1'b0;
   longint window_started = 0;
 
   // Knobs
   int issue_percent = 100;
   int rsp_ready_percent = 100;
+  bit hold_ready[Ports];
   int miss_ready_percent = 100;
   int read_latency_min = 0;
   int read_latency_max = 4;
@@ -168,6 +173,7 @@ module wren_l1_bench
   wren_l2_req_t sample_miss_data;
   logic sample_parity;
   logic sample_retry;
+  wren_severity_e sample_retry_severity;
   logic sample_inject_done;
   logic sample_fill;
   logic [Ports-1:0] sample_lookup_event;
@@ -420,6 +426,8 @@ module wren_l1_bench
     pend = outstanding[key];
     last_latency = cycle - pend.accepted;
     last_accepted = pend.accepted;
+    if (last_latency > max_latency) max_latency = last_latency;
+    if (got.fault == FaultAccess) access_faults++;
     outstanding.delete(key);
     if (strict.exists(key)) strict.delete(key);
     r = find_region(pend.ctx, pend.req.vaddr[PageOffsetWidth+:VpnWidth]);
@@ -438,9 +446,9 @@ module wren_l1_bench
         end
       end
     end
-    if (!legal && (got.fault == FaultAccess) && lossy.exists(
+    if (!legal && (got.fault == FaultAccess) && (ring_refuses || lossy.exists(
             pend.req.vaddr[PageOffsetWidth+:VpnWidth]
-        )) begin
+        ))) begin
       legal = 1'b1;
     end
     if (!legal) begin
@@ -736,12 +744,14 @@ module wren_l1_bench
           item = todo[p].pop_front();
           drive_valid[p] = 1'b1;
           drive_req[p] = item.req;
+
+          // Skip tags still outstanding on this port, since the ports share one counter
+          while (outstanding.exists(p * 256 + (tag_next % 256))) tag_next++;
           drive_req[p].tag = CoreTagWidth'(tag_next);
           drive_ctx[p] = item.ctx;
           tag_next++;
-          while (outstanding.exists(p * 256 + (tag_next % 256))) tag_next++;
         end
-        rsp_ready[p] = $urandom_range(99) < rsp_ready_percent;
+        rsp_ready[p] = ($urandom_range(99) < rsp_ready_percent) && !hold_ready[p];
       end
       miss_ready = $urandom_range(99) < miss_ready_percent;
       fill_valid = 1'b0;
@@ -780,6 +790,7 @@ module wren_l1_bench
     sample_miss_data = miss_req;
     sample_parity = err_parity.valid;
     sample_retry = err_retry.valid;
+    sample_retry_severity = err_retry.severity;
     sample_inject_done = inject_done;
     sample_fill = fill_valid;
     sample_lookup_event = lookup_event;
@@ -827,6 +838,7 @@ module wren_l1_bench
       end
       if (sample_parity) parity_events++;
       if (sample_retry) retry_events++;
+      if (sample_retry && (sample_retry_severity != SevFatal)) fail("retry event not fatal");
       if (sample_inject_done) injections++;
       if (sample_fill) last_fill = cycle;
     end
@@ -1064,6 +1076,7 @@ module wren_l1_bench
     int r;
     longint issued;
     longint filled;
+    longint mark;
     wren_inv_op_t op;
     start_errors = errors;
     $display("test timeline: miss issue and fill answer cycles");
@@ -1083,6 +1096,19 @@ module wren_l1_bench
     if (issued != 1) fail($sformatf("miss issued in cycle %0d, want 1", issued));
     if (last_latency != filled + 1) begin
       fail($sformatf("answer %0d cycles after the fill, want 1", last_latency - filled));
+    end
+
+    // A second lookup of the page allocates in the cycle of the first one's fill
+    fence(op, 4);
+    settle(400);
+    mark = cycle;
+    send(0, HostSv39, regions[r].base, DataSide ? AccLoad : AccExec, PrivS);
+    send(0, HostSv39, regions[r].base, DataSide ? AccLoad : AccExec, PrivS);
+    settle(400);
+    if (misses_since(mark, regions[r].base) != 1) begin
+      fail($sformatf(
+           "%0d misses for two lookups beside a fill, want 1", misses_since(mark, regions[r].base)
+           ));
     end
     read_latency_max = 4;
     deliver_latency_max = 4;
@@ -1420,6 +1446,130 @@ module wren_l1_bench
     finish_test("timeout", start_errors);
   endtask
 
+  // Fills slower than the timeout still answer, here while a hit waits in the response register
+  task automatic test_late_fill();
+    int start_errors;
+    int hit_region;
+    int miss_region;
+    int retries_before;
+    longint mark;
+    logic [VpnWidth-1:0] cached;
+    logic [VpnWidth-1:0] page;
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    $display("test fills later than the timeout, response held");
+    hit_region = find_region(HostSv39, regions[0].base);
+    miss_region = find_region(HostSv39, regions[4].base);
+    cached = regions[hit_region].base;
+    page = regions[miss_region].base;
+    for (int late = 1; late <= Retries; late++) begin
+      for (int p = 0; p < Ports; p++) begin
+        // Clear the array and cache one page
+        set_version(hit_region, 1'b1, 1'b1, 1'b1);
+        set_version(miss_region, 1'b1, 1'b1, 1'b1);
+        send(p, HostSv39, cached, access, PrivS);
+        settle(400);
+
+        // Miss with every walk slower than the given number of timeouts, then fill the
+        // response register
+        hold_ready[p] = 1'b1;
+        read_latency_min = late * Timeout + 20;
+        retries_before = retry_events;
+        mark = cycle;
+        send(p, HostSv39, page, access, PrivS);
+        send(p, HostSv39, cached, access, PrivS);
+        step(late * Timeout + 40);
+        $display("late_fill: %0d timeouts, port %0d, %0d misses, %0d fills so far", late, p,
+                 misses_since(mark, page), (last_fill > mark) ? 1 : 0);
+        if (!rsp_valid[p] || (outstanding.size() != 2)) fail("responses not held back");
+        if (last_fill <= mark) fail("no fill arrived while the response was held");
+
+        // Release the port and check the first answer was kept
+        hold_ready[p] = 1'b0;
+        settle(Timeout * (Retries + 3));
+        read_latency_min = 0;
+        if (misses_since(mark, page) != late + 1) begin
+          fail($sformatf(
+               "%0d misses for a slow page on port %0d, want %0d",
+               misses_since(
+                   mark, page
+               ),
+               p,
+               late + 1
+               ));
+        end
+        if (retry_events != retries_before) fail("slow page reached the retry limit");
+      end
+    end
+    finish_test("late_fill", start_errors);
+  endtask
+
+  // A ring that never takes a miss still gets every lookup answered within the bound
+  task automatic test_ring_refuses();
+    int start_errors;
+    int sent;
+    int bound;
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    bound = (Retries + 1) * Timeout + 64;
+    $display("test misses refused by the ring, bound %0d cycles", bound);
+    fence(
+        '{
+            kind: FenceSfenceVma,
+            use_addr: 1'b0,
+            use_id: 1'b0,
+            full: 1'b1,
+            vpn: '0,
+            asid: '0,
+            vmid: '0
+        },
+        1);
+    settle(400);
+
+    // Refuse every miss and send more lookups than the miss buffer holds
+    miss_ready_percent = 0;
+    ring_refuses = 1'b1;
+    retry_events = 0;
+    access_faults = 0;
+    max_latency = 0;
+    sent = 0;
+    foreach (regions[i]) begin
+      if ((regions[i].ctx != HostSv39) && (regions[i].ctx != HostSv48)) continue;
+      for (int h = 0; h < 2; h++) begin
+        send(sent % Ports, regions[i].ctx, regions[i].hot[h], access, PrivS);
+        sent++;
+      end
+    end
+    send(0, HostSv39, regions[0].hot[0], access, PrivS);
+    send(Ports - 1, HostSv39, regions[0].hot[0], access, PrivS);
+    sent += 2;
+    for (
+        int i = 0;
+        (i < sent * bound) && ((outstanding.size() != 0) || (todo[0].size() != 0)
+         || (todo[Ports-1].size() != 0) || (drive_valid != '0));
+        i++
+    ) begin
+      step(1);
+    end
+    $display("ring_refuses: %0d lookups, %0d access faults, %0d retry events, longest %0d cycles",
+             sent, access_faults, retry_events, max_latency);
+    if (outstanding.size() != 0) fail($sformatf("%0d lookups unanswered", outstanding.size()));
+    if (access_faults != sent)
+      fail($sformatf("%0d access faults for %0d lookups", access_faults, sent));
+    if (max_latency > bound)
+      fail($sformatf("answer after %0d cycles, bound %0d", max_latency, bound));
+    if (retry_events == 0) fail("no retry-limit event");
+
+    // Let the held miss go, its late fill must be ignored
+    miss_ready_percent = 100;
+    settle(400);
+    ring_refuses = 1'b0;
+    retry_events = 0;
+    finish_test("ring_refuses", start_errors);
+  endtask
+
   // Injected parity errors are found, reported and missed
   task automatic test_parity();
     int start_errors;
@@ -1564,6 +1714,10 @@ module wren_l1_bench
     lose_permille = 10;
     duplicate_permille = 20;
     resets = 0;
+
+    // Lengthen the timeout, because it also runs while a miss queues for a port that may
+    // refuse nine cycles in ten
+    ctrl.miss_timeout = TimeoutWidth'(RandomTimeout);
     for (int i = 0; i < cycles; i++) begin
       for (int p = 0; p < Ports; p++) begin
         if (todo[p].size() < 3) random_lookup(p);
@@ -1600,6 +1754,7 @@ module wren_l1_bench
     lose_permille = 0;
     duplicate_permille = 0;
     settle(int'(MaxAge));
+    ctrl.miss_timeout = TimeoutWidth'(Timeout);
     if (parity_events != injections) begin
       fail($sformatf("%0d parity events for %0d injections", parity_events, injections));
     end
@@ -1616,6 +1771,7 @@ module wren_l1_bench
     lookup_valid = '0;
     lookup_req = '0;
     rsp_ready = '0;
+    hold_ready = '{default: 1'b0};
     miss_ready = 1'b0;
     fill_valid = 1'b0;
     fill = '0;
@@ -1642,6 +1798,8 @@ module wren_l1_bench
     test_fill_across_reset();
     if (DataSide) test_dirty_and_stages();
     test_timeout();
+    test_late_fill();
+    test_ring_refuses();
     parity_events = 0;
     injections = 0;
     test_parity();

@@ -95,6 +95,12 @@ module wren_l1_miss
   logic [Entries-1:0][TimeoutWidth-1:0] timer_d;
   logic [Entries-1:0][RetryWidth-1:0] retries_q;
   logic [Entries-1:0][RetryWidth-1:0] retries_d;
+  logic [Entries-1:0][GenWidth-1:0] first_gen_q;
+  logic [Entries-1:0][GenWidth-1:0] first_gen_d;
+  logic [Entries-1:0][GenWidth-1:0] span_q;
+  logic [Entries-1:0][GenWidth-1:0] span_d;
+  logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_q;
+  logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_d;
   wren_l1_miss_t [Entries-1:0] req_q;
   wren_l1_miss_t [Entries-1:0] req_d;
   logic [Entries-1:0] req_write;
@@ -111,6 +117,8 @@ module wren_l1_miss
   // Fill checks
   logic fill_ours;
   logic [MissIndexWidth-1:0] fill_index;
+  logic [Entries-1:0] fill_current;
+  logic [Entries-1:0] fill_late;
   logic [Entries-1:0] fill_for;
   logic [Entries-1:0] epoch_ok;
   logic [Entries-1:0] fill_accept;
@@ -121,6 +129,9 @@ module wren_l1_miss
   wren_l1_answer_t [Entries-1:0] fill_result;
   wren_needs_t leader_needs;
   wren_l1_miss_t leader_req;
+  logic [NumPorts-1:0] fill_join;
+  logic [NumPorts-1:0] join_answers;
+  wren_l1_answer_t [NumPorts-1:0] join_result;
 
   // Timeouts
   logic [Entries-1:0] expire;
@@ -128,6 +139,7 @@ module wren_l1_miss
   logic [Entries-1:0] limit_pick;
   logic [Entries-1:0] limit_group;
   logic [Entries-1:0] retry;
+  logic [Entries-1:0] reissue;
   logic [IndexWidth-1:0] limit_index;
 
   // Issue
@@ -189,6 +201,11 @@ module wren_l1_miss
     return (state == MissIssue) || (state == MissOut) || (state == MissWait);
   endfunction
 
+  // States that wait for an answer and run the timeout
+  function automatic logic waiting(miss_state_e state);
+    return joinable(state) || (state == MissFollow);
+  endfunction
+
   // Mark entries matched by the cleaning window. A reissue carries the latest matching
   // invalidation as its epoch, so the slice holds it until its own cleaning is done.
   always_comb begin
@@ -204,24 +221,35 @@ module wren_l1_miss
     end
   end
 
-  // Check the fill against its entry. A fill of another generation belongs to an abandoned
-  // request and is ignored without a reissue, because a slow answer that crosses a timeout
-  // reissue would otherwise reissue forever.
+  // Check the fill against its entry. The answer to a request of the same allocation that a
+  // timeout abandoned is still taken while the reissue is on its way, because a slice slower
+  // than the timeout would otherwise never answer in time. It must have been issued no earlier
+  // than the allocation and read after the latest matching invalidation. Other generations
+  // are ignored without a reissue, and so is a late answer that fails its epoch checks. Late
+  // answers are given up once the generations of one allocation could wrap.
   assign fill_index = fill_i.requester.entry;
   assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
       && (fill_i.requester.port == Port);
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      fill_for[i] = fill_ours && (fill_index == MissIndexWidth'(i))
+      logic [GenWidth-1:0] age;
+      logic issue_ok;
+      age = fill_i.requester.gen - first_gen_q[i];
+      fill_current[i] = fill_ours && (fill_index == MissIndexWidth'(i))
           && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
-      epoch_ok[i] = (fill_i.issue_epoch == issue_q[i]) && !epoch_newer(issue_q[i], fill_i.epoch) &&
+      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && joinable(state_q[i]) &&
+          (span_q[i] != '1) && (age < span_q[i]);
+      fill_for[i] = fill_current[i] || fill_late[i];
+      issue_ok = fill_late[i] ? !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch) &&
+          !epoch_newer(fill_i.issue_epoch, issue_q[i]) : (fill_i.issue_epoch == issue_q[i]);
+      epoch_ok[i] = issue_ok && !epoch_newer(fill_i.issue_epoch, fill_i.epoch) &&
           !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
     end
   end
 
   assign fill_accept = fill_for & epoch_ok;
-  assign fill_drop   = fill_for & ~epoch_ok;
+  assign fill_drop   = fill_current & ~epoch_ok;
 
   // Select the accepted leader's request
   always_comb begin
@@ -232,45 +260,71 @@ module wren_l1_miss
     leader_needs = leader_req.needs;
   end
 
+  // Answer of a fill for one merged request, and whether it answers that request
+  /* verilator lint_off UNUSEDSIGNAL */  // reads only the fields it checks
+  function automatic wren_l1_answer_t fill_answer(l2_rsp_t fill, wren_l1_miss_t miss, logic leader,
+                                                  wren_needs_t needs_of_leader,
+                                                  output logic answers);
+    wren_check_t check;
+    wren_l1_answer_t result;
+    check = perm_check(fill.xlate, miss.needs);
+    result = '0;
+    result.size = Size4K;
+    if (fill.fault != FaultNone) begin
+      answers = leader || (miss.needs == needs_of_leader);
+      result.fault = fill.fault;
+      // Keep the faulting PTE's address of an implicit access whole
+      if (fill.fault == FaultGuest) begin
+        result.addr = fill.implicit_access ? fill.gpa :
+            {fill.gpa[GpaWidth-1:PageOffsetWidth], miss.offset};
+        result.implicit_access = fill.implicit_access;
+      end
+    end else if (!check.s1_ok) begin
+      answers = 1'b1;
+      result.fault = FaultPage;
+    end else begin
+      answers = check.s2_ok && check.dirty_ok;
+      result.addr = GpaWidth'(page_ppn(fill.xlate.ppn, fill.xlate.size, miss.vpn));
+      result.size = fill.xlate.size;
+      result.pbmt = fill.xlate.pbmt;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Check every merged request on its own access
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      wren_check_t check;
-      check = perm_check(fill_i.xlate, req_q[i].needs);
       fill_group[i] = fill_accept[i] || ((fill_accept != '0) && (state_q[i] == MissFollow)
           && (leader_q[i] == IndexWidth'(fill_index)));
-      fill_result[i] = '0;
-      fill_result[i].size = Size4K;
-      if (fill_i.fault != FaultNone) begin
-        fill_answers[i] = fill_accept[i] || (req_q[i].needs == leader_needs);
-        fill_result[i].fault = fill_i.fault;
-        // Keep the faulting PTE's address of an implicit access whole
-        if (fill_i.fault == FaultGuest) begin
-          fill_result[i].addr = fill_i.implicit_access ? fill_i.gpa :
-              {fill_i.gpa[GpaWidth-1:PageOffsetWidth], req_q[i].offset};
-          fill_result[i].implicit_access = fill_i.implicit_access;
-        end
-      end else if (!check.s1_ok) begin
-        fill_answers[i] = 1'b1;
-        fill_result[i].fault = FaultPage;
-      end else begin
-        fill_answers[i] = check.s2_ok && check.dirty_ok;
-        fill_result[i].addr =
-            GpaWidth'(page_ppn(fill_i.xlate.ppn, fill_i.xlate.size, req_q[i].vpn));
-        fill_result[i].size = fill_i.xlate.size;
-        fill_result[i].pbmt = fill_i.xlate.pbmt;
-      end
+      fill_result[i] = fill_answer(fill_i, req_q[i], fill_accept[i], leader_needs, fill_answers[i]);
       fill_own[i] = fill_group[i] && !fill_answers[i];
     end
   end
 
-  // Time out issued misses, a zero timeout disables it
+  // Let a miss that allocates in the cycle its leader is filled take the same fill, because
+  // it can no longer follow and would walk the page again
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      fill_join[p] = 1'b0;
+      for (int i = 0; i < Entries; i++) begin
+        if (fill_accept[i] && same_page(req_q[i], alloc_i[p])) fill_join[p] = 1'b1;
+      end
+      join_result[p] = fill_answer(fill_i, alloc_i[p], 1'b0, leader_needs, join_answers[p]);
+    end
+  end
+
+  // Time out every waiting miss, a zero timeout disables it. The timeout runs from allocation
+  // and is restarted only when it expires, so queueing for the ring and reissues for other
+  // reasons spend the same retries and the response bound holds from acceptance. Only a miss
+  // that was sent is reissued, the others count the retry and keep waiting.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      expire[i] = (state_q[i] == MissWait) && !fill_for[i] && (ctrl_i.miss_timeout != '0)
-          && (timer_q[i] >= ctrl_i.miss_timeout);
+      expire[i] = waiting(state_q[i]) && !fill_for[i] && !fill_group[i] &&
+          (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
       at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
       retry[i] = expire[i] && !at_limit[i];
+      reissue[i] = retry[i] && (state_q[i] == MissWait);
     end
   end
 
@@ -443,7 +497,7 @@ module wren_l1_miss
       follows[p] = candidate[p] != '0;
       follow_index[p] = encode(lowest(candidate[p]));
       for (int q = 0; q < p; q++) begin
-        if (!follows[p] && alloc_valid_i[q] && !follows[q] && same_page(
+        if (!follows[p] && !fill_join[p] && alloc_valid_i[q] && !follows[q] && same_page(
                 alloc_i[q], alloc_i[p]
             )) begin
           follows[p] = 1'b1;
@@ -478,6 +532,9 @@ module wren_l1_miss
     inv_d = inv_q;
     timer_d = timer_q;
     retries_d = retries_q;
+    first_gen_d = first_gen_q;
+    span_d = span_q;
+    alloc_epoch_d = alloc_epoch_q;
     req_d = req_q;
     req_write = '0;
     answer_d = answer_q;
@@ -489,9 +546,13 @@ module wren_l1_miss
         inv_d[i] = clean_i.epoch;
       end
 
-      // Count cycles while waiting
-      if ((state_q[i] == MissWait) && (timer_q[i] != '1)) begin
+      // Count cycles while waiting, and restart at every expiry
+      if (waiting(state_q[i]) && (timer_q[i] != '1)) begin
         timer_d[i] = timer_q[i] + 1'b1;
+      end
+      if (retry[i]) begin
+        timer_d[i]   = '0;
+        retries_d[i] = retries_q[i] + 1'b1;
       end
 
       unique case (state_q[i])
@@ -500,6 +561,9 @@ module wren_l1_miss
             if (alloc_valid_i[p] && slot[p][i]) begin
               if (direct_port[p]) begin
                 state_d[i] = miss_ready_i ? MissWait : MissOut;
+              end else if (fill_join[p] && join_answers[p]) begin
+                state_d[i]  = MissAnswer;
+                answer_d[i] = join_result[p];
               end else begin
                 state_d[i] = follows[p] ? MissFollow : MissIssue;
               end
@@ -511,31 +575,34 @@ module wren_l1_miss
               inv_d[i] = clean_i.epoch;
               timer_d[i] = '0;
               retries_d[i] = '0;
+              first_gen_d[i] = gen_q[i] + 1'b1;
+              span_d[i] = '0;
+              alloc_epoch_d[i] = epoch_i;
               req_d[i] = alloc_i[p];
               req_write[i] = 1'b1;
             end
           end
         end
-        MissIssue: begin
-          if (issue_load && issue_grant[i]) state_d[i] = MissOut;
-        end
-        MissOut: begin
-          if (issue_sent && (out_index_q == IndexWidth'(i))) begin
-            state_d[i] = MissWait;
-            timer_d[i] = '0;
+        MissIssue, MissOut, MissWait, MissFollow: begin
+          // Move the request through the output register
+          if ((state_q[i] == MissIssue) && issue_load && issue_grant[i]) begin
+            state_d[i] = MissOut;
           end
-        end
-        MissWait, MissFollow: begin
+          if ((state_q[i] == MissOut) && issue_sent && (out_index_q == IndexWidth'(i))) begin
+            state_d[i] = MissWait;
+          end
+
+          // Settle the miss. A late answer can arrive while its reissue still waits for the
+          // output register, which then sends a request nobody waits for.
           if (fill_group[i] && !fill_own[i]) begin
             state_d[i]  = MissAnswer;
             answer_d[i] = fill_result[i];
-          end else if (fill_own[i] || fill_drop[i] || retry[i]) begin
+          end else if (fill_own[i] || fill_drop[i] || reissue[i]) begin
             state_d[i] = MissIssue;
             leader_d[i] = IndexWidth'(i);
             gen_d[i] = gen_q[i] + 1'b1;
             issue_d[i] = reissue_epoch[i];
-            timer_d[i] = '0;
-            retries_d[i] = retry[i] ? retries_q[i] + 1'b1 : (fill_own[i] ? '0 : retries_q[i]);
+            span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
           end else if (limit_group[i]) begin
             state_d[i] = MissAnswer;
             answer_d[i] = '0;
@@ -551,8 +618,7 @@ module wren_l1_miss
             leader_d[i] = IndexWidth'(i);
             gen_d[i] = gen_q[i] + 1'b1;
             issue_d[i] = reissue_epoch[i];
-            timer_d[i] = '0;
-            retries_d[i] = '0;
+            span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
           end
         end
         default: begin
@@ -572,6 +638,7 @@ module wren_l1_miss
       inv_valid_q <= '0;
       timer_q <= '0;
       retries_q <= '0;
+      span_q <= '0;
     end else begin
       state_q <= state_d;
       port_q <= port_d;
@@ -580,12 +647,15 @@ module wren_l1_miss
       inv_valid_q <= inv_valid_d;
       timer_q <= timer_d;
       retries_q <= retries_d;
+      span_q <= span_d;
     end
   end
 
   // Update entry data
   always_ff @(posedge clk_i) begin
     issue_q <= issue_d;
+    first_gen_q <= first_gen_d;
+    alloc_epoch_q <= alloc_epoch_d;
     inv_q <= inv_d;
     answer_q <= answer_d;
     for (int i = 0; i < Entries; i++) begin
@@ -670,14 +740,19 @@ module wren_l1_miss
   for (genvar p = 0; p < NumPorts; p++) begin : g_direct_check
     DirectHasNoLeader :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_port[p] || !follows[p]);
+
+    DirectJoinsNoFill :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_port[p] || !fill_join[p]);
   end
 
   AllocFits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_count <= free_count);
 
-  OutMatchesState :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !out_valid_q || (state_q[out_index_q] == MissOut));
+  for (genvar i = 0; i < Entries; i++) begin : g_out_check
+    OutHoldsEntry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (state_q[i] != MissOut) || (out_valid_q && (out_index_q == IndexWidth'(i))));
+  end
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_port_check
     TakeOnlyOffered :
