@@ -345,7 +345,10 @@ module tb_top
 
     // Check outputs that a tile in reset must hold low, once per reset
     // The first edge of a reset is where the flops are cleared, so the check starts at the second.
-    // The memory model checks the AXI write channels.
+    // At power-on it starts at the third: a reset net whose random initial value
+    // is already low gives its flops no falling edge, so the simulator clears
+    // them only at the first edge, and the ring output registers load from them
+    // at the second. The memory model checks the AXI write channels.
     bit reported_in_reset;
     bit reset_seen = 1'b0;
     always @(posedge clk) begin
@@ -355,7 +358,7 @@ module tb_top
       reset_seen <= !rst_n[t];
       if (rst_n[t]) begin
         reported_in_reset = 1'b0;
-      end else if (reset_seen) begin
+      end else if (reset_seen && (cycle > 1)) begin
         if (link_ready[t]) active = {active, " link_ready_o"};
         if (irq) active = {active, " irq_o"};
         if (axi_ar_valid) active = {active, " axi_ar_valid_o"};
