@@ -189,6 +189,93 @@ it stands is listed, with its reason, in the README's known issues.
      - A tile reset between an accepted write address and its data beat
        leaves the memory pairing the next write's data with the old address.
      - Critical
-     - The write-data channel is held out of reset until an accepted
-       address has sent its data beat.
-     - ``test-axi`` (reset between address and data)
+     - The interconnect's slave port for a tile is reset with the tile by
+       the same ``rst_ni``, so both ends forget a half-accepted write and no
+       flop of the tile depends on its power-on value.
+     - ``test-axi`` (reset_between_aw_and_w, reset_between_w_and_aw,
+       reset_with_ar_raised), the memory model's reset check in every
+       cluster test
+   * - 22
+     - A ring stop whose downstream buffer stays within one slot of full
+       passes through every cycle, and its own flit, which needs two
+       credits, never leaves.
+     - Major
+     - After 16 cycles of waiting the stop holds pass-through while its
+       downstream stop keeps returning credits, so the local flit leaves
+       within a bound and the two-credit rule is kept.
+     - ``test-rni`` (starvation)
+   * - 23
+     - A neighbour's asynchronous reset changes its flit valids, credit
+       returns and link-ready between clock edges, and this tile samples them
+       without a synchronizer.
+     - Major
+     - Every ring output that reaches another tile is a flop whose reset is
+       synchronized on both edges, so it changes only at a clock edge.
+     - ``test-rni`` (reset_between_edges)
+   * - 24
+     - Tile 0 cannot be reached, and a slot repeats its request forever, so
+       the fence or command never completes.
+     - Critical
+     - Each slot gives up after the retry limit and completes with failed
+       status and a fatal record naming the sequencer.
+     - ``test-sdn`` (slot_gives_up), cluster test ``sdn_no_sequencer``
+   * - 25
+     - An inbound invalidate whose local shootdown failed is acknowledged to
+       the fabric as a success, and a failure the fabric reports is lost.
+     - Major
+     - The cluster port's acknowledgements carry a failed status in both
+       directions.
+     - ``test-sdn`` (fabric_reports_failure), cluster tests
+       ``sdn_fabric_fail`` and ``sdn_silent_tile``
+   * - 26
+     - After a sequencer reset, a tile that does not answer the epoch query
+       is flushed with an epoch it already holds, takes the flush as a
+       duplicate and keeps stale entries.
+     - Critical
+     - The recovery flush's epoch is 256 past the highest epoch that the
+       query collected, which is newer than any epoch a tile can hold within
+       the specification's in-flight bound.
+     - ``test-sdn`` (silent_tile_in_recovery, own_epoch_lost_in_reset),
+       ``make model``, cluster test ``sdn_query_silent``
+   * - 27
+     - The sequencer's retransmission timer starts when a broadcast is
+       loaded, so a stalled ring causes early repeats.
+     - Minor
+     - The timer starts when the broadcast is accepted onto the ring.
+     - ``test-sdn`` (stalled_ring_repeat)
+   * - 28
+     - A walk marked no-fill restarts at once, before the tile epoch reaches
+       the marking invalidation, and is marked again by the same cleaning.
+     - Major
+     - A marked walk keeps the marking epoch and restarts from the root once
+       the tile epoch has reached it.
+     - ``test-ptw`` (restart waits for the marking epoch)
+   * - 29
+     - A walk that starts from a cached non-leaf level loses the global bit
+       of the levels it skips, so a global translation is cached as
+       non-global and survives a fence by ASID that it should not survive.
+     - Major
+     - Walk cache entries keep the accumulated global bit and return it on a
+       hit.
+     - ``test-ptw`` (global bit through the walk cache)
+   * - 30
+     - An L1 miss that the ring interface keeps refusing has no timeout until
+       it is issued, so its answer can come after the response bound.
+     - Major
+     - The miss timeout runs from acceptance in every waiting state.
+     - ``test-l1d`` (ring_refuses)
+   * - 31
+     - A store whose ADUE enable is set merges in the L1 behind a miss of the
+       same page with ADUE clear, and gets that miss's page fault.
+     - Critical
+     - L1 misses merge only under equal walk enables, as the MTQ already
+       required.
+     - ``test-l1d`` (enables)
+   * - 32
+     - A walk under load takes longer than the miss timeout, and its fill,
+       arriving after the reissue, is dropped for its old generation, so the
+       lookup ends in an access fault at the retry limit.
+     - Major
+     - A fill of an earlier generation of the same miss is taken when its
+       epochs show it is still valid.
+     - ``test-l1d`` (late_fill), cluster test ``backpressure``
