@@ -138,4 +138,23 @@ package wren_ptw_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Walker steps
+  typedef enum logic [3:0] {
+    StateIdle        = 4'd0,
+    StateGuestLookup = 4'd1,
+    StateGuestWait   = 4'd2,
+    StatePwcLookup   = 4'd3,
+    StatePwcWait     = 4'd4,
+    StateRead        = 4'd5,
+    StateReadWait    = 4'd6,
+    StateCheck       = 4'd7,
+    StateCheckWait   = 4'd8,
+    StateWrite       = 4'd9,
+    StateWriteWait   = 4'd10,
+    StateRelease     = 4'd11,
+    StateGuestFill   = 4'd12,
+    StateAnswer      = 4'd13,
+    StateRestartWait = 4'd14
+  } wren_walk_state_e;
+
 endpackage

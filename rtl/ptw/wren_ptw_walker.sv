@@ -91,25 +91,6 @@ module wren_ptw_walker
 
   localparam logic [WalkerIndexWidth-1:0] WalkerId = WalkerIndexWidth'(Index);
   localparam int unsigned OffsetWidth = LevelIndexWidth + PteBytesLog;
-  localparam int unsigned UpperWidth = VpnWidth - Sv39SignBit;
-
-  typedef enum logic [3:0] {
-    StateIdle        = 4'd0,
-    StateGuestLookup = 4'd1,
-    StateGuestWait   = 4'd2,
-    StatePwcLookup   = 4'd3,
-    StatePwcWait     = 4'd4,
-    StateRead        = 4'd5,
-    StateReadWait    = 4'd6,
-    StateCheck       = 4'd7,
-    StateCheckWait   = 4'd8,
-    StateWrite       = 4'd9,
-    StateWriteWait   = 4'd10,
-    StateRelease     = 4'd11,
-    StateGuestFill   = 4'd12,
-    StateAnswer      = 4'd13,
-    StateRestartWait = 4'd14
-  } state_e;
 
   typedef enum logic [2:0] {
     AfterAnswer    = 3'd0,
@@ -119,23 +100,17 @@ module wren_ptw_walker
     AfterGuestFill = 3'd4
   } after_e;
 
-  state_e state_q;
-  state_e state_d;
+  wren_walk_state_e state_q;
+  wren_walk_state_e state_d;
   after_e after_q;
   after_e after_d;
 
   // Walk context
   walk_req_t req_q;
   logic [EpochWidth-1:0] epoch_q;
-  logic [EpochWidth-1:0] epoch_d;
   logic nofill_q;
-  logic nofill_d;
-  logic [EpochWidth-1:0] mark_epoch_q;
-  logic [EpochWidth-1:0] mark_epoch_d;
   logic root_only_q;
   logic root_only_d;
-  logic [RetryWidth-1:0] restarts_q;
-  logic [RetryWidth-1:0] restarts_d;
   logic two_stage_q;
   logic two_stage_d;
   wren_pwc_stage_e stage_q;
@@ -157,23 +132,16 @@ module wren_ptw_walker
 
   // G-stage translation in progress
   wren_guest_purpose_e purpose_q;
-  wren_guest_purpose_e purpose_d;
   logic [PpnWidth-1:0] guest_ppn_q;
-  logic [PpnWidth-1:0] guest_ppn_d;
   logic [OffsetWidth-1:0] guest_offset_q;
-  logic [OffsetWidth-1:0] guest_offset_d;
   logic [LevelWidth-1:0] guest_level_q;
-  logic [LevelWidth-1:0] guest_level_d;
   logic [PpnWidth-1:0] guest_table_q;
-  logic [PpnWidth-1:0] guest_table_d;
   logic [PpnWidth-1:0] guest_base_q;
-  logic [PpnWidth-1:0] guest_base_d;
   wren_size_e guest_size_q;
-  wren_size_e guest_size_d;
   wren_perm_t guest_perm_q;
-  wren_perm_t guest_perm_d;
   logic [1:0] guest_pbmt_q;
-  logic [1:0] guest_pbmt_d;
+  logic [PpnWidth-1:0] guest_host_ppn;
+  wren_xlate_t guest_final;
 
   // Walk result, the VS-stage leaf until the final G-stage step
   wren_fault_e fault_q;
@@ -193,103 +161,39 @@ module wren_ptw_walker
   logic [PpnWidth-1:0] begin_ppn;
   logic [OffsetWidth-1:0] begin_offset;
   logic guest_done;
+  logic restart;
 
   // Decoded context
-  logic guest;
   logic vs_bare;
   logic new_two_stage;
   logic new_bare;
   logic new_canonical;
-  logic [UpperWidth-1:0] new_upper;
   logic [LevelWidth-1:0] top;
-  logic [LevelWidth-1:0] guest_top;
-  logic [VmidWidth-1:0] vmid;
-  logic mark_hit;
+  wren_stage2_t stage2;
   logic start_bypass;
   logic restart_bypass;
+  logic epoch_wait;
   logic mem_rsp_here;
   logic mem_error;
-  logic [RetryWidth-1:0] restarts_next;
+  logic write_done;
   logic [PpnWidth-1:0] final_gppn;
   logic lookup_ok;
   wren_needs_t guest_needs;
-  wren_xlate_t lookup_probe;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the G-stage result applies
-  wren_check_t lookup_check;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wren_size_e combined_size;
-  logic [PpnWidth-1:0] host_ppn;
 
   // Decode the walk context
-  assign guest = req_q.req.needs.virt;
   assign vs_bare = req_q.req.stage1.mode == ModeBare;
-  assign vmid = guest ? req_q.req.stage2.vmid : '0;
   assign top = top_level(req_q.req.stage1.mode);
-  assign guest_top = top_level(req_q.req.stage2.mode);
+  assign stage2 = (state_q == StateIdle) ? start_req_i.req.stage2 : req_q.req.stage2;
   assign mem_rsp_here = mem_rsp_valid_i && (mem_rsp_i.walker == WalkerId);
   assign mem_error = mem_rsp_i.resp inside {RespSlvErr, RespDecErr};
-  assign restarts_next = (restarts_q == '1) ? restarts_q : restarts_q + 1'b1;
+  assign write_done = mem_rsp_here && (mem_rsp_i.resp == RespExOkay);
   assign final_gppn = page_ppn(xlate_q.ppn, PpnWidth'(req_q.req.vpn), xlate_q.vs_size);
-
-  // Decode a new walk
-  assign new_two_stage = start_req_i.req.needs.virt && (start_req_i.req.stage2.mode != ModeBare);
-  assign new_bare = start_req_i.req.stage1.mode == ModeBare;
-  assign new_upper = start_req_i.req.vpn[VpnWidth-1:Sv39SignBit];
-  always_comb begin
-    unique case (start_req_i.req.stage1.mode)
-      ModeSv48:
-      new_canonical = (new_upper[UpperWidth-1:Sv48SignBit-Sv39SignBit] == '0)
-                             || (new_upper[UpperWidth-1:Sv48SignBit-Sv39SignBit] == '1);
-      ModeSv39: new_canonical = (new_upper == '0) || (new_upper == '1);
-      default: new_canonical = 1'b1;
-    endcase
-  end
-
-  // Check a cached G-stage translation for the access
-  always_comb begin
-    lookup_probe = glookup_rsp_i.xlate;
-    lookup_probe.s1_bare = 1'b1;
-    lookup_probe.s2_bare = 1'b0;
-  end
-
-  assign lookup_check = perm_check(lookup_probe, guest_needs);
-  assign lookup_ok = glookup_rsp_i.hit && lookup_check.s2_ok && lookup_check.dirty_ok;
-
-  // Match cleaning against the walk context
-  assign mark_hit = mark_valid_i && (state_q != StateIdle) && mark_hits(
-      mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid
-  );
-
-  // Bypass the caches in walks that an open cleaning could have invalidated entries for
-  assign start_bypass = !ctrl_i.pwc_enable || (window_i && mark_hits(
-      window_op_i,
-      start_req_i.req.needs.virt,
-      1'b0,
-      start_req_i.req.stage1.asid,
-      start_req_i.req.stage2.vmid
-  )) || (mark_valid_i && mark_hits(
-      mark_i,
-      start_req_i.req.needs.virt,
-      1'b0,
-      start_req_i.req.stage1.asid,
-      start_req_i.req.stage2.vmid
-  ));
-
-  assign restart_bypass = !ctrl_i.pwc_enable || (window_i && mark_hits(
-      window_op_i, guest, 1'b0, req_q.req.stage1.asid, vmid
-  )) || (mark_valid_i && mark_hits(
-      mark_i, guest, 1'b0, req_q.req.stage1.asid, vmid
-  ));
 
   // Step the walk
   always_comb begin
     state_d = state_q;
     after_d = after_q;
-    epoch_d = epoch_q;
-    nofill_d = nofill_q || mark_hit;
-    mark_epoch_d = mark_hit ? mark_epoch_i : mark_epoch_q;
     root_only_d = root_only_q;
-    restarts_d = restarts_q;
     two_stage_d = two_stage_q;
     stage_d = stage_q;
     level_d = level_q;
@@ -298,15 +202,6 @@ module wren_ptw_walker
     global_d = global_q;
     exclusive_d = exclusive_q;
     pte_d = pte_q;
-    purpose_d = purpose_q;
-    guest_ppn_d = guest_ppn_q;
-    guest_offset_d = guest_offset_q;
-    guest_level_d = guest_level_q;
-    guest_table_d = guest_table_q;
-    guest_base_d = guest_base_q;
-    guest_size_d = guest_size_q;
-    guest_perm_d = guest_perm_q;
-    guest_pbmt_d = guest_pbmt_q;
     fault_d = fault_q;
     implicit_d = implicit_q;
     xlate_d = xlate_q;
@@ -318,15 +213,13 @@ module wren_ptw_walker
     begin_ppn = table_q;
     begin_offset = {level_index(req_q.req.vpn, level_q), PteBytesLog'(0)};
     guest_done = 1'b0;
+    restart = 1'b0;
 
     unique case (state_q)
       StateIdle: begin
         if (start_i) begin
           load_req = 1'b1;
-          epoch_d = epoch_i;
-          nofill_d = 1'b0;
           root_only_d = start_bypass;
-          restarts_d = '0;
           two_stage_d = new_two_stage;
           stage_d = PwcStageS;
           level_d = top_level(start_req_i.req.stage1.mode);
@@ -371,11 +264,7 @@ module wren_ptw_walker
             after_d = AfterRestart;
             state_d = StateRead;
           end else if (lookup_ok) begin
-            guest_base_d = glookup_rsp_i.xlate.ppn;
-            guest_size_d = glookup_rsp_i.xlate.size;
-            guest_perm_d = glookup_rsp_i.xlate.s2;
-            guest_pbmt_d = glookup_rsp_i.xlate.pbmt;
-            guest_done   = 1'b1;
+            guest_done = 1'b1;
           end else if (ctrl_i.pwc_enable) begin
             state_d = StatePwcLookup;
           end else begin
@@ -394,10 +283,6 @@ module wren_ptw_walker
       StatePwcWait: begin
         if (pwc_rsp_valid_i) begin
           if (stage_q == PwcStageG) begin
-            if (pwc_rsp_i.hit) begin
-              guest_level_d = pwc_rsp_i.level;
-              guest_table_d = pwc_rsp_i.ppn;
-            end
             state_d = StateRead;
           end else begin
             if (pwc_rsp_i.hit) begin
@@ -464,8 +349,6 @@ module wren_ptw_walker
           end else if (stage_q == PwcStageG) begin
             unique case (check_rsp_i.outcome)
               CheckNext: begin
-                guest_level_d = guest_level_q - 1'b1;
-                guest_table_d = check_rsp_i.ppn;
                 after_d = AfterRead;
                 state_d = exclusive_q ? StateRelease : StateRead;
               end
@@ -476,10 +359,6 @@ module wren_ptw_walker
                 state_d = exclusive_q ? StateRelease : StateAnswer;
               end
               default: begin
-                guest_base_d = check_rsp_i.ppn;
-                guest_size_d = check_rsp_i.size;
-                guest_perm_d = check_rsp_i.perm;
-                guest_pbmt_d = check_rsp_i.pbmt;
                 if (check_rsp_i.outcome == CheckLeaf) begin
                   after_d = AfterGuestFill;
                   state_d = exclusive_q ? StateRelease : StateGuestFill;
@@ -577,7 +456,6 @@ module wren_ptw_walker
           end else if (mem_rsp_i.resp == RespExOkay) begin
             exclusive_d = 1'b0;
             if (stage_q == PwcStageG) begin
-              guest_perm_d.d = pte_q[PteDirtyBit];
               state_d = StateGuestFill;
             end else if (two_stage_q) begin
               xlate_d.s1.d = pte_q[PteDirtyBit];
@@ -629,7 +507,7 @@ module wren_ptw_walker
       end
 
       StateRestartWait: begin
-        if (!epoch_newer(mark_epoch_d, epoch_i)) begin
+        if (!epoch_wait) begin
           after_d = AfterRestart;
           state_d = StateRead;
         end
@@ -644,27 +522,18 @@ module wren_ptw_walker
     if (guest_done) begin
       unique case (purpose_q)
         GuestTable: begin
-          host_table_d = page_ppn(guest_base_d, guest_ppn_q, guest_size_d);
+          host_table_d = guest_host_ppn;
           stage_d = PwcStageS;
           state_d = StateRead;
         end
         GuestUpdate: begin
-          host_table_d = page_ppn(guest_base_d, guest_ppn_q, guest_size_d);
+          host_table_d = guest_host_ppn;
           stage_d = PwcStageS;
           exclusive_d = 1'b1;
           state_d = StateRead;
         end
         default: begin
-          combined_size = vs_bare ? guest_size_d
-                        : (guest_size_d < xlate_q.vs_size) ? guest_size_d : xlate_q.vs_size;
-          host_ppn = page_ppn(guest_base_d, guest_ppn_q, guest_size_d);
-          xlate_d.ppn = host_ppn & ~PpnWidth'(size_mask(combined_size));
-          xlate_d.size = combined_size;
-          xlate_d.vs_size = vs_bare ? guest_size_d : xlate_q.vs_size;
-          xlate_d.pbmt = (!vs_bare && (xlate_q.pbmt != '0)) ? xlate_q.pbmt : guest_pbmt_d;
-          xlate_d.s1_bare = vs_bare;
-          xlate_d.s2_bare = 1'b0;
-          xlate_d.s2 = guest_perm_d;
+          xlate_d = guest_final;
           leaf_d = 1'b1;
           stage_d = PwcStageS;
           state_d = StateAnswer;
@@ -674,9 +543,7 @@ module wren_ptw_walker
 
     // Wait for the tile epoch to reach the marking epoch before a restart
     if ((state_d == StateRead) && (after_d == AfterRestart) && (state_q != StateIdle)
-        && epoch_newer(
-            mark_epoch_d, epoch_i
-        )) begin
+        && epoch_wait) begin
       state_d = StateRestartWait;
     end
 
@@ -684,11 +551,9 @@ module wren_ptw_walker
     if ((state_d == StateRead) && (after_d == AfterRestart)) begin
       after_d = AfterAnswer;
       if (state_q != StateIdle) begin
-        epoch_d = epoch_i;
-        restarts_d = restarts_next;
+        restart = 1'b1;
         root_only_d = restart_bypass;
       end
-      nofill_d = 1'b0;
       stage_d = PwcStageS;
       level_d = top;
       table_d = req_q.req.stage1.root;
@@ -715,26 +580,11 @@ module wren_ptw_walker
     end
 
     // Start a G-stage translation of a guest-physical address
-    if (guest_begin) begin
-      purpose_d = begin_purpose;
-      guest_ppn_d = begin_ppn;
-      guest_offset_d = begin_offset;
-    end
-
     if (guest_launch) begin
       stage_d = PwcStageG;
-      guest_level_d = guest_top;
-      guest_table_d = req_q.req.stage2.root;
-      if (state_q == StateIdle) begin
-        guest_level_d = top_level(start_req_i.req.stage2.mode);
-        guest_table_d = start_req_i.req.stage2.root;
-      end
-      if (!gppn_fits(
-              guest_ppn_d,
-              (state_q == StateIdle) ? start_req_i.req.stage2.mode : req_q.req.stage2.mode
-          )) begin
+      if (!gppn_fits(guest_begin ? begin_ppn : guest_ppn_q, stage2.mode)) begin
         fault_d = FaultGuest;
-        implicit_d = purpose_d != GuestFinal;
+        implicit_d = (guest_begin ? begin_purpose : purpose_q) != GuestFinal;
         state_d = StateAnswer;
       end else if (root_only_d || !ctrl_i.l2_enable) begin
         state_d = ctrl_i.pwc_enable && !root_only_d ? StatePwcLookup : StateRead;
@@ -758,27 +608,19 @@ module wren_ptw_walker
     if (!rst_ni) begin
       state_q <= StateIdle;
       after_q <= AfterAnswer;
-      nofill_q <= 1'b0;
-      mark_epoch_q <= '0;
       root_only_q <= 1'b0;
-      restarts_q <= '0;
       two_stage_q <= 1'b0;
       stage_q <= PwcStageS;
       exclusive_q <= 1'b0;
-      purpose_q <= GuestTable;
       leaf_q <= 1'b0;
       fault_q <= FaultNone;
     end else begin
       state_q <= state_d;
       after_q <= after_d;
-      nofill_q <= nofill_d;
-      mark_epoch_q <= mark_epoch_d;
       root_only_q <= root_only_d;
-      restarts_q <= restarts_d;
       two_stage_q <= two_stage_d;
       stage_q <= stage_d;
       exclusive_q <= exclusive_d;
-      purpose_q <= purpose_d;
       leaf_q <= leaf_d;
       fault_q <= fault_d;
     end
@@ -789,26 +631,16 @@ module wren_ptw_walker
     if (load_req) begin
       req_q <= start_req_i;
     end
-    epoch_q <= epoch_d;
     level_q <= level_d;
     table_q <= table_d;
     host_table_q <= host_table_d;
     global_q <= global_d;
     pte_q <= pte_d;
-    guest_ppn_q <= guest_ppn_d;
-    guest_offset_q <= guest_offset_d;
-    guest_level_q <= guest_level_d;
-    guest_table_q <= guest_table_d;
-    guest_base_q <= guest_base_d;
-    guest_size_q <= guest_size_d;
-    guest_perm_q <= guest_perm_d;
-    guest_pbmt_q <= guest_pbmt_d;
     implicit_q <= implicit_d;
     xlate_q <= xlate_d;
   end
 
   assign busy_o = state_q != StateIdle;
-  assign hold_o = busy_o && (restarts_q >= ctrl_i.walk_restart_limit);
 
   // Offer requests, fills and the answer
   assign pwc_req_valid_o = state_q == StatePwcLookup;
@@ -822,6 +654,77 @@ module wren_ptw_walker
                          && (check_rsp_i.outcome == CheckNext) && ctrl_i.pwc_enable;
   assign finish_fill_o = ((state_q == StateGuestFill) || (leaf_q && (fault_q == FaultNone)))
                       && !nofill_q;
+
+  // Start, restart and cleaning bookkeeping
+  wren_ptw_walker_restart #(
+      .walk_req_t(walk_req_t)
+  ) u_restart (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .state_i         (state_q),
+      .start_i         (start_i),
+      .start_req_i     (start_req_i),
+      .req_i           (req_q),
+      .restart_i       (restart),
+      .new_two_stage_o (new_two_stage),
+      .new_bare_o      (new_bare),
+      .new_canonical_o (new_canonical),
+      .start_bypass_o  (start_bypass),
+      .restart_bypass_o(restart_bypass),
+      .mark_valid_i    (mark_valid_i),
+      .mark_i          (mark_i),
+      .mark_epoch_i    (mark_epoch_i),
+      .window_i        (window_i),
+      .window_op_i     (window_op_i),
+      .epoch_i         (epoch_i),
+      .ctrl_i          (ctrl_i),
+      .walk_epoch_o    (epoch_q),
+      .nofill_o        (nofill_q),
+      .epoch_wait_o    (epoch_wait),
+      .hold_o          (hold_o)
+  );
+
+  // G-stage translation
+  wren_ptw_walker_guest #(
+      .glookup_rsp_t(glookup_rsp_t),
+      .pwc_rsp_t    (pwc_rsp_t),
+      .check_rsp_t  (check_rsp_t)
+  ) u_guest (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .state_i            (state_q),
+      .stage_i            (stage_q),
+      .nofill_i           (nofill_q),
+      .stage2_i           (stage2),
+      .vs_bare_i          (vs_bare),
+      .xlate_i            (xlate_q),
+      .pte_i              (pte_q),
+      .begin_i            (guest_begin),
+      .begin_purpose_i    (begin_purpose),
+      .begin_ppn_i        (begin_ppn),
+      .begin_offset_i     (begin_offset),
+      .launch_i           (guest_launch),
+      .glookup_rsp_valid_i(glookup_rsp_valid_i),
+      .glookup_rsp_i      (glookup_rsp_i),
+      .needs_i            (guest_needs),
+      .pwc_rsp_valid_i    (pwc_rsp_valid_i),
+      .pwc_rsp_i          (pwc_rsp_i),
+      .check_rsp_valid_i  (check_rsp_valid_i),
+      .check_rsp_i        (check_rsp_i),
+      .write_done_i       (write_done),
+      .lookup_ok_o        (lookup_ok),
+      .purpose_o          (purpose_q),
+      .ppn_o              (guest_ppn_q),
+      .offset_o           (guest_offset_q),
+      .level_o            (guest_level_q),
+      .table_o            (guest_table_q),
+      .base_o             (guest_base_q),
+      .size_o             (guest_size_q),
+      .perm_o             (guest_perm_q),
+      .pbmt_o             (guest_pbmt_q),
+      .host_ppn_o         (guest_host_ppn),
+      .final_o            (guest_final)
+  );
 
   wren_ptw_walker_payload #(
       .Cfg          (Cfg),
@@ -899,8 +802,8 @@ module wren_ptw_walker
 
   LevelNeverUnderflows :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !check_rsp_valid_i || (check_rsp_i.outcome != CheckNext)
-    || (((stage_q == PwcStageG) ? guest_level_q : level_q) != '0));
+    !check_rsp_valid_i || (stage_q == PwcStageG) || (check_rsp_i.outcome != CheckNext)
+    || (level_q != '0));
 
   ExclusiveOnlyAroundUpdate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
