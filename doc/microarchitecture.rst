@@ -582,6 +582,33 @@ A walk that starts from a walk cache hit takes the entry's G bit as the G bit
 of the levels it skipped. The G bit of a walk cache fill is the OR of the G
 bits of every non-leaf PTE from the root down to the one filled.
 
+Each walker is a ``wren_ptw_walker``, which connects the modules below and
+drives the request valids from its walk state. The walk state
+(``wren_walk_state_e`` in ``wren_ptw_pkg``) is one register for both stages,
+and the G-stage steps of a nested walk share the memory, check and walk cache
+ports with the VS-stage steps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Role
+   * - ``wren_ptw_walker_control``
+     - step sequence: walk state, VS-stage or single-stage position, A/D
+       update (exclusive read, write and release), walk result, and the start
+       and launch of each G-stage translation
+   * - ``wren_ptw_walker_guest``
+     - G-stage translation in progress: purpose, guest-physical page, level
+       and table, the G-stage leaf from a slice lookup or a walk, and its
+       combination with the VS-stage leaf
+   * - ``wren_ptw_walker_restart``
+     - decode of a new walk (two-stage, bare, canonical), walk cache bypass
+       for an open cleaning window, no-fill mark, the marking epoch that a
+       restart waits for, start epoch, and the restart count behind
+       ``walk_hold_o``
+   * - ``wren_ptw_walker_payload``
+     - payloads of every request, fill and answer, taken from the walk state
+
 Walk caches (wren_pwc)
 ----------------------
 

@@ -13,24 +13,24 @@ module wren_ptw_walker_guest
     input logic rst_ni,
 
     // Walk state
-    input wren_walk_state_e                  state_i,
-    input wren_pwc_stage_e                   stage_i,
-    input logic                              nofill_i,
+    input wren_walk_state_e                state_i,
+    input wren_pwc_stage_e                 stage_i,
+    input logic                            nofill_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the VMID is matched elsewhere
-    input wren_stage2_t                      stage2_i,
+    input wren_stage2_t                    stage2_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                              vs_bare_i,
-    input wren_xlate_t                       xlate_i,
+    input logic                            vs_bare_i,
+    input wren_xlate_t                     xlate_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the dirty bit
-    input logic             [PteWidth-1:0]   pte_i,
+    input logic             [PteWidth-1:0] pte_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Start of a translation
-    input logic                                 begin_i,
-    input wren_guest_purpose_e                  begin_purpose_i,
-    input logic                [ PpnWidth-1:0]  begin_ppn_i,
+    input logic                                  begin_i,
+    input wren_guest_purpose_e                   begin_purpose_i,
+    input logic                [   PpnWidth-1:0] begin_ppn_i,
     input logic                [OffsetWidth-1:0] begin_offset_i,
-    input logic                                 launch_i,
+    input logic                                  launch_i,
 
     // Responses
     input logic         glookup_rsp_valid_i,
@@ -49,18 +49,18 @@ module wren_ptw_walker_guest
     input logic         write_done_i,
 
     // Translation state and result
-    output logic                                lookup_ok_o,
-    output wren_guest_purpose_e                 purpose_o,
-    output logic                [ PpnWidth-1:0] ppn_o,
+    output logic                                  lookup_ok_o,
+    output wren_guest_purpose_e                   purpose_o,
+    output logic                [   PpnWidth-1:0] ppn_o,
     output logic                [OffsetWidth-1:0] offset_o,
-    output logic                [LevelWidth-1:0] level_o,
-    output logic                [ PpnWidth-1:0] table_o,
-    output logic                [ PpnWidth-1:0] base_o,
-    output wren_size_e                          size_o,
-    output wren_perm_t                          perm_o,
-    output logic                [          1:0] pbmt_o,
-    output logic                [ PpnWidth-1:0] host_ppn_o,
-    output wren_xlate_t                         final_o
+    output logic                [ LevelWidth-1:0] level_o,
+    output logic                [   PpnWidth-1:0] table_o,
+    output logic                [   PpnWidth-1:0] base_o,
+    output wren_size_e                            size_o,
+    output wren_perm_t                            perm_o,
+    output logic                [            1:0] pbmt_o,
+    output logic                [   PpnWidth-1:0] host_ppn_o,
+    output wren_xlate_t                           final_o
 );
 
   wren_guest_purpose_e purpose_q;

@@ -144,7 +144,6 @@ module wren_ptw_walker_restart
   assert property (@(posedge clk_i) disable iff (!rst_ni) !restart_i || busy);
 
   RestartCountSaturates :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !restart_i || (restarts_d >= restarts_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !restart_i || (restarts_d >= restarts_q));
 
 endmodule

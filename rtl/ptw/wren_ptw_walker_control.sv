@@ -1,0 +1,669 @@
+// Walker step sequence
+
+module wren_ptw_walker_control
+  import wren_pkg::*;
+  import wren_ptw_pkg::*;
+#(
+    parameter int unsigned Index = 0,
+    parameter type walk_req_t = wren_walk_req_t,
+    parameter type pwc_rsp_t = wren_pwc_rsp_t,
+    parameter type mem_rsp_t = wren_mem_rsp_t,
+    parameter type check_rsp_t = wren_check_rsp_t,
+    localparam int unsigned OffsetWidth = LevelIndexWidth + PteBytesLog
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Dispatch
+    input logic      start_i,
+    input walk_req_t start_req_i,
+
+    // Shared ports
+    input logic       pwc_grant_i,
+    input logic       pwc_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // walker field routed outside
+    input pwc_rsp_t   pwc_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       glookup_grant_i,
+    input logic       glookup_rsp_valid_i,
+    input logic       check_grant_i,
+    input logic       check_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // walker field routed outside
+    input check_rsp_t check_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       mem_grant_i,
+    input logic       mem_rsp_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // write flag implied by the state
+    input mem_rsp_t   mem_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       finish_grant_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // other controls belong to other units
+    input wren_ctrl_t ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Start and restart bookkeeping
+    input  logic new_two_stage_i,
+    input  logic new_bare_i,
+    input  logic new_canonical_i,
+    input  logic start_bypass_i,
+    input  logic restart_bypass_i,
+    input  logic epoch_wait_i,
+    input  logic nofill_i,
+    output logic restart_o,
+
+    // G-stage translation
+    input  logic                                  lookup_ok_i,
+    input  wren_guest_purpose_e                   purpose_i,
+    input  logic                [   PpnWidth-1:0] guest_ppn_i,
+    input  logic                [   PpnWidth-1:0] guest_host_ppn_i,
+    input  wren_xlate_t                           guest_final_i,
+    output logic                                  guest_begin_o,
+    output wren_guest_purpose_e                   begin_purpose_o,
+    output logic                [   PpnWidth-1:0] begin_ppn_o,
+    output logic                [OffsetWidth-1:0] begin_offset_o,
+    output logic                                  guest_launch_o,
+    output wren_stage2_t                          stage2_o,
+    output logic                                  vs_bare_o,
+    output logic                                  write_done_o,
+
+    // Walk state
+    output wren_walk_state_e                  state_o,
+    output walk_req_t                         req_o,
+    output wren_pwc_stage_e                   stage_o,
+    output logic                              exclusive_o,
+    output logic             [LevelWidth-1:0] level_o,
+    output logic             [  PpnWidth-1:0] host_table_o,
+    output logic                              global_o,
+    output logic             [  PteWidth-1:0] pte_o,
+    output wren_fault_e                       fault_o,
+    output logic                              implicit_o,
+    output wren_xlate_t                       xlate_o,
+    output logic                              leaf_o
+);
+
+  localparam logic [WalkerIndexWidth-1:0] WalkerId = WalkerIndexWidth'(Index);
+
+  typedef enum logic [2:0] {
+    AfterAnswer    = 3'd0,
+    AfterRestart   = 3'd1,
+    AfterRead      = 3'd2,
+    AfterGuest     = 3'd3,
+    AfterGuestFill = 3'd4
+  } after_e;
+
+  wren_walk_state_e state_q;
+  wren_walk_state_e state_d;
+  after_e after_q;
+  after_e after_d;
+
+  // Walk context
+  walk_req_t req_q;
+  logic root_only_q;
+  logic root_only_d;
+  logic two_stage_q;
+  logic two_stage_d;
+  wren_pwc_stage_e stage_q;
+  wren_pwc_stage_e stage_d;
+
+  // VS-stage or single-stage position
+  logic [LevelWidth-1:0] level_q;
+  logic [LevelWidth-1:0] level_d;
+  logic [PpnWidth-1:0] table_q;
+  logic [PpnWidth-1:0] table_d;
+  logic [PpnWidth-1:0] host_table_q;
+  logic [PpnWidth-1:0] host_table_d;
+  logic global_q;
+  logic global_d;
+  logic exclusive_q;
+  logic exclusive_d;
+  logic [PteWidth-1:0] pte_q;
+  logic [PteWidth-1:0] pte_d;
+
+  // Walk result, the VS-stage leaf until the final G-stage step
+  wren_fault_e fault_q;
+  wren_fault_e fault_d;
+  logic implicit_q;
+  logic implicit_d;
+  wren_xlate_t xlate_q;
+  wren_xlate_t xlate_d;
+  logic leaf_q;
+  logic leaf_d;
+  logic load_req;
+
+  // Step events
+  logic guest_begin;
+  logic guest_launch;
+  wren_guest_purpose_e begin_purpose;
+  logic [PpnWidth-1:0] begin_ppn;
+  logic [OffsetWidth-1:0] begin_offset;
+  logic guest_done;
+  logic restart;
+
+  // Decoded context
+  logic vs_bare;
+  logic [LevelWidth-1:0] top;
+  wren_stage2_t stage2;
+  logic mem_rsp_here;
+  logic mem_error;
+  logic write_done;
+  logic [PpnWidth-1:0] final_gppn;
+
+  // Decode the walk context
+  assign vs_bare = req_q.req.stage1.mode == ModeBare;
+  assign top = top_level(req_q.req.stage1.mode);
+  assign stage2 = (state_q == StateIdle) ? start_req_i.req.stage2 : req_q.req.stage2;
+  assign mem_rsp_here = mem_rsp_valid_i && (mem_rsp_i.walker == WalkerId);
+  assign mem_error = mem_rsp_i.resp inside {RespSlvErr, RespDecErr};
+  assign write_done = mem_rsp_here && (mem_rsp_i.resp == RespExOkay);
+  assign final_gppn = page_ppn(xlate_q.ppn, PpnWidth'(req_q.req.vpn), xlate_q.vs_size);
+
+  // Step the walk
+  always_comb begin
+    state_d = state_q;
+    after_d = after_q;
+    root_only_d = root_only_q;
+    two_stage_d = two_stage_q;
+    stage_d = stage_q;
+    level_d = level_q;
+    table_d = table_q;
+    host_table_d = host_table_q;
+    global_d = global_q;
+    exclusive_d = exclusive_q;
+    pte_d = pte_q;
+    fault_d = fault_q;
+    implicit_d = implicit_q;
+    xlate_d = xlate_q;
+    leaf_d = leaf_q;
+    load_req = 1'b0;
+    guest_begin = 1'b0;
+    guest_launch = 1'b0;
+    begin_purpose = GuestTable;
+    begin_ppn = table_q;
+    begin_offset = {level_index(req_q.req.vpn, level_q), PteBytesLog'(0)};
+    guest_done = 1'b0;
+    restart = 1'b0;
+
+    unique case (state_q)
+      StateIdle: begin
+        if (start_i) begin
+          load_req = 1'b1;
+          root_only_d = start_bypass_i;
+          two_stage_d = new_two_stage_i;
+          stage_d = PwcStageS;
+          level_d = top_level(start_req_i.req.stage1.mode);
+          table_d = start_req_i.req.stage1.root;
+          host_table_d = start_req_i.req.stage1.root;
+          global_d = 1'b0;
+          exclusive_d = 1'b0;
+          fault_d = FaultNone;
+          implicit_d = 1'b0;
+          xlate_d = '0;
+          leaf_d = 1'b0;
+          if (new_two_stage_i && new_bare_i) begin
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end else if (new_bare_i) begin
+            xlate_d.ppn = PpnWidth'(start_req_i.req.vpn);
+            xlate_d.s1_bare = 1'b1;
+            xlate_d.s2_bare = 1'b1;
+            state_d = StateAnswer;
+          end else if (!new_canonical_i) begin
+            fault_d = FaultPage;
+            state_d = StateAnswer;
+          end else if (start_bypass_i) begin
+            after_d = new_two_stage_i ? AfterRestart : AfterAnswer;
+            state_d = StateRead;
+          end else begin
+            state_d = StatePwcLookup;
+          end
+        end
+      end
+
+      StateGuestLookup: begin
+        if (glookup_grant_i) begin
+          state_d = StateGuestWait;
+        end
+      end
+
+      // Use a cached G-stage entry that allows the access
+      StateGuestWait: begin
+        if (glookup_rsp_valid_i) begin
+          if (nofill_i) begin
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end else if (lookup_ok_i) begin
+            guest_done = 1'b1;
+          end else if (ctrl_i.pwc_enable) begin
+            state_d = StatePwcLookup;
+          end else begin
+            state_d = StateRead;
+          end
+        end
+      end
+
+      StatePwcLookup: begin
+        if (pwc_grant_i) begin
+          state_d = StatePwcWait;
+        end
+      end
+
+      // Take the deepest cached table
+      StatePwcWait: begin
+        if (pwc_rsp_valid_i) begin
+          if (stage_q == PwcStageG) begin
+            state_d = StateRead;
+          end else begin
+            if (pwc_rsp_i.hit) begin
+              level_d = pwc_rsp_i.level;
+              table_d = pwc_rsp_i.ppn;
+              host_table_d = pwc_rsp_i.ppn;
+              global_d = pwc_rsp_i.global_map;
+            end
+            if (two_stage_q) begin
+              guest_begin = 1'b1;
+              guest_launch = 1'b1;
+              begin_ppn = pwc_rsp_i.hit ? pwc_rsp_i.ppn : table_q;
+              begin_offset = {level_index(req_q.req.vpn, level_d), PteBytesLog'(0)};
+            end else begin
+              state_d = StateRead;
+            end
+          end
+          if (nofill_i) begin
+            guest_begin = 1'b0;
+            guest_launch = 1'b0;
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end
+        end
+      end
+
+      StateRead: begin
+        if (mem_grant_i) begin
+          state_d = StateReadWait;
+        end
+      end
+
+      StateReadWait: begin
+        if (mem_rsp_here) begin
+          pte_d = mem_rsp_i.rdata;
+          if (nofill_i) begin
+            after_d = AfterRestart;
+            state_d = exclusive_q ? StateRelease : StateRead;
+          end else if (mem_error) begin
+            fault_d = FaultAccess;
+            after_d = AfterAnswer;
+            state_d = exclusive_q ? StateRelease : StateAnswer;
+          end else if (exclusive_q && (mem_rsp_i.resp != RespExOkay)) begin
+            fault_d = FaultAccess;
+            after_d = AfterAnswer;
+            state_d = StateRelease;
+          end else begin
+            state_d = StateCheck;
+          end
+        end
+      end
+
+      StateCheck: begin
+        if (check_grant_i) begin
+          state_d = StateCheckWait;
+        end
+      end
+
+      StateCheckWait: begin
+        if (check_rsp_valid_i) begin
+          if (nofill_i) begin
+            after_d = AfterRestart;
+            state_d = exclusive_q ? StateRelease : StateRead;
+          end else if (stage_q == PwcStageG) begin
+            unique case (check_rsp_i.outcome)
+              CheckNext: begin
+                after_d = AfterRead;
+                state_d = exclusive_q ? StateRelease : StateRead;
+              end
+              CheckFault: begin
+                fault_d = FaultGuest;
+                implicit_d = purpose_i != GuestFinal;
+                after_d = AfterAnswer;
+                state_d = exclusive_q ? StateRelease : StateAnswer;
+              end
+              default: begin
+                if (check_rsp_i.outcome == CheckLeaf) begin
+                  after_d = AfterGuestFill;
+                  state_d = exclusive_q ? StateRelease : StateGuestFill;
+                end else if (exclusive_q) begin
+                  pte_d   = check_rsp_i.update_pte;
+                  state_d = StateWrite;
+                end else begin
+                  exclusive_d = 1'b1;
+                  state_d = StateRead;
+                end
+              end
+            endcase
+          end else begin
+            unique case (check_rsp_i.outcome)
+              CheckNext: begin
+                level_d = level_q - 1'b1;
+                table_d = check_rsp_i.ppn;
+                host_table_d = check_rsp_i.ppn;
+                global_d = global_q || check_rsp_i.global_map;
+                if (two_stage_q) begin
+                  guest_begin = 1'b1;
+                  guest_launch = !exclusive_q;
+                  begin_ppn = check_rsp_i.ppn;
+                  begin_offset = {level_index(req_q.req.vpn, level_d), PteBytesLog'(0)};
+                  after_d = AfterGuest;
+                end else begin
+                  after_d = AfterRead;
+                end
+                if (exclusive_q) begin
+                  state_d = StateRelease;
+                end else if (!two_stage_q) begin
+                  state_d = StateRead;
+                end
+              end
+              CheckFault: begin
+                fault_d = FaultPage;
+                after_d = AfterAnswer;
+                state_d = exclusive_q ? StateRelease : StateAnswer;
+              end
+              default: begin
+                leaf_d = 1'b1;
+                xlate_d.ppn = check_rsp_i.ppn;
+                xlate_d.size = check_rsp_i.size;
+                xlate_d.vs_size = check_rsp_i.size;
+                xlate_d.pbmt = check_rsp_i.pbmt;
+                xlate_d.global_map = global_q || check_rsp_i.global_map;
+                xlate_d.s1 = check_rsp_i.perm;
+                xlate_d.s2_bare = !two_stage_q;
+                if (check_rsp_i.outcome == CheckLeaf) begin
+                  if (two_stage_q) begin
+                    guest_begin = 1'b1;
+                    guest_launch = !exclusive_q;
+                    begin_purpose = GuestFinal;
+                    begin_ppn =
+                        page_ppn(check_rsp_i.ppn, PpnWidth'(req_q.req.vpn), check_rsp_i.size);
+                    begin_offset = '0;
+                    after_d = AfterGuest;
+                    if (exclusive_q) begin
+                      state_d = StateRelease;
+                    end
+                  end else begin
+                    after_d = AfterAnswer;
+                    state_d = exclusive_q ? StateRelease : StateAnswer;
+                  end
+                end else if (exclusive_q) begin
+                  pte_d   = check_rsp_i.update_pte;
+                  state_d = StateWrite;
+                end else if (two_stage_q) begin
+                  guest_begin   = 1'b1;
+                  guest_launch  = 1'b1;
+                  begin_purpose = GuestUpdate;
+                end else begin
+                  exclusive_d = 1'b1;
+                  state_d = StateRead;
+                end
+              end
+            endcase
+          end
+        end
+      end
+
+      StateWrite: begin
+        if (mem_grant_i) begin
+          state_d = StateWriteWait;
+        end
+      end
+
+      // Settle the exclusive write
+      StateWriteWait: begin
+        if (mem_rsp_here) begin
+          if (mem_error) begin
+            fault_d = FaultAccess;
+            exclusive_d = 1'b0;
+            state_d = StateAnswer;
+          end else if (mem_rsp_i.resp == RespExOkay) begin
+            exclusive_d = 1'b0;
+            if (stage_q == PwcStageG) begin
+              state_d = StateGuestFill;
+            end else if (two_stage_q) begin
+              xlate_d.s1.d = pte_q[PteDirtyBit];
+              guest_begin = 1'b1;
+              guest_launch = 1'b1;
+              begin_purpose = GuestFinal;
+              begin_ppn = final_gppn;
+              begin_offset = '0;
+            end else begin
+              xlate_d.s1.d = pte_q[PteDirtyBit];
+              state_d = StateAnswer;
+            end
+          end else if (nofill_i) begin
+            exclusive_d = 1'b0;
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end else begin
+            state_d = StateRead;
+          end
+        end
+      end
+
+      StateRelease: begin
+        if (mem_grant_i) begin
+          exclusive_d = 1'b0;
+          unique case (after_q)
+            AfterAnswer: state_d = StateAnswer;
+            AfterGuestFill: state_d = StateGuestFill;
+            AfterGuest: guest_launch = 1'b1;
+            default: state_d = StateRead;
+          endcase
+        end
+      end
+
+      // Queue the G-stage leaf for the slice
+      StateGuestFill: begin
+        if (nofill_i) begin
+          after_d = AfterRestart;
+          state_d = StateRead;
+        end else if (finish_grant_i) begin
+          guest_done = 1'b1;
+        end
+      end
+
+      StateAnswer: begin
+        if (finish_grant_i) begin
+          state_d = StateIdle;
+        end
+      end
+
+      StateRestartWait: begin
+        if (!epoch_wait_i) begin
+          after_d = AfterRestart;
+          state_d = StateRead;
+        end
+      end
+
+      default: begin
+        state_d = StateIdle;
+      end
+    endcase
+
+    // Finish a G-stage translation
+    if (guest_done) begin
+      unique case (purpose_i)
+        GuestTable: begin
+          host_table_d = guest_host_ppn_i;
+          stage_d = PwcStageS;
+          state_d = StateRead;
+        end
+        GuestUpdate: begin
+          host_table_d = guest_host_ppn_i;
+          stage_d = PwcStageS;
+          exclusive_d = 1'b1;
+          state_d = StateRead;
+        end
+        default: begin
+          xlate_d = guest_final_i;
+          leaf_d  = 1'b1;
+          stage_d = PwcStageS;
+          state_d = StateAnswer;
+        end
+      endcase
+    end
+
+    // Wait for the tile epoch to reach the marking epoch before a restart
+    if ((state_d == StateRead) && (after_d == AfterRestart) && (state_q != StateIdle)
+        && epoch_wait_i) begin
+      state_d = StateRestartWait;
+    end
+
+    // Restart from the root with a new start epoch
+    if ((state_d == StateRead) && (after_d == AfterRestart)) begin
+      after_d = AfterAnswer;
+      if (state_q != StateIdle) begin
+        restart = 1'b1;
+        root_only_d = restart_bypass_i;
+      end
+      stage_d = PwcStageS;
+      level_d = top;
+      table_d = req_q.req.stage1.root;
+      host_table_d = req_q.req.stage1.root;
+      global_d = 1'b0;
+      exclusive_d = 1'b0;
+      leaf_d = 1'b0;
+      xlate_d = '0;
+      if (state_q == StateIdle) begin
+        level_d = top_level(start_req_i.req.stage1.mode);
+        table_d = start_req_i.req.stage1.root;
+        host_table_d = start_req_i.req.stage1.root;
+      end
+      if (two_stage_d) begin
+        guest_begin = 1'b1;
+        guest_launch = 1'b1;
+        begin_purpose = vs_bare_start() ? GuestFinal : GuestTable;
+        begin_ppn = vs_bare_start() ? PpnWidth'(start_vpn()) : table_d;
+        begin_offset = vs_bare_start() ? '0 : {level_index(start_vpn(), level_d), PteBytesLog'(0)};
+        if (vs_bare_start()) begin
+          xlate_d.s1_bare = 1'b1;
+        end
+      end
+    end
+
+    // Start a G-stage translation of a guest-physical address
+    if (guest_launch) begin
+      stage_d = PwcStageG;
+      if (!gppn_fits(guest_begin ? begin_ppn : guest_ppn_i, stage2.mode)) begin
+        fault_d = FaultGuest;
+        implicit_d = (guest_begin ? begin_purpose : purpose_i) != GuestFinal;
+        state_d = StateAnswer;
+      end else if (root_only_d || !ctrl_i.l2_enable) begin
+        state_d = ctrl_i.pwc_enable && !root_only_d ? StatePwcLookup : StateRead;
+      end else begin
+        state_d = StateGuestLookup;
+      end
+    end
+  end
+
+  // Start fields read while the request register loads
+  function automatic logic vs_bare_start();
+    return (state_q == StateIdle) ? (start_req_i.req.stage1.mode == ModeBare) : vs_bare;
+  endfunction
+
+  function automatic logic [VpnWidth-1:0] start_vpn();
+    return (state_q == StateIdle) ? start_req_i.req.vpn : req_q.req.vpn;
+  endfunction
+
+  // Hold control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StateIdle;
+      after_q <= AfterAnswer;
+      root_only_q <= 1'b0;
+      two_stage_q <= 1'b0;
+      stage_q <= PwcStageS;
+      exclusive_q <= 1'b0;
+      leaf_q <= 1'b0;
+      fault_q <= FaultNone;
+    end else begin
+      state_q <= state_d;
+      after_q <= after_d;
+      root_only_q <= root_only_d;
+      two_stage_q <= two_stage_d;
+      stage_q <= stage_d;
+      exclusive_q <= exclusive_d;
+      leaf_q <= leaf_d;
+      fault_q <= fault_d;
+    end
+  end
+
+  // Hold the walk data
+  always_ff @(posedge clk_i) begin
+    if (load_req) begin
+      req_q <= start_req_i;
+    end
+    level_q <= level_d;
+    table_q <= table_d;
+    host_table_q <= host_table_d;
+    global_q <= global_d;
+    pte_q <= pte_d;
+    implicit_q <= implicit_d;
+    xlate_q <= xlate_d;
+  end
+
+  // Drive the walk state
+  assign state_o = state_q;
+  assign req_o = req_q;
+  assign stage_o = stage_q;
+  assign exclusive_o = exclusive_q;
+  assign level_o = level_q;
+  assign host_table_o = host_table_q;
+  assign global_o = global_q;
+  assign pte_o = pte_q;
+  assign fault_o = fault_q;
+  assign implicit_o = implicit_q;
+  assign xlate_o = xlate_q;
+  assign leaf_o = leaf_q;
+
+  // Drive the step events
+  assign restart_o = restart;
+  assign guest_begin_o = guest_begin;
+  assign begin_purpose_o = begin_purpose;
+  assign begin_ppn_o = begin_ppn;
+  assign begin_offset_o = begin_offset;
+  assign guest_launch_o = guest_launch;
+  assign stage2_o = stage2;
+  assign vs_bare_o = vs_bare;
+  assign write_done_o = write_done;
+
+  // Assertions
+  StartOnlyWhenIdle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i || (state_q == StateIdle));
+
+  MemResponseExpected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !mem_rsp_here || (state_q inside {StateReadWait, StateWriteWait}));
+
+  PwcAnswersNextCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StatePwcWait) == pwc_rsp_valid_i);
+
+  GuestLookupResponseExpected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !glookup_rsp_valid_i || (state_q == StateGuestWait));
+
+  CheckResponseExpected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !check_rsp_valid_i || (state_q == StateCheckWait));
+
+  LevelNeverUnderflows :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !check_rsp_valid_i || (stage_q == PwcStageG) || (check_rsp_i.outcome != CheckNext)
+    || (level_q != '0));
+
+  ExclusiveOnlyAroundUpdate :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(state_q inside {StateWrite, StateWriteWait, StateRelease}) || exclusive_q);
+
+  GuestStageOnlyInNestedWalks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StateIdle) || (stage_q != PwcStageG) || two_stage_q);
+
+endmodule
