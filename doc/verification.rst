@@ -69,6 +69,37 @@ test a modified copy.
        mid-traffic and shootdown failures forced on the ring and at the
        cluster port
 
+Cluster testbench builds
+------------------------
+
+The two cluster testbenches are built by Verilator from the same sources
+with ``NumTiles`` set to 2 and to 8. Every tile instance shares one compiled
+tile model, so the eight-tile build differs from the two-tile one mainly in
+the testbench's own bus models. Each test runs in a process of its own
+(``fork`` around each branch of the test dispatch), so the simulator compiles
+each test as a separate function. Run as one process, all the tests were
+inlined into one function of over 100,000 lines, whose compile alone took
+more than 20 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Wall time
+     - Largest process
+   * - ``build/tb2/Vtb_top``
+     - 4 min 22 s
+     - 1.1 GB
+   * - ``build/tb8/Vtb_top``
+     - 16 min 40 s
+     - 2.4 GB
+
+Both were measured with ``/usr/bin/time`` on an 8-core machine with 24 GiB
+that was running other builds at the same time (load average 9 to 16), with
+four build jobs each (``TB_BUILD_JOBS``), so on an idle machine they are
+shorter. With four jobs, the eight-tile build takes about four times the
+largest process, under 10 GB.
+
 Cluster targets and corner cases
 --------------------------------
 
