@@ -97,8 +97,8 @@ more than 20 minutes.
 Both were measured with ``/usr/bin/time`` on an 8-core machine with 24 GiB
 that was running other builds at the same time (load average 9 to 16), with
 four build jobs each (``TB_BUILD_JOBS``), so on an idle machine they are
-shorter. With four jobs, the eight-tile build takes about four times the
-largest process, under 10 GB.
+shorter. With four jobs, at most four compiler processes of a build run at
+once.
 
 Cluster targets and corner cases
 --------------------------------
