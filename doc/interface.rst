@@ -406,7 +406,8 @@ entry and generation), the requester's epoch, the 4 KiB page number, the
 access needs, the walk enables and each stage's mode, ASID or VMID and root.
 A response flit carries ``wren_l2_rsp_t``: the requester, the epoch of the
 request (``issue_epoch``), the epoch at which its data was read (``epoch``),
-the fault, the faulting guest physical address and the translation
+the hold bit (set on the answer of a walk that holds the sequencer), the
+fault, the faulting guest physical address and the translation
 (``wren_xlate_t``). An invalidation flit carries ``wren_inv_msg_t``, whose
 message types are listed under Shootdown.
 
@@ -436,6 +437,10 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
      - each tile
      - tile 0
      - epoch, hold
+   * - ``InvRelease``
+     - the tile whose L1 took a response with the hold bit
+     - tile 0
+     - the response's epoch
    * - ``InvDone``
      - tile 0
      - originating tile
@@ -465,8 +470,14 @@ limit completes it with ``StatusFailed`` and records a fatal error naming
 tile 0. After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the
 newest one reported, so that it is newer than any epoch that a tile which
-did not answer, or tile 0 before its reset, may have used. The detailed
-protocol rules are in the protocol model document.
+did not answer, or tile 0 before its reset, may have used.
+
+A walk that keeps being restarted by fences asks the sequencer, in its tile's
+acknowledgements, to hold the next broadcast. The answer of the held walk
+carries the hold bit, and the tile whose L1 takes it sends ``InvRelease``, so
+the next broadcast cannot reach that L1 ahead of the answer. A hold that no
+release ends lasts the shootdown timeout. The detailed protocol rules are in
+the protocol model document.
 
 AXI4 master
 -----------

@@ -152,6 +152,10 @@ miss-buffer depth.
      - out
      - per port
      - counter pulses
+   * - ``release_valid_o``, ``release_epoch_o``
+     - out
+     - ``logic``, ``logic [EpochWidth-1:0]``
+     - a fill with the hold bit was taken, and its ``epoch``, registered
 
 A lookup is accepted and compared in cycle 0, and a hit or a fault found
 there is answered in cycle 1. A miss takes the cycles below. While the lookup
@@ -220,6 +224,9 @@ Lookups, fills and cleaning:
   ``fill_i.gpa`` with the request's own page offset.
 * Address fences match entries at the larger of the entry's size and its
   VS-stage leaf size (``vs_size``), never at the combined size alone.
+* A fill with ``fill_i.hold`` set that is accepted (installed, or answering a
+  fault) pulses ``release_valid_o`` one cycle later with ``fill_i.epoch``. A
+  dropped or ignored fill releases nothing.
 
 Ring interface (wren_rni)
 -------------------------
@@ -551,6 +558,11 @@ Walkers (wren_ptw)
      - ``logic``
      - a walk has restarted ``ctrl.walk_restart_limit`` times and asks the
        sequencer to hold the next broadcast
+   * - ``hold_requester_o``
+     - out
+     - ``wren_requester_t``
+     - first requester of the lowest walker that raises the hold, valid with
+       ``walk_hold_o``
    * - ``epoch_i``, ``ctrl_i``
      - in
      -
@@ -720,6 +732,15 @@ Shootdown engine (wren_sdn)
      - ``wren_inv_op_t``
      - no-fill marking of walks and queued fills with the epoch of the
        marking broadcast, and the starvation hold
+   * - ``walk_held_o``
+     - out
+     - ``logic``
+     - the tile's acknowledgements ask for a hold
+   * - ``irelease_valid_i``, ``irelease_epoch_i``, ``drelease_valid_i``,
+       ``drelease_epoch_i``
+     - in
+     - ``logic``, ``logic [EpochWidth-1:0]``
+     - held answers taken by the instruction and data L1s
    * - ``ctrl_i``, ``tile_id_i``
      - in
      -
@@ -748,6 +769,21 @@ the repeats of its request, and after ``sdn_retries`` repeats and a further
 completes with ``StatusFailed``, an inbound invalidate is acknowledged with
 ``cluster_in_ack_failed_o`` high, and ``err_fatal_o`` names tile 0 in bit 0
 of its information.
+
+A release from an L1 is loaded into a release register, which a newer
+release replaces while it waits, and leaves through the ring output as an
+``InvRelease`` to tile 0, or inside the tile on tile 0. The register is the
+sixth source of the output arbiter. The cleaning logic sends no message
+when ``walk_hold_i`` falls, and its hold flag then only stops setting
+``hold`` in acknowledgements.
+
+``wren_sdn_hold_tag`` sits on the slice's response path ahead of
+``wren_rni``. While ``walk_held_o`` and ``walk_hold_i`` are both high it
+keeps ``hold_requester_o`` of ``wren_ptw``, and it sets ``hold`` in the
+first response that leaves for that requester, which is the held walk's
+answer because the miss is outstanding until then. The requester is not
+replaced while a response waits, so the tag of a waiting response does not
+change.
 
 ``err_retry_o`` is a corrected event. Bits 1:0 of its information mark a
 repeat from the originator and inbound slots, bit 2 a repeat from the

@@ -147,6 +147,7 @@ module wren_tile
   logic slice_rsp_valid;
   logic slice_rsp_ready;
   wren_l2_rsp_t slice_rsp;
+  wren_l2_rsp_t slice_rsp_tagged;
 
   // Slice to miss tracker
   logic resv_take;
@@ -221,6 +222,12 @@ module wren_tile
   logic [EpochWidth-1:0] mark_epoch;
   logic mark_done;
   logic walk_hold;
+  logic walk_held;
+  wren_requester_t hold_requester;
+  logic irelease_valid;
+  logic [EpochWidth-1:0] irelease_epoch;
+  logic drelease_valid;
+  logic [EpochWidth-1:0] drelease_epoch;
 
   // Registers and error records
   wren_err_rec_t records[NumErrSources];
@@ -259,7 +266,9 @@ module wren_tile
     .err_parity_o      (errors[ErrL1iParity]),
     .err_retry_o       (errors[ErrMissRetryI]),
     .lookup_event_o    (events.lookup[0]),
-    .miss_event_o      (events.miss[0])
+    .miss_event_o      (events.miss[0]),
+    .release_valid_o   (irelease_valid),
+    .release_epoch_o   (irelease_epoch)
   );
 
   // Data TLB
@@ -291,7 +300,9 @@ module wren_tile
     .err_parity_o      (errors[ErrL1dParity]),
     .err_retry_o       (errors[ErrMissRetryD]),
     .lookup_event_o    (events.lookup[2:1]),
-    .miss_event_o      (events.miss[2:1])
+    .miss_event_o      (events.miss[2:1]),
+    .release_valid_o   (drelease_valid),
+    .release_epoch_o   (drelease_epoch)
   );
 
   // Ring interface
@@ -319,7 +330,7 @@ module wren_tile
     .ring_req_o       (ring_req),
     .slice_rsp_valid_i(slice_rsp_valid),
     .slice_rsp_ready_o(slice_rsp_ready),
-    .slice_rsp_i      (slice_rsp),
+    .slice_rsp_i      (slice_rsp_tagged),
     .inv_tx_valid_i   (inv_tx_valid),
     .inv_tx_ready_o   (inv_tx_ready),
     .inv_tx_i         (inv_tx),
@@ -337,6 +348,19 @@ module wren_tile
     .err_req_o        (errors[ErrRingReq]),
     .err_rsp_o        (errors[ErrRingRsp]),
     .err_inv_o        (errors[ErrRingInv])
+  );
+
+  // Starvation hold tag on slice responses
+  wren_sdn_hold_tag u_hold_tag (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .walk_hold_i     (walk_hold),
+    .walk_held_i     (walk_held),
+    .hold_requester_i(hold_requester),
+    .rsp_valid_i     (slice_rsp_valid),
+    .rsp_ready_i     (slice_rsp_ready),
+    .rsp_i           (slice_rsp),
+    .rsp_o           (slice_rsp_tagged)
   );
 
   // L2 slice
@@ -462,6 +486,7 @@ module wren_tile
     .mark_epoch_i       (mark_epoch),
     .mark_done_o        (mark_done),
     .walk_hold_o        (walk_hold),
+    .hold_requester_o   (hold_requester),
     .epoch_i            (epoch),
     .ctrl_i             (ctrl),
     .walk_event_o       (events.walk),
@@ -576,6 +601,11 @@ module wren_tile
     .mark_epoch_o       (mark_epoch),
     .mark_done_i        (mark_done),
     .walk_hold_i        (walk_hold),
+    .walk_held_o        (walk_held),
+    .irelease_valid_i   (irelease_valid),
+    .irelease_epoch_i   (irelease_epoch),
+    .drelease_valid_i   (drelease_valid),
+    .drelease_epoch_i   (drelease_epoch),
     .ctrl_i             (ctrl),
     .err_retry_o        (errors[ErrInvRetry]),
     .err_fatal_o        (errors[ErrSdnFatal]),

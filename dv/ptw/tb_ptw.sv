@@ -47,6 +47,7 @@ module tb_ptw;
   logic [EpochWidth-1:0] mark_epoch;
   logic mark_done;
   logic walk_hold;
+  wren_requester_t hold_requester;
   logic [EpochWidth-1:0] epoch;
   wren_ctrl_t ctrl;
   logic walk_event;
@@ -90,6 +91,7 @@ module tb_ptw;
       .mark_epoch_i       (mark_epoch),
       .mark_done_o        (mark_done),
       .walk_hold_o        (walk_hold),
+      .hold_requester_o   (hold_requester),
       .epoch_i            (epoch),
       .ctrl_i             (ctrl),
       .walk_event_o       (walk_event),
@@ -2098,6 +2100,10 @@ module tb_ptw;
     n.priv = PrivS;
     w.ci = 0;
     w.req = make_req(0, 38'h42, n);
+    w.req.req.requester.tile = TileWidth'(1);
+    w.req.req.requester.port = PortD;
+    w.req.req.requester.entry = MissIndexWidth'(3);
+    w.req.req.requester.gen = '1;
     lat_min = 20;
     lat_max = 30;
     pending.push_back(w);
@@ -2115,7 +2121,10 @@ module tb_ptw;
     $display("[%0d] walk_hold after %0d marks, limit %0d", cycle, marks, ctrl.walk_restart_limit);
     if (!walk_hold) fail("walk_hold never rose");
     if (marks != ctrl.walk_restart_limit) fail("walk_hold did not rise at the restart limit");
-    // The engine holds the next broadcast, so the walk finishes
+    if (walk_hold && (hold_requester != w.req.req.requester)) begin
+      fail($sformatf("hold_requester %h is not the held walk's requester %h", hold_requester,
+                     w.req.req.requester));
+    end    // The engine holds the next broadcast, so the walk finishes
     while (busy_any()) begin
       if (!walk_hold && !walk_rsp_valid) fail("walk_hold fell before the walk answered");
       @(posedge clk);

@@ -76,6 +76,8 @@ module wren_sdn_tb
   logic [EpochWidth-1:0] mark_epoch[NumTiles];
   logic mark_done[NumTiles];
   logic walk_hold[NumTiles];
+  logic [1:0] release_valid[NumTiles];
+  logic [1:0][EpochWidth-1:0] release_epoch[NumTiles];
   wren_err_t err_retry[NumTiles];
   wren_err_t err_fatal[NumTiles];
   wren_err_t err_unexpected[NumTiles];
@@ -135,6 +137,11 @@ module wren_sdn_tb
         .mark_epoch_o            (mark_epoch[tile]),
         .mark_done_i             (mark_done[tile]),
         .walk_hold_i             (walk_hold[tile]),
+        .walk_held_o             (),
+        .irelease_valid_i        (release_valid[tile][0]),
+        .irelease_epoch_i        (release_epoch[tile][0]),
+        .drelease_valid_i        (release_valid[tile][1]),
+        .drelease_epoch_i        (release_epoch[tile][1]),
         .ctrl_i                  (ctrl),
         .err_retry_o             (err_retry[tile]),
         .err_fatal_o             (err_fatal[tile]),
@@ -765,6 +772,8 @@ module wren_sdn_tb
       tx_blocked[tile] = 1'b0;
       fatal_missing_at[tile] = '0;
       walk_hold[tile] <= 1'b0;
+      release_valid[tile] <= '0;
+      release_epoch[tile] <= '0;
       l1_log[tile].delete();
       l2_log[tile].delete();
       pwc_log[tile].delete();
@@ -961,6 +970,14 @@ module wren_sdn_tb
     check_epochs_agree();
   endtask
 
+  // Release a hold as the L1 of a tile does when it takes the held walk's answer
+  task automatic send_release(int tile, int port, logic [EpochWidth-1:0] release_at);
+    release_valid[tile][port] <= 1'b1;
+    release_epoch[tile][port] <= release_at;
+    @(posedge clk);
+    release_valid[tile][port] <= 1'b0;
+  endtask
+
   task automatic test_hold();
     longint unsigned release_cycle;
     begin_test("starved walk holds the next broadcast");
@@ -970,8 +987,14 @@ module wren_sdn_tb
     issue_fence(3, make_op(0, 64'h15000, 3, 0, 1'b1, 1'b1));
     repeat (Timeout / 4) @(posedge clk);
     check(works[1].done == 1'b0, "next shootdown held while the walk is starved");
-    release_cycle = cycle;
     walk_hold[2] <= 1'b0;
+    repeat (Timeout / 4) @(posedge clk);
+    check(works[1].done == 1'b0, "next shootdown held after the walk answered, until a requester takes it");
+    send_release(1, 0, epoch[2] - EpochWidth'(1));
+    repeat (Timeout / 4) @(posedge clk);
+    check(works[1].done == 1'b0, "a release of an older epoch leaves the hold in place");
+    release_cycle = cycle;
+    send_release(1, 1, epoch[2]);
     wait_quiet(8000);
     check(l2_log[2][l2_log[2].size()-1].time_stamp > release_cycle,
           "held broadcast went out after the release");
@@ -1193,6 +1216,24 @@ module wren_sdn_tb
       end else if (word == "hold") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         walk_hold[tile] <= value[0];
+      end else if (word == "release") begin
+        void'($sscanf(line, "%s %d %d %d", word, tile, src, value));
+        send_release(tile, 1, epoch[src] - EpochWidth'(value));
+      end else if ((word == "pending") || (word == "settle")) begin
+        void'($sscanf(line, "%s %s %d", word, msg_name, tile));
+        kind = msg_name == "fence" ? KindFence : msg_name == "command" ? KindCmd : KindInbound;
+        if (word == "settle") begin
+          value = 0;
+          while ((open_work(kind, tile) >= 0) && (value < 8000)) begin
+            @(posedge clk);
+            value++;
+          end
+        end
+        check((open_work(kind, tile) >= 0) == (word == "pending"), $sformatf("%s from tile %0d %s", msg_name,
+              tile, (word == "pending") ? "still pending" : "completed"));
+      end else if (word == "noholdtimeouts") begin
+        check(hold_timeouts_seen == 0, $sformatf("%0d hold timeout records, expected none",
+              hold_timeouts_seen));
       end else if (word == "reset") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         reset_tile(tile, value);
@@ -1298,6 +1339,7 @@ module wren_sdn_tb
       end
       if ($urandom_range(5) == 0) begin
         for (int tile = 0; tile < NumTiles; tile++) walk_hold[tile] <= 1'b0;
+        send_release($urandom_range(NumTiles - 1), $urandom_range(1), epoch[0]);
       end
       repeat ($urandom_range(40)) @(posedge clk);
     end
@@ -1344,6 +1386,8 @@ module wren_sdn_tb
       cmd_req[tile] = '0;
       cluster_in[tile] = '0;
       walk_hold[tile] = 1'b0;
+      release_valid[tile] = '0;
+      release_epoch[tile] = '0;
       inv_rx_valid[tile] = 1'b0;
       inv_rx[tile] = '0;
       last_due[tile] = 0;

@@ -339,6 +339,7 @@ package wren_pkg;
     wren_requester_t requester;
     logic [EpochWidth-1:0] issue_epoch;
     logic [EpochWidth-1:0] epoch;
+    logic hold;
     wren_fault_e fault;
     logic [GpaWidth-1:0] gpa;
     logic implicit_access;
@@ -351,7 +352,8 @@ package wren_pkg;
     InvBroadcast = 3'd1,
     InvAck       = 3'd2,
     InvDone      = 3'd3,
-    InvQuery     = 3'd4
+    InvQuery     = 3'd4,
+    InvRelease   = 3'd5
   } wren_inv_msg_e;
 
   typedef enum logic {

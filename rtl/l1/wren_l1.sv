@@ -52,7 +52,11 @@ module wren_l1
     output wren_err_t                err_parity_o,
     output wren_err_t                err_retry_o,
     output logic      [NumPorts-1:0] lookup_event_o,
-    output logic      [NumPorts-1:0] miss_event_o
+    output logic      [NumPorts-1:0] miss_event_o,
+
+    // Starvation hold release
+    output logic                  release_valid_o,
+    output logic [EpochWidth-1:0] release_epoch_o
 );
 
   // Decoded lookups
@@ -266,6 +270,8 @@ module wren_l1
       .epoch_i        (epoch_i),
       .tile_id_i      (tile_id_i),
       .ctrl_i         (ctrl_i),
+      .release_valid_o(release_valid_o),
+      .release_epoch_o(release_epoch_o),
       .err_retry_o    (err_retry_o)
   );
 

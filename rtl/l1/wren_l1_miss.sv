@@ -58,6 +58,10 @@ module wren_l1_miss
     input wren_ctrl_t                  ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
+    // Starvation hold release
+    output logic                  release_valid_o,
+    output logic [EpochWidth-1:0] release_epoch_o,
+
     // Errors
     output wren_err_t err_retry_o
 );
@@ -638,6 +642,18 @@ module wren_l1_miss
 
   assign install_valid_o = install_valid_q;
   assign install_o = install_q;
+
+  // Release the sequencer's hold once a tagged fill is taken, so that the next broadcast
+  // cannot overtake the starved walk's answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_o <= 1'b0;
+      release_epoch_o <= '0;
+    end else begin
+      release_valid_o <= (fill_accept != '0) && fill_i.hold;
+      release_epoch_o <= fill_i.epoch;
+    end
+  end
 
   // Report a miss that ran out of retries
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -46,7 +46,11 @@ module wren_l1d
     output wren_err_t                 err_parity_o,
     output wren_err_t                 err_retry_o,
     output logic      [DataPorts-1:0] lookup_event_o,
-    output logic      [DataPorts-1:0] miss_event_o
+    output logic      [DataPorts-1:0] miss_event_o,
+
+    // Starvation hold release
+    output logic                  release_valid_o,
+    output logic [EpochWidth-1:0] release_epoch_o
 );
 
   wren_l1 #(
@@ -86,7 +90,9 @@ module wren_l1d
       .err_parity_o      (err_parity_o),
       .err_retry_o       (err_retry_o),
       .lookup_event_o    (lookup_event_o),
-      .miss_event_o      (miss_event_o)
+      .miss_event_o      (miss_event_o),
+      .release_valid_o   (release_valid_o),
+      .release_epoch_o   (release_epoch_o)
   );
 
   // Assertions

@@ -45,7 +45,11 @@ module wren_l1i
     output wren_err_t err_parity_o,
     output wren_err_t err_retry_o,
     output logic      lookup_event_o,
-    output logic      miss_event_o
+    output logic      miss_event_o,
+
+    // Starvation hold release
+    output logic                  release_valid_o,
+    output logic [EpochWidth-1:0] release_epoch_o
 );
 
   wren_l1 #(
@@ -85,7 +89,9 @@ module wren_l1i
       .err_parity_o      (err_parity_o),
       .err_retry_o       (err_retry_o),
       .lookup_event_o    (lookup_event_o),
-      .miss_event_o      (miss_event_o)
+      .miss_event_o      (miss_event_o),
+      .release_valid_o   (release_valid_o),
+      .release_epoch_o   (release_epoch_o)
   );
 
   // Assertions

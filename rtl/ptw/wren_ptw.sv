@@ -63,6 +63,9 @@ module wren_ptw
     output logic                     mark_done_o,
     output logic                     walk_hold_o,
 
+    // First requester of the held walk
+    output wren_requester_t hold_requester_o,
+
     input logic       [EpochWidth-1:0] epoch_i,
     input wren_ctrl_t                  ctrl_i,
 
@@ -145,6 +148,7 @@ module wren_ptw
   logic window_q;
   inv_op_t window_op_q;
   logic [EpochWidth-1:0] epoch_seen_q;
+  wren_requester_t walker_requester_q[Walkers];
 
   // Busy walkers by memory-port index, for the response check
   assign busy_slots = WalkerSlots'(busy);
@@ -497,6 +501,25 @@ module wren_ptw
 
   assign mark_done_o = mark_done_q;
   assign walk_hold_o = hold != '0;
+
+  // Keep each walk's first requester, so that the answer of a held walk can be tagged
+  always_ff @(posedge clk_i) begin
+    for (int w = 0; w < Walkers; w++) begin
+      if (start[w]) begin
+        walker_requester_q[w] <= walk_i.req.requester;
+      end
+    end
+  end
+
+  // Name the requester of the lowest held walker
+  always_comb begin
+    hold_requester_o = '0;
+    for (int w = Walkers - 1; w >= 0; w--) begin
+      if (hold[w]) begin
+        hold_requester_o = walker_requester_q[w];
+      end
+    end
+  end
 
   // Assertions
   initial begin

@@ -68,6 +68,12 @@ module wren_sdn
     output logic           [EpochWidth-1:0] mark_epoch_o,
     input  logic                            mark_done_i,
     input  logic                            walk_hold_i,
+    output logic                            walk_held_o,
+    // Taken answers of held walks, from the instruction and data L1s
+    input  logic                            irelease_valid_i,
+    input  logic           [EpochWidth-1:0] irelease_epoch_i,
+    input  logic                            drelease_valid_i,
+    input  logic           [EpochWidth-1:0] drelease_epoch_i,
     // Control and events
     input  wren_ctrl_t                      ctrl_i,
     output wren_err_t                       err_retry_o,
@@ -83,7 +89,8 @@ module wren_sdn
   localparam int unsigned SrcReply = 2;
   localparam int unsigned SrcReqOrig = 3;
   localparam int unsigned SrcReqInbound = 4;
-  localparam int unsigned NumSources = 5;
+  localparam int unsigned SrcRelease = 5;
+  localparam int unsigned NumSources = 6;
 
   logic [NumSources-1:0] source_valid;
   logic [NumSources-1:0] source_ready;
@@ -127,6 +134,11 @@ module wren_sdn
   logic [1:0] req_valid;
   logic [1:0] req_ready;
   inv_msg_t [1:0] req_msg;
+  logic release_valid_q;
+  inv_msg_t release_q;
+  logic release_ready;
+  logic [EpochWidth-1:0] release_epoch;
+  logic drelease_newer;
 
   logic epoch_valid;
   logic adopting;
@@ -146,7 +158,7 @@ module wren_sdn
   assign rx_own = inv_rx_i.src == tile_id_i;
   assign rx_for_seq = inv_rx_valid_i && (tile_id_i == '0) && !rx_own &&
       ((inv_rx_i.msg == InvRequest) || (inv_rx_i.msg == InvAck) ||
-       ((inv_rx_i.msg == InvQuery) && !inv_rx_i.bcast));
+       (inv_rx_i.msg == InvRelease) || ((inv_rx_i.msg == InvQuery) && !inv_rx_i.bcast));
   assign rx_for_tile = inv_rx_valid_i && !rx_own &&
       ((inv_rx_i.msg == InvBroadcast) || (inv_rx_i.msg == InvDone) ||
        ((inv_rx_i.msg == InvQuery) && inv_rx_i.bcast));
@@ -156,7 +168,8 @@ module wren_sdn
   assign local_valid = granted_valid && granted_local;
   assign local_msg = granted;
   assign local_for_seq = (tile_id_i == '0) && ((granted.msg == InvRequest) ||
-      (granted.msg == InvAck) || ((granted.msg == InvQuery) && !granted.bcast));
+      (granted.msg == InvAck) || (granted.msg == InvRelease) ||
+      ((granted.msg == InvQuery) && !granted.bcast));
 
   // Tile-side inputs, from this tile's sequencer or from the ring
   always_comb begin
@@ -257,6 +270,7 @@ module wren_sdn
       .mark_epoch_o    (mark_epoch_o),
       .mark_done_i     (mark_done_i),
       .walk_hold_i     (walk_hold_i),
+      .hold_o          (walk_held_o),
       .cleaned_o       (cleaned)
   );
 
@@ -281,13 +295,42 @@ module wren_sdn
       .err_fatal_o   (seq_fatal)
   );
 
-  // Share the ring output among the five message registers
-  assign source_valid = {req_valid[1], req_valid[0], reply_valid, ack_valid, seq_tx_valid};
-  assign source_msg = {req_msg[1], req_msg[0], reply_msg, ack_msg, seq_tx};
+  // Release the sequencer's hold for a taken fill, a newer release replaces an unsent one
+  assign drelease_newer = drelease_valid_i && epoch_newer(drelease_epoch_i, irelease_epoch_i);
+  assign release_epoch = (irelease_valid_i && !drelease_newer) ? irelease_epoch_i : drelease_epoch_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_q <= '0;
+    end else begin
+      if (release_valid_q && release_ready) begin
+        release_valid_q <= 1'b0;
+      end
+      if (irelease_valid_i || drelease_valid_i) begin
+        release_valid_q <= 1'b1;
+        release_q <= '0;
+        release_q.msg <= InvRelease;
+        release_q.dst <= '0;
+        release_q.src <= tile_id_i;
+        release_q.origin <= tile_id_i;
+        release_q.epoch_valid <= 1'b1;
+        release_q.status <= StatusOk;
+        release_q.epoch <= release_epoch;
+      end
+    end
+  end
+
+  // Share the ring output among the six message registers
+  assign source_valid = {
+    release_valid_q, req_valid[1], req_valid[0], reply_valid, ack_valid, seq_tx_valid
+  };
+  assign source_msg = {release_q, req_msg[1], req_msg[0], reply_msg, ack_msg, seq_tx};
   assign seq_tx_ready = source_ready[SrcSeq];
   assign ack_ready = source_ready[SrcAck];
   assign reply_ready = source_ready[SrcReply];
   assign req_ready = {source_ready[SrcReqInbound], source_ready[SrcReqOrig]};
+  assign release_ready = source_ready[SrcRelease];
 
   wren_rr_arb #(
       .NumReq(NumSources)

@@ -47,6 +47,7 @@ module wren_sdn_clean
     output logic           [EpochWidth-1:0] mark_epoch_o,
     input  logic                            mark_done_i,
     input  logic                            walk_hold_i,
+    output logic                            hold_o,
     // Events
     output logic                            cleaned_o
 );
@@ -106,7 +107,7 @@ module wren_sdn_clean
   logic input_recovery;
   logic input_duplicate_of_current;
   logic finish;
-  logic release_hold;
+  logic hold_end;
   logic [EpochWidth-1:0] newest_epoch;
 
   // Choose the broadcast to start
@@ -129,7 +130,7 @@ module wren_sdn_clean
       (bcast_i.epoch == clean_epoch_q);
 
   assign finish = (state_q == CleanAck);
-  assign release_hold = hold_q && !walk_hold_i && (state_q == CleanIdle) && !start_valid;
+  assign hold_end = hold_q && !walk_hold_i && (state_q == CleanIdle) && !start_valid;
 
   // Newest epoch received, for the sequencer's query
   always_comb begin
@@ -219,10 +220,11 @@ module wren_sdn_clean
         pwc_done_q <= 1'b0;
       end
 
-      // Take the starvation hold when the walks are marked
+      // Take the starvation hold when the walks are marked. The requester that takes the
+      // held walk's answer releases the sequencer, so the hold ends here without a message.
       if ((state_q == CleanMarkWait) && mark_done_i) begin
         hold_q <= hold_q || walk_hold_i;
-      end else if (release_hold) begin
+      end else if (hold_end) begin
         hold_q <= 1'b0;
       end
 
@@ -243,7 +245,7 @@ module wren_sdn_clean
       if (ack_valid_q && ack_ready_i) begin
         ack_valid_q <= 1'b0;
       end
-      if (finish || (start_valid && start_duplicate) || release_hold) begin
+      if (finish || (start_valid && start_duplicate)) begin
         ack_valid_q <= 1'b1;
         ack_q <= '0;
         ack_q.msg <= InvAck;
@@ -252,16 +254,8 @@ module wren_sdn_clean
         ack_q.origin <= tile_id_i;
         ack_q.epoch_valid <= 1'b1;
         ack_q.status <= StatusOk;
-        if (finish) begin
-          ack_q.epoch <= clean_epoch_q;
-          ack_q.hold  <= hold_q;
-        end else if (start_valid && start_duplicate) begin
-          ack_q.epoch <= start_msg.epoch;
-          ack_q.hold  <= hold_q;
-        end else begin
-          ack_q.epoch <= epoch_q;
-          ack_q.hold  <= 1'b0;
-        end
+        ack_q.hold <= hold_q;
+        ack_q.epoch <= finish ? clean_epoch_q : start_msg.epoch;
       end
     end
   end
@@ -294,6 +288,7 @@ module wren_sdn_clean
   assign reply_valid_o = reply_valid_q;
   assign reply_o = reply_q;
   assign epoch_o = epoch_q;
+  assign hold_o = hold_q;
   assign epoch_valid_o = epoch_valid_q;
   assign adopting_o = (state_q != CleanIdle) || pending_valid_q || bcast_valid_i;
 

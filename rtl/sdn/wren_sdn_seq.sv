@@ -95,7 +95,6 @@ module wren_sdn_seq
   logic [TimeoutWidth-1:0] timer_q;
   logic failed_q;
   logic hold_req_q;
-  logic [TileWidth-1:0] hold_tile_q;
 
   // Query after reset
   logic [NumTiles-1:0] replied_q;
@@ -120,7 +119,6 @@ module wren_sdn_seq
   logic out_of_retries;
   logic release_seen;
   logic hold_seen;
-  logic [TileWidth-1:0] hold_from;
   logic [TileWidth-1:0] retx_tile;
   logic query_found;
   logic [EpochWidth-1:0] query_best;
@@ -188,25 +186,13 @@ module wren_sdn_seq
     end
   end
 
-  // Hold requests ride on acknowledgements, releases are acknowledgements without hold
-  always_comb begin
-    hold_seen = 1'b0;
-    hold_from = '0;
-    release_seen = 1'b0;
-    if (ring_ack && ring_i.hold) begin
-      hold_seen = 1'b1;
-      hold_from = ring_i.src;
-    end else if (local_ack && local_i.hold) begin
-      hold_seen = 1'b1;
-      hold_from = tile_id_i;
-    end
-    if (ring_valid_i && (ring_i.msg == InvAck) && !ring_i.hold && (ring_i.src == hold_tile_q)) begin
-      release_seen = 1'b1;
-    end
-    if (local_valid_i && (local_i.msg == InvAck) && !local_i.hold && (tile_id_i == hold_tile_q)) begin
-      release_seen = 1'b1;
-    end
-  end
+  // Hold requests ride on acknowledgements. A release comes from the requester that took the
+  // held walk's answer and carries the walk's start epoch, which is the epoch of the broadcast
+  // that asked for the hold, so a release left over from an earlier hold ends nothing.
+  assign hold_seen = (ring_ack && ring_i.hold) || (local_ack && local_i.hold);
+  assign release_seen =
+      (ring_valid_i && (ring_i.msg == InvRelease) && (ring_i.epoch == act_epoch_q)) ||
+      (local_valid_i && (local_i.msg == InvRelease) && (local_i.epoch == act_epoch_q));
 
   assign all_acked = ((acked_q | ack_set) & present) == present;
   assign all_replied = ((replied_q | reply_set) & present) == present;
@@ -290,7 +276,6 @@ module wren_sdn_seq
       timer_q <= '0;
       failed_q <= 1'b0;
       hold_req_q <= 1'b0;
-      hold_tile_q <= '0;
       replied_q <= '0;
       query_valid_q <= 1'b0;
       query_max_q <= '0;
@@ -438,8 +423,7 @@ module wren_sdn_seq
         SeqCollect, SeqRetx: begin
           acked_q <= acked_q | ack_set;
           if (hold_seen) begin
-            hold_req_q  <= 1'b1;
-            hold_tile_q <= hold_from;
+            hold_req_q <= 1'b1;
           end else if (release_seen) begin
             hold_req_q <= 1'b0;
           end
