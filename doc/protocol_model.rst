@@ -53,11 +53,12 @@ version, just before each fence.
        register per message kind
    * - L1
      - one entry and one miss with its generation, issue epoch and latest
-       matching invalidation
+       matching invalidation, and the release register of the starvation
+       hold
    * - Home slice
      - the L2 entry, one MTQ entry per requester with the epoch wait, and one
        walk whose read, queued fill, no-fill mark, restart and restart count
-       are separate steps
+       are separate steps, with the hold tag on the walk's answers
    * - Sequencer
      - the queue of one request per slot per tile, one broadcast at a time
        with acknowledgements, timeout, repeats to missing tiles, the retry
@@ -88,6 +89,9 @@ The model checks these properties:
   does not take it (assertions).
 * A walk restarts at most the restart limit plus one times between two
   sequencer resets (invariant).
+* No L1 drops the answer of a held walk for a broadcast that followed the
+  hold, in runs without a sequencer reset, a loss or an early timeout
+  (error in the fill rule).
 * No state is stuck with work outstanding (deadlock check).
 * From every state, a state with every slot idle, every miss answered and the
   sequencer idle can be reached (liveness).
@@ -148,6 +152,10 @@ What the models leave out
   retries that a miss may see, is not checked. The ``early``, ``seqreset``
   and ``sync`` runs skip the liveness proof, which alone would pass the time
   limit.
+* The message model tags every answer of a walk while its tile asks for a
+  hold, and only tile 0 looks up in the ``hold`` run, so the hardware's
+  choice of the first requester and the releases of merged requesters are
+  not modelled.
 * The slice model has one way, one walker and two requesters, no SECDED
   replay slot, no PLRU, and G-stage lookups only as arbitration bubbles.
 
@@ -170,33 +178,33 @@ the row says otherwise.
    * - ``loss``
      - message
      - none (the file's defaults: one loss, fences from both tiles)
-     - 399,295
-     - 32 s
+     - 406,734
+     - 17 s
    * - ``home``
      - message
      - ``LOOKUPS_TILE1=true``, no loss, no liveness
-     - 750,371
-     - 23 s
+     - 763,779
+     - 8 s
    * - ``early``
      - message
      - no loss, one early timeout, no liveness
-     - 1,025,327
-     - 35 s
+     - 1,052,795
+     - 11 s
    * - ``reset``
      - message
      - no loss, one reset of tile 1
-     - 843,824
-     - 79 s
+     - 892,019
+     - 35 s
    * - ``seqreset``
      - message
      - no loss, one reset of the sequencer, no liveness
-     - 3,769,817
-     - 54 s
+     - 3,101,350
+     - 20 s
    * - ``sync``
      - message
      - no lookups, no loss, one early timeout, two resets of tile 1, two fences from tile 1 only, no liveness
      - 836,943
-     - 17 s
+     - 6 s
    * - ``silent``
      - message
      - two losses, one fence from tile 0
@@ -205,27 +213,28 @@ the row says otherwise.
    * - ``silent2``
      - message
      - two losses, no liveness
-     - 2,629,663
-     - 61 s
+     - 2,632,974
+     - 21 s
    * - ``inbound``
      - message
      - no loss, an inbound invalidate on tile 1
-     - 1,228,741
-     - 77 s
+     - 1,252,325
+     - 50 s
    * - ``hold``
      - message
      - no loss, two fences from tile 0
-     - 180,812
-     - 8 s
+     - 186,508
+     - 6 s
    * - ``slice``
      - slice
      - none (two fences)
      - 357,283
-     - 15 s
+     - 4 s
 
-Every run ended with no error found. The times are from one ``make model`` on
-a shared eight-core machine, which took 24 minutes in all, most of it in
-compiling the generated verifiers.
+Every run ended with no error found. The times are the verifiers' own, from
+one ``make model`` with ``RUMUR="rumur --threads 4"`` on a shared eight-core
+machine, which took about 12 minutes in all, most of it in compiling the
+generated verifiers.
 
 Counterexamples
 ---------------
@@ -335,6 +344,14 @@ testbench's ring model.
      - A hold that no release ended left the sequencer silently at the
        timeout, so a lost release could not be seen.
      - A hold timeout raises a corrected event (rule 10)
+   * - ``release_after_delivery.case``
+     - message model, ``RULE_RELEASE_AT_REQUESTER`` false, ``hold`` run
+     - The home tile released the hold when its walk answered. The release
+       reached the sequencer on the invalidation class, the next broadcast
+       reached tile 0 before the walk's answer on the response class, and
+       tile 0 dropped the answer as older than its latest matching
+       invalidation, so the walk started over.
+     - The requester releases the hold (rule 10)
 
 The first two findings of the design review (a read during cleaning stamped
 with the new epoch, and a queued fill written after the probe) are
@@ -373,9 +390,12 @@ fields that a message does not use are zero.
       * - repeat of a broadcast
         - ``InvBroadcast``, 0, the missing tile
         - as the broadcast
-      * - acknowledgement or release
+      * - acknowledgement
         - ``InvAck``, 0, tile 0
         - ``src``, ``epoch``, ``hold``
+      * - release
+        - ``InvRelease``, 0, tile 0
+        - ``src``, ``epoch``
       * - done
         - ``InvDone``, 0, the originating tile
         - ``slot``, ``reqnum``, ``sync``, ``status``, ``epoch``, ``op``
@@ -461,17 +481,31 @@ fields that a message does not use are zero.
    acknowledgement) with ``mark_valid_o``. A walk restarted earlier would carry the old epoch, and
    every L1 that has cleaned would drop its answer.
 
-10. **Starvation hold.** ``wren_ptw`` raises ``walk_hold`` while a walk has
-    been marked after ``walk_restart_limit`` restarts. The tile samples it at
-    ``mark_done`` and sets ``hold`` in that cleaning's acknowledgement and in
-    every later acknowledgement until ``walk_hold`` falls, when it sends a
-    release (an acknowledgement with ``hold`` clear and the tile epoch).
-    After the done of a broadcast whose acknowledgements asked for a hold,
-    the sequencer starts nothing until the release from that tile or
-    ``sdn_timeout`` cycles. A hold that ends at the timeout raises a
-    corrected event (bit 3 of the retry record's information), so a lost
-    release can be told from a walk that answered. The hold is lost in a
-    reset of the sequencer.
+10. **Starvation hold.** ``wren_ptw`` raises ``walk_hold`` while a walk that
+    has restarted ``walk_restart_limit`` times is busy. The tile samples it
+    at ``mark_done`` and sets ``hold`` in that cleaning's acknowledgement and
+    in every later acknowledgement until ``walk_hold`` falls. After the done
+    of a broadcast whose acknowledgements asked for a hold, the sequencer
+    starts nothing until a release with that broadcast's epoch or
+    ``sdn_timeout`` cycles.
+
+    The release comes from the requester, not from the home tile, so it
+    cannot overtake the answer. While the tile's hold is in force, the home
+    tile keeps the first requester of the held walk and sets ``hold`` in the
+    first slice response to that requester (the held walk's answer). The L1
+    that takes a response with ``hold`` set, by installing it or answering
+    the core from it, has its tile send a release (``InvRelease``) with the
+    response's ``epoch``. That is the walk's start epoch, which is the epoch
+    of the broadcast that asked for the hold, because the walk restarted
+    only once the home tile had adopted it. The sequencer takes a release
+    only when its epoch is the epoch of the broadcast it holds after or is
+    collecting, so a release left from an earlier hold, or a second release
+    for the same hold, ends nothing.
+
+    A release that is lost, an answer that its L1 drops, and a requester that
+    is reset leave the hold to the timeout. A hold that ends at the timeout
+    raises a corrected event (bit 3 of the retry record's information). The
+    hold is lost in a reset of the sequencer.
 
 11. **Request numbers and timeouts.** Each slot counts its requests in a
     4-bit number. A request is repeated with the same number when
@@ -559,11 +593,13 @@ fields that a message does not use are zero.
 Open points
 -----------
 
-* A response from a walk that answers after a hold may still lose the race
-  to the next broadcast, because the release and the response travel on
-  different classes. The L1 then drops it and reissues, and the starvation
-  can repeat. Bounding this needs the release to come from the requester, or
-  a response class that is ordered with the invalidation class.
+* Only the first requester of a held walk releases the hold. The answers to
+  requesters merged into the same MTQ entry may still lose the race to the
+  next broadcast, and each such requester reissues its miss, which starts a
+  walk of its own that can in turn be held.
+* The home tile keeps one held requester. When walks on several walkers are
+  held at once, the answer of the lowest held walker is tagged, and the
+  others are bounded by the timeout.
 * The interface specification describes the epoch query as one flit that
   circulates and collects the highest epoch. ``wren_rni`` forwards broadcast
   flits unchanged, so ``wren_sdn`` sends the query as a broadcast and each

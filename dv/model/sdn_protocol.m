@@ -38,6 +38,7 @@ const
   RULE_REISSUE_AT_INVALIDATION: true;
   RULE_RESTART_AFTER_EPOCH: true;
   RULE_HOLD: true;
+  RULE_RELEASE_AT_REQUESTER: true;
   RULE_QUERY_RECEIVED: true;
   RULE_ALWAYS_ACCEPT: true;
   RULE_CATCH_UP: true;
@@ -56,7 +57,7 @@ type
   ChanIdx: 0..CHAN_CAP-1;
   LChanIdx: 0..LCHAN_CAP-1;
 
-  InvKind: enum {MsgReq, MsgBcast, MsgAck, MsgDone, MsgQuery, MsgQReply};
+  InvKind: enum {MsgReq, MsgBcast, MsgAck, MsgDone, MsgQuery, MsgQReply, MsgRelease};
 
   InvMsg: record
     kind: InvKind;
@@ -83,6 +84,7 @@ type
     f: Epoch;
     ver: Ver;
     life: Life;
+    hold: boolean;
   end;
 
   LChan: record
@@ -148,6 +150,8 @@ type
     oreq: array [Slot] of InvMsg;
     oqr_v: boolean;
     oqr: InvMsg;
+    orel_v: boolean;
+    orel: InvMsg;
   end;
 
   QueueEntry: record
@@ -174,6 +178,7 @@ type
     retries: 0..SEQ_RETRIES;
     hold_req: boolean;
     hold_tile: Tile;
+    hold_epoch: Epoch;
     replied: array [Tile] of boolean;
     q_valid: boolean;
     q_max: Epoch;
@@ -297,6 +302,15 @@ begin
   return m;
 end;
 
+function MkRelease(e: Epoch): InvMsg;
+var m: InvMsg;
+begin
+  undefine m;
+  m.kind := MsgRelease;
+  m.epoch := e;
+  return m;
+end;
+
 function MkDone(s: Slot; n: ReqNum; sy: boolean; fl: boolean; v: Ver): InvMsg;
 var m: InvMsg;
 begin
@@ -348,6 +362,7 @@ begin
   m.f := f;
   m.ver := v;
   m.life := lf;
+  m.hold := false;
   return m;
 end;
 
@@ -412,6 +427,25 @@ begin
   endif;
   return exists i: ChanIdx do
     i < up[t].cnt & up[t].m[i].kind = MsgAck & !up[t].m[i].hold
+  endexists;
+end;
+
+-- With the release at the requester, a release can still come while the held walk runs,
+-- while its tagged answer travels to a requester of the current life, and while the
+-- requester's release waits or travels
+function HeldAnswerInFlight(): boolean;
+begin
+  if tiles[HOME].hold then
+    return true;
+  endif;
+  return exists r: Tile do
+    (exists i: LChanIdx do
+       i < lrsp[r].cnt & lrsp[r].m[i].hold & lrsp[r].m[i].life = tiles[r].life
+     endexists) |
+    (tiles[r].orel_v & tiles[r].orel.epoch = seq.hold_epoch) |
+    (exists i: ChanIdx do
+       i < up[r].cnt & up[r].m[i].kind = MsgRelease & up[r].m[i].epoch = seq.hold_epoch
+     endexists)
   endexists;
 end;
 
@@ -518,6 +552,7 @@ begin
     tl.pend_v := false;
     tl.oack_v := false;
     tl.oqr_v := false;
+    tl.orel_v := false;
     for s: Slot do
       tl.oreq_v[s] := false;
     endfor;
@@ -569,6 +604,7 @@ begin
   endif;
   if seq.hold_req & !failed then
     seq.st := SeqHold;
+    seq.hold_epoch := seq.act_epoch;
   else
     seq.st := SeqIdle;
     undefine seq.hold_tile;
@@ -778,6 +814,15 @@ ruleset t: Tile do
     undefine tiles[t].oack;
   end;
 
+  rule "tile injects release"
+    tiles[t].orel_v & up[t].cnt < CHAN_CAP
+  ==>
+  begin
+    Push(up[t], tiles[t].orel);
+    tiles[t].orel_v := false;
+    undefine tiles[t].orel;
+  end;
+
   rule "tile injects query reply"
     tiles[t].oqr_v & up[t].cnt < CHAN_CAP
   ==>
@@ -952,6 +997,10 @@ ruleset t: Tile do
           error "response that no miss is waiting for";
         endif;
       elsif Newer(tl.miss_ie, m.f) | Newer(tl.miss_li, m.f) then
+        -- A held walk's answer overtaken by the next broadcast starts the starvation again
+        if m.hold & Newer(tl.miss_li, m.f) & seq_resets = 0 & losses = 0 & early = 0 then
+          error "held walk's answer dropped for a broadcast after the hold";
+        endif;
         tl.miss_gen := 1 - tl.miss_gen;
         IssueMiss(t);
       else
@@ -960,6 +1009,11 @@ ruleset t: Tile do
         undefine tl.miss_li;
         tl.l1_valid := true;
         tl.l1_ver := m.ver;
+        if m.hold & RULE_RELEASE_AT_REQUESTER then
+          -- Release the sequencer once the held walk's answer is taken
+          tl.orel := MkRelease(m.f);
+          tl.orel_v := true;
+        endif;
       endif;
     end;
   end;
@@ -990,10 +1044,13 @@ endruleset;
 
 -- Home slice and walker
 
-procedure Answer(h: Tile; r: Tile; ver: Ver; f: Epoch);
+procedure Answer(h: Tile; r: Tile; ver: Ver; f: Epoch; hl: boolean);
+var m: LMsg;
 begin
   alias q: tiles[h].mtq[r] do
-    LPush(lrsp[r], MkFill(q.gen, q.ie, f, ver, q.life));
+    m := MkFill(q.gen, q.ie, f, ver, q.life);
+    m.hold := hl;
+    LPush(lrsp[r], m);
     q.st := MtqIdle;
     undefine q.gen;
     undefine q.ie;
@@ -1005,7 +1062,7 @@ procedure Serve(h: Tile; r: Tile);
 begin
   alias tl: tiles[h] do
     if tl.l2_valid then
-      Answer(h, r, tl.l2_ver, tl.epoch);
+      Answer(h, r, tl.l2_ver, tl.epoch, false);
     else
       tl.mtq[r].st := MtqWalk;
     endif;
@@ -1110,7 +1167,8 @@ begin
     tl.l2_ver := tl.walk_ver;
     for r: Tile do
       if tl.mtq[r].st = MtqWalk & !Newer(tl.mtq[r].ie, tl.walk_ep) then
-        Answer(HOME, r, tl.walk_ver, tl.walk_ep);
+        -- Tag the answer of a walk that holds the sequencer
+        Answer(HOME, r, tl.walk_ver, tl.walk_ep, tl.hold);
       endif;
     endfor;
     tl.walk := WalkIdle;
@@ -1118,7 +1176,11 @@ begin
     undefine tl.walk_ep;
     undefine tl.walk_ver;
     undefine tl.walk_nofill;
-    if tl.hold then
+    if tl.hold & RULE_RELEASE_AT_REQUESTER then
+      -- The requester releases the sequencer
+      tl.hold := false;
+      undefine tl.hold_epoch;
+    elsif tl.hold then
       -- Release the sequencer
       tl.hold := false;
       tl.oack := MkAck(tl.hold_epoch, false);
@@ -1197,15 +1259,33 @@ ruleset t: Tile do
       if m.hold then
         seq.hold_req := true;
         seq.hold_tile := t;
-      elsif seq.hold_req & seq.hold_tile = t then
+      elsif seq.hold_req & seq.hold_tile = t & !RULE_RELEASE_AT_REQUESTER then
         seq.hold_req := false;
         undefine seq.hold_tile;
       endif;
       if forall u: Tile do seq.acked[u] endforall then
         FinishBcast(false);
       endif;
-    elsif seq.st = SeqHold & seq.hold_tile = t & !m.hold then
+    elsif seq.st = SeqHold & seq.hold_tile = t & !m.hold & !RULE_RELEASE_AT_REQUESTER then
       seq.st := SeqIdle;
+      undefine seq.hold_tile;
+      undefine seq.hold_epoch;
+    endif;
+  end;
+
+  rule "sequencer takes release"
+    up[t].cnt > 0 & up[t].m[0].kind = MsgRelease
+  ==>
+  var m: InvMsg;
+  begin
+    m := up[t].m[0];
+    Remove(up[t], 0);
+    if seq.st = SeqHold & m.epoch = seq.hold_epoch then
+      seq.st := SeqIdle;
+      undefine seq.hold_tile;
+      undefine seq.hold_epoch;
+    elsif seq.st = SeqBcast & m.epoch = seq.act_epoch then
+      seq.hold_req := false;
       undefine seq.hold_tile;
     endif;
   end;
@@ -1265,11 +1345,13 @@ begin
 end;
 
 rule "hold timeout"
-  seq.st = SeqHold & !ReleaseInFlight(seq.hold_tile)
+  seq.st = SeqHold &
+  (RULE_RELEASE_AT_REQUESTER ? !HeldAnswerInFlight() : !ReleaseInFlight(seq.hold_tile))
 ==>
 begin
   seq.st := SeqIdle;
   undefine seq.hold_tile;
+  undefine seq.hold_epoch;
 end;
 
 rule "query timeout"
@@ -1353,7 +1435,7 @@ rule "quiescent"
      tiles[t].slot[0].st = SlotIdle & tiles[t].slot[1].st = SlotIdle &
      tiles[t].miss = MissIdle & down[t].cnt = 0 & up[t].cnt = 0 &
      lreq[t].cnt = 0 & lrsp[t].cnt = 0 & tiles[t].clean = CleanIdle &
-     !tiles[t].pend_v & !tiles[t].oack_v & !tiles[t].oqr_v &
+     !tiles[t].pend_v & !tiles[t].oack_v & !tiles[t].oqr_v & !tiles[t].orel_v &
      !tiles[t].oreq_v[0] & !tiles[t].oreq_v[1] & !seq.obc_v[t] & !seq.oq_v[t] &
      tiles[t].walk = WalkIdle & tiles[HOME].mtq[t].st = MtqIdle
    endforall) &
