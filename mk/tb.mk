@@ -4,7 +4,7 @@ TB_DIR := dv/tb
 TB_FILES := $(addprefix $(TB_DIR)/,wren_tb_pkg.sv wren_tb_ptb_pkg.sv wren_tb_ref_pkg.sv \
   wren_tb_core.sv wren_tb_axi_mem.sv wren_tb_cluster.sv wren_tb_apb.sv wren_tb_tests.sv tb_top.sv)
 TB_RTL := $(shell find $(RTL) -name '*.sv' 2>/dev/null)
-TB_INCLUDES := $(TB_DIR)/wren_tb_corner.svh $(TB_DIR)/wren_tb_xcheck.svh
+TB_INCLUDES := $(TB_DIR)/wren_tb_corner.svh $(TB_DIR)/wren_tb_xcheck.svh $(TB_DIR)/wren_tb_hold.svh
 TB_KNOWN_FAILURES ?= $(TB_DIR)/known_failures.txt
 
 # Each entry is a test name with an optional seed
@@ -16,7 +16,7 @@ TB_TESTS ?= \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
   dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read \
   latency_hops walk_rate_slices shootdown_load corner_nested_hold corner_ad_ppn \
-  corner_l2_double corner_misaligned corner_inv_drop
+  corner_l2_double corner_misaligned corner_inv_drop hold_race
 
 # Build the cluster testbenches after the unit tests and one at a time, because
 # each build takes several gigabytes and the eight-tile one more than the rest

@@ -1379,6 +1379,7 @@ module wren_tb_tests
 
   `include "wren_tb_xcheck.svh"
   `include "wren_tb_corner.svh"
+  `include "wren_tb_hold.svh"
 
   // Select and run the test
 
@@ -1452,6 +1453,7 @@ module wren_tb_tests
       "corner_l2_double": fork test_corner_l2_double(); join
       "corner_misaligned": fork test_corner_misaligned(); join
       "corner_inv_drop": fork test_corner_inv_drop(); join
+      "hold_race": fork test_hold_race(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

@@ -1,0 +1,137 @@
+// Starvation hold against a fence stream
+
+  // Keep one fence in every tile's queue, and a global invalidate in every other tile's
+  function automatic void feed_fences(int requester, logic [AsidWidth-1:0] asid, logic [VmidWidth-1:0] vmid);
+    for (int t = 0; t < NumTiles; t++) begin
+      if (fence_q[t].size() == 0 && !fence_busy[t]) begin
+        fence_q[t].push_back(make_fence(FenceHfenceVvma, 1'b0, '0, 1'b1, asid, vmid));
+      end
+      if (t != requester && cmd_q[t].size() == 0 && !cmd_busy[t]) begin
+        cmd_q[t].push_back(make_fence(FenceHfenceGvma, 1'b0, '0, 1'b1, '0, vmid));
+      end
+    end
+  endfunction
+
+  // Keep the requester's other ports missing its L1 on pages that hit in the walker's slice, so
+  // that responses crowd the ring's response class behind the held walk's answer
+  function automatic void feed_load(int requester, wren_tb_space load, int pages[$], ref int next);
+    int ports [2] = '{PortData1, PortInst};
+    foreach (ports[k]) begin
+      if (lookup_q[requester][ports[k]].size() < 2) begin
+        lookup(requester, ports[k], make_req(load.addr_in(pages[next % pages.size()]),
+                                             (ports[k] == PortInst) ? AccExec : AccLoad, PrivS, load.ctx()));
+        next++;
+      end
+    end
+  endfunction
+
+  // Fail when the sequencer's hold ended at the timeout instead of at a release, then clear
+  task automatic check_hold_released(int round);
+    logic [31:0] status;
+    logic [31:0] info;
+    bit err;
+    apb_access(0, 1'b0, 12'(12'h100 + 8 * int'(ErrInvRetry)), '0, status, err);
+    apb_access(0, 1'b0, 12'(12'h104 + 8 * int'(ErrInvRetry)), '0, info, err);
+    if (status[0] && info[3]) begin
+      fail($sformatf("round %0d: the sequencer's hold ended at the timeout %0d times, no release reached it",
+                     round, status[31:16]), "hold race");
+    end else begin
+      note($sformatf("round %0d: no hold ended at the timeout", round));
+      pass_check();
+    end
+    if (status[0]) apb_access(0, 1'b1, 12'(12'h100 + 8 * int'(ErrInvRetry)), 32'h1, status, err);
+  endtask
+
+  // A cold nested walk homed on tile 0 for a lookup of the last tile, with fences of its guest
+  // looping from every tile until it answers
+  task automatic test_hold_race();
+    logic [VmidWidth-1:0] vmid = 14'h7;
+    logic [AsidWidth-1:0] asid = 16'h9;
+    longint unsigned g_root = ptb.new_root(TbSv39x4);
+    longint unsigned vs_root;
+    wren_ctx_t ctx;
+    logic [63:0] gva [$];
+    longint unsigned ppn [$];
+    int walker = 0;
+    int requester = NumTiles - 1;
+    int rounds = 0;
+    wren_tb_space load = new(TbSv39, 16'h33);
+    int load_pages [$];
+    int next = 0;
+    ptb.set_guest(TbSv39x4, g_root);
+    vs_root = ptb.new_guest_root();
+    for (int i = 0; i < 64; i++) begin
+      logic [63:0] va = 64'h5000_0000 + 64'(i) * 64'h20_0000;
+      logic [63:0] page = 64'ha0000 + 64'(i) * 64'h200;
+      longint unsigned frame = data_ppn(Size4K);
+      ptb.map(TbSv39, vs_root, 1'b1, va, page, Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      ptb.map(TbSv39x4, g_root, 1'b0, page << 12, frame, Size4K, PteR | PteW | PteX | PteU | PteA | PteD, 2'd0);
+      gva.push_back(va);
+      ppn.push_back(frame);
+    end
+    ctx = nested_ctx(TbSv39, TbSv39x4, vs_root, g_root, vmid);
+    ctx.vsatp_asid = asid;
+    for (int i = 0; i < 512; i++) begin
+      int index = load.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      if (home_of(load.page_va[index], '0) == walker) load_pages.push_back(index);
+    end
+
+    // Slow every read past the time of one fence
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 30;
+      rd_lat_max[t] = 50;
+    end
+    wait_drain();
+
+    note($sformatf("warming %0d pages of the load space in the slice of tile %0d", load_pages.size(), walker));
+    foreach (load_pages[k]) lookup(walker, PortData0, make_req(load.addr_in(load_pages[k]), AccLoad, PrivS, load.ctx()));
+    wait_idle("load space warm-up");
+    check_hold_released(0);
+    log_done = 1'b1;
+
+    // The first round runs alone, the later ones under response traffic to the requester
+    for (int i = 0; i < gva.size() && rounds < 4; i++) begin
+      longint unsigned start = cycle;
+      longint unsigned broadcasts = inv_seen_count[requester][int'(InvBroadcast)];
+      longint unsigned fences = fences_done;
+      if (home_of(gva[i], vmid) != walker) continue;
+      rounds++;
+      note($sformatf("round %0d: guest page %h walked cold on tile %0d for tile %0d, fences of VMID %h looping%s",
+                     rounds, gva[i], walker, requester, vmid, (rounds > 1) ? ", responses crowding" : ""));
+      clear_logs();
+      lookup(requester, PortData0, guest_req(gva[i] + 64'h28, AccLoad, ctx));
+
+      // Feed fences until the lookup is answered or has certainly passed its bound
+      while (done_log[requester][PortData0].size() == 0 && cycle - start < ResponseBound + 2048) begin
+        feed_fences(requester, asid, vmid);
+        if (rounds > 1) feed_load(requester, load, load_pages, next);
+        step(1);
+      end
+      note($sformatf("round %0d: lookup %s after %0d cycles, %0d broadcasts reached tile %0d, %0d fences done",
+                     rounds, (done_log[requester][PortData0].size() == 0) ? "unanswered" : "answered",
+                     cycle - start, inv_seen_count[requester][int'(InvBroadcast)] - broadcasts, requester,
+                     fences_done - fences));
+      wait_idle("fence stream");
+
+      // The reference model has checked the answer, here it must also be the translation
+      if (done_log[requester][PortData0].size() != 1) begin
+        fail($sformatf("round %0d: the lookup of %h logged %0d responses (the held walk starved)", rounds, gva[i],
+                       done_log[requester][PortData0].size()), "hold race");
+      end else begin
+        lookup_done_t entry = done_log[requester][PortData0][0];
+        if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != ppn[i]) begin
+          fail($sformatf("round %0d: tile %0d va %h expected {ok ppn %h} seen %s after %0d cycles", rounds,
+                         requester, gva[i], ppn[i], rsp_text(entry.rsp), entry.answered - entry.accepted),
+               "hold race");
+        end else begin
+          note($sformatf("round %0d: answered with frame %h in %0d cycles", rounds, ppn[i],
+                         entry.answered - entry.accepted));
+          pass_check();
+        end
+      end
+      clear_logs();
+      check_hold_released(rounds);
+    end
+    log_done = 1'b0;
+    if (rounds == 0) fail($sformatf("no guest page homed on tile %0d", walker));
+  endtask
