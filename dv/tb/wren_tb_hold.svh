@@ -58,6 +58,7 @@
     wren_tb_space load = new(TbSv39, 16'h33);
     int load_pages [$];
     int next = 0;
+    string crowding;
     ptb.set_guest(TbSv39x4, g_root);
     vs_root = ptb.new_guest_root();
     for (int i = 0; i < 64; i++) begin
@@ -96,8 +97,9 @@
       longint unsigned fences = fences_done;
       if (home_of(gva[i], vmid) != walker) continue;
       rounds++;
+      crowding = (rounds > 1) ? ", responses crowding" : "";
       note($sformatf("round %0d: guest page %h walked cold on tile %0d for tile %0d, fences of VMID %h looping%s",
-                     rounds, gva[i], walker, requester, vmid, (rounds > 1) ? ", responses crowding" : ""));
+                     rounds, gva[i], walker, requester, vmid, crowding));
       clear_logs();
       lookup(requester, PortData0, guest_req(gva[i] + 64'h28, AccLoad, ctx));
 
