@@ -173,10 +173,12 @@ it stands is listed, with its reason, in the README's known issues.
        during every read, so it never completes.
      - Major
      - After a set number of restarts the walker raises a hold, and the
-       tile's acknowledgement asks the sequencer to hold the next broadcast
-       until that walk has answered.
-     - ``test-ptw`` (restart hold), ``test-sdn`` (hold test, case
-       fence_stream_starves_walk), ``make model`` (hold)
+       tile's acknowledgement asks the sequencer to hold the next broadcast.
+       The requester that takes the held walk's answer sends the release,
+       so the next broadcast cannot overtake the answer.
+     - ``test-ptw`` (restart hold), ``test-sdn`` (hold test, cases
+       fence_stream_starves_walk and release_after_delivery), ``make model``
+       (hold), cluster test ``hold_race``
    * - 20
      - A response to a miss from before a tile reset arrives after the reset,
        passes the generation and epoch checks of a new miss in the same

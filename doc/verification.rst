@@ -140,6 +140,11 @@ its requirement, the measured value and PASS or FAIL.
      - drops one invalidation request, broadcast, acknowledgement and done by
        flipping its parity on a link while lookups and fences load the ring,
        and checks the retransmission, the records and the moved page
+   * - ``hold_race``
+     - loops fences of a guest from every tile against a cold nested walk
+       of that guest, and checks that the walk completes with a correct
+       translation within the response bound and that no hold ends at its
+       timeout
 
 The testbench can hold one AXI read by address until the test releases it, and
 can flip the parity of one invalidation flit on the link into a tile. It counts
