@@ -118,7 +118,32 @@ The cluster tests that fail are listed with their reasons in
 `dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
 without failing it.
 
-KNOWN_ISSUES_PLACEHOLDER
+- Under random backpressure on every port, three lookups of `backpressure`
+  seed 4 end in an access fault at the miss retry limit, because their walks
+  take longer than the miss timeouts under that load. Every lookup is still
+  answered within the response bound.
+- On eight tiles, after a reset of tile 0, a store was answered from an L1
+  entry that a completed fence should have removed (`sequencer_reset`
+  seed 6). It passes on two tiles.
+- Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
+  17.0 cycles against one per 16 (`walk_rate`, `walk_rate_slices`). Two
+  tiles meet the target.
+- A walk held against a fence stream tags only its first requester's
+  answer, so a requester merged behind it can still see its answer overtaken
+  by the next broadcast, and the hold then ends at its timeout.
+- `corner_inv_drop` loads the request and response classes to 79 to 90%
+  when it drops a flit, but not the invalidation class, because the
+  sequencer runs one broadcast at a time.
+- `corner_l2_double` reports, without failing, that the double-bit injection
+  aimed at another page of the slice was not read back as an error.
+- The L1 multiple-match path cannot be reached from the unit's ports and is
+  not tested.
+- Mutants M18, M22, M26 and M29 count as caught only when their equivalence
+  proof finishes within its time limit (`dv/mutants/known_survivors.tsv`).
+- Full-tile `make synth` has not finished: the flow's ABC mapping of the flat
+  tile ran for over an hour without completing. Every unit has been
+  synthesized on its own.
+- Not built: `make pnr`, and the `coverage` and `formal` targets.
 
 ## Documents
 
