@@ -203,6 +203,14 @@ mappings. An address space that maps the same address without G, differently,
 can therefore receive the global translation of another address space, with
 its permissions checked against the lookup's own access.
 
+A 64 KiB translation (Svnapot) is cached from the entry that its walk read,
+and it answers a lookup of any address in its 64 KiB range, as the privileged
+specification allows for implicit reads of NAPOT entries. The walker sets A
+and D only in the entry that it read, so the 16 entries of a range can differ
+in A and D. A store to one page of the range can therefore be answered from
+the cached translation of another page whose D bit the walker has set, also
+while the store's own entry has D clear and ADUE is clear.
+
 Response bound
 ~~~~~~~~~~~~~~
 
