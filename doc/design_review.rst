@@ -141,7 +141,10 @@ it stands is listed, with its reason, in the README's known issues.
        with A and D preset and one address space.
      - Minor
      - The measurement presets A and D and uses one address space.
-     - ``test-ptw`` (walker busy cycles), cluster test ``walk_rate``
+     - ``test-ptw`` (walker busy cycles), cluster tests ``walk_rate`` and
+       ``walk_rate_slices``. On eight tiles the worst slice misses the target
+       (16.3 to 17.0 cycles a walk), because the misses in flight leave an
+       unevenly loaded slice short of work; it is a known issue
    * - 16
      - A 2 MiB VS page mapped by 4 KiB G-stage pages leaves 4 KiB combined
        entries. A fence by the address of one of them leaves the others in

@@ -126,8 +126,11 @@ without failing it.
   entry that a completed fence should have removed (`sequencer_reset`
   seed 6). It passes on two tiles.
 - Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
-  17.0 cycles against one per 16 (`walk_rate`, `walk_rate_slices`). Two
-  tiles meet the target.
+  17.0 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
+  mean slice at 14.8 to 15.2. The walkers are busy about 51 cycles a walk as
+  budgeted, but the L1D miss buffers keep only about 59 misses in flight
+  across the cluster, which leaves a slice that the random addresses load
+  less than its share short of work. Two tiles meet the target.
 - A walk held against a fence stream tags only its first requester's
   answer, so a requester merged behind it can still see its answer overtaken
   by the next broadcast, and the hold then ends at its timeout.
