@@ -237,6 +237,35 @@ package wren_tb_ref_pkg;
       end
     endfunction
 
+    // Candidates of an entry, with the 64 KiB leaves of the other entries of its group at level 0
+    function void group_candidates(int tile, longint unsigned accepted, longint unsigned till,
+                                   int stage, int level, longint unsigned addr, logic [63:0] va,
+                                   logic [AsidWidth-1:0] asid, logic [VmidWidth-1:0] vmid,
+                                   bit parent_global, ref logic [63:0] picked[$],
+                                   ref longint unsigned picked_start[$], ref bit picked_sibling[$]);
+      candidates(tile, accepted, till, stage, level, addr, va, asid, vmid, parent_global, picked,
+                 picked_start);
+      picked_sibling.delete();
+      foreach (picked[i]) picked_sibling.push_back(1'b0);
+      if (level != 0) return;
+
+      // Add the N leaves that a walk of another page of the range may have cached
+      for (int slot = 0; slot < 16; slot++) begin
+        longint unsigned sibling = (addr & ~64'h78) + 8 * slot;
+        logic [63:0] values[$];
+        longint unsigned starts[$];
+        if (sibling == addr || mem.err_of(sibling) != RespOkay) continue;
+        candidates(tile, accepted, till, stage, level, sibling, va, asid, vmid, parent_global, values,
+                   starts);
+        foreach (values[i]) begin
+          if (!values[i][0] || values[i][3:1] == 3'b000 || !values[i][63]) continue;
+          picked.push_back(values[i]);
+          picked_start.push_back(starts[i]);
+          picked_sibling.push_back(1'b1);
+        end
+      end
+    endfunction
+
     function bit reserved_bits(logic [63:0] pte, bit pbmte);
       if ((pte & PteReserved) != 0) return 1'b1;
       if (pte[62:61] == 2'd3) return 1'b1;
@@ -286,6 +315,7 @@ package wren_tb_ref_pkg;
         longint unsigned addr;
         logic [63:0] values[$];
         longint unsigned starts[$];
+        bit siblings[$];
         index = (step.level == top) ? (index & 64'h7ff) : (index & 64'h1ff);
         addr = (step.table_ppn << 12) + index * 8;
 
@@ -297,8 +327,8 @@ package wren_tb_ref_pkg;
           continue;
         end
 
-        candidates(tile, accepted, till, StageG, step.level, addr, gpa, '0, req.ctx.hgatp_vmid,
-                   1'b0, values, starts);
+        group_candidates(tile, accepted, till, StageG, step.level, addr, gpa, '0, req.ctx.hgatp_vmid,
+                         1'b0, values, starts, siblings);
         foreach (values[i]) begin
           logic [63:0] pte = values[i];
           wren_result next = step.copy();
@@ -331,6 +361,7 @@ package wren_tb_ref_pkg;
             if (!guest_fault) begin
               logic [63:0] need = PteA | ((access == AccStore) ? PteD : 64'h0);
               if ((pte & need) != need) begin
+                if (siblings[i]) continue;
                 if (!req.ctx.adue) begin
                   guest_fault = 1'b1;
                 end else if (!mem.has_monitor(addr)) begin
@@ -355,6 +386,9 @@ package wren_tb_ref_pkg;
               continue;
             end
           end
+
+          // Take another entry of the group only where its cached copy answers without a walk
+          if (siblings[i]) continue;
           next.fault = FaultGuest;
           next.gpa = GpaWidth'(gpa);
           next.implicit_access = implicit_access;
@@ -416,6 +450,7 @@ package wren_tb_ref_pkg;
           longint unsigned addr;
           logic [63:0] values[$];
           longint unsigned starts[$];
+          bit siblings[$];
           if (frames[f].fault != FaultNone) begin
             wren_result failed = step.copy();
             failed.fault = frames[f].fault;
@@ -434,8 +469,8 @@ package wren_tb_ref_pkg;
             continue;
           end
 
-          candidates(tile, accepted, till, stage, step.level, addr, va, asid, req.ctx.hgatp_vmid,
-                     step.global_map, values, starts);
+          group_candidates(tile, accepted, till, stage, step.level, addr, va, asid, req.ctx.hgatp_vmid,
+                           step.global_map, values, starts, siblings);
           foreach (values[i]) begin
             logic [63:0] pte = values[i];
             wren_result next = step.copy();
@@ -481,6 +516,7 @@ package wren_tb_ref_pkg;
               if (!page_fault) begin
                 logic [63:0] need = PteA | ((req.access == AccStore) ? PteD : 64'h0);
                 if ((pte & need) != need) begin
+                  if (siblings[i]) continue;
                   if (!adue) begin
                     page_fault = 1'b1;
                   end else if (!mem.has_monitor(addr)) begin
@@ -525,6 +561,9 @@ package wren_tb_ref_pkg;
                 continue;
               end
             end
+
+            // Take another entry of the group only where its cached copy answers without a walk
+            if (siblings[i]) continue;
             next.fault = FaultPage;
             out.push_back(next);
           end

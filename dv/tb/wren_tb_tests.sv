@@ -1727,6 +1727,19 @@ module wren_tb_tests
     want = '{"{ok ppn 00000000777 size 0 pbmt 0}"};
     expect_set("rewritten entry after a fence", make_req(64'h1000_0000, AccLoad, PrivS, sp.ctx()), cycle, want);
 
+    // Check that a 64 KiB page takes the entries of its own group only
+    step(20);
+    mem.store(sp.leaf_of(1) + 64'h80, make_pte(64'h22238, PteV | PteN | PteR | PteW | PteA | PteD, 2'd1));
+    step(20);
+    want = '{"{page-fault}"};
+    expect_set("64 KiB store beside a writable group", make_req(64'h1001_5010, AccStore, PrivS, sp.ctx()), cycle,
+               want);
+    mem.store(sp.leaf_of(1) + 3 * 8, make_pte(64'h22228, PteV | PteN | PteR | PteW | PteA | PteD, 2'd1));
+    step(20);
+    want = '{"{page-fault}", "{ok ppn 00000022225 size 1 pbmt 1}"};
+    expect_set("64 KiB store after a sibling entry became writable", make_req(64'h1001_5010, AccStore, PrivS,
+                                                                            sp.ctx()), cycle, want);
+
     // Check two stages
     g_root = ptb.new_root(TbSv39x4);
     ptb.set_guest(TbSv39x4, g_root);
