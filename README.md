@@ -118,13 +118,10 @@ The cluster tests that fail are listed with their reasons in
 `dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
 without failing it.
 
-- Under random backpressure on every port, three lookups of `backpressure`
-  seed 4 end in an access fault at the miss retry limit, because their walks
-  take longer than the miss timeouts under that load. Every lookup is still
-  answered within the response bound.
-- On eight tiles, after a reset of tile 0, a store was answered from an L1
-  entry that a completed fence should have removed (`sequencer_reset`
-  seed 6). It passes on two tiles.
+- On eight tiles, under random backpressure on every port, a lookup of
+  `backpressure` seed 4 ends in an access fault at the miss retry limit,
+  because its walk takes longer than the miss timeouts under that load. It
+  is still answered within the response bound, and two tiles pass.
 - Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
   17.0 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
   mean slice at 14.8 to 15.2. The walkers are busy about 51 cycles a walk as
