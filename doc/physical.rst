@@ -80,9 +80,15 @@ Results
 -------
 
 Each unit was synthesized on its own with ``make synth-unit`` at the shipped
-configuration. The full tile, ``wren_sdn`` and ``wren_pwc`` have not been
-synthesized yet. Slack is the worst setup slack at
-the WC corner. Area is the sum of the cell areas and includes the macros.
+configuration. Slack is the worst setup slack at the WC corner. Area is the
+sum of the cell areas and includes the macros. The rows marked "current" were
+run on the RTL as it stands except the starvation hold's release path (a
+small change to ``wren_sdn``, ``wren_ptw`` and ``wren_l1_miss``), and the
+rows marked "before" were run before the changes to the L1 miss buffer, the
+slice split and the shootdown engine's failure rules and were not rerun.
+``wren_pwc`` and ``wren_l1d`` were started again on the current RTL, and the
+flow's ABC mapping of each was still running after more than an hour, as was
+the full tile's (see Known limits).
 
 .. list-table::
    :header-rows: 1
@@ -93,61 +99,91 @@ the WC corner. Area is the sum of the cell areas and includes the macros.
      - Area (um2)
      - Register to register (ps)
      - Worst of all groups (ps)
+     - RTL
    * - ``wren_l1i``
-     - 45,804
-     - 6,444
-     - 6,770
-     - 1,137
-     - 728
+     - 48,063
+     - 6,599
+     - 7,073
+     - 1,046
+     - 612
+     - current
    * - ``wren_l1d``
      - 87,647
      - 10,280
      - 12,424
      - 1,036
      - 636
+     - before
    * - ``wren_rni``
-     - 22,104
-     - 3,871
-     - 3,082
-     - 1,849
-     - 979
+     - 22,205
+     - 3,910
+     - 3,108
+     - 1,846
+     - 973
+     - current
    * - ``wren_l2s`` (4 macros)
      - 64,128
      - 10,864
      - 20,199
      - 1,455
      - 976
+     - before
    * - ``wren_mtq``
-     - 47,992
-     - 6,951
-     - 6,547
-     - 1,010
+     - 50,155
+     - 6,983
+     - 6,747
+     - 980
      - 644
+     - current
    * - ``wren_ptw``
-     - 29,572
-     - 3,959
-     - 3,893
-     - 1,567
-     - 1,127
+     - 32,214
+     - 4,057
+     - 4,157
+     - 1,351
+     - 947
+     - current
    * - ``wren_axi``
-     - 1,710
-     - 412
+     - 1,758
+     - 398
      - 268
-     - 1,859
-     - 1,481
+     - 1,935
+     - 1,542
+     - current
+   * - ``wren_sdn``
+     - 13,166
+     - 2,315
+     - 1,899
+     - 1,295
+     - 597
+     - current
    * - ``wren_csr``
      - 7,658
      - 1,257
      - 1,126
      - 1,690
      - 1,385
+     - before
    * - ``wren_ras``
      - 3,792
      - 741
      - 545
      - 2,006
      - 1,616
+     - before
 
-Every unit meets 2500 ps with margin before placement. The deepest register
-to register paths have 25 to 28 cells and run through the miss buffers of the
-L1s and the answer engine of the MTQ.
+Every unit that finished meets 2500 ps with margin before placement. The
+deepest register to register paths have 23 to 30 cells and run through the
+miss buffers of the L1s, the answer engine of the MTQ and the walkers' restart
+count.
+
+Known limits
+------------
+
+``make synth`` on the full tile was started at the shipped configuration and
+had not finished after more than three hours on a machine shared with other
+builds. Yosys's own passes completed, and the flow's ABC mapping of the flat
+tile was still running. ``wren_pwc``, whose 64-entry fully associative
+arrays with longest-prefix selection are the largest single block of logic
+outside the L1s, showed the same long ABC run on its own. No full-tile
+timing figure exists yet, and ``wren_pwc`` has no synthesis result. ``make
+pnr`` is not built.
