@@ -110,7 +110,7 @@ that they are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 52 cycles | 49 cycles | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit but `wren_sdn` and `wren_pwc`, post-synthesis WC corner | 2500 ps | worst register-to-register slack 1010 ps (`wren_mtq`) | `make synth-unit` |
+| Clock, each unit but `wren_pwc`, post-synthesis WC corner | 2500 ps | worst register-to-register slack 980 ps (`wren_mtq`) | `make synth-unit` |
 
 ## Known issues
 
@@ -141,8 +141,9 @@ without failing it.
 - Mutants M18, M22, M26 and M29 count as caught only when their equivalence
   proof finishes within its time limit (`dv/mutants/known_survivors.tsv`).
 - Full-tile `make synth` has not finished: the flow's ABC mapping of the flat
-  tile ran for over an hour without completing. Every unit has been
-  synthesized on its own.
+  tile ran for over three hours without completing, and `wren_pwc` alone
+  showed the same long ABC run, so it has no synthesis result. Every other
+  unit has been synthesized on its own (`doc/physical.rst`).
 - Not built: `make pnr`, and the `coverage` and `formal` targets.
 
 ## Documents
