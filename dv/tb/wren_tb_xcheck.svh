@@ -123,10 +123,17 @@
           string scheme = (entry.req.ctx.satp_mode == SatpModeSv39) ? "sv39" : "sv48";
           string key = $sformatf("%s %h", scheme, entry.req.vaddr);
           wren_result legal[$];
+          bit single;
           model.expected(t, entry.req, entry.accepted, entry.answered, legal);
+
+          // Accept several legal results only when they agree, as the entries of a 64 KiB range do
+          single = legal.size() != 0;
+          foreach (legal[j]) begin
+            if (legal[j].fault != FaultNone || legal[j].ppn != legal[0].ppn) single = 1'b0;
+          end
           if (!frame_of.exists(key)) begin
             fail($sformatf("xcheck: tile %0d answered %s, which the machine never loaded", t, key));
-          end else if (legal.size() != 1 || legal[0].fault != FaultNone) begin
+          end else if (!single) begin
             fail($sformatf("xcheck: model has no single translation for %s", key));
           end else if (entry.rsp.fault != FaultNone || entry.rsp.ppn != legal[0].ppn
                        || 64'(legal[0].ppn) != frame_of[key]) begin
