@@ -86,9 +86,9 @@ run on the RTL as it stands except the starvation hold's release path (a
 small change to ``wren_sdn``, ``wren_ptw`` and ``wren_l1_miss``), and the
 rows marked "before" were run before the changes to the L1 miss buffer, the
 slice split and the shootdown engine's failure rules and were not rerun.
-``wren_pwc`` and ``wren_l1d`` were started again on the current RTL, and the
-flow's ABC mapping of each was still running after more than an hour, as was
-the full tile's (see Known limits).
+``wren_pwc`` was started on the current RTL, and the flow's ABC mapping of
+it was still running after more than an hour, as was the full tile's (see
+Known limits).
 
 .. list-table::
    :header-rows: 1
@@ -108,12 +108,12 @@ the full tile's (see Known limits).
      - 612
      - current
    * - ``wren_l1d``
-     - 87,647
-     - 10,280
-     - 12,424
-     - 1,036
-     - 636
-     - before
+     - 94,988
+     - 10,556
+     - 13,301
+     - 903
+     - 533
+     - current
    * - ``wren_rni``
      - 22,205
      - 3,910

@@ -110,7 +110,7 @@ that they are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 52 cycles | 49 cycles | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit but `wren_pwc`, post-synthesis WC corner | 2500 ps | worst register-to-register slack 980 ps (`wren_mtq`) | `make synth-unit` |
+| Clock, each unit but `wren_pwc`, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`) | `make synth-unit` |
 
 ## Known issues
 
