@@ -695,6 +695,10 @@ A hit answers with the deepest matching entry's level, table and G bit.
 
 Every entry is held in flops with one parity bit over tag and data, and the
 parity of every valid entry is checked in every cycle, not only on lookups.
+Each entry is its own block (``wren_pwc_entry``) holding the entry, its
+parity check and its lookup, invalidation and duplicate compares. It carries
+the ``keep_hierarchy`` attribute, so synthesis maps the 128 entries one by
+one and the array's select logic on its own (see the physical design guide).
 Each array reports its lowest bad entry and invalidates it, one entry a
 cycle, and the G-stage array reports only in cycles where the S-stage array
 (single-stage and VS-stage tables) has none. A lookup skips bad entries. The

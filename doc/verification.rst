@@ -193,7 +193,9 @@ in a copy of the RTL, never in the design itself. Each row gives the line
 before and after, and the test that must catch it. The lines were drawn with
 ``shuf`` by ``dv/mutants/draw.py``, half from control logic, and a unit's
 share was added when its own tests first passed. When a later change moves a
-drawn line, its row follows the line's text to the new line number. ``make mutants`` applies each
+drawn line, its row follows the line's text to the new line number. A row
+whose line is gone leaves the table, and a new line of the same unit and
+class is drawn in its place with a new number. ``make mutants`` applies each
 row to a copy of the RTL and runs its test. A failing test or assertion, or
 the testbench's cycle watchdog, kills a mutant. A build error or a wall-clock
 time-out does not. A survivor listed in ``dv/mutants/equivalent.tsv`` is

@@ -575,6 +575,19 @@ package wren_pkg;
     logic [PpnWidth-1:0] ppn;
   } wren_pwc_fill_t;
 
+  // Walk cache entry, tag and data under one parity bit
+  typedef struct packed {
+    wren_mode_e mode;
+    logic guest;
+    logic global_map;
+    logic [LevelWidth-1:0] level;
+    logic [VpnWidth-1:0] vpn;
+    logic [AsidWidth-1:0] asid;
+    logic [VmidWidth-1:0] vmid;
+    logic [PpnWidth-1:0] root;
+    logic [PpnWidth-1:0] ppn;
+  } wren_pwc_entry_t;
+
   // Slice cleaning commands
   typedef enum logic [1:0] {
     CleanProbe = 2'd0,
@@ -705,6 +718,11 @@ package wren_pkg;
       Size512G: return VpnWidth'(27'h7ffffff);
       default: return '0;
     endcase
+  endfunction
+
+  // Page-number bits above the table that a walk cache entry points to
+  function automatic logic [VpnWidth-1:0] pwc_tag_mask(logic [LevelWidth-1:0] level);
+    return ~((VpnWidth'(1) << (LevelIndexWidth * (32'(level) + 1))) - 1'b1);
   endfunction
 
   // Fold a page number and VMID into a home tile

@@ -8,6 +8,7 @@ module wren_pwc_array
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned Entries = 64,
     parameter wren_pwc_stage_e Stage = PwcStageS,
+    parameter type entry_t = wren_pwc_entry_t,
     parameter type req_t = wren_pwc_req_t,
     parameter type fill_t = wren_pwc_fill_t,
     parameter type inv_t = wren_inv_op_t,
@@ -40,24 +41,6 @@ module wren_pwc_array
 
   localparam int unsigned NumLevels = 1 << LevelWidth;
 
-  // Stored entry, tag and data under one parity bit
-  typedef struct packed {
-    wren_mode_e mode;
-    logic guest;
-    logic global_map;
-    logic [LevelWidth-1:0] level;
-    logic [VpnWidth-1:0] vpn;
-    logic [AsidWidth-1:0] asid;
-    logic [VmidWidth-1:0] vmid;
-    logic [PpnWidth-1:0] root;
-    logic [PpnWidth-1:0] ppn;
-  } entry_t;
-
-  // Page-number bits above the table that an entry points to
-  function automatic logic [VpnWidth-1:0] tag_mask(logic [LevelWidth-1:0] level);
-    return ~((VpnWidth'(1) << (LevelIndexWidth * (32'(level) + 1))) - 1'b1);
-  endfunction
-
   // Lowest set bit, by a log-depth prefix OR
   function automatic logic [Entries-1:0] lowest_one(logic [Entries-1:0] vector);
     logic [Entries-1:0] below;
@@ -82,7 +65,6 @@ module wren_pwc_array
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] recent_q;
   entry_t [Entries-1:0] entry_q;
-  logic [Entries-1:0] parity_q;
 
   logic [Entries-1:0] entry_bad;
   logic [Entries-1:0] lookup_match;
@@ -101,6 +83,7 @@ module wren_pwc_array
 
   entry_t fill_entry;
   entry_t stored_entry;
+  logic fill_parity;
   logic [Entries-1:0] fill_same;
   logic [Entries-1:0] fill_slot;
   logic fill_write;
@@ -112,29 +95,32 @@ module wren_pwc_array
   logic [Entries-1:0] touched;
   logic [Entries-1:0] recent_next;
 
-  // Check each entry's parity beside its match line
-  always_comb begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      entry_bad[entry] = (^entry_q[entry]) != parity_q[entry];
-    end
-  end
-
-  // Match every entry against the lookup
-  always_comb begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      lookup_match[entry] = valid_q[entry]
-          && entry_q[entry].mode == lookup_i.mode
-          && entry_q[entry].guest == lookup_i.guest
-          && entry_q[entry].root == lookup_i.root
-          && ((entry_q[entry].vpn ^ lookup_i.vpn) & tag_mask(entry_q[entry].level)) == '0;
-      if (Stage == PwcStageS) begin
-        lookup_match[entry] = lookup_match[entry]
-            && (entry_q[entry].global_map || entry_q[entry].asid == lookup_i.asid)
-            && (!lookup_i.guest || entry_q[entry].vmid == lookup_i.vmid);
-      end else begin
-        lookup_match[entry] = lookup_match[entry] && entry_q[entry].vmid == lookup_i.vmid;
-      end
-    end
+  // Hold, check and match every entry
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
+    wren_pwc_entry #(
+        .Stage  (Stage),
+        .entry_t(entry_t),
+        .req_t  (req_t),
+        .inv_t  (inv_t)
+    ) u_entry (
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .valid_i(valid_q[entry]),
+        .write_i(fill_write && fill_slot[entry]),
+        .write_entry_i(stored_entry),
+        .write_parity_i(fill_parity),
+        .flip_i(inject_slot[entry]),
+        .lookup_i(lookup_i),
+        .inv_valid_i(inv_valid_i),
+        .inv_all_i(inv_all),
+        .inv_i(inv_i),
+        .fill_entry_i(fill_entry),
+        .entry_o(entry_q[entry]),
+        .bad_o(entry_bad[entry]),
+        .lookup_match_o(lookup_match[entry]),
+        .inv_match_o(inv_match[entry]),
+        .fill_same_o(fill_same[entry])
+    );
   end
 
   // Report and drop one bad entry a cycle, whether or not a lookup reads it
@@ -192,42 +178,8 @@ module wren_pwc_array
     parity_index_o <= index_of(report_slot);
   end
 
-  // Match every entry against the invalidation
+  // Clear every entry on a full invalidation
   assign inv_all = inv_valid_i && inv_i.full;
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      logic addr_ok;
-      logic asid_ok;
-      logic vmid_ok;
-      addr_ok = !inv_i.use_addr ||
-          ((entry_q[entry].vpn ^ inv_i.vpn) & tag_mask(entry_q[entry].level)) == '0;
-      asid_ok = !inv_i.use_id || (!entry_q[entry].global_map && entry_q[entry].asid == inv_i.asid);
-      vmid_ok = entry_q[entry].vmid == inv_i.vmid;
-      inv_match[entry] = 1'b0;
-      if (inv_all) begin
-        inv_match[entry] = 1'b1;
-      end else if (inv_valid_i) begin
-        unique case (inv_i.kind)
-          FenceSfenceVma: begin
-            inv_match[entry] = Stage == PwcStageS && !entry_q[entry].guest && addr_ok && asid_ok;
-          end
-          FenceHfenceVvma: begin
-            inv_match[entry] = Stage == PwcStageS && entry_q[entry].guest && vmid_ok && addr_ok
-                && asid_ok;
-          end
-          FenceHfenceGvma: begin
-            // Guest VS-stage entries hold guest physical addresses, so they go too
-            inv_match[entry] = (Stage == PwcStageG || entry_q[entry].guest)
-                && (!inv_i.use_id || vmid_ok);
-          end
-          default: begin
-            inv_match[entry] = 1'b0;
-          end
-        endcase
-      end
-    end
-  end
 
   // Build the fill entry
   always_comb begin
@@ -235,7 +187,7 @@ module wren_pwc_array
     fill_entry.guest = fill_i.guest;
     fill_entry.global_map = fill_i.global_map;
     fill_entry.level = fill_i.level;
-    fill_entry.vpn = fill_i.vpn & tag_mask(fill_i.level);
+    fill_entry.vpn = fill_i.vpn & pwc_tag_mask(fill_i.level);
     fill_entry.asid = (Stage == PwcStageS && !fill_i.global_map) ? fill_i.asid : '0;
     fill_entry.vmid = (Stage == PwcStageG || fill_i.guest) ? fill_i.vmid : '0;
     fill_entry.root = fill_i.root;
@@ -244,12 +196,21 @@ module wren_pwc_array
     stored_entry.ppn[0] = fill_entry.ppn[0] ^ inject_i;
   end
 
+  // Encode the fill's parity
+  wren_parity #(
+      .Width($bits(entry_t))
+  ) u_fill_parity (
+      .data_i  (fill_entry),
+      .parity_o(fill_parity)
+  );
+
   // A fill that the same cycle's invalidation would clear is dropped
   always_comb begin
     logic addr_ok;
     logic asid_ok;
     logic vmid_ok;
-    addr_ok = !inv_i.use_addr || ((fill_entry.vpn ^ inv_i.vpn) & tag_mask(fill_entry.level)) == '0;
+    addr_ok = !inv_i.use_addr ||
+        ((fill_entry.vpn ^ inv_i.vpn) & pwc_tag_mask(fill_entry.level)) == '0;
     asid_ok = !inv_i.use_id || (!fill_entry.global_map && fill_entry.asid == inv_i.asid);
     vmid_ok = fill_entry.vmid == inv_i.vmid;
     fill_cancelled = 1'b0;
@@ -275,16 +236,6 @@ module wren_pwc_array
 
   // Find a duplicate, else an invalid entry, else the least recent
   always_comb begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      fill_same[entry] = valid_q[entry] && entry_q[entry].mode == fill_entry.mode
-          && entry_q[entry].guest == fill_entry.guest
-          && entry_q[entry].global_map == fill_entry.global_map
-          && entry_q[entry].level == fill_entry.level
-          && entry_q[entry].vpn == fill_entry.vpn
-          && entry_q[entry].asid == fill_entry.asid
-          && entry_q[entry].vmid == fill_entry.vmid
-          && entry_q[entry].root == fill_entry.root;
-    end
     if (fill_same != '0) begin
       fill_slot = lowest_one(fill_same);
     end else if (valid_q != '1) begin
@@ -313,18 +264,6 @@ module wren_pwc_array
     end else begin
       valid_q <= (valid_q & ~inv_match & ~(report ? report_slot : '0))
           | (fill_write ? fill_slot : '0);
-    end
-  end
-
-  // Write the fill
-  always_ff @(posedge clk_i) begin
-    for (int unsigned entry = 0; entry < Entries; entry++) begin
-      if (fill_write && fill_slot[entry]) begin
-        entry_q[entry]  <= stored_entry;
-        parity_q[entry] <= ^fill_entry;
-      end else if (inject_slot[entry]) begin
-        entry_q[entry].ppn[0] <= !entry_q[entry].ppn[0];
-      end
     end
   end
 
