@@ -37,7 +37,10 @@ run_one() {
   local entry=$1 name=${1%%:*} seed=1 log rc
   [[ $1 == *:* ]] && seed=${1#*:}
   log=$build/$name.$seed.log
-  timeout "$limit" "$bin" +test="$name" +seed="$seed" +verilator+seed+"$seed" $plusargs > "$log" 2>&1
+  # Name the coverage file of each test in a coverage build
+  local coverage=
+  [ -n "${TB_COVERAGE_DIR:-}" ] && coverage=+verilator+coverage+file+$TB_COVERAGE_DIR/$name.$seed.dat
+  timeout "$limit" "$bin" +test="$name" +seed="$seed" +verilator+seed+"$seed" $plusargs $coverage > "$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^1 passed, 0 failed$' "$log"; then
     echo pass > "$log.verdict"
