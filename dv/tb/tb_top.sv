@@ -373,6 +373,11 @@ module tb_top
         end
       end
     end
+
+    // Add the cover points in a coverage build
+`ifdef WREN_COVER
+    `include "wren_tb_cover.svh"
+`endif
   end
 
   wren_tb_tests #(
