@@ -155,6 +155,129 @@ reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,
 but does not fail ``make test``. The README's known-issues list names the
 same tests.
 
+Coverage
+--------
+
+``make coverage`` measures the line and branch coverage of the RTL and the
+test plan's cover points. It builds the two-tile cluster testbench with
+Verilator's line and user coverage (toggle coverage is off) and runs the
+cluster test list (``TB_TESTS``) on it. It then builds each unit testbench in
+turn with the same options and runs it on its own seeds. The shipped
+configuration of each unit is used, so the small walk cache and the layout
+build of the L2 slice are not part of it. ``verilator_coverage`` merges the
+data files, and ``dv/coverage/report.py`` prints the coverage of each unit
+under ``rtl/``, the exclusions, the largest uncovered blocks and every cover
+point. The full list of uncovered blocks is written to
+``build/coverage/uncovered.txt``. Testbench code is left out of line coverage
+by ``dv/coverage/testbench.vlt``.
+
+A branch is one of Verilator's branch points, which are the arms of every
+``if``, ``case`` and conditional operator. The points of one source position
+are summed over every instance and every build, so a module that is copied for
+each parameter value (the walkers) counts once. The target fails when the line
+or the branch total is under 90 %, when a cover point is never hit, when an
+exclusion has no reason or matches no point, when a test or seed fails or
+leaves no data file, and when no points can be read.
+
+``dv/coverage/exclusions.txt`` lists the RTL lines that the shipped build
+cannot reach, each as a file, a line range and a reason. Only constant
+functions are listed, because they are evaluated for localparams during
+elaboration and never run in simulation.
+
+The cover points are in ``dv/tb/wren_tb_cover.svh``, which ``tb_top``
+includes only when ``WREN_COVER`` is defined, as it is in the coverage build.
+Every point is counted over both tiles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - What they count
+   * - ``cg_scheme``
+     - accepted lookups by single-stage scheme, by guest and G-stage scheme
+       and their cross, and by access type
+   * - ``cg_response``
+     - lookup responses by page size and by fault
+   * - ``cg_fence``
+     - fences by kind crossed with the address and identifier operands, and
+       fence responses by status
+   * - ``cg_memory``
+     - AXI read and write responses by result
+   * - ``c_err_*``
+     - an error record from every source except an unexpected invalidation
+       message
+   * - ``c_merge``, ``c_pwc_hit_s``, ``c_pwc_hit_g``, ``c_ad_update``
+     - miss merges, walk cache hits of each stage and A/D updates
+   * - ``c_stall_*``
+     - a stall on the instruction port, the first data port, their response
+       ports, the fence port and the AXI address channels
+   * - ``c_reset_traffic``, ``c_reset_first_access``
+     - a reset of the sequencer's tile and of another tile during traffic, and
+       a lookup in the first cycle after the tile's synchronized reset ends
+   * - ``c_inv_during_guest_read``
+     - a shootdown marking the walkers while one waits for a G-stage PTE read
+   * - ``c_excl_fail_retry``
+     - a failed exclusive A/D update followed by an update within 64 cycles
+   * - ``c_l2_double_in_shootdown``
+     - an L2 double-bit error while the tile is cleaning for a shootdown
+   * - ``c_misaligned_superpage``
+     - a PTE check that faults on a misaligned superpage leaf
+   * - ``c_retransmit_ring_full``
+     - an invalidation retransmission while a ring class of the tile has no
+       credit
+
+The figures below come from the data of one ``make coverage`` run on an
+8-core machine with 24 GiB that was running other builds at the same time
+(load average 24 to 28). The whole target took 47 min 43 s, most of it in the
+thirteen testbench builds. The two-tile build took 7 min 56 s with two build
+jobs (``COV_BUILD_JOBS``), and its largest process used 1.37 GB. The cluster
+tests run four at a time (``COV_JOBS``) and took about one minute.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``axi``
+     - 38 of 38 (100 %)
+     - 50 of 50 (100 %)
+   * - ``common``
+     - 13 of 13 (100 %)
+     - 24 of 24 (100 %)
+   * - ``l1``
+     - 361 of 363 (99.4 %)
+     - 130 of 132 (98.5 %)
+   * - ``l2``
+     - 296 of 296 (100 %)
+     - 139 of 140 (99.3 %)
+   * - ``ptw``
+     - 367 of 375 (97.9 %)
+     - 219 of 224 (97.8 %)
+   * - ``pwc``
+     - 125 of 129 (96.9 %)
+     - 40 of 40 (100 %)
+   * - ``ras``
+     - 166 of 166 (100 %)
+     - 53 of 54 (98.1 %)
+   * - ``rni``
+     - 52 of 52 (100 %)
+     - 62 of 62 (100 %)
+   * - ``sdn``
+     - 218 of 218 (100 %)
+     - 177 of 182 (97.3 %)
+   * - Total
+     - 1636 of 1650 (99.2 %)
+     - 894 of 908 (98.5 %)
+
+Of the 88 cover points, 73 were hit, so the target fails. These were never
+hit: HFENCE.GVMA on the fence port, HFENCE.VVMA with any operands but an
+identifier alone, AXI write responses with SLVERR or DECERR, nested walks that
+pair Sv39 with Sv48x4 or Sv48 with Sv39x4, the retry limit records of both
+L1s, and an L2 double-bit error during a shootdown. The test
+``corner_l2_double`` passes without the last one, and its log reports that no
+double-bit error was read back.
+
 Protocol models
 ---------------
 
