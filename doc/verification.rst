@@ -180,9 +180,10 @@ exclusion has no reason or matches no point, when a test or seed fails or
 leaves no data file, and when no points can be read.
 
 ``dv/coverage/exclusions.txt`` lists the RTL lines that the shipped build
-cannot reach, each as a file, a line range and a reason. Only constant
-functions are listed, because they are evaluated for localparams during
-elaboration and never run in simulation.
+cannot reach, each as a file, a line range and a reason. It holds constant
+functions, which are evaluated for localparams during elaboration and never
+run in simulation, and a ``default`` arm of a state case whose enum names
+every value of the state register.
 
 The cover points are in ``dv/tb/wren_tb_cover.svh``, which ``tb_top``
 includes only when ``WREN_COVER`` is defined, as it is in the coverage build.
