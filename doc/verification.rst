@@ -138,8 +138,11 @@ its requirement, the measured value and PASS or FAIL.
        VS and G stages, bad NAPOT encodings, and aligned controls
    * - ``corner_inv_drop``
      - drops one invalidation request, broadcast, acknowledgement and done by
-       flipping its parity on a link while lookups and fences load the ring,
-       and checks the retransmission, the records and the moved page
+       flipping its parity on a link, while lookups, local fences, global
+       invalidates and inbound invalidates from every tile load the ring.
+       It checks that the same message crosses the link again, the records,
+       the status of every invalidate and the moved page, and prints a
+       ``TARGET`` line per class for the load on the link of the loss
    * - ``hold_race``
      - loops fences of a guest from every tile against a cold nested walk
        of that guest, and checks that the walk completes with a correct
@@ -148,7 +151,10 @@ its requirement, the measured value and PASS or FAIL.
 
 The testbench can hold one AXI read by address until the test releases it, and
 can flip the parity of one invalidation flit on the link into a tile. It counts
-the flits of each class that arrive at every tile's ring input.
+the flits of each class that arrive at every tile's ring input. The corner
+tests also follow the credits of each class on every link, so that the input
+slots in use at a stop are known from the ring ports alone, and keep a trace of
+the invalidation flits.
 
 A cluster test that fails on the design as it stands is listed, with its
 reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,

@@ -10,6 +10,122 @@
     seen = inv_seen_count[tile][int'(InvBroadcast)] > last_count;
   endtask
 
+  // Ring taps
+
+  // One invalidation flit seen on a link
+  typedef struct {
+    longint unsigned cycle;
+    int tile;
+    wren_inv_msg_t inv;
+  } inv_flit_t;
+
+  // Taps indexed by the receiving tile and the class (request, response, invalidation)
+  bit ring_tap_on = 1'b0;
+  inv_flit_t inv_trace[$];
+  int ring_held[MaxTiles][3];
+  int ring_held_at_drop[MaxTiles][3];
+  longint unsigned busy_at_drop[MaxTiles][3];
+  longint unsigned held_sum_at_drop[MaxTiles][3];
+  longint unsigned ring_held_sum[MaxTiles][3];
+  longint unsigned ring_full_cycles[MaxTiles][3];
+  longint unsigned ring_tap_cycles;
+
+  // Count the input slots of each class in use at every stop, from the flits and credits on its
+  // upstream link. A slot is held from the cycle its flit is sent until its credit reaches the sender.
+  task automatic ring_tap();
+    bit drop_taken = 1'b0;
+    ring_tap_cycles = 0;
+    inv_trace.delete();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int c = 0; c < 3; c++) begin
+        ring_held[t][c] = 0;
+        ring_held_at_drop[t][c] = 0;
+        ring_held_sum[t][c] = 0;
+        ring_full_cycles[t][c] = 0;
+      end
+    end
+    while (ring_tap_on) begin
+      @(posedge clk_i);
+      for (int t = 0; t < NumTiles; t++) begin
+        int up = (t + NumTiles - 1) % NumTiles;
+        wren_ring_flits_t flits = tb_top.ring_flits[up];
+        wren_ring_credits_t credits = tb_top.ring_credits_up[t];
+        bit sent[3];
+        bit returned[3];
+        sent = '{flits.req_valid, flits.rsp_valid, flits.inv_valid};
+        returned = '{credits.req, credits.rsp, credits.inv};
+        for (int c = 0; c < 3; c++) begin
+          ring_held[t][c] += int'(sent[c]) - int'(returned[c]);
+
+          // Clamp at zero, since a credit can return for a flit sent before the tap started
+          if (ring_held[t][c] < 0) ring_held[t][c] = 0;
+          ring_held_sum[t][c] += longint'(ring_held[t][c]);
+          if (ring_held[t][c] >= int'(Cfg.ring_depth) - 1) ring_full_cycles[t][c]++;
+        end
+        if (flits.inv_valid) begin
+          inv_flit_t seen;
+          seen.cycle = cycle;
+          seen.tile = t;
+          seen.inv = flits.inv;
+          inv_trace.push_back(seen);
+        end
+      end
+      ring_tap_cycles++;
+      if (inv_drop_cycle != 0 && !drop_taken) begin
+        drop_taken = 1'b1;
+        ring_held_at_drop = ring_held;
+        held_sum_at_drop = ring_held_sum;
+        busy_at_drop = link_busy;
+      end
+    end
+  endtask
+
+  task automatic start_ring_tap();
+    ring_tap_on = 1'b1;
+    fork
+      ring_tap();
+    join_none
+    step(2);
+  endtask
+
+  task automatic stop_ring_tap();
+    ring_tap_on = 1'b0;
+    step(2);
+  endtask
+
+  // Whether a later flit repeats a lost one on the same link
+  function automatic bit inv_repeats(wren_inv_msg_t lost, wren_inv_msg_t later);
+    if (later.msg != lost.msg) return 1'b0;
+    case (lost.msg)
+      InvRequest: return later.src == lost.src && later.slot == lost.slot && later.reqnum == lost.reqnum;
+      InvDone: return later.dst == lost.dst && later.slot == lost.slot && later.reqnum == lost.reqnum;
+      InvAck: return later.src == lost.src && later.epoch == lost.epoch;
+      default: return later.epoch == lost.epoch && later.origin == lost.origin;
+    endcase
+  endfunction
+
+  // Index in the trace of the lost flit, and of its first repeat on the same link
+  function automatic void find_repeat(output int lost, output int repeat_at);
+    lost = -1;
+    repeat_at = -1;
+    foreach (inv_trace[i]) begin
+      if (lost < 0) begin
+        if (inv_trace[i].cycle == inv_drop_cycle && inv_trace[i].tile == inv_drop_tile &&
+            inv_trace[i].inv.msg == inv_drop_msg) begin
+          lost = i;
+        end
+      end else if (inv_trace[i].tile == inv_drop_tile && inv_repeats(inv_trace[lost].inv, inv_trace[i].inv)) begin
+        repeat_at = i;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic string inv_text(wren_inv_msg_t inv);
+    return $sformatf("%s src %0d dst %0d slot %0d request %0d epoch %h", inv.msg.name(), inv.src, inv.dst,
+                     inv.slot, inv.reqnum, inv.epoch);
+  endfunction
+
   function automatic void clear_logs();
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) done_log[t][p].delete();
@@ -684,14 +800,27 @@
 
   // Lost invalidation flit on a full ring
 
+  function automatic void drop_invalidates();
+    for (int t = 0; t < NumTiles; t++) begin
+      cmd_q[t].delete();
+      cluster_in_q[t].delete();
+    end
+    drop_queued();
+  endfunction
+
   task automatic test_corner_inv_drop();
     wren_tb_space load = new(TbSv39, 16'h1e1);
     wren_tb_space sp = new(TbSv39, 16'h1e2);
     int unsigned pages = 512 * NumTiles;
     int origin = NumTiles - 1;
+    int unsigned queued = 48;
     wren_inv_msg_e kinds [4] = '{InvRequest, InvBroadcast, InvAck, InvDone};
     string kind_names [4] = '{"request", "broadcast", "acknowledgement", "done"};
-    longint unsigned bound = longint'(Cfg.sdn_timeout) * (Cfg.sdn_retries + 1) + 2000;
+    string class_names [3] = '{"request", "response", "invalidation"};
+    longint unsigned bound = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2) + 4000;
+    longint unsigned slot_period = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2);
+    longint unsigned repeat_limit [4] = '{slot_period + 400, longint'(Cfg.sdn_timeout) + 200,
+                                          longint'(Cfg.sdn_timeout) + 400, slot_period + 800};
     for (int i = 0; i < pages; i++) begin
       void'(load.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteX | PteA | PteD,
                      2'd0));
@@ -708,18 +837,24 @@
       longint unsigned retransmits_before = 0;
       longint unsigned retransmits_after = 0;
       longint unsigned busy_start [MaxTiles][3];
+      longint unsigned held_start [MaxTiles][3];
+      longint unsigned full_start [MaxTiles][3];
       longint unsigned start;
       longint unsigned waited;
-      bit parity_seen = 1'b0;
+      int unsigned done_before = fences_done;
+      int lost;
+      int repeat_at;
       for (int t = 0; t < NumTiles; t++) begin
         longint unsigned value;
         read_counter(t, 16, value);
         retransmits_before += value;
       end
+      step(50);
+      inv_drop_cycle = 0;
+      start_ring_tap();
 
-      // Fill the request and response classes with remote L2 hits from every port, with a few fences
-      note($sformatf("round %0d: losing an invalidation %s of a command from tile %0d on a full ring", k,
-                     kind_names[k], origin));
+      // Fill the request and response classes with remote L2 hits from every port
+      note($sformatf("round %0d: losing an invalidation %s from tile %0d on a full ring", k, kind_names[k], origin));
       for (int t = 0; t < NumTiles; t++) begin
         for (int p = 0; p < NumPorts; p++) begin
           for (int n = 0; n < 3000; n++) begin
@@ -728,21 +863,34 @@
             lookup(t, p, make_req(load.addr_in(index), (p == PortInst) ? AccExec : AccLoad, PrivS, load.ctx()));
           end
         end
-        if (t != origin) begin
-          for (int n = 0; n < 4; n++) begin
-            fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
-          end
+      end
+
+      // Fill the invalidation class with global invalidates, inbound invalidates and local fences from every tile
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int n = 0; n < queued; n++) begin
+          cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
+          cluster_in_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
+          fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
         end
       end
       step(400);
-      for (int t = 0; t < NumTiles; t++) for (int c = 0; c < 3; c++) busy_start[t][c] = link_busy[t][c];
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int c = 0; c < 3; c++) begin
+          busy_start[t][c] = link_busy[t][c];
+          held_start[t][c] = ring_held_sum[t][c];
+          full_start[t][c] = ring_full_cycles[t][c];
+        end
+      end
       start = cycle;
       step(300);
       for (int t = 0; t < NumTiles; t++) begin
-        note($sformatf("link into tile %0d: request %.0f%%, response %.0f%%, invalidation %.0f%% of %0d cycles busy", t,
-                       100.0 * real'(link_busy[t][0] - busy_start[t][0]) / real'(cycle - start),
-                       100.0 * real'(link_busy[t][1] - busy_start[t][1]) / real'(cycle - start),
-                       100.0 * real'(link_busy[t][2] - busy_start[t][2]) / real'(cycle - start), cycle - start));
+        longint unsigned span = cycle - start;
+        for (int c = 0; c < 3; c++) begin
+          note($sformatf("link into tile %0d, %s class: %.0f%% of %0d cycles busy, %.1f of %0d slots in use on average, at most one credit left %.0f%% of cycles",
+                         t, class_names[c], 100.0 * real'(link_busy[t][c] - busy_start[t][c]) / real'(span),
+                         span, real'(ring_held_sum[t][c] - held_start[t][c]) / real'(span), Cfg.ring_depth,
+                         100.0 * real'(ring_full_cycles[t][c] - full_start[t][c]) / real'(span)));
+        end
       end
 
       // Move a page and invalidate it globally with one flit of the chosen type lost
@@ -753,35 +901,73 @@
       inv_drop_cycle = 0;
       inv_drop_ack_known = 1'b0;
       inv_drop_armed = 1'b1;
-      cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[k], 1'b0, '0, '0));
+      cmd_q[origin].push_front(make_fence(FenceSfenceVma, 1'b1, sp.page_va[k], 1'b0, '0, '0));
+
+      // Wait for the lost flit to be sent again on its link
       waited = 0;
-      while ((cmd_q[origin].size() > 0 || cmd_busy[origin]) && waited < bound) begin
-        step(1);
-        waited++;
+      lost = -1;
+      repeat_at = -1;
+      while (repeat_at < 0 && waited < bound) begin
+        step(16);
+        waited += 16;
+        if (inv_drop_cycle != 0) find_repeat(lost, repeat_at);
       end
       inv_drop_armed = 1'b0;
       if (inv_drop_cycle == 0) begin
-        fail($sformatf("no invalidation %s crossed a link while the loss was armed", kind_names[k]));
+        fail($sformatf("no invalidation %s from tile %0d crossed a link while the loss was armed", kind_names[k],
+                       origin));
+      end else if (lost < 0) begin
+        fail($sformatf("the lost invalidation %s at cycle %0d is missing from the ring trace", kind_names[k],
+                       inv_drop_cycle));
       end else begin
-        note($sformatf("invalidation %s of epoch %h lost on the link into tile %0d at cycle %0d", kind_names[k],
-                       inv_drop_epoch, inv_drop_tile, inv_drop_cycle));
+        note($sformatf("lost on the link into tile %0d at cycle %0d: %s", inv_drop_tile, inv_drop_cycle,
+                       inv_text(inv_trace[lost].inv)));
+        note($sformatf("slots in use on the link into tile %0d at the loss: request %0d, response %0d, invalidation %0d of %0d",
+                       inv_drop_tile, ring_held_at_drop[inv_drop_tile][0], ring_held_at_drop[inv_drop_tile][1],
+                       ring_held_at_drop[inv_drop_tile][2], Cfg.ring_depth));
+
+        // Load of each class on the link of the loss, from the start of the measurement to the loss
+        for (int c = 0; c < 3; c++) begin
+          longint unsigned span = inv_drop_cycle - start;
+          real busy = real'(busy_at_drop[inv_drop_tile][c] - busy_start[inv_drop_tile][c]) / real'(span);
+          target($sformatf("%s class load at the lost %s", class_names[c], kind_names[k]),
+                 "ring full, a flit on the link of the loss in at least 75% of the cycles before it",
+                 $sformatf("%.0f%% of %0d cycles busy, %.1f of %0d slots in use on average", 100.0 * busy, span,
+                           real'(held_sum_at_drop[inv_drop_tile][c] - held_start[inv_drop_tile][c]) / real'(span),
+                           Cfg.ring_depth), busy >= 0.75);
+        end
+        if (repeat_at < 0) begin
+          fail($sformatf("the lost %s was not sent again on the link into tile %0d within %0d cycles",
+                         inv_text(inv_trace[lost].inv), inv_drop_tile, bound));
+        end else begin
+          longint unsigned delay = inv_trace[repeat_at].cycle - inv_drop_cycle;
+          note($sformatf("sent again at cycle %0d, %0d cycles after the loss: %s", inv_trace[repeat_at].cycle, delay,
+                         inv_text(inv_trace[repeat_at].inv)));
+
+          // The sequencer repeats a broadcast after one timeout, a slot its request after retries + 2
+          if (delay > repeat_limit[k]) begin
+            fail($sformatf("the lost %s was sent again %0d cycles after the loss, expected within %0d (%s)",
+                           inv_text(inv_trace[lost].inv), delay, repeat_limit[k],
+                           (k == 1 || k == 2) ? "one shootdown timeout" : "retries + 2 shootdown timeouts"),
+                 "invalidation retransmission time");
+          end else begin
+            pass_check();
+          end
+        end
       end
-      if (cmd_q[origin].size() > 0 || cmd_busy[origin]) begin
-        fail($sformatf("command from tile %0d not complete %0d cycles after the lost %s", origin, bound,
-                       kind_names[k]));
-      end else begin
-        pass_check();
-        note($sformatf("command completed in %0d cycles", cmd_done_cycle[origin] - cmd_issue_cycle[origin]));
-      end
-      drop_queued();
+
+      // Stop the load and let every issued invalidate complete
+      drop_invalidates();
       wait_idle("traffic after the lost flit");
+      stop_ring_tap();
+      note($sformatf("%0d fences, global invalidates and inbound invalidates completed in the round",
+                     fences_done - done_before));
 
       // The receiver records the parity error and some tile retransmits
       if (inv_drop_cycle != 0) begin
         logic [31:0] status;
         read_reg(inv_drop_tile, 12'h100 + 8 * 8, status);
-        parity_seen = status[0];
-        if (!parity_seen) fail($sformatf("tile %0d dropped an invalidation flit without a RING_INV record", inv_drop_tile));
+        if (!status[0]) fail($sformatf("tile %0d dropped an invalidation flit without a RING_INV record", inv_drop_tile));
         else pass_check();
       end
       for (int t = 0; t < NumTiles; t++) begin
