@@ -132,7 +132,12 @@ its requirement, the measured value and PASS or FAIL.
        an A/D update, and checks that the retry walks the new entry
    * - ``corner_l2_double``
      - arms an L2 double-bit error as the slice's cleaning starts, with hits
-       on the invalidated page and on other pages of the slice
+       on the invalidated page and on other pages of the slice, sweeps every
+       page of the slice twice, and requires the error record unless the
+       flip was taken before the slice acknowledged. It then arms one on a
+       quiet slice whose set holds four pages, reads the set until the
+       record appears, and checks its severity, a single rewalk and every
+       translation
    * - ``corner_misaligned``
      - misaligned superpages at every level of Sv39 and Sv48 at the single,
        VS and G stages, bad NAPOT encodings, and aligned controls

@@ -548,6 +548,155 @@
     end
   endtask
 
+  // Cycle at which a tile sent its acknowledgement of an epoch, or 0
+  function automatic longint unsigned ack_sent(int tile, logic [EpochWidth-1:0] epoch);
+    foreach (inv_trace[i]) begin
+      if (inv_trace[i].inv.msg == InvAck && int'(inv_trace[i].inv.src) == tile && inv_trace[i].inv.epoch == epoch) begin
+        return inv_trace[i].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A double-bit error is recovered by a walk, so it is neither corrected nor fatal
+  task automatic check_double_record(int slice, logic [31:0] status);
+    logic [31:0] info;
+    read_reg(slice, 12'h124, info);
+    note($sformatf("slice %0d: L2_DOUBLE record %h (severity %0d, count %0d), information %h", slice, status,
+                   status[2:1], status[31:16], info));
+    if (status[2:1] != 2'd1 && status[2:1] != 2'd2) begin
+      fail($sformatf("slice %0d: L2_DOUBLE record %h has severity %0d, expected recovered (1) or uncorrected (2)",
+                     slice, status, status[2:1]), "L2_DOUBLE severity");
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  // Read a page through the next L1 that has not cached it, so that the lookup reaches the home slice.
+  // Reads go to the data and instruction L1 of each tile in turn.
+  task automatic fresh_read(wren_tb_space sp, int index, ref int reads[int], output bit ok);
+    int n = reads.exists(index) ? reads[index] : 0;
+    int tile = n / 2;
+    int port = (n % 2 == 0) ? PortData0 : PortInst;
+    lookup_done_t entry;
+    ok = 1'b0;
+    reads[index] = n + 1;
+    if (tile >= NumTiles) begin
+      fail($sformatf("page %h has been read through every L1 of the cluster", sp.page_va[index]));
+      return;
+    end
+    log_done = 1'b1;
+    clear_logs();
+    lookup(tile, port, make_req(sp.addr_in(index), (port == PortInst) ? AccExec : AccLoad, PrivS, sp.ctx()));
+    wait_idle("one slice read");
+    log_done = 1'b0;
+    if (done_log[tile][port].size() != 1) begin
+      fail($sformatf("read of %h on tile %0d port %s logged %0d responses", sp.page_va[index], tile, port_name(port),
+                     done_log[tile][port].size()));
+    end else begin
+      entry = done_log[tile][port][0];
+      if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != sp.page_ppn[index]) begin
+        fail($sformatf("read of %h on tile %0d port %s expected {ok ppn %h} seen %s", sp.page_va[index], tile,
+                       port_name(port), sp.page_ppn[index], rsp_text(entry.rsp)), "translation after an L2 error");
+      end else begin
+        pass_check();
+        ok = 1'b1;
+      end
+    end
+    clear_logs();
+  endtask
+
+  // Double-bit error injected into a quiet slice whose one set holds four valid pages of the test. The
+  // injection flips bits at its next opportunity, a read or a write of the set, and the flipped word then
+  // holds a valid entry, so one of the next reads of the set must find it.
+  task automatic l2_double_quiet(wren_tb_space sp, int slice, int homed[$]);
+    bit used[int];
+    int pages[$];
+    int set = -1;
+    int reads[int];
+    int took = -1;
+    longint unsigned walks_start;
+    longint unsigned walks_end;
+    logic [31:0] left;
+    logic [31:0] status;
+    bit ok;
+    foreach (homed[i]) used[int'(set_hash(sp.page_va[homed[i]][49:12], '0, TileBits, L2SetWidth))] = 1'b1;
+
+    // Pick four new pages homed on the slice in one set that no earlier page of the test uses
+    for (int i = 0; i < 'h4000 && pages.size() < 4; i++) begin
+      logic [63:0] va = 64'h6000_0000 + 64'(i) * 64'h1000;
+      int index_set;
+      if (home_of(va, '0) != slice) continue;
+      index_set = int'(set_hash(va[49:12], '0, TileBits, L2SetWidth));
+      if (set < 0 && !used.exists(index_set)) set = index_set;
+      if (index_set == set) begin
+        pages.push_back(sp.add(va, data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+      end
+    end
+    if (pages.size() < 4) begin
+      fail($sformatf("found only %0d pages homed on slice %0d in one set", pages.size(), slice));
+      return;
+    end
+    note($sformatf("round 2: double-bit error armed on quiet slice %0d, set %0d filled with four pages", slice, set));
+    foreach (pages[k]) fresh_read(sp, pages[k], reads, ok);
+    clear_records();
+    write_reg(slice, 12'h088, 32'h10);
+
+    // Read one page of the set, and if the injection is still armed, clean the last page from the slice
+    // with a fence and fill it again
+    read_counter(slice, 8, walks_start);
+    fresh_read(sp, pages[0], reads, ok);
+    read_reg(slice, 12'h088, left);
+    if (!left[4]) begin
+      took = 0;
+    end else begin
+      fence_q[0].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[pages[3]], 1'b0, '0, '0));
+      wait_idle("fence of the last page");
+      read_counter(slice, 8, walks_start);
+      fresh_read(sp, pages[3], reads, ok);
+      read_reg(slice, 12'h088, left);
+      if (!left[4]) took = 3;
+    end
+    if (took < 0) begin
+      fail($sformatf("slice %0d: the L2 double-bit injection is still armed after a read and a fill of set %0d", slice,
+                     set));
+      return;
+    end
+    note($sformatf("slice %0d: injection taken by the %s of page %h", slice, (took == 0) ? "read" : "fill",
+                   sp.page_va[pages[took]]));
+
+    // Read the set's pages one at a time until the error is recorded
+    read_reg(slice, 12'h120, status);
+    foreach (pages[k]) begin
+      if (status[0]) break;
+      if (k == took) continue;
+      read_counter(slice, 8, walks_start);
+      fresh_read(sp, pages[k], reads, ok);
+      read_reg(slice, 12'h120, status);
+      if (status[0]) note($sformatf("slice %0d: error found by the read of %h", slice, sp.page_va[pages[k]]));
+    end
+    if (!status[0]) begin
+      fail($sformatf("slice %0d: no L2_DOUBLE record after every page of set %0d was read again", slice, set),
+           "L2 double-bit error not read back");
+      return;
+    end
+    check_double_record(slice, status);
+
+    // Read the set once more: from the read that found the error, exactly one entry was walked again,
+    // and every translation is right
+    foreach (pages[k]) fresh_read(sp, pages[k], reads, ok);
+    read_counter(slice, 8, walks_end);
+    note($sformatf("slice %0d: %0d walks from the read that found the error to the last read of the set", slice,
+                   walks_end - walks_start));
+    if (walks_end - walks_start != 1) begin
+      fail($sformatf("slice %0d: %0d walks of set %0d's pages from the read that found the double-bit error, expected one rewalk of the entry that held it",
+                     slice, walks_end - walks_start, set), "entry rewalked after a double-bit error");
+    end else begin
+      pass_check();
+    end
+    clear_records();
+  endtask
+
   task automatic test_corner_l2_double();
     wren_tb_space sp = new(TbSv39, 16'h1c1);
     int slice = NumTiles - 1;
@@ -574,6 +723,9 @@
       longint unsigned armed_cycle = 0;
       logic [31:0] armed_left;
       logic [31:0] status;
+      longint unsigned taken_after;
+      longint unsigned taken_by = 0;
+      longint unsigned ack_cycle;
       bit seen;
       for (int k = 1; k <= 8; k++) others.push_back(homed[round * 12 + k]);
       note($sformatf("round %0d: double-bit error armed on slice %0d during its cleaning, lookups hitting %s", round,
@@ -589,10 +741,13 @@
       ptb.who = "store";
       mem.store(sp.leaf_of(victim), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
       last_count = inv_seen_count[slice][int'(InvBroadcast)];
+      start_ring_tap();
       cmd_q[0].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[victim], 1'b0, '0, '0));
       wait_broadcast(slice, last_count, 2000, seen);
       if (!seen) begin
         fail($sformatf("no broadcast reached tile %0d within 2000 cycles", slice));
+        wait_idle("invalidate");
+        stop_ring_tap();
         continue;
       end
 
@@ -612,6 +767,16 @@
       note($sformatf("broadcast of epoch %h reached tile %0d at cycle %0d, L2 double-bit error armed at cycle %0d",
                      inv_seen_epoch[slice][int'(InvBroadcast)], slice, inv_seen_cycle[slice][int'(InvBroadcast)],
                      armed_cycle));
+
+      // Poll the arm bit, so that the flip can be placed before or after the slice's acknowledgement
+      taken_after = armed_cycle;
+      taken_by = 0;
+      while (taken_by == 0 && !idle()) begin
+        longint unsigned setup = cycle;
+        read_reg(slice, 12'h088, armed_left);
+        if (armed_left[4]) taken_after = setup;
+        else taken_by = setup;
+      end
       wait_idle("lookups across the cleaning");
       if (log_done) begin
         for (int p = PortData0; p <= PortData1; p++) begin
@@ -658,13 +823,49 @@
         pass_check();
       end
 
-      // Report where the flip went, because the target word of an injection is not specified
+      // Sweep again, because the flip may have gone to a fill made by the first sweep
       if (!status[0]) begin
-        note($sformatf("slice %0d: no double-bit error was read back, so the flip went to a word that was not read again",
+        for (int t = 0; t < NumTiles; t++) begin
+          foreach (thrash[k]) lookup(t, 1 + k % 2, make_req(sp.page_va[thrash[k]], AccLoad, PrivS, sp.ctx()));
+        end
+        wait_idle("second L1 eviction");
+        for (int t = 0; t < NumTiles; t++) begin
+          for (int k = 0; k <= round * 12 + 8; k++) begin
+            lookup(t, 1 + k % 2, make_req(sp.addr_in(homed[k]), AccLoad, PrivS, sp.ctx()));
+          end
+        end
+        wait_idle("second sweep of the slice");
+        read_counter(slice, 6, hits_after);
+        read_reg(slice, 12'h100 + 8 * 4, status);
+        note($sformatf("slice %0d: %0d L2 hits after the second sweep, L2_DOUBLE record %h", slice,
+                       hits_after - hits_before, status));
+      end
+
+      // A flip is read back, unless it was made before the slice acknowledged, where the cleaning may have
+      // cleared its word
+      ack_cycle = ack_sent(slice, inv_seen_epoch[slice][int'(InvBroadcast)]);
+      stop_ring_tap();
+      if (taken_by != 0) begin
+        note($sformatf("slice %0d: injection taken between cycles %0d and %0d, acknowledgement sent at cycle %0d",
+                       slice, taken_after, taken_by, ack_cycle));
+      end else begin
+        note($sformatf("slice %0d: injection still armed at cycle %0d, after the acknowledgement at cycle %0d", slice,
+                       taken_after, ack_cycle));
+      end
+      if (status[0]) begin
+        check_double_record(slice, status);
+      end else if (taken_by != 0 && ack_cycle != 0 && taken_after < ack_cycle) begin
+        pass_check();
+        note($sformatf("slice %0d: no double-bit error read back, allowed because the flip may have been made during the cleaning of the invalidated page",
                        slice));
+      end else begin
+        fail($sformatf("slice %0d: the double-bit flip made after the cleaning (armed until cycle %0d, acknowledgement at cycle %0d) was not read back by %0d slice hits on every page the test cached there",
+                       slice, taken_after, ack_cycle, hits_after - hits_before), "L2 double-bit error not read back");
       end
       clear_records();
     end
+
+    l2_double_quiet(sp, slice, homed);
   endtask
 
   // Misaligned superpages and bad NAPOT encodings
