@@ -148,6 +148,12 @@ its requirement, the measured value and PASS or FAIL.
        It checks that the same message crosses the link again, the records,
        the status of every invalidate and the moved page, and prints a
        ``TARGET`` line per class for the load on the link of the loss
+   * - ``corner_l1_overlap``
+     - caches a second translation over an address that tile 0's data L1
+       already holds (a 2 MiB or 64 KiB page over a 4 KiB page, a global
+       page over another ASID's page, a 4 KiB page under a 2 MiB page with
+       D clear), with the tables changed and only another tile fenced, and
+       prints whether the next lookup hit and which translation it returned
    * - ``hold_race``
      - loops fences of a guest from every tile against a cold nested walk
        of that guest, and checks that the walk completes with a correct

@@ -1192,3 +1192,139 @@
       clear_records();
     end
   endtask
+
+  // Two L1 entries over one address
+
+  // One lookup on tile 0's data port 0, with whether it missed in the L1
+  task automatic tile0_lookup(wren_lookup_req_t req, string what, output lookup_done_t entry, output bit missed,
+                              output bit ok);
+    longint unsigned misses_before;
+    longint unsigned misses_after;
+    ok = 1'b0;
+    read_counter(0, 4, misses_before);
+    log_done = 1'b1;
+    clear_logs();
+    lookup(0, PortData0, req);
+    wait_idle(what);
+    log_done = 1'b0;
+    read_counter(0, 4, misses_after);
+    missed = misses_after != misses_before;
+    if (done_log[0][PortData0].size() != 1) begin
+      fail($sformatf("%s: %0d responses logged", what, done_log[0][PortData0].size()));
+    end else begin
+      entry = done_log[0][PortData0][0];
+      ok = 1'b1;
+    end
+    clear_logs();
+  endtask
+
+  function automatic string hit_text(bit missed);
+    string text = missed ? "L1 miss" : "L1 hit";
+    return text;
+  endfunction
+
+  // Which of two translations an answer gave
+  function automatic string answer_name(lookup_done_t entry, longint unsigned old_ppn, longint unsigned new_ppn);
+    if (entry.rsp.fault != FaultNone) return fault_name(entry.rsp.fault);
+    if (longint'(entry.rsp.ppn) == old_ppn) return "the old translation";
+    if (longint'(entry.rsp.ppn) == new_ppn) return "the new translation";
+    return $sformatf("frame %h", entry.rsp.ppn);
+  endfunction
+
+  // The L1 of tile 0 caches a translation of an address, the tables change without a fence on tile 0, a
+  // local fence on another tile cleans every slice and walk cache, and a walk of the same or a neighbouring
+  // address caches a second translation that also covers the first address
+  task automatic test_corner_l1_overlap();
+    wren_tb_space sp = new(TbSv39, 16'h1f1);
+    string cases [4] = '{"a 2 MiB page over a cached 4 KiB page", "a 64 KiB page over a cached 4 KiB page",
+                         "a global page over a cached page of another ASID",
+                         "a 4 KiB page under a cached 2 MiB page whose D bit is clear"};
+    logic [63:0] flags = PteR | PteW | PteA | PteD;
+    int other = 1 % NumTiles;
+    wait_drain();
+    foreach (cases[c]) begin
+      logic [63:0] region = 64'h5000_0000 + 64'(c) * 64'h20_0000;
+      logic [63:0] first_va = region + 64'h3000;
+      logic [63:0] second_va = region + 64'h7000;
+      wren_ctx_t first_ctx = sp.ctx();
+      wren_ctx_t second_ctx = sp.ctx();
+      wren_access_e second_access = AccLoad;
+      longint unsigned old_ppn;
+      longint unsigned new_ppn;
+      lookup_done_t entry;
+      logic [31:0] status;
+      bit missed;
+      bit ok;
+      note($sformatf("case %0d: %s", c, cases[c]));
+
+      // Map the region and cache the first address on tile 0
+      if (c == 3) begin
+        old_ppn = data_ppn(Size2M);
+        void'(sp.add(region, old_ppn, Size2M, PteR | PteW | PteA, 2'd0));
+        old_ppn += 64'h3;
+        second_va = first_va;
+        second_access = AccStore;
+      end else begin
+        for (int i = 0; i < 16; i++) void'(sp.add(region + 64'(i) * 64'h1000, data_ppn(Size4K), Size4K, flags, 2'd0));
+        old_ppn = sp.page_ppn[sp.page_ppn.size() - 16 + 3];
+      end
+      if (c == 2) first_ctx.satp_asid = sp.asid + 16'h10;
+      tile0_lookup(make_req(first_va, AccLoad, PrivS, first_ctx), "first lookup", entry, missed, ok);
+
+      // Rewrite the tables, clean the slices and walk caches from the other tile, and cache the second page
+      ptb.who = "store";
+      case (c)
+        0: begin
+          new_ppn = data_ppn(Size2M);
+          ptb.map(TbSv39, sp.root, 1'b0, region, new_ppn, Size2M, flags, 2'd0);
+          new_ppn += 64'h3;
+        end
+        1: begin
+          new_ppn = data_ppn(Size64K);
+          ptb.map(TbSv39, sp.root, 1'b0, region, new_ppn, Size64K, flags, 2'd0);
+          new_ppn = (new_ppn & ~64'hf) + 64'h3;
+        end
+        2: begin
+          new_ppn = data_ppn(Size4K);
+          ptb.map(TbSv39, sp.root, 1'b0, first_va, new_ppn, Size4K, flags | PteG, 2'd0);
+          second_va = first_va;
+        end
+        default: begin
+          new_ppn = data_ppn(Size4K);
+          ptb.map(TbSv39, sp.root, 1'b0, first_va, new_ppn, Size4K, flags, 2'd0);
+        end
+      endcase
+      fence_q[other].push_back(full_fence());
+      wait_idle("fence on the other tile");
+      tile0_lookup(make_req(second_va, second_access, PrivS, second_ctx), "second lookup", entry, missed, ok);
+      if (ok) begin
+        note($sformatf("second lookup of %h: %s, answered with %s", second_va, hit_text(missed),
+                       rsp_text(entry.rsp)));
+      end
+
+      // Both entries now match the first address, and either translation may be returned
+      for (int n = 0; n < 2; n++) begin
+        tile0_lookup(make_req(first_va + 64'h8 * n, AccLoad, PrivS, first_ctx), "lookup under both entries", entry,
+                     missed, ok);
+        if (ok) begin
+          note($sformatf("lookup %0d of %h under both entries: %s, answered with %s", n, first_va,
+                         hit_text(missed), answer_name(entry, old_ppn, new_ppn)));
+        end
+      end
+      read_reg(0, 12'h100 + 8 * 1, status);
+      note($sformatf("tile 0 L1D_PARITY record %h", status));
+
+      // A fence on tile 0 leaves only the new translation
+      fence_q[0].push_back(make_fence(FenceSfenceVma, 1'b1, first_va, 1'b0, '0, '0));
+      wait_idle("fence on tile 0");
+      tile0_lookup(make_req(first_va + 64'h10, AccLoad, PrivS, first_ctx), "lookup after the fence", entry, missed,
+                   ok);
+      if (ok && (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != new_ppn)) begin
+        fail($sformatf("lookup of %h after a fence on tile 0 expected {ok ppn %h} seen %s", first_va, new_ppn,
+                       rsp_text(entry.rsp)), "translation after a fence");
+      end else if (ok) begin
+        pass_check();
+      end
+      clear_records();
+    end
+  endtask

@@ -1861,6 +1861,7 @@ module wren_tb_tests
       "corner_l2_double": fork test_corner_l2_double(); join
       "corner_misaligned": fork test_corner_misaligned(); join
       "corner_inv_drop": fork test_corner_inv_drop(); join
+      "corner_l1_overlap": fork test_corner_l1_overlap(); join
       "hold_race": fork test_hold_race(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
