@@ -10,6 +10,122 @@
     seen = inv_seen_count[tile][int'(InvBroadcast)] > last_count;
   endtask
 
+  // Ring taps
+
+  // One invalidation flit seen on a link
+  typedef struct {
+    longint unsigned cycle;
+    int tile;
+    wren_inv_msg_t inv;
+  } inv_flit_t;
+
+  // Taps indexed by the receiving tile and the class (request, response, invalidation)
+  bit ring_tap_on = 1'b0;
+  inv_flit_t inv_trace[$];
+  int ring_held[MaxTiles][3];
+  int ring_held_at_drop[MaxTiles][3];
+  longint unsigned busy_at_drop[MaxTiles][3];
+  longint unsigned held_sum_at_drop[MaxTiles][3];
+  longint unsigned ring_held_sum[MaxTiles][3];
+  longint unsigned ring_full_cycles[MaxTiles][3];
+  longint unsigned ring_tap_cycles;
+
+  // Count the input slots of each class in use at every stop, from the flits and credits on its
+  // upstream link. A slot is held from the cycle its flit is sent until its credit reaches the sender.
+  task automatic ring_tap();
+    bit drop_taken = 1'b0;
+    ring_tap_cycles = 0;
+    inv_trace.delete();
+    for (int t = 0; t < NumTiles; t++) begin
+      for (int c = 0; c < 3; c++) begin
+        ring_held[t][c] = 0;
+        ring_held_at_drop[t][c] = 0;
+        ring_held_sum[t][c] = 0;
+        ring_full_cycles[t][c] = 0;
+      end
+    end
+    while (ring_tap_on) begin
+      @(posedge clk_i);
+      for (int t = 0; t < NumTiles; t++) begin
+        int up = (t + NumTiles - 1) % NumTiles;
+        wren_ring_flits_t flits = tb_top.ring_flits[up];
+        wren_ring_credits_t credits = tb_top.ring_credits_up[t];
+        bit sent[3];
+        bit returned[3];
+        sent = '{flits.req_valid, flits.rsp_valid, flits.inv_valid};
+        returned = '{credits.req, credits.rsp, credits.inv};
+        for (int c = 0; c < 3; c++) begin
+          ring_held[t][c] += int'(sent[c]) - int'(returned[c]);
+
+          // Clamp at zero, since a credit can return for a flit sent before the tap started
+          if (ring_held[t][c] < 0) ring_held[t][c] = 0;
+          ring_held_sum[t][c] += longint'(ring_held[t][c]);
+          if (ring_held[t][c] >= int'(Cfg.ring_depth) - 1) ring_full_cycles[t][c]++;
+        end
+        if (flits.inv_valid) begin
+          inv_flit_t seen;
+          seen.cycle = cycle;
+          seen.tile = t;
+          seen.inv = flits.inv;
+          inv_trace.push_back(seen);
+        end
+      end
+      ring_tap_cycles++;
+      if (inv_drop_cycle != 0 && !drop_taken) begin
+        drop_taken = 1'b1;
+        ring_held_at_drop = ring_held;
+        held_sum_at_drop = ring_held_sum;
+        busy_at_drop = link_busy;
+      end
+    end
+  endtask
+
+  task automatic start_ring_tap();
+    ring_tap_on = 1'b1;
+    fork
+      ring_tap();
+    join_none
+    step(2);
+  endtask
+
+  task automatic stop_ring_tap();
+    ring_tap_on = 1'b0;
+    step(2);
+  endtask
+
+  // Whether a later flit repeats a lost one on the same link
+  function automatic bit inv_repeats(wren_inv_msg_t lost, wren_inv_msg_t later);
+    if (later.msg != lost.msg) return 1'b0;
+    case (lost.msg)
+      InvRequest: return later.src == lost.src && later.slot == lost.slot && later.reqnum == lost.reqnum;
+      InvDone: return later.dst == lost.dst && later.slot == lost.slot && later.reqnum == lost.reqnum;
+      InvAck: return later.src == lost.src && later.epoch == lost.epoch;
+      default: return later.epoch == lost.epoch && later.origin == lost.origin;
+    endcase
+  endfunction
+
+  // Index in the trace of the lost flit, and of its first repeat on the same link
+  function automatic void find_repeat(output int lost, output int repeat_at);
+    lost = -1;
+    repeat_at = -1;
+    foreach (inv_trace[i]) begin
+      if (lost < 0) begin
+        if (inv_trace[i].cycle == inv_drop_cycle && inv_trace[i].tile == inv_drop_tile &&
+            inv_trace[i].inv.msg == inv_drop_msg) begin
+          lost = i;
+        end
+      end else if (inv_trace[i].tile == inv_drop_tile && inv_repeats(inv_trace[lost].inv, inv_trace[i].inv)) begin
+        repeat_at = i;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic string inv_text(wren_inv_msg_t inv);
+    return $sformatf("%s src %0d dst %0d slot %0d request %0d epoch %h", inv.msg.name(), inv.src, inv.dst,
+                     inv.slot, inv.reqnum, inv.epoch);
+  endfunction
+
   function automatic void clear_logs();
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) done_log[t][p].delete();
@@ -432,6 +548,155 @@
     end
   endtask
 
+  // Cycle at which a tile sent its acknowledgement of an epoch, or 0
+  function automatic longint unsigned ack_sent(int tile, logic [EpochWidth-1:0] epoch);
+    foreach (inv_trace[i]) begin
+      if (inv_trace[i].inv.msg == InvAck && int'(inv_trace[i].inv.src) == tile && inv_trace[i].inv.epoch == epoch) begin
+        return inv_trace[i].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
+  // A double-bit error is recovered by a walk, so it is neither corrected nor fatal
+  task automatic check_double_record(int slice, logic [31:0] status);
+    logic [31:0] info;
+    read_reg(slice, 12'h124, info);
+    note($sformatf("slice %0d: L2_DOUBLE record %h (severity %0d, count %0d), information %h", slice, status,
+                   status[2:1], status[31:16], info));
+    if (status[2:1] != 2'd1 && status[2:1] != 2'd2) begin
+      fail($sformatf("slice %0d: L2_DOUBLE record %h has severity %0d, expected recovered (1) or uncorrected (2)",
+                     slice, status, status[2:1]), "L2_DOUBLE severity");
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  // Read a page through the next L1 that has not cached it, so that the lookup reaches the home slice.
+  // Reads go to the data and instruction L1 of each tile in turn.
+  task automatic fresh_read(wren_tb_space sp, int index, ref int reads[int], output bit ok);
+    int n = reads.exists(index) ? reads[index] : 0;
+    int tile = n / 2;
+    int port = (n % 2 == 0) ? PortData0 : PortInst;
+    lookup_done_t entry;
+    ok = 1'b0;
+    reads[index] = n + 1;
+    if (tile >= NumTiles) begin
+      fail($sformatf("page %h has been read through every L1 of the cluster", sp.page_va[index]));
+      return;
+    end
+    log_done = 1'b1;
+    clear_logs();
+    lookup(tile, port, make_req(sp.addr_in(index), (port == PortInst) ? AccExec : AccLoad, PrivS, sp.ctx()));
+    wait_idle("one slice read");
+    log_done = 1'b0;
+    if (done_log[tile][port].size() != 1) begin
+      fail($sformatf("read of %h on tile %0d port %s logged %0d responses", sp.page_va[index], tile, port_name(port),
+                     done_log[tile][port].size()));
+    end else begin
+      entry = done_log[tile][port][0];
+      if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != sp.page_ppn[index]) begin
+        fail($sformatf("read of %h on tile %0d port %s expected {ok ppn %h} seen %s", sp.page_va[index], tile,
+                       port_name(port), sp.page_ppn[index], rsp_text(entry.rsp)), "translation after an L2 error");
+      end else begin
+        pass_check();
+        ok = 1'b1;
+      end
+    end
+    clear_logs();
+  endtask
+
+  // Double-bit error injected into a quiet slice whose one set holds four valid pages of the test. The
+  // injection flips bits at its next opportunity, a read or a write of the set, and the flipped word then
+  // holds a valid entry, so one of the next reads of the set must find it.
+  task automatic l2_double_quiet(wren_tb_space sp, int slice, int homed[$]);
+    bit used[int];
+    int pages[$];
+    int set = -1;
+    int reads[int];
+    int took = -1;
+    longint unsigned walks_start;
+    longint unsigned walks_end;
+    logic [31:0] left;
+    logic [31:0] status;
+    bit ok;
+    foreach (homed[i]) used[int'(set_hash(sp.page_va[homed[i]][49:12], '0, TileBits, L2SetWidth))] = 1'b1;
+
+    // Pick four new pages homed on the slice in one set that no earlier page of the test uses
+    for (int i = 0; i < 'h4000 && pages.size() < 4; i++) begin
+      logic [63:0] va = 64'h6000_0000 + 64'(i) * 64'h1000;
+      int index_set;
+      if (home_of(va, '0) != slice) continue;
+      index_set = int'(set_hash(va[49:12], '0, TileBits, L2SetWidth));
+      if (set < 0 && !used.exists(index_set)) set = index_set;
+      if (index_set == set) begin
+        pages.push_back(sp.add(va, data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+      end
+    end
+    if (pages.size() < 4) begin
+      fail($sformatf("found only %0d pages homed on slice %0d in one set", pages.size(), slice));
+      return;
+    end
+    note($sformatf("round 2: double-bit error armed on quiet slice %0d, set %0d filled with four pages", slice, set));
+    foreach (pages[k]) fresh_read(sp, pages[k], reads, ok);
+    clear_records();
+    write_reg(slice, 12'h088, 32'h10);
+
+    // Read one page of the set, and if the injection is still armed, clean the last page from the slice
+    // with a fence and fill it again
+    read_counter(slice, 8, walks_start);
+    fresh_read(sp, pages[0], reads, ok);
+    read_reg(slice, 12'h088, left);
+    if (!left[4]) begin
+      took = 0;
+    end else begin
+      fence_q[0].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[pages[3]], 1'b0, '0, '0));
+      wait_idle("fence of the last page");
+      read_counter(slice, 8, walks_start);
+      fresh_read(sp, pages[3], reads, ok);
+      read_reg(slice, 12'h088, left);
+      if (!left[4]) took = 3;
+    end
+    if (took < 0) begin
+      fail($sformatf("slice %0d: the L2 double-bit injection is still armed after a read and a fill of set %0d", slice,
+                     set));
+      return;
+    end
+    note($sformatf("slice %0d: injection taken by the %s of page %h", slice, (took == 0) ? "read" : "fill",
+                   sp.page_va[pages[took]]));
+
+    // Read the set's pages one at a time until the error is recorded
+    read_reg(slice, 12'h120, status);
+    foreach (pages[k]) begin
+      if (status[0]) break;
+      if (k == took) continue;
+      read_counter(slice, 8, walks_start);
+      fresh_read(sp, pages[k], reads, ok);
+      read_reg(slice, 12'h120, status);
+      if (status[0]) note($sformatf("slice %0d: error found by the read of %h", slice, sp.page_va[pages[k]]));
+    end
+    if (!status[0]) begin
+      fail($sformatf("slice %0d: no L2_DOUBLE record after every page of set %0d was read again", slice, set),
+           "L2 double-bit error not read back");
+      return;
+    end
+    check_double_record(slice, status);
+
+    // Read the set once more: from the read that found the error, exactly one entry was walked again,
+    // and every translation is right
+    foreach (pages[k]) fresh_read(sp, pages[k], reads, ok);
+    read_counter(slice, 8, walks_end);
+    note($sformatf("slice %0d: %0d walks from the read that found the error to the last read of the set", slice,
+                   walks_end - walks_start));
+    if (walks_end - walks_start != 1) begin
+      fail($sformatf("slice %0d: %0d walks of set %0d's pages from the read that found the double-bit error, expected one rewalk of the entry that held it",
+                     slice, walks_end - walks_start, set), "entry rewalked after a double-bit error");
+    end else begin
+      pass_check();
+    end
+    clear_records();
+  endtask
+
   task automatic test_corner_l2_double();
     wren_tb_space sp = new(TbSv39, 16'h1c1);
     int slice = NumTiles - 1;
@@ -458,6 +723,9 @@
       longint unsigned armed_cycle = 0;
       logic [31:0] armed_left;
       logic [31:0] status;
+      longint unsigned taken_after;
+      longint unsigned taken_by = 0;
+      longint unsigned ack_cycle;
       bit seen;
       for (int k = 1; k <= 8; k++) others.push_back(homed[round * 12 + k]);
       note($sformatf("round %0d: double-bit error armed on slice %0d during its cleaning, lookups hitting %s", round,
@@ -473,10 +741,13 @@
       ptb.who = "store";
       mem.store(sp.leaf_of(victim), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
       last_count = inv_seen_count[slice][int'(InvBroadcast)];
+      start_ring_tap();
       cmd_q[0].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[victim], 1'b0, '0, '0));
       wait_broadcast(slice, last_count, 2000, seen);
       if (!seen) begin
         fail($sformatf("no broadcast reached tile %0d within 2000 cycles", slice));
+        wait_idle("invalidate");
+        stop_ring_tap();
         continue;
       end
 
@@ -496,6 +767,16 @@
       note($sformatf("broadcast of epoch %h reached tile %0d at cycle %0d, L2 double-bit error armed at cycle %0d",
                      inv_seen_epoch[slice][int'(InvBroadcast)], slice, inv_seen_cycle[slice][int'(InvBroadcast)],
                      armed_cycle));
+
+      // Poll the arm bit, so that the flip can be placed before or after the slice's acknowledgement
+      taken_after = armed_cycle;
+      taken_by = 0;
+      while (taken_by == 0 && !idle()) begin
+        longint unsigned setup = cycle;
+        read_reg(slice, 12'h088, armed_left);
+        if (armed_left[4]) taken_after = setup;
+        else taken_by = setup;
+      end
       wait_idle("lookups across the cleaning");
       if (log_done) begin
         for (int p = PortData0; p <= PortData1; p++) begin
@@ -542,13 +823,49 @@
         pass_check();
       end
 
-      // Report where the flip went, because the target word of an injection is not specified
+      // Sweep again, because the flip may have gone to a fill made by the first sweep
       if (!status[0]) begin
-        note($sformatf("slice %0d: no double-bit error was read back, so the flip went to a word that was not read again",
+        for (int t = 0; t < NumTiles; t++) begin
+          foreach (thrash[k]) lookup(t, 1 + k % 2, make_req(sp.page_va[thrash[k]], AccLoad, PrivS, sp.ctx()));
+        end
+        wait_idle("second L1 eviction");
+        for (int t = 0; t < NumTiles; t++) begin
+          for (int k = 0; k <= round * 12 + 8; k++) begin
+            lookup(t, 1 + k % 2, make_req(sp.addr_in(homed[k]), AccLoad, PrivS, sp.ctx()));
+          end
+        end
+        wait_idle("second sweep of the slice");
+        read_counter(slice, 6, hits_after);
+        read_reg(slice, 12'h100 + 8 * 4, status);
+        note($sformatf("slice %0d: %0d L2 hits after the second sweep, L2_DOUBLE record %h", slice,
+                       hits_after - hits_before, status));
+      end
+
+      // A flip is read back, unless it was made before the slice acknowledged, where the cleaning may have
+      // cleared its word
+      ack_cycle = ack_sent(slice, inv_seen_epoch[slice][int'(InvBroadcast)]);
+      stop_ring_tap();
+      if (taken_by != 0) begin
+        note($sformatf("slice %0d: injection taken between cycles %0d and %0d, acknowledgement sent at cycle %0d",
+                       slice, taken_after, taken_by, ack_cycle));
+      end else begin
+        note($sformatf("slice %0d: injection still armed at cycle %0d, after the acknowledgement at cycle %0d", slice,
+                       taken_after, ack_cycle));
+      end
+      if (status[0]) begin
+        check_double_record(slice, status);
+      end else if (taken_by != 0 && ack_cycle != 0 && taken_after < ack_cycle) begin
+        pass_check();
+        note($sformatf("slice %0d: no double-bit error read back, allowed because the flip may have been made during the cleaning of the invalidated page",
                        slice));
+      end else begin
+        fail($sformatf("slice %0d: the double-bit flip made after the cleaning (armed until cycle %0d, acknowledgement at cycle %0d) was not read back by %0d slice hits on every page the test cached there",
+                       slice, taken_after, ack_cycle, hits_after - hits_before), "L2 double-bit error not read back");
       end
       clear_records();
     end
+
+    l2_double_quiet(sp, slice, homed);
   endtask
 
   // Misaligned superpages and bad NAPOT encodings
@@ -684,14 +1001,27 @@
 
   // Lost invalidation flit on a full ring
 
+  function automatic void drop_invalidates();
+    for (int t = 0; t < NumTiles; t++) begin
+      cmd_q[t].delete();
+      cluster_in_q[t].delete();
+    end
+    drop_queued();
+  endfunction
+
   task automatic test_corner_inv_drop();
     wren_tb_space load = new(TbSv39, 16'h1e1);
     wren_tb_space sp = new(TbSv39, 16'h1e2);
     int unsigned pages = 512 * NumTiles;
     int origin = NumTiles - 1;
+    int unsigned queued = 48;
     wren_inv_msg_e kinds [4] = '{InvRequest, InvBroadcast, InvAck, InvDone};
     string kind_names [4] = '{"request", "broadcast", "acknowledgement", "done"};
-    longint unsigned bound = longint'(Cfg.sdn_timeout) * (Cfg.sdn_retries + 1) + 2000;
+    string class_names [3] = '{"request", "response", "invalidation"};
+    longint unsigned bound = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2) + 4000;
+    longint unsigned slot_period = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2);
+    longint unsigned repeat_limit [4] = '{slot_period + 400, longint'(Cfg.sdn_timeout) + 200,
+                                          longint'(Cfg.sdn_timeout) + 400, slot_period + 800};
     for (int i = 0; i < pages; i++) begin
       void'(load.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteX | PteA | PteD,
                      2'd0));
@@ -708,18 +1038,24 @@
       longint unsigned retransmits_before = 0;
       longint unsigned retransmits_after = 0;
       longint unsigned busy_start [MaxTiles][3];
+      longint unsigned held_start [MaxTiles][3];
+      longint unsigned full_start [MaxTiles][3];
       longint unsigned start;
       longint unsigned waited;
-      bit parity_seen = 1'b0;
+      int unsigned done_before = fences_done;
+      int lost;
+      int repeat_at;
       for (int t = 0; t < NumTiles; t++) begin
         longint unsigned value;
         read_counter(t, 16, value);
         retransmits_before += value;
       end
+      step(50);
+      inv_drop_cycle = 0;
+      start_ring_tap();
 
-      // Fill the request and response classes with remote L2 hits from every port, with a few fences
-      note($sformatf("round %0d: losing an invalidation %s of a command from tile %0d on a full ring", k,
-                     kind_names[k], origin));
+      // Fill the request and response classes with remote L2 hits from every port
+      note($sformatf("round %0d: losing an invalidation %s from tile %0d on a full ring", k, kind_names[k], origin));
       for (int t = 0; t < NumTiles; t++) begin
         for (int p = 0; p < NumPorts; p++) begin
           for (int n = 0; n < 3000; n++) begin
@@ -728,21 +1064,34 @@
             lookup(t, p, make_req(load.addr_in(index), (p == PortInst) ? AccExec : AccLoad, PrivS, load.ctx()));
           end
         end
-        if (t != origin) begin
-          for (int n = 0; n < 4; n++) begin
-            fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
-          end
+      end
+
+      // Fill the invalidation class with global invalidates, inbound invalidates and local fences from every tile
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int n = 0; n < queued; n++) begin
+          cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
+          cluster_in_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
+          fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
         end
       end
       step(400);
-      for (int t = 0; t < NumTiles; t++) for (int c = 0; c < 3; c++) busy_start[t][c] = link_busy[t][c];
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int c = 0; c < 3; c++) begin
+          busy_start[t][c] = link_busy[t][c];
+          held_start[t][c] = ring_held_sum[t][c];
+          full_start[t][c] = ring_full_cycles[t][c];
+        end
+      end
       start = cycle;
       step(300);
       for (int t = 0; t < NumTiles; t++) begin
-        note($sformatf("link into tile %0d: request %.0f%%, response %.0f%%, invalidation %.0f%% of %0d cycles busy", t,
-                       100.0 * real'(link_busy[t][0] - busy_start[t][0]) / real'(cycle - start),
-                       100.0 * real'(link_busy[t][1] - busy_start[t][1]) / real'(cycle - start),
-                       100.0 * real'(link_busy[t][2] - busy_start[t][2]) / real'(cycle - start), cycle - start));
+        longint unsigned span = cycle - start;
+        for (int c = 0; c < 3; c++) begin
+          note($sformatf("link into tile %0d, %s class: %.0f%% of %0d cycles busy, %.1f of %0d slots in use on average, at most one credit left %.0f%% of cycles",
+                         t, class_names[c], 100.0 * real'(link_busy[t][c] - busy_start[t][c]) / real'(span),
+                         span, real'(ring_held_sum[t][c] - held_start[t][c]) / real'(span), Cfg.ring_depth,
+                         100.0 * real'(ring_full_cycles[t][c] - full_start[t][c]) / real'(span)));
+        end
       end
 
       // Move a page and invalidate it globally with one flit of the chosen type lost
@@ -753,35 +1102,73 @@
       inv_drop_cycle = 0;
       inv_drop_ack_known = 1'b0;
       inv_drop_armed = 1'b1;
-      cmd_q[origin].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[k], 1'b0, '0, '0));
+      cmd_q[origin].push_front(make_fence(FenceSfenceVma, 1'b1, sp.page_va[k], 1'b0, '0, '0));
+
+      // Wait for the lost flit to be sent again on its link
       waited = 0;
-      while ((cmd_q[origin].size() > 0 || cmd_busy[origin]) && waited < bound) begin
-        step(1);
-        waited++;
+      lost = -1;
+      repeat_at = -1;
+      while (repeat_at < 0 && waited < bound) begin
+        step(16);
+        waited += 16;
+        if (inv_drop_cycle != 0) find_repeat(lost, repeat_at);
       end
       inv_drop_armed = 1'b0;
       if (inv_drop_cycle == 0) begin
-        fail($sformatf("no invalidation %s crossed a link while the loss was armed", kind_names[k]));
+        fail($sformatf("no invalidation %s from tile %0d crossed a link while the loss was armed", kind_names[k],
+                       origin));
+      end else if (lost < 0) begin
+        fail($sformatf("the lost invalidation %s at cycle %0d is missing from the ring trace", kind_names[k],
+                       inv_drop_cycle));
       end else begin
-        note($sformatf("invalidation %s of epoch %h lost on the link into tile %0d at cycle %0d", kind_names[k],
-                       inv_drop_epoch, inv_drop_tile, inv_drop_cycle));
+        note($sformatf("lost on the link into tile %0d at cycle %0d: %s", inv_drop_tile, inv_drop_cycle,
+                       inv_text(inv_trace[lost].inv)));
+        note($sformatf("slots in use on the link into tile %0d at the loss: request %0d, response %0d, invalidation %0d of %0d",
+                       inv_drop_tile, ring_held_at_drop[inv_drop_tile][0], ring_held_at_drop[inv_drop_tile][1],
+                       ring_held_at_drop[inv_drop_tile][2], Cfg.ring_depth));
+
+        // Load of each class on the link of the loss, from the start of the measurement to the loss
+        for (int c = 0; c < 3; c++) begin
+          longint unsigned span = inv_drop_cycle - start;
+          real busy = real'(busy_at_drop[inv_drop_tile][c] - busy_start[inv_drop_tile][c]) / real'(span);
+          target($sformatf("%s class load at the lost %s", class_names[c], kind_names[k]),
+                 "ring full, a flit on the link of the loss in at least 75% of the cycles before it",
+                 $sformatf("%.0f%% of %0d cycles busy, %.1f of %0d slots in use on average", 100.0 * busy, span,
+                           real'(held_sum_at_drop[inv_drop_tile][c] - held_start[inv_drop_tile][c]) / real'(span),
+                           Cfg.ring_depth), busy >= 0.75);
+        end
+        if (repeat_at < 0) begin
+          fail($sformatf("the lost %s was not sent again on the link into tile %0d within %0d cycles",
+                         inv_text(inv_trace[lost].inv), inv_drop_tile, bound));
+        end else begin
+          longint unsigned delay = inv_trace[repeat_at].cycle - inv_drop_cycle;
+          note($sformatf("sent again at cycle %0d, %0d cycles after the loss: %s", inv_trace[repeat_at].cycle, delay,
+                         inv_text(inv_trace[repeat_at].inv)));
+
+          // The sequencer repeats a broadcast after one timeout, a slot its request after retries + 2
+          if (delay > repeat_limit[k]) begin
+            fail($sformatf("the lost %s was sent again %0d cycles after the loss, expected within %0d (%s)",
+                           inv_text(inv_trace[lost].inv), delay, repeat_limit[k],
+                           (k == 1 || k == 2) ? "one shootdown timeout" : "retries + 2 shootdown timeouts"),
+                 "invalidation retransmission time");
+          end else begin
+            pass_check();
+          end
+        end
       end
-      if (cmd_q[origin].size() > 0 || cmd_busy[origin]) begin
-        fail($sformatf("command from tile %0d not complete %0d cycles after the lost %s", origin, bound,
-                       kind_names[k]));
-      end else begin
-        pass_check();
-        note($sformatf("command completed in %0d cycles", cmd_done_cycle[origin] - cmd_issue_cycle[origin]));
-      end
-      drop_queued();
+
+      // Stop the load and let every issued invalidate complete
+      drop_invalidates();
       wait_idle("traffic after the lost flit");
+      stop_ring_tap();
+      note($sformatf("%0d fences, global invalidates and inbound invalidates completed in the round",
+                     fences_done - done_before));
 
       // The receiver records the parity error and some tile retransmits
       if (inv_drop_cycle != 0) begin
         logic [31:0] status;
         read_reg(inv_drop_tile, 12'h100 + 8 * 8, status);
-        parity_seen = status[0];
-        if (!parity_seen) fail($sformatf("tile %0d dropped an invalidation flit without a RING_INV record", inv_drop_tile));
+        if (!status[0]) fail($sformatf("tile %0d dropped an invalidation flit without a RING_INV record", inv_drop_tile));
         else pass_check();
       end
       for (int t = 0; t < NumTiles; t++) begin
@@ -802,6 +1189,142 @@
         lookup(t, PortData1, make_req(sp.addr_in(k), AccStore, PrivS, sp.ctx()));
       end
       wait_idle("lookups of the moved page");
+      clear_records();
+    end
+  endtask
+
+  // Two L1 entries over one address
+
+  // One lookup on tile 0's data port 0, with whether it missed in the L1
+  task automatic tile0_lookup(wren_lookup_req_t req, string what, output lookup_done_t entry, output bit missed,
+                              output bit ok);
+    longint unsigned misses_before;
+    longint unsigned misses_after;
+    ok = 1'b0;
+    read_counter(0, 4, misses_before);
+    log_done = 1'b1;
+    clear_logs();
+    lookup(0, PortData0, req);
+    wait_idle(what);
+    log_done = 1'b0;
+    read_counter(0, 4, misses_after);
+    missed = misses_after != misses_before;
+    if (done_log[0][PortData0].size() != 1) begin
+      fail($sformatf("%s: %0d responses logged", what, done_log[0][PortData0].size()));
+    end else begin
+      entry = done_log[0][PortData0][0];
+      ok = 1'b1;
+    end
+    clear_logs();
+  endtask
+
+  function automatic string hit_text(bit missed);
+    string text = missed ? "L1 miss" : "L1 hit";
+    return text;
+  endfunction
+
+  // Which of two translations an answer gave
+  function automatic string answer_name(lookup_done_t entry, longint unsigned old_ppn, longint unsigned new_ppn);
+    if (entry.rsp.fault != FaultNone) return fault_name(entry.rsp.fault);
+    if (longint'(entry.rsp.ppn) == old_ppn) return "the old translation";
+    if (longint'(entry.rsp.ppn) == new_ppn) return "the new translation";
+    return $sformatf("frame %h", entry.rsp.ppn);
+  endfunction
+
+  // The L1 of tile 0 caches a translation of an address, the tables change without a fence on tile 0, a
+  // local fence on another tile cleans every slice and walk cache, and a walk of the same or a neighbouring
+  // address caches a second translation that also covers the first address
+  task automatic test_corner_l1_overlap();
+    wren_tb_space sp = new(TbSv39, 16'h1f1);
+    string cases [4] = '{"a 2 MiB page over a cached 4 KiB page", "a 64 KiB page over a cached 4 KiB page",
+                         "a global page over a cached page of another ASID",
+                         "a 4 KiB page under a cached 2 MiB page whose D bit is clear"};
+    logic [63:0] flags = PteR | PteW | PteA | PteD;
+    int other = 1 % NumTiles;
+    wait_drain();
+    foreach (cases[c]) begin
+      logic [63:0] region = 64'h5000_0000 + 64'(c) * 64'h20_0000;
+      logic [63:0] first_va = region + 64'h3000;
+      logic [63:0] second_va = region + 64'h7000;
+      wren_ctx_t first_ctx = sp.ctx();
+      wren_ctx_t second_ctx = sp.ctx();
+      wren_access_e second_access = AccLoad;
+      longint unsigned old_ppn;
+      longint unsigned new_ppn;
+      lookup_done_t entry;
+      logic [31:0] status;
+      bit missed;
+      bit ok;
+      note($sformatf("case %0d: %s", c, cases[c]));
+
+      // Map the region and cache the first address on tile 0
+      if (c == 3) begin
+        old_ppn = data_ppn(Size2M);
+        void'(sp.add(region, old_ppn, Size2M, PteR | PteW | PteA, 2'd0));
+        old_ppn += 64'h3;
+        second_va = first_va;
+        second_access = AccStore;
+      end else begin
+        for (int i = 0; i < 16; i++) void'(sp.add(region + 64'(i) * 64'h1000, data_ppn(Size4K), Size4K, flags, 2'd0));
+        old_ppn = sp.page_ppn[sp.page_ppn.size() - 16 + 3];
+      end
+      if (c == 2) first_ctx.satp_asid = sp.asid + 16'h10;
+      tile0_lookup(make_req(first_va, AccLoad, PrivS, first_ctx), "first lookup", entry, missed, ok);
+
+      // Rewrite the tables, clean the slices and walk caches from the other tile, and cache the second page
+      ptb.who = "store";
+      case (c)
+        0: begin
+          new_ppn = data_ppn(Size2M);
+          ptb.map(TbSv39, sp.root, 1'b0, region, new_ppn, Size2M, flags, 2'd0);
+          new_ppn += 64'h3;
+        end
+        1: begin
+          new_ppn = data_ppn(Size64K);
+          ptb.map(TbSv39, sp.root, 1'b0, region, new_ppn, Size64K, flags, 2'd0);
+          new_ppn = (new_ppn & ~64'hf) + 64'h3;
+        end
+        2: begin
+          new_ppn = data_ppn(Size4K);
+          ptb.map(TbSv39, sp.root, 1'b0, first_va, new_ppn, Size4K, flags | PteG, 2'd0);
+          second_va = first_va;
+        end
+        default: begin
+          new_ppn = data_ppn(Size4K);
+          ptb.map(TbSv39, sp.root, 1'b0, first_va, new_ppn, Size4K, flags, 2'd0);
+        end
+      endcase
+      fence_q[other].push_back(full_fence());
+      wait_idle("fence on the other tile");
+      tile0_lookup(make_req(second_va, second_access, PrivS, second_ctx), "second lookup", entry, missed, ok);
+      if (ok) begin
+        note($sformatf("second lookup of %h: %s, answered with %s", second_va, hit_text(missed),
+                       rsp_text(entry.rsp)));
+      end
+
+      // Both entries now match the first address, and either translation may be returned
+      for (int n = 0; n < 2; n++) begin
+        tile0_lookup(make_req(first_va + 64'h8 * n, AccLoad, PrivS, first_ctx), "lookup under both entries", entry,
+                     missed, ok);
+        if (ok) begin
+          note($sformatf("lookup %0d of %h under both entries: %s, answered with %s", n, first_va,
+                         hit_text(missed), answer_name(entry, old_ppn, new_ppn)));
+        end
+      end
+      read_reg(0, 12'h100 + 8 * 1, status);
+      note($sformatf("tile 0 L1D_PARITY record %h", status));
+
+      // A fence on tile 0 leaves only the new translation
+      fence_q[0].push_back(make_fence(FenceSfenceVma, 1'b1, first_va, 1'b0, '0, '0));
+      wait_idle("fence on tile 0");
+      tile0_lookup(make_req(first_va + 64'h10, AccLoad, PrivS, first_ctx), "lookup after the fence", entry, missed,
+                   ok);
+      if (ok && (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != new_ppn)) begin
+        fail($sformatf("lookup of %h after a fence on tile 0 expected {ok ppn %h} seen %s", first_va, new_ppn,
+                       rsp_text(entry.rsp)), "translation after a fence");
+      end else if (ok) begin
+        pass_check();
+      end
       clear_records();
     end
   endtask
