@@ -18,7 +18,7 @@ TB_TESTS ?= \
   latency_hops walk_rate_slices shootdown_load corner_nested_hold corner_ad_ppn \
   corner_l2_double corner_misaligned corner_inv_drop \
   reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
-  sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race
+  sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged
 
 # Build jobs of each cluster testbench, whose builds are the longest in the
 # test run and peak at about 2.5 GB a compiler process

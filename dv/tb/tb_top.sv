@@ -148,6 +148,14 @@ module tb_top
       end
     end
 
+    // Count the slice requests for the watched page that reach this tile over the ring
+    always @(posedge clk) begin
+      if (watch_on && ring_flits[Up].req_valid && int'(ring_flits[Up].req.dst) == t &&
+          ring_flits[Up].req.req.vpn == watch_vpn) begin
+        watch_reqs[ring_flits[Up].req.req.requester.tile][int'(ring_flits[Up].req.req.requester.port)]++;
+      end
+    end
+
     // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free
     always_comb begin
       ring_credits_up[t] = ring_credits[t];

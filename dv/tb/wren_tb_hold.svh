@@ -137,3 +137,130 @@
     log_done = 1'b0;
     if (rounds == 0) fail($sformatf("no guest page homed on tile %0d", walker));
   endtask
+
+  // A cold nested walk homed on tile 0, missed by both L1s of tile 0 and of the last tile, so
+  // that three requesters merge behind tile 0's, with fences of its guest looping from every
+  // tile until every lookup is answered. Each L1 of the last tile must send its request once,
+  // because a held walk's answer that the next broadcast overtakes is dropped and asked again.
+  task automatic test_hold_merged();
+    logic [VmidWidth-1:0] vmid = 14'h6;
+    logic [AsidWidth-1:0] asid = 16'hb;
+    longint unsigned g_root = ptb.new_root(TbSv39x4);
+    longint unsigned vs_root;
+    wren_ctx_t ctx;
+    logic [63:0] gva [$];
+    longint unsigned ppn [$];
+    int walker = 0;
+    int requester = NumTiles - 1;
+    int tiles [2] = '{0, NumTiles - 1};
+    int ports [2] = '{PortData0, PortInst};
+    int rounds = 0;
+    wren_tb_space load = new(TbSv39, 16'h35);
+    int load_pages [$];
+    int next = 0;
+    ptb.set_guest(TbSv39x4, g_root);
+    vs_root = ptb.new_guest_root();
+    for (int i = 0; i < 64; i++) begin
+      logic [63:0] va = 64'h6000_0000 + 64'(i) * 64'h20_0000;
+      logic [63:0] page = 64'hc0000 + 64'(i) * 64'h200;
+      longint unsigned frame = data_ppn(Size4K);
+      ptb.map(TbSv39, vs_root, 1'b1, va, page, Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      ptb.map(TbSv39x4, g_root, 1'b0, page << 12, frame, Size4K, PteR | PteW | PteX | PteU | PteA | PteD, 2'd0);
+      gva.push_back(va);
+      ppn.push_back(frame);
+    end
+    ctx = nested_ctx(TbSv39, TbSv39x4, vs_root, g_root, vmid);
+    ctx.vsatp_asid = asid;
+    for (int i = 0; i < 512; i++) begin
+      int index = load.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      if (home_of(load.page_va[index], '0) == walker) load_pages.push_back(index);
+    end
+
+    // Slow every read past the time of one fence
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 30;
+      rd_lat_max[t] = 50;
+    end
+    wait_drain();
+
+    note($sformatf("warming %0d pages of the load space in the slice of tile %0d", load_pages.size(), walker));
+    foreach (load_pages[k]) lookup(walker, PortData0, make_req(load.addr_in(load_pages[k]), AccLoad, PrivS, load.ctx()));
+    wait_idle("load space warm-up");
+    check_hold_released(0);
+    log_done = 1'b1;
+
+    for (int i = 0; i < gva.size() && rounds < 4; i++) begin
+      longint unsigned start = cycle;
+      longint unsigned releases = inv_seen_count[walker][int'(InvRelease)];
+      bit answered;
+      if (home_of(gva[i], vmid) != walker) continue;
+      rounds++;
+      note($sformatf("round %0d: guest page %h walked cold on tile %0d for both L1s of tiles %0d and %0d",
+                     rounds, gva[i], walker, walker, requester));
+      clear_logs();
+      watch_vpn = gva[i][49:12];
+      for (int t = 0; t < NumTiles; t++) watch_reqs[t] = '{0, 0};
+      watch_on = 1'b1;
+
+      // Let every request reach the slice before the first fence, so that all of them merge
+      foreach (tiles[k]) begin
+        foreach (ports[n]) begin
+          lookup(tiles[k], ports[n], guest_req(gva[i] + 64'h30, (ports[n] == PortInst) ? AccExec : AccLoad, ctx));
+        end
+      end
+      step(40);
+
+      // Feed fences, and from the second round misses that crowd the response class, until
+      // every lookup is answered or has certainly passed its bound
+      answered = 1'b0;
+      while (!answered && cycle - start < ResponseBound + 2048) begin
+        feed_fences(requester, asid, vmid);
+        if (rounds > 1 && lookup_q[requester][PortData1].size() < 2) begin
+          lookup(requester, PortData1, make_req(load.addr_in(load_pages[next % load_pages.size()]), AccLoad, PrivS,
+                                                load.ctx()));
+          next++;
+        end
+        step(1);
+        answered = 1'b1;
+        foreach (tiles[k]) foreach (ports[n]) if (done_log[tiles[k]][ports[n]].size() == 0) answered = 1'b0;
+      end
+      note($sformatf("round %0d: lookups %s after %0d cycles, %0d releases reached tile %0d over the ring",
+                     rounds, answered ? "answered" : "unanswered", cycle - start,
+                     inv_seen_count[walker][int'(InvRelease)] - releases, walker));
+      wait_idle("fence stream");
+      watch_on = 1'b0;
+
+      // Each lookup is answered with the translation, and each L1 of the last tile asked once
+      foreach (tiles[k]) begin
+        foreach (ports[n]) begin
+          if (done_log[tiles[k]][ports[n]].size() != 1) begin
+            fail($sformatf("round %0d: tile %0d port %s logged %0d responses for %h", rounds, tiles[k],
+                           port_name(ports[n]), done_log[tiles[k]][ports[n]].size(), gva[i]), "hold merged");
+          end else begin
+            lookup_done_t entry = done_log[tiles[k]][ports[n]][0];
+            if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != ppn[i]) begin
+              fail($sformatf("round %0d: tile %0d port %s va %h expected {ok ppn %h} seen %s", rounds, tiles[k],
+                             port_name(ports[n]), gva[i], ppn[i], rsp_text(entry.rsp)), "hold merged");
+            end else begin
+              pass_check();
+            end
+          end
+        end
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (watch_reqs[requester][port] != 1) begin
+          fail($sformatf("round %0d: the %s L1 of tile %0d sent %0d requests for %h, a merged answer was dropped",
+                         rounds, wren_port_e'(port) == PortI ? "instruction" : "data", requester,
+                         watch_reqs[requester][port], gva[i]), "hold merged");
+        end else begin
+          note($sformatf("round %0d: the %s L1 of tile %0d asked once", rounds,
+                         wren_port_e'(port) == PortI ? "instruction" : "data", requester));
+          pass_check();
+        end
+      end
+      clear_logs();
+      check_hold_released(rounds);
+    end
+    log_done = 1'b0;
+    if (rounds == 0) fail($sformatf("no guest page homed on tile %0d", walker));
+  endtask

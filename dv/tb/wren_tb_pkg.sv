@@ -192,6 +192,11 @@ package wren_tb_pkg;
   logic [EpochWidth-1:0] inv_seen_epoch[MaxTiles][8];
   longint unsigned link_busy[MaxTiles][3];
 
+  // Slice requests for one watched page, counted at their home by requesting tile and L1
+  bit watch_on;
+  logic [VpnWidth-1:0] watch_vpn;
+  int unsigned watch_reqs[MaxTiles][2];
+
   // Pick the one invalidation flit a test asks to lose
   function automatic bit inv_drop_match(wren_inv_msg_t inv);
     if (!inv_drop_armed || inv.msg != inv_drop_msg) return 1'b0;
@@ -230,6 +235,7 @@ package wren_tb_pkg;
     inv_drop_tile = -1;
     rd_hold_on = 1'b0;
     rd_hold_seen = 0;
+    watch_on = 1'b0;
     for (int t = 0; t < MaxTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
         lookup_q[t][p].delete();

@@ -1862,6 +1862,7 @@ module wren_tb_tests
       "corner_misaligned": fork test_corner_misaligned(); join
       "corner_inv_drop": fork test_corner_inv_drop(); join
       "hold_race": fork test_hold_race(); join
+      "hold_merged": fork test_hold_merged(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
