@@ -428,7 +428,7 @@ entry and generation), the requester's epoch, the 4 KiB page number, the
 access needs, the walk enables and each stage's mode, ASID or VMID and root.
 A response flit carries ``wren_l2_rsp_t``: the requester, the epoch of the
 request (``issue_epoch``), the epoch at which its data was read (``epoch``),
-the hold bit (set on the answer of a walk that holds the sequencer), the
+the hold bit (set on every answer of a walk that holds the sequencer), the
 fault, the faulting guest physical address and the translation
 (``wren_xlate_t``). An invalidation flit carries ``wren_inv_msg_t``, whose
 message types are listed under Shootdown.
@@ -460,9 +460,13 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
      - tile 0
      - epoch, hold
    * - ``InvRelease``
-     - the tile whose L1 took a response with the hold bit
+     - a tile whose L1s took responses with the hold bit
      - tile 0
-     - the response's epoch
+     - the responses' epoch, their number in ``count``
+   * - ``InvRelease`` count (``hold`` set)
+     - the home tile of a held walk, after its last answer
+     - tile 0
+     - the walk's start epoch, the number of answers tagged in ``count``
    * - ``InvDone``
      - tile 0
      - originating tile
@@ -495,11 +499,14 @@ newest one reported, so that it is newer than any epoch that a tile which
 did not answer, or tile 0 before its reset, may have used.
 
 A walk that keeps being restarted by fences asks the sequencer, in its tile's
-acknowledgements, to hold the next broadcast. The answer of the held walk
-carries the hold bit, and the tile whose L1 takes it sends ``InvRelease``, so
-the next broadcast cannot reach that L1 ahead of the answer. A hold that no
-release ends lasts the shootdown timeout. The detailed protocol rules are in
-the protocol model document.
+acknowledgements, to hold the next broadcast. Every answer of the held walk,
+to its first requester and to each requester merged behind it, carries the
+hold bit. The home tile tells the sequencer how many answers it tagged, and
+each tile whose L1 takes a tagged answer sends ``InvRelease``. The sequencer
+starts the next broadcast only when the releases make up the count, so that
+broadcast cannot reach any of those L1s ahead of its answer. A hold that the
+releases do not end lasts the shootdown timeout. The detailed protocol rules
+are in the protocol model document.
 
 AXI4 master
 -----------

@@ -418,6 +418,26 @@ slice, except ``wren_l2s_way``, which is instantiated once per way.
      - ``wren_l2_rsp_t``
      - responses built from walk results, from a register
 
+``wren_mtq`` also has these ports to the rest of the tile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port (wren_mtq)
+     - Dir
+     - Type
+     - Meaning
+   * - ``hold_valid_i``, ``hold_requester_i``
+     - in
+     - ``logic``, ``wren_requester_t``
+     - a walk holds the sequencer (``walk_hold_o`` of ``wren_ptw`` and
+       ``walk_held_o`` of ``wren_sdn``), and its dispatching requester
+   * - ``held_valid_o``, ``held_count_o``, ``held_epoch_o``
+     - out
+     - ``logic``, ``logic [HoldCountWidth-1:0]``, ``logic [EpochWidth-1:0]``
+     - registered pulse after the last answer of a held walk, with the
+       number of answers tagged and the walk's start epoch
+
 The reservation count is the number of free entries less the reservations
 held. A miss turns its reservation into an entry. A merge returns it at once.
 A hit returns it when its response leaves ``rsp_o``, so the response queue of
@@ -438,6 +458,15 @@ the G-stage or D-bit check, or that meets a fault of a walk for other needs,
 is dispatched again, the entry taking a store among them first. Array
 responses and MTQ answers alternate on ``rsp_o`` when both wait, and the
 choice is held while ``rsp_ready_i`` is low.
+
+A walking entry whose dispatching requester equals ``hold_requester_i``
+while ``hold_valid_i`` is high is marked held until its last answer. Every
+answer of a held entry has ``hold`` set, and a merged requester that is
+dispatched again is not tagged. With the last answer the entry reports the
+number it tagged on ``held_count_o``, which the shootdown engine sends to
+the sequencer. The count's 5 bits (``HoldCountWidth``) cover the
+dispatching requester and every merge slot of one entry. Array responses
+never have ``hold`` set.
 
 Local and ring requests alternate when both wait, so that a busy local L1
 cannot starve the ring. A lookup that finds a single-bit error in any valid way
@@ -807,6 +836,11 @@ Shootdown engine (wren_sdn)
      - in
      - ``logic``, ``logic [EpochWidth-1:0]``
      - held answers taken by the instruction and data L1s
+   * - ``held_valid_i``, ``held_count_i``, ``held_epoch_i``
+     - in
+     - ``logic``, ``logic [HoldCountWidth-1:0]``, ``logic [EpochWidth-1:0]``
+     - number of answers that a held walk of this tile's slice tagged, and
+       the walk's start epoch
    * - ``ctrl_i``, ``tile_id_i``
      - in
      -
@@ -836,20 +870,26 @@ completes with ``StatusFailed``, an inbound invalidate is acknowledged with
 ``cluster_in_ack_failed_o`` high, and ``err_fatal_o`` names tile 0 in bit 0
 of its information.
 
-A release from an L1 is loaded into a release register, which a newer
-release replaces while it waits, and leaves through the ring output as an
-``InvRelease`` to tile 0, or inside the tile on tile 0. The register is the
-sixth source of the output arbiter. The cleaning logic sends no message
-when ``walk_hold_i`` falls, and its hold flag then only stops setting
-``hold`` in acknowledgements.
+A release from an L1 is loaded into a release register and leaves through
+the ring output as an ``InvRelease`` to tile 0, or inside the tile on tile
+0, with the number of releases it carries in ``count``. Releases of both
+L1s in one cycle with the same epoch count two. A release with the epoch of
+the one waiting in the register adds to its number, saturating at 31, and a
+release with another epoch replaces it. A held walk's count from
+``wren_mtq`` is loaded into a count register and leaves the same way as an
+``InvRelease`` with ``hold`` set and the number in ``count``. The release
+and count registers are the sixth and seventh sources of the output
+arbiter. The cleaning logic sends no message when ``walk_hold_i`` falls,
+and its hold flag then only stops setting ``hold`` in acknowledgements.
 
-``wren_sdn_hold_tag`` sits on the slice's response path ahead of
-``wren_rni``. While ``walk_held_o`` and ``walk_hold_i`` are both high it
-keeps ``hold_requester_o`` of ``wren_ptw``, and it sets ``hold`` in the
-first response that leaves for that requester, which is the held walk's
-answer because the miss is outstanding until then. The requester is not
-replaced while a response waits, so the tag of a waiting response does not
-change.
+The sequencer keeps, for the broadcast in progress or held after, the set
+of tiles whose acknowledgements asked for the hold, the set of tiles whose
+count has arrived and a signed balance, which each count raises and each
+release lowers by its ``count``. Only messages with the broadcast's epoch
+are counted, and all three are cleared when the next broadcast starts. The
+hold is released when every tile that asked for it has sent its count and
+the balance is zero or below. The done of a broadcast leads to the hold
+only if it is not released by then.
 
 ``err_retry_o`` is a corrected event. Bits 1:0 of its information mark a
 repeat from the originator and inbound slots, bit 2 a repeat from the

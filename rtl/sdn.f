@@ -1,5 +1,4 @@
 sdn/wren_sdn_slots.sv
 sdn/wren_sdn_seq.sv
 sdn/wren_sdn_clean.sv
-sdn/wren_sdn_hold_tag.sv
 sdn/wren_sdn.sv

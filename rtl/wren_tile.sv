@@ -147,7 +147,6 @@ module wren_tile
   logic slice_rsp_valid;
   logic slice_rsp_ready;
   wren_l2_rsp_t slice_rsp;
-  wren_l2_rsp_t slice_rsp_tagged;
 
   // Slice to miss tracker
   logic resv_take;
@@ -228,6 +227,10 @@ module wren_tile
   logic [EpochWidth-1:0] irelease_epoch;
   logic drelease_valid;
   logic [EpochWidth-1:0] drelease_epoch;
+  logic walk_hold_held;
+  logic held_valid;
+  logic [HoldCountWidth-1:0] held_count;
+  logic [EpochWidth-1:0] held_epoch;
 
   // Registers and error records
   wren_err_rec_t records[NumErrSources];
@@ -330,7 +333,7 @@ module wren_tile
     .ring_req_o       (ring_req),
     .slice_rsp_valid_i(slice_rsp_valid),
     .slice_rsp_ready_o(slice_rsp_ready),
-    .slice_rsp_i      (slice_rsp_tagged),
+    .slice_rsp_i      (slice_rsp),
     .inv_tx_valid_i   (inv_tx_valid),
     .inv_tx_ready_o   (inv_tx_ready),
     .inv_tx_i         (inv_tx),
@@ -350,18 +353,8 @@ module wren_tile
     .err_inv_o        (errors[ErrRingInv])
   );
 
-  // Starvation hold tag on slice responses
-  wren_sdn_hold_tag u_hold_tag (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .walk_hold_i     (walk_hold),
-    .walk_held_i     (walk_held),
-    .hold_requester_i(hold_requester),
-    .rsp_valid_i     (slice_rsp_valid),
-    .rsp_ready_i     (slice_rsp_ready),
-    .rsp_i           (slice_rsp),
-    .rsp_o           (slice_rsp_tagged)
-  );
+  // Tag the answers of a walk while it holds the sequencer
+  assign walk_hold_held = walk_hold && walk_held;
 
   // L2 slice
   wren_l2s #(
@@ -446,6 +439,11 @@ module wren_tile
     .walk_o          (walk),
     .walk_rsp_valid_i(walk_rsp_valid),
     .walk_rsp_i      (walk_rsp),
+    .hold_valid_i    (walk_hold_held),
+    .hold_requester_i(hold_requester),
+    .held_valid_o    (held_valid),
+    .held_count_o    (held_count),
+    .held_epoch_o    (held_epoch),
     .merge_event_o   (events.merge)
   );
 
@@ -606,6 +604,9 @@ module wren_tile
     .irelease_epoch_i   (irelease_epoch),
     .drelease_valid_i   (drelease_valid),
     .drelease_epoch_i   (drelease_epoch),
+    .held_valid_i       (held_valid),
+    .held_count_i       (held_count),
+    .held_epoch_i       (held_epoch),
     .ctrl_i             (ctrl),
     .err_retry_o        (errors[ErrInvRetry]),
     .err_fatal_o        (errors[ErrSdnFatal]),

@@ -112,6 +112,18 @@ module wren_l2s_tb;
   logic walk_ready;
   wren_walk_req_t walk;
   logic walk_rsp_valid;
+
+  // Held walk and its tagged answers
+  logic hold_valid;
+  wren_requester_t hold_requester;
+  logic held_valid;
+  logic [HoldCountWidth-1:0] held_count;
+  logic [EpochWidth-1:0] held_epoch;
+  bit expect_tags;
+  int tagged_responses;
+  int held_reports;
+  int held_reported_count;
+  int held_reported_epoch;
   wren_walk_rsp_t walk_rsp;
 
   // Model state
@@ -231,7 +243,13 @@ module wren_l2s_tb;
       .walk_ready_i    (walk_ready),
       .walk_o          (walk),
       .walk_rsp_valid_i(walk_rsp_valid),
-      .walk_rsp_i      (walk_rsp)
+      .walk_rsp_i      (walk_rsp),
+      .hold_valid_i    (hold_valid),
+      .hold_requester_i(hold_requester),
+      .held_valid_o    (held_valid),
+      .held_count_o    (held_count),
+      .held_epoch_o    (held_epoch),
+      .merge_event_o   ()
   );
 
   // Clock and watchdog
@@ -526,6 +544,10 @@ module wren_l2s_tb;
         id = int'(rsp.requester);
         responses++;
         last_rsp_cycle = cycle;
+        if (rsp.hold) begin
+          tagged_responses++;
+          check(expect_tags, $sformatf("response to requester %0d tagged with no walk held", id));
+        end
         last_rsp_id = id;
         if (pending.exists(id)) begin
           judge(pending[id], rsp);
@@ -636,6 +658,11 @@ module wren_l2s_tb;
   // Count events and G-stage answers
   always @(posedge clk) begin
     if (rst_n) begin
+      if (held_valid) begin
+        held_reports++;
+        held_reported_count = int'(held_count);
+        held_reported_epoch = int'(held_epoch);
+      end
       err_single_count += int'(err_single.valid);
       err_double_count += int'(err_double.valid);
       inject_done_count[0] += int'(inject_done[0]);
@@ -849,6 +876,36 @@ module wren_l2s_tb;
     drain("merge");
     check(total_walks == walks_before + 1, $sformatf(
           "%0d loads took %0d walks, expected 1", MergeLoads, total_walks - walks_before));
+  endtask
+
+  // Every load merged behind a walk that holds the sequencer gets a tagged answer, and the
+  // tracker reports how many it tagged with the walk's start epoch
+  task automatic test_merge_held();
+    int region;
+    progress("test: merge behind a held walk");
+    set_knobs(100, 100, 100, 100, 30, 30);
+    region = small_region(1, 2);
+    make_writable(region, 1);
+    tagged_responses = 0;
+    held_reports = 0;
+    expect_tags = 1'b1;
+    hold_requester <= wren_requester_t'(next_requester);
+    hold_valid <= 1'b1;
+    @(posedge clk);
+    // Local requests only, so that the first one sent dispatches the walk
+    for (int i = 0; i < MergeLoads; i++) begin
+      send(region, 0, AccLoad, 0, tile_epoch);
+    end
+    drain("merge behind a held walk");
+    hold_valid <= 1'b0;
+    expect_tags = 1'b0;
+    check(tagged_responses == MergeLoads, $sformatf(
+          "%0d of %0d answers of the held walk tagged", tagged_responses, MergeLoads));
+    check(held_reports == 1, $sformatf("%0d tagged-answer reports, expected 1", held_reports));
+    check(held_reported_count == MergeLoads, $sformatf(
+          "reported %0d tagged answers, expected %0d", held_reported_count, MergeLoads));
+    check(held_reported_epoch == int'(EpochWidth'(tile_epoch)), $sformatf(
+          "reported epoch %0d, expected the walk's start epoch %0d", held_reported_epoch, tile_epoch));
   endtask
 
   // A store hitting a D-clear entry walks, and merges only behind a store walk
@@ -1150,6 +1207,11 @@ module wren_l2s_tb;
     glookup_valid = 1'b0;
     arm_single = 1'b0;
     arm_double = 1'b0;
+    hold_valid = 1'b0;
+    hold_requester = '0;
+    expect_tags = 1'b0;
+    tagged_responses = 0;
+    held_reports = 0;
     last_rsp_id = -1;
     set_knobs(100, 100, 100, 100, 4, 8);
     build_regions();
@@ -1161,6 +1223,7 @@ module wren_l2s_tb;
     directed = 1'b1;
     test_hit_latency();
     test_merge();
+    test_merge_held();
     test_store_dirty();
     test_reservation();
     test_epoch_clean();

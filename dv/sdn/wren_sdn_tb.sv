@@ -78,6 +78,9 @@ module wren_sdn_tb
   logic walk_hold[NumTiles];
   logic [1:0] release_valid[NumTiles];
   logic [1:0][EpochWidth-1:0] release_epoch[NumTiles];
+  logic held_valid[NumTiles];
+  logic [HoldCountWidth-1:0] held_count[NumTiles];
+  logic [EpochWidth-1:0] held_epoch[NumTiles];
   wren_err_t err_retry[NumTiles];
   wren_err_t err_fatal[NumTiles];
   wren_err_t err_unexpected[NumTiles];
@@ -142,6 +145,9 @@ module wren_sdn_tb
         .irelease_epoch_i        (release_epoch[tile][0]),
         .drelease_valid_i        (release_valid[tile][1]),
         .drelease_epoch_i        (release_epoch[tile][1]),
+        .held_valid_i            (held_valid[tile]),
+        .held_count_i            (held_count[tile]),
+        .held_epoch_i            (held_epoch[tile]),
         .ctrl_i                  (ctrl),
         .err_retry_o             (err_retry[tile]),
         .err_fatal_o             (err_fatal[tile]),
@@ -774,6 +780,9 @@ module wren_sdn_tb
       walk_hold[tile] <= 1'b0;
       release_valid[tile] <= '0;
       release_epoch[tile] <= '0;
+      held_valid[tile] <= 1'b0;
+      held_count[tile] <= '0;
+      held_epoch[tile] <= '0;
       l1_log[tile].delete();
       l2_log[tile].delete();
       pwc_log[tile].delete();
@@ -978,9 +987,21 @@ module wren_sdn_tb
     release_valid[tile][port] <= 1'b0;
   endtask
 
+  // Count the tagged answers of a held walk as the home tile's miss tracker does
+  task automatic send_count(int tile, int answers, logic [EpochWidth-1:0] count_at);
+    held_valid[tile] <= 1'b1;
+    held_count[tile] <= HoldCountWidth'(answers);
+    held_epoch[tile] <= count_at;
+    @(posedge clk);
+    held_valid[tile] <= 1'b0;
+  endtask
+
   task automatic test_hold();
     longint unsigned release_cycle;
     begin_test("starved walk holds the next broadcast");
+
+    // Lengthen the hold's timeout past the five waits below
+    ctrl.sdn_timeout = TimeoutWidth'(4 * Timeout);
     walk_hold[2] <= 1'b1;
     issue_fence(1, make_op(0, 64'h14000, 3, 0, 1'b1, 1'b1));
     while (!works[0].done) @(posedge clk);
@@ -993,12 +1014,23 @@ module wren_sdn_tb
     send_release(1, 0, epoch[2] - EpochWidth'(1));
     repeat (Timeout / 4) @(posedge clk);
     check(works[1].done == 1'b0, "a release of an older epoch leaves the hold in place");
-    release_cycle = cycle;
     send_release(1, 1, epoch[2]);
+    repeat (Timeout / 4) @(posedge clk);
+    check(works[1].done == 1'b0, "a release leaves the hold in place until the home tile gives its count");
+    send_count(2, 3, epoch[2]);
+    repeat (Timeout / 4) @(posedge clk);
+    check(works[1].done == 1'b0, "one release of three tagged answers leaves the hold in place");
+    fork
+      send_release(0, 0, epoch[2]);
+      send_release(0, 1, epoch[2]);
+    join
+    release_cycle = cycle;
     wait_quiet(8000);
     check(l2_log[2][l2_log[2].size()-1].time_stamp > release_cycle,
-          "held broadcast went out after the release");
+          "held broadcast went out after the release of every tagged answer");
+    check(hold_timeouts_seen == 0, $sformatf("%0d hold timeout records, expected none", hold_timeouts_seen));
     check_epochs_agree();
+    ctrl.sdn_timeout = TimeoutWidth'(Timeout);
   endtask
 
   // Derive the expected slice command
@@ -1219,6 +1251,9 @@ module wren_sdn_tb
       end else if (word == "release") begin
         void'($sscanf(line, "%s %d %d %d", word, tile, src, value));
         send_release(tile, 1, epoch[src] - EpochWidth'(value));
+      end else if (word == "count") begin
+        void'($sscanf(line, "%s %d %d %d %d", word, tile, src, value, count));
+        send_count(tile, count, epoch[src] - EpochWidth'(value));
       end else if ((word == "pending") || (word == "settle")) begin
         void'($sscanf(line, "%s %s %d", word, msg_name, tile));
         kind = msg_name == "fence" ? KindFence : msg_name == "command" ? KindCmd : KindInbound;
@@ -1338,7 +1373,12 @@ module wren_sdn_tb
         walk_hold[$urandom_range(NumTiles-1)] <= 1'b1;
       end
       if ($urandom_range(5) == 0) begin
-        for (int tile = 0; tile < NumTiles; tile++) walk_hold[tile] <= 1'b0;
+        for (int tile = 0; tile < NumTiles; tile++) begin
+          if (walk_hold[tile]) begin
+            walk_hold[tile] <= 1'b0;
+            send_count(tile, 1, epoch[0]);
+          end
+        end
         send_release($urandom_range(NumTiles - 1), $urandom_range(1), epoch[0]);
       end
       repeat ($urandom_range(40)) @(posedge clk);
@@ -1388,6 +1428,9 @@ module wren_sdn_tb
       walk_hold[tile] = 1'b0;
       release_valid[tile] = '0;
       release_epoch[tile] = '0;
+      held_valid[tile] = 1'b0;
+      held_count[tile] = '0;
+      held_epoch[tile] = '0;
       inv_rx_valid[tile] = 1'b0;
       inv_rx[tile] = '0;
       last_due[tile] = 0;

@@ -48,6 +48,13 @@ module wren_mtq
     input  logic      walk_rsp_valid_i,
     input  walk_rsp_t walk_rsp_i,
 
+    // Walk that holds the sequencer, and the answers that it tagged
+    input  logic                                 hold_valid_i,
+    input  wren_requester_t                      hold_requester_i,
+    output logic                                 held_valid_o,
+    output logic            [HoldCountWidth-1:0] held_count_o,
+    output logic            [    EpochWidth-1:0] held_epoch_o,
+
     // Counter events
     output logic merge_event_o
 );
@@ -90,6 +97,8 @@ module wren_mtq
   walk_rsp_t [Entries-1:0] result_d;
   logic [Entries-1:0] head_pending_q;
   logic [Entries-1:0] head_pending_d;
+  logic [Entries-1:0] held_q;
+  logic [Entries-1:0] held_d;
 
   // Merge slots
   logic [Slots-1:0] slot_valid_q;
@@ -162,6 +171,14 @@ module wren_mtq
   logic [Slots-1:0] redo_store_slots;
   logic [SlotIndexWidth-1:0] promote_slot;
   logic promote;
+
+  // Tagged answers of a held walk
+  logic step_tag;
+  logic [HoldCountWidth-1:0] tagged_q;
+  logic [HoldCountWidth-1:0] tagged_count;
+  logic held_valid_q;
+  logic [HoldCountWidth-1:0] held_count_q;
+  logic [EpochWidth-1:0] held_epoch_q;
 
   // Lowest set bit of a vector, as an index
   function automatic logic [MtqIndexWidth-1:0] first_index(logic [Entries-1:0] vector);
@@ -335,7 +352,13 @@ module wren_mtq
         step_redo = !step_check.s2_ok || !step_check.dirty_ok;
       end
     end
+    answer_d.hold = step_tag;
   end
+
+  // Tag every answer of a held walk. Each tagged answer is released by the L1 that takes it,
+  // and the sequencer waits for them all.
+  assign step_tag = held_q[active_entry_q] && !step_redo;
+  assign tagged_count = tagged_q + HoldCountWidth'(answer_step && step_tag);
 
   // Finish the entry with its last requester, dispatching a redo again
   always_comb begin
@@ -362,11 +385,20 @@ module wren_mtq
     dispatch_epoch_d = dispatch_epoch_q;
     result_d = result_q;
     head_pending_d = head_pending_q;
+    held_d = held_q;
     slot_valid_d = slot_valid_q;
     slot_pending_d = slot_pending_q;
     slot_redo_d = slot_redo_q;
     slot_d = slot_q;
     free_d = free_q;
+
+    // Mark the entry whose walk holds the sequencer
+    for (int i = 0; i < Entries; i++) begin
+      if ((state_q[i] == StateWalk) && hold_valid_i &&
+          (req_q[i].requester == hold_requester_i)) begin
+        held_d[i] = 1'b1;
+      end
+    end
 
     // Count reservations taken and returned
     if (resv_take_i) begin
@@ -402,6 +434,7 @@ module wren_mtq
       end
     end
     if (finish) begin
+      held_d[active_entry_q] = 1'b0;
       if (promote) begin
         req_d[active_entry_q].requester = slot_q[promote_slot].requester;
         req_d[active_entry_q].epoch = slot_q[promote_slot].epoch;
@@ -467,6 +500,7 @@ module wren_mtq
         state_q[i] <= StateFree;
       end
       head_pending_q <= '0;
+      held_q <= '0;
       victim_valid_q <= '0;
       slot_valid_q <= '0;
       slot_pending_q <= '0;
@@ -476,6 +510,7 @@ module wren_mtq
     end else begin
       state_q <= state_d;
       head_pending_q <= head_pending_d;
+      held_q <= held_d;
       victim_valid_q <= victim_valid_d;
       slot_valid_q <= slot_valid_d;
       slot_pending_q <= slot_pending_d;
@@ -507,6 +542,27 @@ module wren_mtq
       active_q <= 1'b0;
     end
   end
+
+  // Count the tagged answers of the active entry and report them as it finishes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tagged_q <= '0;
+      held_valid_q <= 1'b0;
+      held_count_q <= '0;
+      held_epoch_q <= '0;
+    end else begin
+      tagged_q <= finish ? '0 : tagged_count;
+      held_valid_q <= finish && held_q[active_entry_q];
+      if (finish) begin
+        held_count_q <= tagged_count;
+        held_epoch_q <= active_result.epoch;
+      end
+    end
+  end
+
+  assign held_valid_o = held_valid_q;
+  assign held_count_o = held_count_q;
+  assign held_epoch_o = held_epoch_q;
 
   // Hold the answer, replay and dispatch registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -550,6 +606,8 @@ module wren_mtq
   initial begin
     assert (Entries <= (1 << MtqIndexWidth))
     else $error("wren_mtq: mtq_entries exceeds the entry index width");
+    assert (Slots + 1 < (1 << HoldCountWidth))
+    else $error("wren_mtq: the answers of one entry exceed the hold count width");
   end
 
   NewMissFindsEntry :
@@ -587,6 +645,12 @@ module wren_mtq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$past(replay_valid_o && !replay_ready_i) ||
     (replay_valid_o && (replay_req_o == $past(replay_req_o))));
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_held_check
+    HeldOnlyWhileWalking :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_q[i] |-> (state_q[i] == StateWalk) || (state_q[i] == StateAnswer));
+  end
   // verilog_format: on
 
 endmodule

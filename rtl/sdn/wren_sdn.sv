@@ -8,79 +8,83 @@ module wren_sdn
     parameter type fence_rsp_t = wren_fence_rsp_t,
     parameter type inv_msg_t = wren_inv_msg_t
 ) (
-    input  logic                            clk_i,
+    input  logic                                clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
-    input  logic                            rst_ni,
+    input  logic                                rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic           [ TileWidth-1:0] tile_id_i,
+    input  logic           [     TileWidth-1:0] tile_id_i,
     // Core fence port
-    input  logic                            fence_valid_i,
-    output logic                            fence_ready_o,
-    input  fence_req_t                      fence_i,
-    output logic                            fence_rsp_valid_o,
-    input  logic                            fence_rsp_ready_i,
-    output fence_rsp_t                      fence_rsp_o,
+    input  logic                                fence_valid_i,
+    output logic                                fence_ready_o,
+    input  fence_req_t                          fence_i,
+    output logic                                fence_rsp_valid_o,
+    input  logic                                fence_rsp_ready_i,
+    output fence_rsp_t                          fence_rsp_o,
     // Core command port
-    input  logic                            cmd_valid_i,
-    output logic                            cmd_ready_o,
-    input  fence_req_t                      cmd_i,
-    output logic                            cmd_rsp_valid_o,
-    input  logic                            cmd_rsp_ready_i,
-    output fence_rsp_t                      cmd_rsp_o,
+    input  logic                                cmd_valid_i,
+    output logic                                cmd_ready_o,
+    input  fence_req_t                          cmd_i,
+    output logic                                cmd_rsp_valid_o,
+    input  logic                                cmd_rsp_ready_i,
+    output fence_rsp_t                          cmd_rsp_o,
     // Cluster port
-    output logic                            cluster_out_valid_o,
-    input  logic                            cluster_out_ready_i,
-    output fence_req_t                      cluster_out_o,
-    input  logic                            cluster_out_ack_i,
-    input  logic                            cluster_out_ack_failed_i,
-    input  logic                            cluster_in_valid_i,
-    output logic                            cluster_in_ready_o,
-    input  fence_req_t                      cluster_in_i,
-    output logic                            cluster_in_ack_o,
-    output logic                            cluster_in_ack_failed_o,
+    output logic                                cluster_out_valid_o,
+    input  logic                                cluster_out_ready_i,
+    output fence_req_t                          cluster_out_o,
+    input  logic                                cluster_out_ack_i,
+    input  logic                                cluster_out_ack_failed_i,
+    input  logic                                cluster_in_valid_i,
+    output logic                                cluster_in_ready_o,
+    input  fence_req_t                          cluster_in_i,
+    output logic                                cluster_in_ack_o,
+    output logic                                cluster_in_ack_failed_o,
     // Invalidation class of the ring
-    output logic                            inv_tx_valid_o,
-    input  logic                            inv_tx_ready_i,
-    output inv_msg_t                        inv_tx_o,
-    input  logic                            inv_rx_valid_i,
-    input  inv_msg_t                        inv_rx_i,
+    output logic                                inv_tx_valid_o,
+    input  logic                                inv_tx_ready_i,
+    output inv_msg_t                            inv_tx_o,
+    input  logic                                inv_rx_valid_i,
+    input  inv_msg_t                            inv_rx_i,
     // Tile-wide
-    output logic           [EpochWidth-1:0] epoch_o,
-    output logic                            epoch_valid_o,
-    output logic                            accept_o,
+    output logic           [    EpochWidth-1:0] epoch_o,
+    output logic                                epoch_valid_o,
+    output logic                                accept_o,
     // L1 cleaning window
-    output logic                            l1i_clean_valid_o,
-    output logic                            l1d_clean_valid_o,
-    output logic                            l1_clean_start_o,
-    output wren_l1_clean_t                  l1_clean_o,
+    output logic                                l1i_clean_valid_o,
+    output logic                                l1d_clean_valid_o,
+    output logic                                l1_clean_start_o,
+    output wren_l1_clean_t                      l1_clean_o,
     // Slice cleaning
-    output logic                            l2_clean_valid_o,
-    input  logic                            l2_clean_ready_i,
-    output wren_l2_clean_t                  l2_clean_o,
-    input  logic                            l2_clean_done_i,
+    output logic                                l2_clean_valid_o,
+    input  logic                                l2_clean_ready_i,
+    output wren_l2_clean_t                      l2_clean_o,
+    input  logic                                l2_clean_done_i,
     // Walk caches
-    output logic                            pwc_inv_valid_o,
-    output wren_inv_op_t                    pwc_inv_o,
-    input  logic                            pwc_inv_done_i,
+    output logic                                pwc_inv_valid_o,
+    output wren_inv_op_t                        pwc_inv_o,
+    input  logic                                pwc_inv_done_i,
     // Walks and queued fills
-    output logic                            mark_valid_o,
-    output wren_inv_op_t                    mark_o,
-    output logic           [EpochWidth-1:0] mark_epoch_o,
-    input  logic                            mark_done_i,
-    input  logic                            walk_hold_i,
-    output logic                            walk_held_o,
+    output logic                                mark_valid_o,
+    output wren_inv_op_t                        mark_o,
+    output logic           [    EpochWidth-1:0] mark_epoch_o,
+    input  logic                                mark_done_i,
+    input  logic                                walk_hold_i,
+    output logic                                walk_held_o,
     // Taken answers of held walks, from the instruction and data L1s
-    input  logic                            irelease_valid_i,
-    input  logic           [EpochWidth-1:0] irelease_epoch_i,
-    input  logic                            drelease_valid_i,
-    input  logic           [EpochWidth-1:0] drelease_epoch_i,
+    input  logic                                irelease_valid_i,
+    input  logic           [    EpochWidth-1:0] irelease_epoch_i,
+    input  logic                                drelease_valid_i,
+    input  logic           [    EpochWidth-1:0] drelease_epoch_i,
+    // Tagged answers of a held walk of this tile's slice
+    input  logic                                held_valid_i,
+    input  logic           [HoldCountWidth-1:0] held_count_i,
+    input  logic           [    EpochWidth-1:0] held_epoch_i,
     // Control and events
-    input  wren_ctrl_t                      ctrl_i,
-    output wren_err_t                       err_retry_o,
-    output wren_err_t                       err_fatal_o,
-    output wren_err_t                       err_unexpected_o,
-    output logic                            shootdown_event_o,
-    output logic                            retransmit_event_o
+    input  wren_ctrl_t                          ctrl_i,
+    output wren_err_t                           err_retry_o,
+    output wren_err_t                           err_fatal_o,
+    output wren_err_t                           err_unexpected_o,
+    output logic                                shootdown_event_o,
+    output logic                                retransmit_event_o
 );
 
   // Transmit sources, in arbiter order
@@ -90,7 +94,9 @@ module wren_sdn
   localparam int unsigned SrcReqOrig = 3;
   localparam int unsigned SrcReqInbound = 4;
   localparam int unsigned SrcRelease = 5;
-  localparam int unsigned NumSources = 6;
+  localparam int unsigned SrcCount = 6;
+  localparam int unsigned NumSources = 7;
+  localparam logic [HoldCountWidth-1:0] CountLimit = '1;
 
   logic [NumSources-1:0] source_valid;
   logic [NumSources-1:0] source_ready;
@@ -138,7 +144,13 @@ module wren_sdn
   inv_msg_t release_q;
   logic release_ready;
   logic [EpochWidth-1:0] release_epoch;
+  logic [HoldCountWidth-1:0] release_taken;
+  logic [HoldCountWidth:0] release_sum;
+  logic release_join;
   logic drelease_newer;
+  logic count_valid_q;
+  inv_msg_t count_q;
+  logic count_ready;
 
   logic epoch_valid;
   logic adopting;
@@ -295,9 +307,17 @@ module wren_sdn
       .err_fatal_o   (seq_fatal)
   );
 
-  // Release the sequencer's hold for a taken fill, a newer release replaces an unsent one
-  assign drelease_newer = drelease_valid_i && epoch_newer(drelease_epoch_i, irelease_epoch_i);
-  assign release_epoch = (irelease_valid_i && !drelease_newer) ? irelease_epoch_i : drelease_epoch_i;
+  // Release the sequencer's hold for taken fills, counting them in count. A release of the
+  // same epoch joins an unsent one, and a newer release replaces it.
+  assign drelease_newer = drelease_valid_i && (!irelease_valid_i || epoch_newer(
+      drelease_epoch_i, irelease_epoch_i
+  ));
+  assign release_epoch = drelease_newer ? drelease_epoch_i : irelease_epoch_i;
+  assign release_taken =
+      (irelease_valid_i && drelease_valid_i && (irelease_epoch_i == drelease_epoch_i)) ?
+      HoldCountWidth'(2) : HoldCountWidth'(1);
+  assign release_join = release_valid_q && !release_ready && (release_q.epoch == release_epoch);
+  assign release_sum = {1'b0, release_q.count} + {1'b0, release_taken};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -317,20 +337,48 @@ module wren_sdn
         release_q.epoch_valid <= 1'b1;
         release_q.status <= StatusOk;
         release_q.epoch <= release_epoch;
+        release_q.count <= !release_join ? release_taken :
+            (release_sum[HoldCountWidth] ? CountLimit : release_sum[HoldCountWidth-1:0]);
       end
     end
   end
 
-  // Share the ring output among the six message registers
+  // Give the sequencer the number of tagged answers of a held walk of this tile's slice
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_valid_q <= 1'b0;
+      count_q <= '0;
+    end else begin
+      if (count_valid_q && count_ready) begin
+        count_valid_q <= 1'b0;
+      end
+      if (held_valid_i) begin
+        count_valid_q <= 1'b1;
+        count_q <= '0;
+        count_q.msg <= InvRelease;
+        count_q.dst <= '0;
+        count_q.src <= tile_id_i;
+        count_q.origin <= tile_id_i;
+        count_q.hold <= 1'b1;
+        count_q.count <= held_count_i;
+        count_q.epoch_valid <= 1'b1;
+        count_q.status <= StatusOk;
+        count_q.epoch <= held_epoch_i;
+      end
+    end
+  end
+
+  // Share the ring output among the seven message registers
   assign source_valid = {
-    release_valid_q, req_valid[1], req_valid[0], reply_valid, ack_valid, seq_tx_valid
+    count_valid_q, release_valid_q, req_valid[1], req_valid[0], reply_valid, ack_valid, seq_tx_valid
   };
-  assign source_msg = {release_q, req_msg[1], req_msg[0], reply_msg, ack_msg, seq_tx};
+  assign source_msg = {count_q, release_q, req_msg[1], req_msg[0], reply_msg, ack_msg, seq_tx};
   assign seq_tx_ready = source_ready[SrcSeq];
   assign ack_ready = source_ready[SrcAck];
   assign reply_ready = source_ready[SrcReply];
   assign req_ready = {source_ready[SrcReqInbound], source_ready[SrcReqOrig]};
   assign release_ready = source_ready[SrcRelease];
+  assign count_ready = source_ready[SrcCount];
 
   wren_rr_arb #(
       .NumReq(NumSources)

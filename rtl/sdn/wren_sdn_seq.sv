@@ -38,6 +38,7 @@ module wren_sdn_seq
   localparam int unsigned TileIndexWidth = (NumTiles > 1) ? $clog2(NumTiles) : 1;
   localparam logic [EpochWidth-1:0] EpochOne = EpochWidth'(1);
   localparam logic [EpochWidth-1:0] RecoveryJump = EpochWidth'(256);
+  localparam int unsigned OwedWidth = HoldCountWidth + TileWidth + 1;
 
   typedef enum logic [2:0] {
     SeqBoot    = 3'd0,
@@ -96,6 +97,11 @@ module wren_sdn_seq
   logic failed_q;
   logic hold_req_q;
 
+  // Tagged answers of the held walks, announced by their home tiles and released by their L1s
+  logic [NumTiles-1:0] holders_q;
+  logic [NumTiles-1:0] announced_q;
+  logic signed [OwedWidth-1:0] owed_q;
+
   // Query after reset
   logic [NumTiles-1:0] replied_q;
   logic query_valid_q;
@@ -117,8 +123,17 @@ module wren_sdn_seq
   logic all_replied;
   logic expired;
   logic out_of_retries;
-  logic release_seen;
   logic hold_seen;
+  logic ring_release;
+  logic local_release;
+  logic ring_count;
+  logic local_count;
+  logic [NumTiles-1:0] holder_set;
+  logic [NumTiles-1:0] announce_set;
+  logic [NumTiles-1:0] holders;
+  logic [NumTiles-1:0] announced;
+  logic signed [OwedWidth-1:0] owed;
+  logic released;
   logic [TileWidth-1:0] retx_tile;
   logic query_found;
   logic [EpochWidth-1:0] query_best;
@@ -186,13 +201,47 @@ module wren_sdn_seq
     end
   end
 
-  // Hold requests ride on acknowledgements. A release comes from the requester that took the
-  // held walk's answer and carries the walk's start epoch, which is the epoch of the broadcast
-  // that asked for the hold, so a release left over from an earlier hold ends nothing.
+  // Hold requests ride on acknowledgements. Releases and counts carry the held walk's start
+  // epoch, which is the epoch of the broadcast that asked for the hold, so one left over from an
+  // earlier hold ends nothing. A count (hold set) comes from the home tile once its held walk
+  // has answered, and a release from a tile whose L1s took tagged answers, each with its number
+  // of answers in count.
   assign hold_seen = (ring_ack && ring_i.hold) || (local_ack && local_i.hold);
-  assign release_seen =
-      (ring_valid_i && (ring_i.msg == InvRelease) && (ring_i.epoch == act_epoch_q)) ||
-      (local_valid_i && (local_i.msg == InvRelease) && (local_i.epoch == act_epoch_q));
+  assign ring_release = ring_valid_i && (ring_i.msg == InvRelease) &&
+      (ring_i.epoch == act_epoch_q) && (int'(ring_i.src) < NumTiles);
+  assign local_release = local_valid_i && (local_i.msg == InvRelease) &&
+      (local_i.epoch == act_epoch_q);
+  assign ring_count = ring_release && ring_i.hold;
+  assign local_count = local_release && local_i.hold;
+
+  always_comb begin
+    holder_set   = '0;
+    announce_set = '0;
+    owed         = owed_q;
+    if (ring_ack && ring_i.hold) begin
+      holder_set[TileIndexWidth'(ring_i.src)] = 1'b1;
+    end
+    if (local_ack && local_i.hold) begin
+      holder_set[TileIndexWidth'(tile_id_i)] = 1'b1;
+    end
+    if (ring_count) begin
+      announce_set[TileIndexWidth'(ring_i.src)] = 1'b1;
+      owed = owed + OwedWidth'(ring_i.count);
+    end else if (ring_release) begin
+      owed = owed - OwedWidth'(ring_i.count);
+    end
+    if (local_count) begin
+      announce_set[TileIndexWidth'(tile_id_i)] = 1'b1;
+      owed = owed + OwedWidth'(local_i.count);
+    end else if (local_release) begin
+      owed = owed - OwedWidth'(local_i.count);
+    end
+  end
+
+  // Every tile that asked for the hold has given its count, and every tagged answer is taken
+  assign holders = holders_q | holder_set;
+  assign announced = announced_q | announce_set;
+  assign released = ((holders & ~announced) == '0) && (owed <= 0);
 
   assign all_acked = ((acked_q | ack_set) & present) == present;
   assign all_replied = ((replied_q | reply_set) & present) == present;
@@ -276,6 +325,9 @@ module wren_sdn_seq
       timer_q <= '0;
       failed_q <= 1'b0;
       hold_req_q <= 1'b0;
+      holders_q <= '0;
+      announced_q <= '0;
+      owed_q <= '0;
       replied_q <= '0;
       query_valid_q <= 1'b0;
       query_max_q <= '0;
@@ -286,6 +338,9 @@ module wren_sdn_seq
         tx_valid_q <= 1'b0;
       end
       timer_q <= unsent ? '0 : timer_q + 1'b1;
+      holders_q <= holders;
+      announced_q <= announced;
+      owed_q <= owed;
 
       // Take the winner out of the queue, a same-cycle request below refills it
       if (start) begin
@@ -350,6 +405,9 @@ module wren_sdn_seq
             timer_q <= '0;
             failed_q <= 1'b0;
             hold_req_q <= 1'b0;
+            holders_q <= '0;
+            announced_q <= '0;
+            owed_q <= '0;
             tx_valid_q <= 1'b1;
             tx_q <= broadcast_msg(
                 tile_id_i, 1'b1, '0, recovery_epoch, 1'b1, tile_id_i, SlotOriginator, '0
@@ -379,6 +437,9 @@ module wren_sdn_seq
             timer_q <= '0;
             failed_q <= 1'b0;
             hold_req_q <= 1'b0;
+            holders_q <= '0;
+            announced_q <= '0;
+            owed_q <= '0;
             tx_valid_q <= 1'b1;
             tx_q <= broadcast_msg(
                 tile_id_i,
@@ -404,6 +465,9 @@ module wren_sdn_seq
             timer_q <= '0;
             failed_q <= 1'b0;
             hold_req_q <= 1'b0;
+            holders_q <= '0;
+            announced_q <= '0;
+            owed_q <= '0;
             tx_valid_q <= 1'b1;
             tx_q <= broadcast_msg(
                 tile_id_i,
@@ -424,8 +488,6 @@ module wren_sdn_seq
           acked_q <= acked_q | ack_set;
           if (hold_seen) begin
             hold_req_q <= 1'b1;
-          end else if (release_seen) begin
-            hold_req_q <= 1'b0;
           end
           if (state_q == SeqRetx) begin
             timer_q <= '0;
@@ -479,13 +541,13 @@ module wren_sdn_seq
             tx_q.status <= failed_q ? StatusFailed : StatusOk;
             tx_q.epoch <= act_epoch_q;
             tx_q.op <= act_q.op;
-            state_q <= (hold_req_q && !failed_q) ? SeqHold : SeqIdle;
+            state_q <= (hold_req_q && !failed_q && !released) ? SeqHold : SeqIdle;
           end
         end
 
         // Hold the next broadcast until a starved walk has answered
         SeqHold: begin
-          if (release_seen || expired) begin
+          if (released || expired) begin
             hold_req_q <= 1'b0;
             state_q <= SeqIdle;
           end
@@ -500,7 +562,7 @@ module wren_sdn_seq
 
   assign tx_valid_o = tx_valid_q;
   assign tx_o = tx_q;
-  assign hold_timeout_o = (state_q == SeqHold) && !release_seen && expired;
+  assign hold_timeout_o = (state_q == SeqHold) && !released && expired;
   assign retransmit_o = ((state_q == SeqRetx) && tx_free && ((retx_q & ~ack_set) != '0)) ||
       ((state_q == SeqQuery) && expired && !out_of_retries && !all_replied && tx_free);
 
@@ -552,6 +614,10 @@ module wren_sdn_seq
 
   AckedOnlyPresent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (acked_q & ~present) == '0);
+
+  HoldOnlyAfterRequest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SeqHold) |-> holders_q != '0);
 
   DoneFollowsBroadcast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
