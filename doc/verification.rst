@@ -41,7 +41,8 @@ test a modified copy.
      - ``dv/l2s``
      - the slice and miss tracker with a walker model: hits, misses, merges,
        fills, SECDED errors, probes, scans and flash clears during traffic,
-       epoch holds and reservations
+       epoch holds, reservations, and the hold tag on every answer of a held
+       walk with its count
    * - ``test-ptw``
      - ``dv/ptw``
      - walks of every page size and fault case against a reference walk,
@@ -145,10 +146,17 @@ its requirement, the measured value and PASS or FAIL.
        of that guest, and checks that the walk completes with a correct
        translation within the response bound and that no hold ends at its
        timeout
+   * - ``hold_merged``
+     - misses one cold nested page from both L1s of every tile, so that
+       every other requester merges behind the walker's own, loops fences of
+       its guest, and checks every translation, that each L1 of the other
+       tiles sends its request to the home slice once (a dropped answer is
+       asked again), and that no hold ends at its timeout
 
 The testbench can hold one AXI read by address until the test releases it, and
 can flip the parity of one invalidation flit on the link into a tile. It counts
-the flits of each class that arrive at every tile's ring input.
+the flits of each class that arrive at every tile's ring input, and the slice
+requests for one watched page by requesting tile and L1.
 
 A cluster test that fails on the design as it stands is listed, with its
 reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,

@@ -138,10 +138,10 @@
     if (rounds == 0) fail($sformatf("no guest page homed on tile %0d", walker));
   endtask
 
-  // A cold nested walk homed on tile 0, missed by both L1s of tile 0 and of the last tile, so
-  // that three requesters merge behind tile 0's, with fences of its guest looping from every
-  // tile until every lookup is answered. Each L1 of the last tile must send its request once,
-  // because a held walk's answer that the next broadcast overtakes is dropped and asked again.
+  // A cold nested walk homed on tile 0, missed by both L1s of every tile, so that every other
+  // requester merges behind tile 0's, with fences of its guest looping from every tile until
+  // every lookup is answered. Each L1 of the other tiles must send its request once, because
+  // a held walk's answer that the next broadcast overtakes is dropped and asked again.
   task automatic test_hold_merged();
     logic [VmidWidth-1:0] vmid = 14'h6;
     logic [AsidWidth-1:0] asid = 16'hb;
@@ -152,7 +152,6 @@
     longint unsigned ppn [$];
     int walker = 0;
     int requester = NumTiles - 1;
-    int tiles [2] = '{0, NumTiles - 1};
     int ports [2] = '{PortData0, PortInst};
     int rounds = 0;
     wren_tb_space load = new(TbSv39, 16'h35);
@@ -193,19 +192,21 @@
       longint unsigned start = cycle;
       longint unsigned releases = inv_seen_count[walker][int'(InvRelease)];
       bit answered;
+      string verdict;
+      int asked_once;
       if (home_of(gva[i], vmid) != walker) continue;
       rounds++;
-      note($sformatf("round %0d: guest page %h walked cold on tile %0d for both L1s of tiles %0d and %0d",
-                     rounds, gva[i], walker, walker, requester));
+      note($sformatf("round %0d: guest page %h walked cold on tile %0d for both L1s of every tile",
+                     rounds, gva[i], walker));
       clear_logs();
       watch_vpn = gva[i][49:12];
       for (int t = 0; t < NumTiles; t++) watch_reqs[t] = '{0, 0};
       watch_on = 1'b1;
 
       // Let every request reach the slice before the first fence, so that all of them merge
-      foreach (tiles[k]) begin
+      for (int t = 0; t < NumTiles; t++) begin
         foreach (ports[n]) begin
-          lookup(tiles[k], ports[n], guest_req(gva[i] + 64'h30, (ports[n] == PortInst) ? AccExec : AccLoad, ctx));
+          lookup(t, ports[n], guest_req(gva[i] + 64'h30, (ports[n] == PortInst) ? AccExec : AccLoad, ctx));
         end
       end
       step(40);
@@ -222,24 +223,24 @@
         end
         step(1);
         answered = 1'b1;
-        foreach (tiles[k]) foreach (ports[n]) if (done_log[tiles[k]][ports[n]].size() == 0) answered = 1'b0;
+        for (int t = 0; t < NumTiles; t++) foreach (ports[n]) if (done_log[t][ports[n]].size() == 0) answered = 1'b0;
       end
+      verdict = answered ? "answered" : "unanswered";
       note($sformatf("round %0d: lookups %s after %0d cycles, %0d releases reached tile %0d over the ring",
-                     rounds, answered ? "answered" : "unanswered", cycle - start,
-                     inv_seen_count[walker][int'(InvRelease)] - releases, walker));
+                     rounds, verdict, cycle - start, inv_seen_count[walker][int'(InvRelease)] - releases, walker));
       wait_idle("fence stream");
       watch_on = 1'b0;
 
-      // Each lookup is answered with the translation, and each L1 of the last tile asked once
-      foreach (tiles[k]) begin
+      // Each lookup is answered with the translation, and each L1 of the other tiles asked once
+      for (int t = 0; t < NumTiles; t++) begin
         foreach (ports[n]) begin
-          if (done_log[tiles[k]][ports[n]].size() != 1) begin
-            fail($sformatf("round %0d: tile %0d port %s logged %0d responses for %h", rounds, tiles[k],
-                           port_name(ports[n]), done_log[tiles[k]][ports[n]].size(), gva[i]), "hold merged");
+          if (done_log[t][ports[n]].size() != 1) begin
+            fail($sformatf("round %0d: tile %0d port %s logged %0d responses for %h", rounds, t,
+                           port_name(ports[n]), done_log[t][ports[n]].size(), gva[i]), "hold merged");
           end else begin
-            lookup_done_t entry = done_log[tiles[k]][ports[n]][0];
+            lookup_done_t entry = done_log[t][ports[n]][0];
             if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != ppn[i]) begin
-              fail($sformatf("round %0d: tile %0d port %s va %h expected {ok ppn %h} seen %s", rounds, tiles[k],
+              fail($sformatf("round %0d: tile %0d port %s va %h expected {ok ppn %h} seen %s", rounds, t,
                              port_name(ports[n]), gva[i], ppn[i], rsp_text(entry.rsp)), "hold merged");
             end else begin
               pass_check();
@@ -247,17 +248,21 @@
           end
         end
       end
-      for (int port = 0; port < 2; port++) begin
-        if (watch_reqs[requester][port] != 1) begin
-          fail($sformatf("round %0d: the %s L1 of tile %0d sent %0d requests for %h, a merged answer was dropped",
-                         rounds, wren_port_e'(port) == PortI ? "instruction" : "data", requester,
-                         watch_reqs[requester][port], gva[i]), "hold merged");
-        end else begin
-          note($sformatf("round %0d: the %s L1 of tile %0d asked once", rounds,
-                         wren_port_e'(port) == PortI ? "instruction" : "data", requester));
-          pass_check();
+      asked_once = 0;
+      for (int t = 0; t < NumTiles; t++) begin
+        if (t == walker) continue;
+        for (int port = 0; port < 2; port++) begin
+          string l1 = (wren_port_e'(port) == PortI) ? "instruction" : "data";
+          if (watch_reqs[t][port] != 1) begin
+            fail($sformatf("round %0d: the %s L1 of tile %0d sent %0d requests for %h, a merged answer was dropped",
+                           rounds, l1, t, watch_reqs[t][port], gva[i]), "hold merged");
+          end else begin
+            asked_once++;
+            pass_check();
+          end
         end
       end
+      note($sformatf("round %0d: %0d of %0d remote L1s asked once", rounds, asked_once, 2 * (NumTiles - 1)));
       clear_logs();
       check_hold_released(rounds);
     end
