@@ -54,15 +54,17 @@ version, just before each fence.
    * - L1
      - one entry and one miss with its generation, issue epoch and latest
        matching invalidation, and the release register of the starvation
-       hold
+       hold, which counts the answers it releases
    * - Home slice
      - the L2 entry, one MTQ entry per requester with the epoch wait, and one
        walk whose read, queued fill, no-fill mark, restart and restart count
-       are separate steps, with the hold tag on the walk's answers
+       are separate steps, with the hold tag on every answer of the walk and
+       the count of tagged answers
    * - Sequencer
      - the queue of one request per slot per tile, one broadcast at a time
        with acknowledgements, timeout, repeats to missing tiles, the retry
-       limit and the catch-up broadcast after a failure, the hold, and the
+       limit and the catch-up broadcast after a failure, the hold with its
+       balance of counted and released answers, and the
        epoch query and recovery flush after its own reset
    * - Faults
      - the loss of any invalidation message on a link of tile 1, a timeout
@@ -152,10 +154,11 @@ What the models leave out
   retries that a miss may see, is not checked. The ``early``, ``seqreset``
   and ``sync`` runs skip the liveness proof, which alone would pass the time
   limit.
-* The message model tags every answer of a walk while its tile asks for a
-  hold, and only tile 0 looks up in the ``hold`` run, so the hardware's
-  choice of the first requester and the releases of merged requesters are
-  not modelled.
+* The message model has one L1 a tile, so a release always carries one
+  answer and a held walk tags at most two. The ``holdmerge`` run has lookups
+  from both tiles, so that a held walk answers a remote and a local
+  requester, and a restart limit of 0, so that its two fences are enough to
+  reach a hold and a broadcast after it.
 * The slice model has one way, one walker and two requesters, no SECDED
   replay slot, no PLRU, and G-stage lookups only as arbitration bubbles.
 
@@ -178,33 +181,33 @@ the row says otherwise.
    * - ``loss``
      - message
      - none (the file's defaults: one loss, fences from both tiles)
-     - 406,734
-     - 17 s
+     - 459,593
+     - 61 s
    * - ``home``
      - message
      - ``LOOKUPS_TILE1=true``, no loss, no liveness
-     - 763,779
-     - 8 s
+     - 815,235
+     - 31 s
    * - ``early``
      - message
      - no loss, one early timeout, no liveness
-     - 1,052,795
-     - 11 s
+     - 1,169,943
+     - 38 s
    * - ``reset``
      - message
      - no loss, one reset of tile 1
-     - 892,019
-     - 35 s
+     - 975,174
+     - 115 s
    * - ``seqreset``
      - message
      - no loss, one reset of the sequencer, no liveness
-     - 3,101,350
-     - 20 s
+     - 3,420,133
+     - 91 s
    * - ``sync``
      - message
      - no lookups, no loss, one early timeout, two resets of tile 1, two fences from tile 1 only, no liveness
      - 836,943
-     - 6 s
+     - 20 s
    * - ``silent``
      - message
      - two losses, one fence from tile 0
@@ -213,27 +216,33 @@ the row says otherwise.
    * - ``silent2``
      - message
      - two losses, no liveness
-     - 2,632,974
-     - 21 s
+     - 3,230,204
+     - 48 s
    * - ``inbound``
      - message
      - no loss, an inbound invalidate on tile 1
-     - 1,252,325
-     - 50 s
+     - 1,390,379
+     - 61 s
    * - ``hold``
      - message
      - no loss, two fences from tile 0
-     - 186,508
-     - 6 s
+     - 216,455
+     - 15 s
+   * - ``holdmerge``
+     - message
+     - ``LOOKUPS_TILE1=true``, no loss, two fences from tile 0 only,
+       ``RESTART_LIMIT=0``
+     - 208,510
+     - 11 s
    * - ``slice``
      - slice
      - none (two fences)
      - 357,283
-     - 4 s
+     - 10 s
 
 Every run ended with no error found. The times are the verifiers' own, from
-one ``make model`` with ``RUMUR="rumur --threads 4"`` on a shared eight-core
-machine, which took about 12 minutes in all, most of it in compiling the
+one ``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
+machine, which took about 50 minutes in all, most of it in compiling the
 generated verifiers.
 
 Counterexamples
@@ -352,6 +361,14 @@ testbench's ring model.
        tile 0 dropped the answer as older than its latest matching
        invalidation, so the walk started over.
      - The requester releases the hold (rule 10)
+   * - ``merged_answer_overtaken.case``
+     - message model, ``RULE_RELEASE_EVERY_ANSWER`` false, ``holdmerge`` run
+     - A held walk at tile 1 answered tile 1's own miss and tile 0's miss
+       merged behind it, both tagged. Tile 0's release ended the hold, and
+       the next broadcast reached tile 1 ahead of its own answer, which its
+       L1 dropped as older than its latest matching invalidation.
+     - Every tagged answer is released, against the home tile's count
+       (rule 10)
 
 The first two findings of the design review (a read during cleaning stamped
 with the new epoch, and a queued fill written after the probe) are
@@ -395,7 +412,10 @@ fields that a message does not use are zero.
         - ``src``, ``epoch``, ``hold``
       * - release
         - ``InvRelease``, 0, tile 0
-        - ``src``, ``epoch``
+        - ``src``, ``epoch``, ``count`` (answers released)
+      * - count
+        - ``InvRelease``, 0, tile 0, with ``hold`` set
+        - ``src``, ``epoch``, ``hold``, ``count`` (answers tagged)
       * - done
         - ``InvDone``, 0, the originating tile
         - ``slot``, ``reqnum``, ``sync``, ``status``, ``epoch``, ``op``
@@ -486,26 +506,35 @@ fields that a message does not use are zero.
     at ``mark_done`` and sets ``hold`` in that cleaning's acknowledgement and
     in every later acknowledgement until ``walk_hold`` falls. After the done
     of a broadcast whose acknowledgements asked for a hold, the sequencer
-    starts nothing until a release with that broadcast's epoch or
-    ``sdn_timeout`` cycles.
+    starts nothing until every answer of the held walk has been released or
+    ``sdn_timeout`` cycles have passed.
 
-    The release comes from the requester, not from the home tile, so it
-    cannot overtake the answer. While the tile's hold is in force, the home
-    tile keeps the first requester of the held walk and sets ``hold`` in the
-    first slice response to that requester (the held walk's answer). The L1
-    that takes a response with ``hold`` set, by installing it or answering
-    the core from it, has its tile send a release (``InvRelease``) with the
-    response's ``epoch``. That is the walk's start epoch, which is the epoch
-    of the broadcast that asked for the hold, because the walk restarted
-    only once the home tile had adopted it. The sequencer takes a release
-    only when its epoch is the epoch of the broadcast it holds after or is
-    collecting, so a release left from an earlier hold, or a second release
-    for the same hold, ends nothing.
+    The releases come from the requesters, not from the home tile, so they
+    cannot overtake the answers. While the tile's hold is in force, the home
+    tile marks the miss entry of the held walk and sets ``hold`` in every
+    answer of that walk, to its first requester and to each requester merged
+    behind it. After the last answer the home tile sends a count
+    (``InvRelease`` with ``hold`` set) with the number of answers it tagged
+    in ``count``. The L1 that takes a response with ``hold`` set, by
+    installing it or answering the core from it, has its tile send a release
+    (``InvRelease``) with the response's ``epoch`` and the number of such
+    responses in ``count``, one unless both L1s of the tile release at once
+    or a second release joins one that has not left. That epoch is the
+    walk's start epoch, which is the epoch of the broadcast that asked for
+    the hold, because the walk restarted only once the home tile had adopted
+    it. The count carries the same epoch.
 
-    A release that is lost, an answer that its L1 drops, and a requester that
-    is reset leave the hold to the timeout. A hold that ends at the timeout
-    raises a corrected event (bit 3 of the retry record's information). The
-    hold is lost in a reset of the sequencer.
+    The sequencer takes a count or release only when its epoch is the epoch
+    of the broadcast it holds after or is collecting, so one left from an
+    earlier hold ends nothing. It adds each count to a balance and subtracts
+    each release, and the hold ends once every tile that asked for it has
+    sent its count and the balance is zero or below. Counts and releases may
+    arrive in any order, and before the done.
+
+    A release or count that is lost, an answer that its L1 drops, and a
+    requester that is reset leave the hold to the timeout. A hold that ends
+    at the timeout raises a corrected event (bit 3 of the retry record's
+    information). The hold is lost in a reset of the sequencer.
 
 11. **Request numbers and timeouts.** Each slot counts its requests in a
     4-bit number. A request is repeated with the same number when

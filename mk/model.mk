@@ -19,6 +19,7 @@ MODEL_RUNS := \
   silent2:sdn_protocol:LOSS_BUDGET=2,CHECK_LIVENESS=false \
   inbound:sdn_protocol:LOSS_BUDGET=0,INBOUND_TILE1=1 \
   hold:sdn_protocol:LOSS_BUDGET=0,FENCES_TILE0=2 \
+  holdmerge:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0,FENCES_TILE0=2,FENCES_TILE1=0,RESTART_LIMIT=0 \
   slice:sdn_slice:
 
 .PHONY: model

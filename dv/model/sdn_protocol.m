@@ -39,6 +39,7 @@ const
   RULE_RESTART_AFTER_EPOCH: true;
   RULE_HOLD: true;
   RULE_RELEASE_AT_REQUESTER: true;
+  RULE_RELEASE_EVERY_ANSWER: true;
   RULE_QUERY_RECEIVED: true;
   RULE_ALWAYS_ACCEPT: true;
   RULE_CATCH_UP: true;
@@ -52,6 +53,7 @@ type
   ReqNum: 0..NUM_MOD-1;
   Ver: 0..MAX_VER;
   Life: 0..TILE_RESET_BUDGET+SEQ_RESET_BUDGET;
+  Owed: -NUM_TILES..NUM_TILES;
   Gen: 0..1;
   FenceCount: 0..2;
   ChanIdx: 0..CHAN_CAP-1;
@@ -152,6 +154,8 @@ type
     oqr: InvMsg;
     orel_v: boolean;
     orel: InvMsg;
+    ocnt_v: boolean;
+    ocnt: InvMsg;
   end;
 
   QueueEntry: record
@@ -179,6 +183,8 @@ type
     hold_req: boolean;
     hold_tile: Tile;
     hold_epoch: Epoch;
+    counted: boolean;
+    owed: Owed;
     replied: array [Tile] of boolean;
     q_valid: boolean;
     q_max: Epoch;
@@ -302,12 +308,16 @@ begin
   return m;
 end;
 
-function MkRelease(e: Epoch): InvMsg;
+-- A release gives the number of tagged answers that a tile's L1s took, and the home tile's
+-- count (hold set) the number of answers it tagged
+function MkRelease(e: Epoch; n: ReqNum; c: boolean): InvMsg;
 var m: InvMsg;
 begin
   undefine m;
   m.kind := MsgRelease;
   m.epoch := e;
+  m.num := n;
+  m.hold := c;
   return m;
 end;
 
@@ -435,7 +445,7 @@ end;
 -- requester's release waits or travels
 function HeldAnswerInFlight(): boolean;
 begin
-  if tiles[HOME].hold then
+  if tiles[HOME].hold | (tiles[HOME].ocnt_v & tiles[HOME].ocnt.epoch = seq.hold_epoch) then
     return true;
   endif;
   return exists r: Tile do
@@ -553,6 +563,7 @@ begin
     tl.oack_v := false;
     tl.oqr_v := false;
     tl.orel_v := false;
+    tl.ocnt_v := false;
     for s: Slot do
       tl.oreq_v[s] := false;
     endfor;
@@ -582,6 +593,8 @@ begin
   seq.retries := 0;
   seq.hold_req := false;
   undefine seq.hold_tile;
+  seq.counted := false;
+  seq.owed := 0;
   for t: Tile do
     seq.acked[t] := false;
     seq.obc[t] := MkBcast(e, recov, noop);
@@ -602,12 +615,14 @@ begin
     seq.odone_tile := seq.act_tile;
     seq.odone_v := true;
   endif;
-  if seq.hold_req & !failed then
+  if seq.hold_req & !failed & !(seq.counted & seq.owed <= 0) then
     seq.st := SeqHold;
     seq.hold_epoch := seq.act_epoch;
   else
     seq.st := SeqIdle;
     undefine seq.hold_tile;
+    undefine seq.counted;
+    undefine seq.owed;
   endif;
   seq.hold_req := false;
   undefine seq.act_tile;
@@ -823,6 +838,15 @@ ruleset t: Tile do
     undefine tiles[t].orel;
   end;
 
+  rule "tile injects count"
+    tiles[t].ocnt_v & up[t].cnt < CHAN_CAP
+  ==>
+  begin
+    Push(up[t], tiles[t].ocnt);
+    tiles[t].ocnt_v := false;
+    undefine tiles[t].ocnt;
+  end;
+
   rule "tile injects query reply"
     tiles[t].oqr_v & up[t].cnt < CHAN_CAP
   ==>
@@ -1010,8 +1034,13 @@ ruleset t: Tile do
         tl.l1_valid := true;
         tl.l1_ver := m.ver;
         if m.hold & RULE_RELEASE_AT_REQUESTER then
-          -- Release the sequencer once the held walk's answer is taken
-          tl.orel := MkRelease(m.f);
+          -- Release the sequencer once the held walk's answer is taken, joining an unsent
+          -- release of the same hold
+          if tl.orel_v & tl.orel.epoch = m.f then
+            tl.orel.num := tl.orel.num + 1;
+          else
+            tl.orel := MkRelease(m.f, 1, false);
+          endif;
           tl.orel_v := true;
         endif;
       endif;
@@ -1161,16 +1190,24 @@ rule "walk fills and answers"
   tiles[HOME].walk = WalkDone & !tiles[HOME].walk_nofill &
   (forall r: Tile do lrsp[r].cnt < LCHAN_CAP endforall)
 ==>
+var tagged: ReqNum;
 begin
   alias tl: tiles[HOME] do
     tl.l2_valid := true;
     tl.l2_ver := tl.walk_ver;
+    tagged := 0;
     for r: Tile do
       if tl.mtq[r].st = MtqWalk & !Newer(tl.mtq[r].ie, tl.walk_ep) then
-        -- Tag the answer of a walk that holds the sequencer
+        -- Tag every answer of a walk that holds the sequencer
         Answer(HOME, r, tl.walk_ver, tl.walk_ep, tl.hold);
+        tagged := tagged + 1;
       endif;
     endfor;
+    if tl.hold & RULE_RELEASE_AT_REQUESTER & RULE_RELEASE_EVERY_ANSWER then
+      -- Give the sequencer the number of tagged answers
+      tl.ocnt := MkRelease(tl.walk_ep, tagged, true);
+      tl.ocnt_v := true;
+    endif;
     tl.walk := WalkIdle;
     tl.walk_restarts := 0;
     undefine tl.walk_ep;
@@ -1270,6 +1307,8 @@ ruleset t: Tile do
       seq.st := SeqIdle;
       undefine seq.hold_tile;
       undefine seq.hold_epoch;
+      undefine seq.counted;
+      undefine seq.owed;
     endif;
   end;
 
@@ -1280,13 +1319,36 @@ ruleset t: Tile do
   begin
     m := up[t].m[0];
     Remove(up[t], 0);
-    if seq.st = SeqHold & m.epoch = seq.hold_epoch then
-      seq.st := SeqIdle;
-      undefine seq.hold_tile;
-      undefine seq.hold_epoch;
-    elsif seq.st = SeqBcast & m.epoch = seq.act_epoch then
-      seq.hold_req := false;
-      undefine seq.hold_tile;
+    if !RULE_RELEASE_EVERY_ANSWER then
+      -- As first built, the first release ends the hold
+      if seq.st = SeqHold & m.epoch = seq.hold_epoch then
+        seq.st := SeqIdle;
+        undefine seq.hold_tile;
+        undefine seq.hold_epoch;
+        undefine seq.counted;
+        undefine seq.owed;
+      elsif seq.st = SeqBcast & m.epoch = seq.act_epoch then
+        seq.hold_req := false;
+        undefine seq.hold_tile;
+      endif;
+    elsif (seq.st = SeqHold & m.epoch = seq.hold_epoch) |
+          (seq.st = SeqBcast & m.epoch = seq.act_epoch) then
+      -- Count the tagged answers and their releases
+      if m.hold then
+        assert seq.owed + m.num <= NUM_TILES "count of tagged answers out of range";
+        seq.owed := seq.owed + m.num;
+        seq.counted := true;
+      else
+        assert seq.owed - m.num >= -NUM_TILES "count of releases out of range";
+        seq.owed := seq.owed - m.num;
+      endif;
+      if seq.st = SeqHold & seq.counted & seq.owed <= 0 then
+        seq.st := SeqIdle;
+        undefine seq.hold_tile;
+        undefine seq.hold_epoch;
+        undefine seq.counted;
+        undefine seq.owed;
+      endif;
     endif;
   end;
 
@@ -1352,6 +1414,8 @@ begin
   seq.st := SeqIdle;
   undefine seq.hold_tile;
   undefine seq.hold_epoch;
+  undefine seq.counted;
+  undefine seq.owed;
 end;
 
 rule "query timeout"
@@ -1435,7 +1499,7 @@ rule "quiescent"
      tiles[t].slot[0].st = SlotIdle & tiles[t].slot[1].st = SlotIdle &
      tiles[t].miss = MissIdle & down[t].cnt = 0 & up[t].cnt = 0 &
      lreq[t].cnt = 0 & lrsp[t].cnt = 0 & tiles[t].clean = CleanIdle &
-     !tiles[t].pend_v & !tiles[t].oack_v & !tiles[t].oqr_v & !tiles[t].orel_v &
+     !tiles[t].pend_v & !tiles[t].oack_v & !tiles[t].oqr_v & !tiles[t].orel_v & !tiles[t].ocnt_v &
      !tiles[t].oreq_v[0] & !tiles[t].oreq_v[1] & !seq.obc_v[t] & !seq.oq_v[t] &
      tiles[t].walk = WalkIdle & tiles[HOME].mtq[t].st = MtqIdle
    endforall) &
