@@ -1863,6 +1863,7 @@ module wren_tb_tests
       "corner_inv_drop": fork test_corner_inv_drop(); join
       "corner_l1_overlap": fork test_corner_l1_overlap(); join
       "hold_race": fork test_hold_race(); join
+      "hold_merged": fork test_hold_merged(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
