@@ -177,11 +177,16 @@ it stands is listed, with its reason, in the README's known issues.
      - Major
      - After a set number of restarts the walker raises a hold, and the
        tile's acknowledgement asks the sequencer to hold the next broadcast.
-       The requester that takes the held walk's answer sends the release,
-       so the next broadcast cannot overtake the answer.
+       The MTQ tags every answer of the held walk, including those of
+       requesters merged behind it, and the home tile reports how many it
+       tagged. Each L1 that takes a tagged answer sends a release, and the
+       sequencer holds the next broadcast until the releases add up to the
+       count, so no answer is overtaken.
      - ``test-ptw`` (restart hold), ``test-sdn`` (hold test, cases
-       fence_stream_starves_walk and release_after_delivery), ``make model``
-       (hold), cluster test ``hold_race``
+       fence_stream_starves_walk, release_after_delivery and
+       merged_answer_overtaken), ``test-l2s`` (merge behind a held walk),
+       ``make model`` (hold, holdmerge), cluster tests ``hold_race`` and
+       ``hold_merged``
    * - 20
      - A response to a miss from before a tile reset arrives after the reset,
        passes the generation and epoch checks of a new miss in the same
@@ -284,3 +289,16 @@ it stands is listed, with its reason, in the README's known issues.
      - A fill of an earlier generation of the same miss is taken when its
        epochs show it is still valid.
      - ``test-l1d`` (late_fill), cluster test ``backpressure``
+   * - 33
+     - A lookup merges behind a walk of the same page for another requester,
+       and that walk faults for the other requester's needs. The MTQ walks
+       the page again for each remaining requester, one redo at a time, and
+       each redo waits behind the whole dispatch queue. With the MTQ full and
+       the ring refusing reissues, the lookup reaches the miss retry limit
+       and ends in an access fault.
+     - Major
+     - None yet. Proposed: answer every merged requester from one walk
+       result when its fault holds for every access, and give no walk to a
+       reissue of a miss that was already answered.
+     - cluster test ``backpressure`` seed 4 on eight tiles (listed as a known
+       failure)
