@@ -1,0 +1,33 @@
+[tasks]
+safety
+recovery
+cover
+
+[options]
+safety: mode bmc
+safety: depth 36
+recovery: mode bmc
+recovery: depth 30
+cover: mode cover
+cover: depth 36
+multiclock off
+vcd_sim on
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions --top wren_formal_sdn_bench -F rtl/common.f -F rtl/sdn.f wren_formal_sdn_bench.sv
+safety: read_slang --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+cover: read_slang --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+recovery: read_slang -D RECOVERY --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+prep -top wren_formal_sdn
+flatten
+memory_map
+setundef -zero -init
+opt -full
+
+[files]
+rtl rtl
+dv/formal/wren_formal_sdn_bench.sv
+dv/formal/wren_formal_sdn.sv

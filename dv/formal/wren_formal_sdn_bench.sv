@@ -1,0 +1,543 @@
+// Shootdown engines of two tiles
+
+module wren_formal_sdn_bench
+  import wren_pkg::*;
+#(
+    parameter wren_cfg_t Cfg = WrenCfgFormal,
+    parameter int unsigned Timeout = 8,
+    parameter int unsigned Retries = 1,
+    parameter int unsigned DropBudget = 1,
+    parameter int unsigned MaxWait = 2,
+    parameter int unsigned BroadcastBound = 24
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // Choices of the environment, any value is legal
+    input  logic            [           1:0] fence_new_i,
+    input  wren_fence_req_t [           1:0] fence_op_i,
+    input  logic            [           1:0] fence_rsp_ready_i,
+    input  logic            [           1:0] cmd_new_i,
+    input  wren_fence_req_t [           1:0] cmd_op_i,
+    input  logic            [           1:0] cmd_rsp_ready_i,
+    input  logic            [           1:0] inbound_new_i,
+    input  wren_fence_req_t [           1:0] inbound_op_i,
+    input  logic            [           1:0] fabric_go_i,
+    input  logic            [           1:0] fabric_failed_i,
+    input  logic            [1:0][      3:0] clean_go_i,
+    input  logic            [           1:0] walk_hold_i,
+    input  logic            [           1:0] release_i,
+    input  logic            [           1:0] link_go_i,
+    input  logic            [           1:0] link_drop_i,
+    // Properties, each high when it holds
+    output logic            [           1:0] fence_once_o,
+    output logic            [           1:0] cmd_once_o,
+    output logic            [           1:0] inbound_once_o,
+    output logic            [           1:0] done_after_all_o,
+    output logic                             ack_for_broadcast_o,
+    output logic                             seq_done_after_all_o,
+    output logic            [           1:0] clean_once_o,
+    output logic            [           1:0] recovery_clean_once_o,
+    output logic                             broadcast_progress_o,
+    // Events for cover statements
+    output logic            [           1:0] fence_ok_o,
+    output logic            [           1:0] fence_failed_o,
+    output logic                             dropped_o,
+    output logic                             retransmit_o
+);
+
+  localparam int unsigned NumTiles = 2;
+  localparam int unsigned WaitWidth = $clog2(MaxWait + 1);
+  localparam int unsigned AgeWidth = $clog2(BroadcastBound + 2);
+  localparam logic [WaitWidth-1:0] WaitLimit = WaitWidth'(MaxWait);
+
+  // Sequencer and slot state codes, as in wren_sdn_seq and wren_sdn_slots
+  localparam logic [2:0] SeqCollect = 3'd3;
+  localparam logic [2:0] SeqRetx = 3'd4;
+  localparam logic [2:0] SeqDone = 3'd5;
+  localparam logic [1:0] SlotWait = 2'd1;
+  localparam int unsigned Originator = 0;
+  localparam int unsigned Inbound = 1;
+
+  wren_ctrl_t ctrl;
+
+  logic [NumTiles-1:0] fence_valid;
+  logic [NumTiles-1:0] fence_ready;
+  wren_fence_req_t [NumTiles-1:0] fence_req;
+  logic [NumTiles-1:0] fence_rsp_valid;
+  logic [NumTiles-1:0] fence_rsp_ready;
+  wren_fence_rsp_t [NumTiles-1:0] fence_rsp;
+  logic [NumTiles-1:0] cmd_valid;
+  logic [NumTiles-1:0] cmd_ready;
+  wren_fence_req_t [NumTiles-1:0] cmd_req;
+  logic [NumTiles-1:0] cmd_rsp_valid;
+  logic [NumTiles-1:0] cmd_rsp_ready;
+  wren_fence_rsp_t [NumTiles-1:0] cmd_rsp;
+  logic [NumTiles-1:0] out_valid;
+  logic [NumTiles-1:0] out_ready;
+  logic [NumTiles-1:0] out_ack;
+  logic [NumTiles-1:0] out_ack_failed;
+  logic [NumTiles-1:0] in_valid;
+  logic [NumTiles-1:0] in_ready;
+  wren_fence_req_t [NumTiles-1:0] in_req;
+  logic [NumTiles-1:0] in_ack;
+  logic [NumTiles-1:0] in_ack_failed;
+  logic [NumTiles-1:0] tx_valid;
+  logic [NumTiles-1:0] tx_ready;
+  wren_inv_msg_t [NumTiles-1:0] tx_msg;
+  logic [NumTiles-1:0] rx_valid;
+  wren_inv_msg_t [NumTiles-1:0] rx_msg;
+  logic [NumTiles-1:0][EpochWidth-1:0] epoch;
+  logic [NumTiles-1:0] epoch_valid;
+  logic [NumTiles-1:0] l2_clean_valid;
+  logic [NumTiles-1:0] l2_clean_ready;
+  logic [NumTiles-1:0] l2_clean_done;
+  logic [NumTiles-1:0] pwc_inv_valid;
+  logic [NumTiles-1:0] pwc_inv_done;
+  logic [NumTiles-1:0] mark_valid;
+  logic [NumTiles-1:0] mark_done;
+  logic [NumTiles-1:0] retransmit;
+
+  // Shootdown timeout and retry limit as the registers set them
+  always_comb begin
+    ctrl = '0;
+    ctrl.sdn_timeout = TimeoutWidth'(Timeout);
+    ctrl.sdn_retries = RetryWidth'(Retries);
+    ctrl.miss_timeout = TimeoutWidth'(Cfg.miss_timeout);
+    ctrl.miss_retries = RetryWidth'(Cfg.miss_retries);
+    ctrl.walk_restart_limit = RetryWidth'(Cfg.walk_restart_limit);
+  end
+
+  // Keep the operand fields that steer the cleaning, and one address and ASID bit
+  function automatic wren_fence_req_t narrow(wren_fence_req_t request);
+    wren_fence_req_t result;
+    result = '0;
+    result.kind = request.kind;
+    result.use_addr = request.use_addr;
+    result.use_id = request.use_id;
+    result.addr[PageOffsetWidth] = request.addr[PageOffsetWidth];
+    result.asid[0] = request.asid[0];
+    return result;
+  endfunction
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_tile
+    logic fence_wait_rsp;
+    logic [WaitWidth-1:0] fence_rsp_wait_q;
+    logic [WaitWidth-1:0] cmd_rsp_wait_q;
+    logic [WaitWidth-1:0] out_wait_q;
+    logic out_pending_q;
+    logic [WaitWidth-1:0] ack_wait_q;
+    logic mark_pending_q;
+    logic [WaitWidth-1:0] mark_wait_q;
+    logic [WaitWidth-1:0] slice_wait_q;
+    logic slice_pending_q;
+    logic [WaitWidth-1:0] slice_done_wait_q;
+    logic pwc_pending_q;
+    logic [WaitWidth-1:0] pwc_wait_q;
+
+    wren_sdn #(
+        .Cfg(Cfg)
+    ) u_sdn (
+        .clk_i                   (clk_i),
+        .rst_ni                  (rst_ni),
+        .tile_id_i               (TileWidth'(tile)),
+        .fence_valid_i           (fence_valid[tile]),
+        .fence_ready_o           (fence_ready[tile]),
+        .fence_i                 (fence_req[tile]),
+        .fence_rsp_valid_o       (fence_rsp_valid[tile]),
+        .fence_rsp_ready_i       (fence_rsp_ready[tile]),
+        .fence_rsp_o             (fence_rsp[tile]),
+        .cmd_valid_i             (cmd_valid[tile]),
+        .cmd_ready_o             (cmd_ready[tile]),
+        .cmd_i                   (cmd_req[tile]),
+        .cmd_rsp_valid_o         (cmd_rsp_valid[tile]),
+        .cmd_rsp_ready_i         (cmd_rsp_ready[tile]),
+        .cmd_rsp_o               (cmd_rsp[tile]),
+        .cluster_out_valid_o     (out_valid[tile]),
+        .cluster_out_ready_i     (out_ready[tile]),
+        .cluster_out_o           (),
+        .cluster_out_ack_i       (out_ack[tile]),
+        .cluster_out_ack_failed_i(out_ack_failed[tile]),
+        .cluster_in_valid_i      (in_valid[tile]),
+        .cluster_in_ready_o      (in_ready[tile]),
+        .cluster_in_i            (in_req[tile]),
+        .cluster_in_ack_o        (in_ack[tile]),
+        .cluster_in_ack_failed_o (in_ack_failed[tile]),
+        .inv_tx_valid_o          (tx_valid[tile]),
+        .inv_tx_ready_i          (tx_ready[tile]),
+        .inv_tx_o                (tx_msg[tile]),
+        .inv_rx_valid_i          (rx_valid[tile]),
+        .inv_rx_i                (rx_msg[tile]),
+        .epoch_o                 (epoch[tile]),
+        .epoch_valid_o           (epoch_valid[tile]),
+        .accept_o                (),
+        .l1i_clean_valid_o       (),
+        .l1d_clean_valid_o       (),
+        .l1_clean_start_o        (),
+        .l1_clean_o              (),
+        .l2_clean_valid_o        (l2_clean_valid[tile]),
+        .l2_clean_ready_i        (l2_clean_ready[tile]),
+        .l2_clean_o              (),
+        .l2_clean_done_i         (l2_clean_done[tile]),
+        .pwc_inv_valid_o         (pwc_inv_valid[tile]),
+        .pwc_inv_o               (),
+        .pwc_inv_done_i          (pwc_inv_done[tile]),
+        .mark_valid_o            (mark_valid[tile]),
+        .mark_o                  (),
+        .mark_epoch_o            (),
+        .mark_done_i             (mark_done[tile]),
+        .walk_hold_i             (walk_hold_i[tile]),
+        .walk_held_o             (),
+        .irelease_valid_i        (release_i[tile]),
+        .irelease_epoch_i        (epoch[tile]),
+        .drelease_valid_i        (1'b0),
+        .drelease_epoch_i        ('0),
+        .ctrl_i                  (ctrl),
+        .err_retry_o             (),
+        .err_fatal_o             (),
+        .err_unexpected_o        (),
+        .shootdown_event_o       (),
+        .retransmit_event_o      (retransmit[tile])
+    );
+
+    // Hold each core request until it is taken
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fence_valid[tile] <= 1'b0;
+        fence_req[tile] <= '0;
+        cmd_valid[tile] <= 1'b0;
+        cmd_req[tile] <= '0;
+        in_valid[tile] <= 1'b0;
+        in_req[tile] <= '0;
+      end else begin
+        if (fence_valid[tile] ? fence_ready[tile] : fence_new_i[tile]) begin
+          fence_valid[tile] <= !fence_valid[tile];
+          fence_req[tile] <= narrow(fence_op_i[tile]);
+        end
+        if (cmd_valid[tile] ? cmd_ready[tile] : cmd_new_i[tile]) begin
+          cmd_valid[tile] <= !cmd_valid[tile];
+          cmd_req[tile] <= narrow(cmd_op_i[tile]);
+        end
+        if (in_valid[tile] ? in_ready[tile] : inbound_new_i[tile]) begin
+          in_valid[tile] <= !in_valid[tile];
+          in_req[tile] <= narrow(inbound_op_i[tile]);
+        end
+      end
+    end
+
+    // Take responses after at most MaxWait cycles
+    assign fence_wait_rsp = fence_rsp_valid[tile] && !fence_rsp_ready[tile];
+    assign fence_rsp_ready[tile] = fence_rsp_ready_i[tile] || (fence_rsp_wait_q == WaitLimit);
+    assign cmd_rsp_ready[tile] = cmd_rsp_ready_i[tile] || (cmd_rsp_wait_q == WaitLimit);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        fence_rsp_wait_q <= '0;
+        cmd_rsp_wait_q <= '0;
+      end else begin
+        fence_rsp_wait_q <= fence_wait_rsp ? fence_rsp_wait_q + 1'b1 : '0;
+        cmd_rsp_wait_q <= (cmd_rsp_valid[tile] && !cmd_rsp_ready[tile]) ?
+            cmd_rsp_wait_q + 1'b1 : '0;
+      end
+    end
+
+    // Fabric side of the cluster port, acknowledging each outbound invalidate once
+    assign out_ready[tile] = fabric_go_i[tile] || (out_wait_q == WaitLimit);
+    assign out_ack[tile] = out_pending_q && (fabric_go_i[tile] || (ack_wait_q == WaitLimit));
+    assign out_ack_failed[tile] = out_ack[tile] && fabric_failed_i[tile];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        out_wait_q <= '0;
+        out_pending_q <= 1'b0;
+        ack_wait_q <= '0;
+      end else begin
+        out_wait_q <= (out_valid[tile] && !out_ready[tile]) ? out_wait_q + 1'b1 : '0;
+        if (out_valid[tile] && out_ready[tile]) begin
+          out_pending_q <= 1'b1;
+        end else if (out_ack[tile]) begin
+          out_pending_q <= 1'b0;
+        end
+        ack_wait_q <= (out_pending_q && !out_ack[tile]) ? ack_wait_q + 1'b1 : '0;
+      end
+    end
+
+    // Walk marking, slice and walk cache cleaning, each done within MaxWait cycles
+    assign mark_done[tile] = mark_pending_q && (clean_go_i[tile][0] || (mark_wait_q == WaitLimit));
+    assign l2_clean_ready[tile] = clean_go_i[tile][1] || (slice_wait_q == WaitLimit);
+    assign l2_clean_done[tile] = slice_pending_q &&
+        (clean_go_i[tile][2] || (slice_done_wait_q == WaitLimit));
+    assign pwc_inv_done[tile] = pwc_pending_q && (clean_go_i[tile][3] || (pwc_wait_q == WaitLimit));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        mark_pending_q <= 1'b0;
+        mark_wait_q <= '0;
+        slice_wait_q <= '0;
+        slice_pending_q <= 1'b0;
+        slice_done_wait_q <= '0;
+        pwc_pending_q <= 1'b0;
+        pwc_wait_q <= '0;
+      end else begin
+        if (mark_valid[tile]) begin
+          mark_pending_q <= 1'b1;
+        end else if (mark_done[tile]) begin
+          mark_pending_q <= 1'b0;
+        end
+        mark_wait_q <= (mark_pending_q && !mark_done[tile]) ? mark_wait_q + 1'b1 : '0;
+
+        slice_wait_q <= (l2_clean_valid[tile] && !l2_clean_ready[tile]) ?
+            slice_wait_q + 1'b1 : '0;
+        if (l2_clean_valid[tile] && l2_clean_ready[tile]) begin
+          slice_pending_q <= 1'b1;
+        end else if (l2_clean_done[tile]) begin
+          slice_pending_q <= 1'b0;
+        end
+        slice_done_wait_q <= (slice_pending_q && !l2_clean_done[tile]) ?
+            slice_done_wait_q + 1'b1 : '0;
+
+        if (pwc_inv_valid[tile]) begin
+          pwc_pending_q <= 1'b1;
+        end else if (pwc_inv_done[tile]) begin
+          pwc_pending_q <= 1'b0;
+        end
+        pwc_wait_q <= (pwc_pending_q && !pwc_inv_done[tile]) ? pwc_wait_q + 1'b1 : '0;
+      end
+    end
+  end
+
+  // Ring of two, one register per direction, each flit delivered or dropped within MaxWait
+  // cycles. A flit from one tile always goes to the other, since a tile keeps its own unicasts
+  // and the other tile removes a broadcast that has gone round.
+  logic [NumTiles-1:0] link_valid_q;
+  wren_inv_msg_t [NumTiles-1:0] link_q;
+  logic [NumTiles-1:0][WaitWidth-1:0] link_wait_q;
+  logic [NumTiles-1:0] link_leave;
+  logic [NumTiles-1:0] link_drop;
+  logic [$clog2(DropBudget+2)-1:0] drops_q;
+
+  for (genvar from = 0; from < NumTiles; from++) begin : gen_link
+    localparam int unsigned To = 1 - from;
+
+    assign link_leave[from] = link_valid_q[from] &&
+        (link_go_i[from] || (link_wait_q[from] == WaitLimit));
+    assign link_drop[from] = link_leave[from] && link_drop_i[from] &&
+        (32'(drops_q) < DropBudget) && !((from == 1) && link_drop[0]);
+    assign tx_ready[from] = !link_valid_q[from] || link_leave[from];
+    assign rx_valid[To] = link_leave[from] && !link_drop[from];
+    assign rx_msg[To] = link_q[from];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        link_valid_q[from] <= 1'b0;
+        link_q[from] <= '0;
+        link_wait_q[from] <= '0;
+      end else begin
+        if (tx_ready[from]) begin
+          link_valid_q[from] <= tx_valid[from];
+          link_q[from] <= tx_msg[from];
+        end
+        link_wait_q[from] <= (link_valid_q[from] && !link_leave[from]) ?
+            link_wait_q[from] + 1'b1 : '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drops_q <= '0;
+    end else if (link_drop != '0) begin
+      drops_q <= drops_q + 1'b1;
+    end
+  end
+
+  // Sequencer state seen by the checks
+  logic [2:0] seq_state;
+  logic seq_failed;
+  logic [EpochWidth-1:0] seq_epoch;
+  logic [EpochWidth-1:0] act_epoch;
+  logic [NumTiles-1:0] ack_set;
+
+  assign seq_state = gen_tile[0].u_sdn.u_seq.state_q;
+  assign seq_failed = gen_tile[0].u_sdn.u_seq.failed_q;
+  assign seq_epoch = gen_tile[0].u_sdn.u_seq.epoch_q;
+  assign act_epoch = gen_tile[0].u_sdn.u_seq.act_epoch_q;
+  assign ack_set = gen_tile[0].u_sdn.u_seq.ack_set;
+
+  // Slot and cleaning state of each tile
+  logic [NumTiles-1:0] done_match_orig;
+  logic [NumTiles-1:0] done_match_inbound;
+  logic [NumTiles-1:0] orig_waiting;
+  logic [NumTiles-1:0] inbound_waiting;
+  wren_inv_msg_t [NumTiles-1:0] done_msg;
+  logic [NumTiles-1:0] clean_finish;
+  logic [NumTiles-1:0][EpochWidth-1:0] clean_epoch;
+  logic [NumTiles-1:0] clean_start;
+  logic [NumTiles-1:0] start_recovery;
+  logic [NumTiles-1:0] recovery_q;
+
+  assign done_match_orig[0] = gen_tile[0].u_sdn.u_slots.done_match[Originator];
+  assign done_match_orig[1] = gen_tile[1].u_sdn.u_slots.done_match[Originator];
+  assign done_match_inbound[0] = gen_tile[0].u_sdn.u_slots.done_match[Inbound];
+  assign done_match_inbound[1] = gen_tile[1].u_sdn.u_slots.done_match[Inbound];
+  assign orig_waiting[0] = gen_tile[0].u_sdn.u_slots.state_q[Originator] == SlotWait;
+  assign orig_waiting[1] = gen_tile[1].u_sdn.u_slots.state_q[Originator] == SlotWait;
+  assign inbound_waiting[0] = gen_tile[0].u_sdn.u_slots.state_q[Inbound] == SlotWait;
+  assign inbound_waiting[1] = gen_tile[1].u_sdn.u_slots.state_q[Inbound] == SlotWait;
+  assign done_msg[0] = gen_tile[0].u_sdn.u_slots.done_i;
+  assign done_msg[1] = gen_tile[1].u_sdn.u_slots.done_i;
+  assign clean_finish[0] = gen_tile[0].u_sdn.u_clean.finish;
+  assign clean_finish[1] = gen_tile[1].u_sdn.u_clean.finish;
+  assign clean_epoch[0] = gen_tile[0].u_sdn.u_clean.clean_epoch_q;
+  assign clean_epoch[1] = gen_tile[1].u_sdn.u_clean.clean_epoch_q;
+  assign clean_start[0] = gen_tile[0].u_sdn.u_clean.start_valid &&
+      !gen_tile[0].u_sdn.u_clean.start_duplicate;
+  assign clean_start[1] = gen_tile[1].u_sdn.u_clean.start_valid &&
+      !gen_tile[1].u_sdn.u_clean.start_duplicate;
+  assign start_recovery[0] = gen_tile[0].u_sdn.u_clean.start_recovery;
+  assign start_recovery[1] = gen_tile[1].u_sdn.u_clean.start_recovery;
+
+  // Note whether the cleaning in progress is the sequencer's recovery flush
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recovery_q <= '0;
+    end else begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        if (clean_start[tile]) begin
+          recovery_q[tile] <= start_recovery[tile];
+        end
+      end
+    end
+  end
+
+  // Every tile holds an epoch at least as new as the given one
+  function automatic logic all_reached(logic [NumTiles-1:0] valid,
+                                       logic [NumTiles-1:0][EpochWidth-1:0] tile_epoch,
+                                       logic [EpochWidth-1:0] target);
+    logic reached;
+    reached = 1'b1;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      reached &= valid[tile] && !epoch_newer(target, tile_epoch[tile]);
+    end
+    return reached;
+  endfunction
+
+  // Outstanding requests and the sequencer epoch when each was taken
+  logic [NumTiles-1:0] fence_open_q;
+  logic [NumTiles-1:0] cmd_open_q;
+  logic [NumTiles-1:0] inbound_open_q;
+  logic [NumTiles-1:0][EpochWidth-1:0] orig_floor_q;
+  logic [NumTiles-1:0][EpochWidth-1:0] inbound_floor_q;
+  logic [NumTiles-1:0] fence_take;
+  logic [NumTiles-1:0] cmd_take;
+  logic [NumTiles-1:0] inbound_take;
+  logic [NumTiles-1:0] fence_end;
+  logic [NumTiles-1:0] cmd_end;
+
+  assign fence_take = fence_valid & fence_ready;
+  assign cmd_take = cmd_valid & cmd_ready;
+  assign inbound_take = in_valid & in_ready;
+  assign fence_end = fence_rsp_valid & fence_rsp_ready;
+  assign cmd_end = cmd_rsp_valid & cmd_rsp_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_open_q <= '0;
+      cmd_open_q <= '0;
+      inbound_open_q <= '0;
+      orig_floor_q <= '0;
+      inbound_floor_q <= '0;
+    end else begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        if (fence_take[tile] || cmd_take[tile]) begin
+          orig_floor_q[tile] <= seq_epoch;
+        end
+        if (inbound_take[tile]) begin
+          inbound_floor_q[tile] <= seq_epoch;
+        end
+
+        if (fence_take[tile]) begin
+          fence_open_q[tile] <= 1'b1;
+        end else if (fence_end[tile]) begin
+          fence_open_q[tile] <= 1'b0;
+        end
+        if (cmd_take[tile]) begin
+          cmd_open_q[tile] <= 1'b1;
+        end else if (cmd_end[tile]) begin
+          cmd_open_q[tile] <= 1'b0;
+        end
+        if (inbound_take[tile]) begin
+          inbound_open_q[tile] <= 1'b1;
+        end else if (in_ack[tile]) begin
+          inbound_open_q[tile] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Properties
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_check
+    // One response per request, and no second request before it
+    assign fence_once_o[tile] = (!fence_rsp_valid[tile] || fence_open_q[tile]) &&
+        !(fence_take[tile] && fence_open_q[tile]);
+    assign cmd_once_o[tile] = (!cmd_rsp_valid[tile] || cmd_open_q[tile]) &&
+        !(cmd_take[tile] && cmd_open_q[tile]);
+    assign inbound_once_o[tile] = (!in_ack[tile] || inbound_open_q[tile]) &&
+        !(inbound_take[tile] && inbound_open_q[tile]);
+
+    // A done with StatusOk completes a request only once every tile has applied a broadcast
+    // started after the request was taken
+    assign done_after_all_o[tile] =
+        (!(done_match_orig[tile] && orig_waiting[tile] && (done_msg[tile].status == StatusOk)) ||
+         (epoch_newer(done_msg[tile].epoch, orig_floor_q[tile]) &&
+          all_reached(epoch_valid, epoch, done_msg[tile].epoch))) &&
+        (!(done_match_inbound[tile] && inbound_waiting[tile] &&
+           (done_msg[tile].status == StatusOk)) ||
+         (epoch_newer(done_msg[tile].epoch, inbound_floor_q[tile]) &&
+          all_reached(epoch_valid, epoch, done_msg[tile].epoch)));
+
+    // A retransmitted broadcast is acknowledged again but never cleaned twice, checked apart
+    // for the recovery flush
+    assign clean_once_o[tile] = !clean_finish[tile] || recovery_q[tile] ||
+        !(epoch_valid[tile] && (clean_epoch[tile] == epoch[tile]));
+    assign recovery_clean_once_o[tile] = !clean_finish[tile] || !recovery_q[tile] ||
+        !(epoch_valid[tile] && (clean_epoch[tile] == epoch[tile]));
+
+    assign fence_ok_o[tile] = fence_end[tile] && (fence_rsp[tile].status == StatusOk);
+    assign fence_failed_o[tile] = fence_end[tile] && (fence_rsp[tile].status == StatusFailed);
+  end
+
+  // The sequencer counts an acknowledgement only from a tile that holds the broadcast's epoch
+  always_comb begin
+    ack_for_broadcast_o = 1'b1;
+    if ((seq_state == SeqCollect) || (seq_state == SeqRetx)) begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        if (ack_set[tile] && !(epoch_valid[tile] && (epoch[tile] == act_epoch))) begin
+          ack_for_broadcast_o = 1'b0;
+        end
+      end
+    end
+  end
+
+  // A broadcast that did not fail ends only after every tile applied it
+  assign seq_done_after_all_o = !((seq_state == SeqDone) && !seq_failed) ||
+      all_reached(epoch_valid, epoch, act_epoch);
+
+  // Every broadcast ends with a done or a failure within BroadcastBound cycles
+  logic [AgeWidth-1:0] broadcast_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      broadcast_age_q <= '0;
+    end else if ((seq_state != SeqCollect) && (seq_state != SeqRetx)) begin
+      broadcast_age_q <= '0;
+    end else if (32'(broadcast_age_q) <= BroadcastBound) begin
+      broadcast_age_q <= broadcast_age_q + 1'b1;
+    end
+  end
+
+  assign broadcast_progress_o = 32'(broadcast_age_q) <= BroadcastBound;
+
+  assign dropped_o = link_drop != '0;
+  assign retransmit_o = retransmit != '0;
+
+endmodule
