@@ -7,7 +7,7 @@ PROOF_TIMEOUT ?= 300
 FORMAL_TWIN_CYCLES := 20000
 
 # Each proof is a harness and a task of its .sby file, which states the mode and depth
-FORMAL_PROOFS := sdn:safety sdn:recovery sdn:cover rni:safety rni:cover
+FORMAL_PROOFS := sdn:safety sdn:answer sdn:recovery sdn:cover rni:safety rni:cover
 FORMAL_TWINS := sdn rni
 
 .PHONY: formal
@@ -38,7 +38,7 @@ formal:
 	  else \
 	    failed=$$((failed + 1)); \
 	    grep -h "Assert failed\|Unreached cover\|ERROR" $(FORMAL_BUILD)/$$harness-$$task.log \
-	      | sed 's/^SBY [0-9:]* /formal:   /' | head -5; \
+	      | sed 's/^SBY [0-9:]* /formal:   /' | head -5 || true; \
 	  fi; \
 	done; \
 	for twin in $(FORMAL_TWINS); do \

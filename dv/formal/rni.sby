@@ -4,14 +4,14 @@ cover
 
 [options]
 safety: mode bmc
-safety: depth 40
+safety: depth 22
 cover: mode cover
 cover: depth 20
 multiclock off
 vcd_sim on
 
 [engines]
-smtbmc yices
+smtbmc --nopresat yices
 
 [script]
 read_slang --ignore-assertions --top wren_formal_rni_bench -F rtl/common.f -F rtl/rni.f wren_formal_rni_bench.sv

@@ -80,6 +80,17 @@ module wren_formal_sdn
     end
   end
 
+  // Only fences on tile 0, with no hold, so that a fence's answer fits within the depth
+`ifdef ANSWER
+  always_comb begin
+    assume (fence_new_i[1] == 1'b0);
+    assume (cmd_new_i == '0);
+    assume (inbound_new_i == '0);
+    assume (walk_hold_i == '0);
+    assume (release_i == '0);
+  end
+`endif
+
   // Properties, the recovery flush apart because it fails
 `ifdef RECOVERY
   always_comb begin

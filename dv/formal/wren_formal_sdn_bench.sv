@@ -522,15 +522,19 @@ module wren_formal_sdn_bench
   assign seq_done_after_all_o = !((seq_state == SeqDone) && !seq_failed) ||
       all_reached(epoch_valid, epoch, act_epoch);
 
-  // Every broadcast ends with a done or a failure within BroadcastBound cycles
+  // Every broadcast ends with a done or a failure within BroadcastBound cycles, not counting
+  // the cycles in which a flit of the sequencer waits for the ring, since those hold its timer
   logic [AgeWidth-1:0] broadcast_age_q;
+  logic seq_unsent;
+
+  assign seq_unsent = gen_tile[0].u_sdn.u_seq.unsent;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       broadcast_age_q <= '0;
     end else if ((seq_state != SeqCollect) && (seq_state != SeqRetx)) begin
       broadcast_age_q <= '0;
-    end else if (32'(broadcast_age_q) <= BroadcastBound) begin
+    end else if (!seq_unsent && (32'(broadcast_age_q) <= BroadcastBound)) begin
       broadcast_age_q <= broadcast_age_q + 1'b1;
     end
   end

@@ -170,8 +170,9 @@ module wren_formal_sdn_tb
     (u_bench.seq_state == SeqDone) && !u_bench.seq_failed |->
     u_bench.all_reached(u_bench.epoch_valid, u_bench.epoch, u_bench.act_epoch));
 
+  // Counted on the bench's age, since the cycles in which a flit waits do not count
   BroadcastProgress :
   assert property (@(posedge clk) disable iff (!rst_n)
-    not ((u_bench.seq_state inside {SeqCollect, SeqRetx}) [* BroadcastBound + 1]));
+    u_bench.seq_state inside {SeqCollect, SeqRetx} |-> 32'(u_bench.broadcast_age_q) <= BroadcastBound);
 
 endmodule
