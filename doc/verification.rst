@@ -161,6 +161,224 @@ Protocol models
 ``make model`` checks the shootdown protocol with rumur. It runs outside
 ``make test`` and is described in the protocol model document.
 
+Formal proofs
+-------------
+
+``make formal`` proves the shootdown protocol and the ring at two tiles with
+SymbiYosys, and then runs the same properties as concurrent SVA under
+Verilator. It runs outside ``make test``. Each proof has a time limit of
+``PROOF_TIMEOUT`` seconds (300 unless you set it), and the target prints each
+proof's result and time as it finishes. A proof that fails, runs out of time
+or stops on an error fails the target, and so does a cover statement that is
+not reached or a concurrent assertion that fails in simulation. The logs and
+traces are in ``build/formal``.
+
+The proof front end reads the RTL with its assertions left out, because it
+takes only immediate assertions and clocked assertions of one expression.
+Each harness is therefore split in two. A bench (``dv/formal/*_bench.sv``)
+holds the design, its surroundings and the ghost state of the checks, and
+gives one output bit for each property. The proof top
+(``dv/formal/wren_formal_sdn.sv``, ``wren_formal_rni.sv``) asserts those bits
+with immediate assertions, holds reset in the first cycle, and states the
+cover points. Every input of a bench is a free choice that any value may
+take, because the bench itself keeps each request until it is taken and
+bounds every delay, so the proofs assume nothing beyond reset, except for the
+answer task below. Registers without reset start at zero in the proofs. The
+buffer slots and the output and ejected flits are read only after they are
+written, and the two flops of the link reset synchronizer hold zero after any
+reset of two cycles, so this loses no trace. The simulation
+top (``*_tb.sv``) drives the same bench with random choices for 20,000
+cycles, resetting it every 2,000 cycles (shootdown) or 500 cycles (ring), and
+states each property as a concurrent assertion on the bench's signals.
+
+Shootdown harness
+~~~~~~~~~~~~~~~~~
+
+Two ``wren_sdn`` instances with ``WrenCfgFormal`` are joined by a ring of
+two, modelled as one register in each direction. A flit leaves its register
+within two cycles and is delivered to the other tile, or dropped. One flit
+may be dropped in each run. The walk marking, slice cleaning, walk cache
+invalidation, fabric acknowledgement and response ready of each tile answer
+within two cycles. Fences, global invalidates and inbound invalidates arrive
+at any time on both tiles, with the kind, both use flags, address bit 12 and
+ASID bit 0 free and every other operand bit zero. The walk hold and the
+release of each tile are free. The control port sets a shootdown timeout of
+8 cycles and one retry, so that a retransmission fits within the depth.
+
+A fence on tile 0 first meets its done in cycle 34 and is answered in cycle
+35, after the sequencer's epoch query and recovery flush. A fence on tile 1
+needs longer than the depth, because the tile must first sync. The safety task checks every property with
+every choice free to depth 30, which covers the boot, the recovery flush,
+tile 1's sync and the broadcasts of requests taken meanwhile. The answer task
+checks the same properties to depth 35 with fences on tile 0 only (no
+command, inbound invalidate, walk hold or release), so that the answer of a
+fence is inside the depth. The cover task runs under the same limits.
+
+Ring harness
+~~~~~~~~~~~~
+
+Two ``wren_rni`` instances with ``WrenCfgFormal`` are joined in a ring, with
+the buffer of each class three flits deep instead of six to keep the proof
+small. Both data ports of each tile offer misses for either slice, each tile
+offers slice responses for either tile and invalidations to the other tile or
+to every tile, all at any time. The bench marks one flit of each class, the
+first that the choices pick, by setting bit 0 of its epoch, and follows it
+from its injection to its ejection. The slice takes each ring request within
+two cycles, or in a run chosen during reset never takes one, which blocks the
+request class for good. No parity fault is injected.
+
+Results
+~~~~~~~
+
+The times were measured with ``make formal`` on an 8-core machine that was
+running other builds at the same time (load average falling from 12 to 3). A bounded
+model check (bmc) proves that no trace of up to the stated depth, counted in
+cycles from reset, violates the property. None of the proofs is by induction.
+The time is that of the whole task, which checks every property of its rows
+at once. The shootdown rows give the safety task at depth 30 first and the
+answer task at depth 35 second.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Harness
+     - Mode and depth
+     - Result
+     - Time
+     - SVA twin
+   * - A fence is answered once, and no fence is taken before the previous
+       one is answered
+     - shootdown
+     - bmc, 30 and 35
+     - pass, pass
+     - 162 s, 248 s
+     - ``FenceAnsweredOnce``
+   * - The same for a global invalidate on the command port
+     - shootdown
+     - bmc, 30 and 35
+     - pass, pass
+     - 162 s, 248 s
+     - ``CommandAnsweredOnce``
+   * - An inbound invalidate is acknowledged once
+     - shootdown
+     - bmc, 30 and 35
+     - pass, pass
+     - 162 s, 248 s
+     - ``InboundAckedOnce``
+   * - A done with ``StatusOk`` completes a fence, command or inbound
+       invalidate only when every tile holds the done's epoch or a newer one,
+       and that epoch is newer than the sequencer's epoch when the request
+       was taken
+     - shootdown
+     - bmc, 30 and 35
+     - pass, pass
+     - 162 s, 248 s
+     - ``DoneAfterEveryTile``, ``InboundDoneAfterEveryTile``
+   * - The sequencer counts an acknowledgement only from a tile whose epoch is
+       the broadcast's own
+     - shootdown
+     - bmc, 30 and 35
+     - pass, pass
+     - 162 s, 248 s
+     - ``AckCountedForItsBroadcast``
+   * - A broadcast that has not failed ends only after every tile holds its
+       epoch
+     - shootdown
+     - bmc, 30 and 35
+     - pass, pass
+     - 162 s, 248 s
+     - ``SequencerDoneAfterEveryTile``
+   * - A repeated broadcast is acknowledged again but never cleaned a second
+       time, the recovery flush excepted
+     - shootdown
+     - bmc, 30 and 35
+     - pass, pass
+     - 162 s, 248 s
+     - ``RetransmissionCleanedOnce``
+   * - Every broadcast ends with a done or a failure within 24 cycles, not
+       counting the cycles in which a flit of the sequencer waits for the
+       ring
+     - shootdown
+     - bmc, 30 and 35
+     - pass, pass
+     - 162 s, 248 s
+     - ``BroadcastProgress``
+   * - A repeated recovery flush is never cleaned a second time
+     - shootdown
+     - bmc, 30
+     - fails in step 25
+     - 17 s
+     - ``RecoveryCleanedOnce``
+   * - Cover: a dropped flit, a retransmission, a fence answered with
+       ``StatusOk``
+     - shootdown
+     - cover, 36
+     - reached
+     - 42 s
+     - none
+   * - The tracked flit of each class is ejected once, at its destination,
+       and only after its injection
+     - ring
+     - bmc, 22
+     - pass
+     - 44 s
+     - ``OnceAtDestination``
+   * - The tracked flit of each class is ejected within 16 cycles of its
+       injection, the request class excepted when it is blocked, so that a
+       blocked class delays no other (at this depth, for flits injected in
+       the first five cycles)
+     - ring
+     - bmc, 22
+     - pass
+     - 44 s
+     - ``Delivered``
+   * - A stop sends only with a credit, and its credits and the credit in
+       flight to it never exceed the buffer depth
+     - ring
+     - bmc, 22
+     - pass
+     - 44 s
+     - ``CreditNeverNegative``, ``CreditWithinDepth``
+   * - A stop's buffer is never written when full
+     - ring
+     - bmc, 22
+     - pass
+     - 44 s
+     - ``BufferNeverOverflows``
+   * - Cover: the tracked flit of each class arrives, and a response and an
+       invalidation arrive while requests are blocked
+     - ring
+     - cover, 20
+     - reached
+     - 4 s
+     - none
+
+The concurrent twins of the shootdown properties took 11 s and those of the
+ring 12 s, each with its Verilator build. Both runs print their progress
+every 5,000 cycles. Every twin held except ``RecoveryCleanedOnce``, which the
+simulation counts rather than stops on and which failed once in each of its
+ten runs. The whole target took 517 s with the twins already built.
+
+The recovery flush fails its proof in a trace of 26 cycles. After the
+sequencer's epoch query, the recovery flush goes out and tile 0 cleans it.
+Tile 0's acknowledgement reaches the sequencer just after the sequencer's
+timer has expired, so the sequencer repeats the flush to every tile whose
+acknowledgement it has not counted, tile 0 included. Tile 0 takes the repeat
+as a gap, because a broadcast marked as a recovery flush is always a gap, and
+flushes every L1, slice and walk cache entry a second time with the epoch
+that it already holds. The same happens on any tile whose acknowledgement of
+a recovery flush is dropped. The second flush removes only entries filled
+since the first one, so no translation is wrong, but a repeated recovery
+flush is cleaned twice where every other repeat is only acknowledged.
+Treating a recovery flush whose epoch equals the tile's valid epoch as a
+duplicate would remove it.
+
+These are not proved. A fence answered on tile 1, a failed fence and an
+end-to-end bound from a fence's acceptance to its answer lie beyond the
+depth that fits in the time limit. The miss tracker (``wren_mtq``) has no
+formal harness.
+
 Cross-check with QEMU
 ---------------------
 

@@ -8,11 +8,11 @@ cover
 safety: mode bmc
 safety: depth 30
 answer: mode bmc
-answer: depth 34
+answer: depth 35
 recovery: mode bmc
 recovery: depth 30
 cover: mode cover
-cover: depth 34
+cover: depth 36
 multiclock off
 vcd_sim on
 
