@@ -208,8 +208,9 @@ release of each tile are free. The control port sets a shootdown timeout of
 A fence on tile 0 first meets its done in cycle 34 and is answered in cycle
 35, after the sequencer's epoch query and recovery flush. A fence on tile 1
 needs longer than the depth, because the tile must first sync. The safety task checks every property with
-every choice free to depth 30, which covers the boot, the recovery flush,
-tile 1's sync and the broadcasts of requests taken meanwhile. The answer task
+every choice free to depth 30, which covers the sequencer's boot, the
+recovery flush, the start of tile 1's sync and the requests that tile 0 takes
+meanwhile. The answer task
 checks the same properties to depth 35 with fences on tile 0 only (no
 command, inbound invalidate, walk hold or release), so that the answer of a
 fence is inside the depth. The cover task runs under the same limits.

@@ -32,7 +32,6 @@ module wren_formal_sdn
   logic [1:0] recovery_clean_once;
   logic broadcast_progress;
   logic [1:0] fence_ok;
-  logic [1:0] fence_failed;
   logic dropped;
   logic retransmit;
 
@@ -64,7 +63,7 @@ module wren_formal_sdn
       .recovery_clean_once_o(recovery_clean_once),
       .broadcast_progress_o (broadcast_progress),
       .fence_ok_o          (fence_ok),
-      .fence_failed_o      (fence_failed),
+      .fence_failed_o      (),
       .dropped_o           (dropped),
       .retransmit_o        (retransmit)
   );

@@ -173,6 +173,7 @@ module wren_formal_sdn_tb
   // Counted on the bench's age, since the cycles in which a flit waits do not count
   BroadcastProgress :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_bench.seq_state inside {SeqCollect, SeqRetx} |-> 32'(u_bench.broadcast_age_q) <= BroadcastBound);
+    u_bench.seq_state inside {SeqCollect, SeqRetx} |->
+    32'(u_bench.broadcast_age_q) <= BroadcastBound);
 
 endmodule
