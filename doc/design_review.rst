@@ -143,8 +143,10 @@ it stands is listed, with its reason, in the README's known issues.
      - The measurement presets A and D and uses one address space.
      - ``test-ptw`` (walker busy cycles), cluster tests ``walk_rate`` and
        ``walk_rate_slices``. On eight tiles the worst slice misses the target
-       (16.3 to 17.0 cycles a walk), because the misses in flight leave an
-       unevenly loaded slice short of work; it is a known issue
+       (16.3 to 17.0 cycles a walk, mean 14.6 to 15.5). A 16-entry L1D miss
+       buffer raised the walks done by only about 2% and did not meet it, so
+       per-slice MTQ admission, with a request waiting for admission blocking
+       its stop's shared request buffer, is the suspect. It is a known issue
    * - 16
      - A 2 MiB VS page mapped by 4 KiB G-stage pages leaves 4 KiB combined
        entries. A fence by the address of one of them leaves the others in
