@@ -775,7 +775,7 @@ endruleset;
 procedure TakeBcast(t: Tile; m: InvMsg);
 begin
     alias tl: tiles[t] do
-      if !tl.evalid | m.recov then
+      if !tl.evalid | (m.recov & m.epoch != tl.epoch) then
         StartClean(t, m.epoch, true, m.noop);
       elsif m.epoch = Next(tl.epoch) then
         StartClean(t, m.epoch, false, m.noop);

@@ -977,6 +977,19 @@ module wren_sdn_tb
     issue_fence(3, make_op(0, 64'h13000, 3, 0, 1'b1, 1'b1));
     wait_quiet(8000);
     check_epochs_agree();
+
+    // Lose tile 2's acknowledgement of the recovery flush, so that the flush is repeated to it
+    begin_test("a repeated recovery flush is cleaned once");
+    add_drop(InvAck, 2, -1, 1);
+    reset_tile(0, 4);
+    wait_accept(4000);
+    repeat (4 * Timeout) @(posedge clk);
+    check(retry_seen > 0, "the recovery flush was repeated");
+    check(l2_log[2].size() == 1 && l2_log[2][0].op.full, $sformatf(
+          "tile 2 flushed its slice once, got %0d slice commands", l2_log[2].size()));
+    issue_fence(2, make_op(0, 64'h14000, 3, 0, 1'b1, 1'b1));
+    wait_quiet(8000);
+    check_epochs_agree();
   endtask
 
   // Release a hold as the L1 of a tile does when it takes the held walk's answer

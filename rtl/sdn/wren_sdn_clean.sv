@@ -116,8 +116,9 @@ module wren_sdn_clean
   assign start_valid = take_pending || take_input;
   assign start_msg = take_pending ? pending_q : bcast_i;
 
-  // Classify it against the tile epoch
-  assign start_recovery = start_msg.sync && start_msg.op.full;
+  // Classify it against the tile epoch. A recovery flush is a gap unless the tile already holds
+  // its epoch, which the epoch jump leaves only to a tile that has cleaned this flush.
+  assign start_recovery = start_msg.sync && start_msg.op.full && (start_msg.epoch != epoch_q);
   assign start_gap = !epoch_valid_q || start_recovery || (epoch_newer(
       start_msg.epoch, epoch_q
   ) && (start_msg.epoch != epoch_q + EpochOne));
