@@ -496,7 +496,10 @@ limit completes it with ``StatusFailed`` and records a fatal error naming
 tile 0. After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the
 newest one reported, so that it is newer than any epoch that a tile which
-did not answer, or tile 0 before its reset, may have used.
+did not answer, or tile 0 before its reset, may have used. A tile cleans the
+recovery flush as a full flush unless its epoch is valid and equal to the
+flush's epoch. In that case the flush is a repeat of one the tile has already
+cleaned, and the tile only acknowledges it.
 
 A walk that keeps being restarted by fences asks the sequencer, in its tile's
 acknowledgements, to hold the next broadcast. Every answer of the held walk,

@@ -865,6 +865,13 @@ epoch advances, the window closes and the acknowledgement is sent.
 tile adopts at the end of this cleaning, for a marked walk to wait for before
 it restarts.
 
+A broadcast with the next epoch is cleaned as it asks. A broadcast is a gap,
+and is cleaned as a full flush, when the tile epoch is not valid, when its
+epoch is newer than the tile epoch but not the next one, or when it is a
+recovery flush whose epoch differs from the tile epoch. Every other
+broadcast, a repeated recovery flush included, is a duplicate and is
+acknowledged in the next cycle without cleaning.
+
 The sequencer's timer is held at zero while one of its flits waits in its
 output register or in the tile's ring output register, so it counts from
 the cycle the last broadcast or repeat went onto the ring. Each slot counts

@@ -462,9 +462,10 @@ fields that a message does not use are zero.
    The recovery flush sends no done.
 
 5. **Broadcast at a tile.** A broadcast is a gap when the tile's epoch is not
-   valid, when it is a recovery flush, or when its epoch is newer than the
-   tile epoch but not the next one. A broadcast with the next epoch is
-   cleaned normally. Any other broadcast is a duplicate and is acknowledged
+   valid, when it is a recovery flush whose epoch is not the tile epoch, or
+   when its epoch is newer than the tile epoch but not the next one. A
+   broadcast with the next epoch is cleaned normally. Any other broadcast,
+   a repeated recovery flush included, is a duplicate and is acknowledged
    at once, with the tile's current hold flag. A gap is cleaned as a full
    flush (every L1 entry, flash clear of the slice, every walk cache entry,
    every walk marked no-fill) and its epoch is adopted.
