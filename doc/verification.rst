@@ -457,8 +457,8 @@ answer task at depth 35 second.
    * - A repeated recovery flush is never cleaned a second time
      - shootdown
      - bmc, 30
-     - fails in step 25
-     - 17 s
+     - pass
+     - 37 s
      - ``RecoveryCleanedOnce``
    * - Cover: a dropped flit, a retransmission, a fence answered with
        ``StatusOk``
@@ -506,23 +506,15 @@ answer task at depth 35 second.
 
 The concurrent twins of the shootdown properties took 11 s and those of the
 ring 12 s, each with its Verilator build. Both runs print their progress
-every 5,000 cycles. Every twin held except ``RecoveryCleanedOnce``, which the
-simulation counts rather than stops on and which failed once in each of its
-ten runs. The whole target took 517 s with the twins already built.
+every 5,000 cycles. Every twin held, ``RecoveryCleanedOnce`` included, which
+the simulation counts rather than stops on and which did not fail in its
+20,000 cycles. The whole target took 554 s.
 
-The recovery flush fails its proof in a trace of 26 cycles. After the
-sequencer's epoch query, the recovery flush goes out and tile 0 cleans it.
-Tile 0's acknowledgement reaches the sequencer just after the sequencer's
-timer has expired, so the sequencer repeats the flush to every tile whose
-acknowledgement it has not counted, tile 0 included. Tile 0 takes the repeat
-as a gap, because a broadcast marked as a recovery flush is always a gap, and
-flushes every L1, slice and walk cache entry a second time with the epoch
-that it already holds. The same happens on any tile whose acknowledgement of
-a recovery flush is dropped. The second flush removes only entries filled
-since the first one, so no translation is wrong, but a repeated recovery
-flush is cleaned twice where every other repeat is only acknowledged.
-Treating a recovery flush whose epoch equals the tile's valid epoch as a
-duplicate would remove it.
+The recovery proof covers the case in which a tile's acknowledgement of the
+recovery flush reaches the sequencer just after its timer has expired, or is
+dropped, so that the flush is repeated to a tile that has already cleaned it.
+Such a tile holds the flush's epoch and acknowledges the repeat without
+cleaning.
 
 These are not proved. A fence answered on tile 1, a failed fence and an
 end-to-end bound from a fence's acceptance to its answer lie beyond the
