@@ -90,7 +90,7 @@ module wren_formal_sdn
   end
 `endif
 
-  // Properties, the recovery flush apart because it fails
+  // Check the properties, the recovery flush in a task of its own
 `ifdef RECOVERY
   always_comb begin
     if (rst_ni) begin

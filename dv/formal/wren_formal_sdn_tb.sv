@@ -157,7 +157,7 @@ module wren_formal_sdn_tb
       u_bench.clean_finish[tile] && !u_bench.recovery_q[tile] |->
       !(u_bench.epoch_valid[tile] && (u_bench.clean_epoch[tile] == u_bench.epoch[tile])));
 
-    // Counted rather than stopped on, because the recovery flush is known to fail it
+    // Count repeated recovery cleans, which fail the run at its end
     RecoveryCleanedOnce :
     assert property (@(posedge clk) disable iff (!rst_n)
       u_bench.clean_finish[tile] && u_bench.recovery_q[tile] |->
