@@ -166,8 +166,25 @@ its requirement, the measured value and PASS or FAIL.
        its guest, and checks every translation, that each L1 of the other
        tiles sends its request to the home slice once (a dropped answer is
        asked again), and that no hold ends at its timeout
+   * - ``reach_fences``
+     - fills guest pages under two ASIDs of one VMID and one ASID of
+       another, moves them at the G or VS stage, sends HFENCE.GVMA with every
+       operand combination and HFENCE.VVMA with every combination from the
+       fence port, and checks that every page the fence covers translates to
+       its new frame on the fencing tile, and every other lookup against the
+       reference model
+   * - ``reach_ad_errors``
+     - answers the exclusive writes of A/D updates with SLVERR and then
+       DECERR, for a store needing D and a load needing A from every tile,
+       and checks the access faults, the unchanged entries and the AXI error
+       record
+   * - ``nested_sv39_sv48x4``, ``nested_sv48_sv39x4``
+     - run the nested test with a guest scheme and a G-stage scheme of
+       different depths
 
-The testbench can hold one AXI read by address until the test releases it, and
+The testbench can answer every access to an address range with an AXI error,
+or only its writes. It can hold one AXI read by address until the test
+releases it, and
 can flip the parity of one invalidation flit on the link into a tile. It counts
 the flits of each class that arrive at every tile's ring input, and the slice
 requests for one watched page by requesting tile and L1. The corner tests also

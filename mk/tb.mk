@@ -4,7 +4,7 @@ TB_DIR := dv/tb
 TB_FILES := $(addprefix $(TB_DIR)/,wren_tb_pkg.sv wren_tb_ptb_pkg.sv wren_tb_ref_pkg.sv \
   wren_tb_core.sv wren_tb_axi_mem.sv wren_tb_cluster.sv wren_tb_apb.sv wren_tb_tests.sv tb_top.sv)
 TB_RTL := $(shell find $(RTL) -name '*.sv' 2>/dev/null)
-TB_INCLUDES := $(TB_DIR)/wren_tb_corner.svh $(TB_DIR)/wren_tb_xcheck.svh $(TB_DIR)/wren_tb_hold.svh
+TB_INCLUDES := $(TB_DIR)/wren_tb_corner.svh $(TB_DIR)/wren_tb_xcheck.svh $(TB_DIR)/wren_tb_hold.svh $(TB_DIR)/wren_tb_reach.svh
 TB_KNOWN_FAILURES ?= $(TB_DIR)/known_failures.txt
 
 # Each entry is a test name with an optional seed
@@ -18,7 +18,8 @@ TB_TESTS ?= \
   latency_hops walk_rate_slices shootdown_load corner_nested_hold corner_ad_ppn \
   corner_l2_double corner_misaligned corner_inv_drop corner_l1_overlap \
   reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
-  sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged
+  sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged \
+  reach_fences reach_ad_errors nested_sv39_sv48x4 nested_sv48_sv39x4
 
 # Build jobs of each cluster testbench, whose builds are the longest in the
 # test run and peak at about 2.5 GB a compiler process

@@ -106,7 +106,7 @@ module wren_tb_axi_mem
   // Perform one write when its address and data have both arrived
   function automatic void do_write(access_t aw, wren_axi_w_t w);
     bresp_t b;
-    wren_axi_resp_e err = mem.err_of(aw.addr);
+    wren_axi_resp_e err = mem.err_of(aw.addr, 1'b1);
     b.id = aw.id;
     b.accepted = aw.accepted;
     b.due = cycle + pick(wr_lat_min[Tile], wr_lat_max[Tile]);

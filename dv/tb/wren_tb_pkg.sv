@@ -362,6 +362,7 @@ package wren_tb_pkg;
     longint unsigned base;
     longint unsigned limit;
     wren_axi_resp_e resp;
+    bit write_only;
   } err_region_t;
 
   typedef struct {
@@ -432,8 +433,10 @@ package wren_tb_pkg;
       write(addr, data, 8'hff, "store");
     endfunction
 
-    function wren_axi_resp_e err_of(longint unsigned addr);
+    // Answer reads from a write-only region without error
+    function wren_axi_resp_e err_of(longint unsigned addr, bit write = 1'b0);
       foreach (err_regions[i]) begin
+        if (err_regions[i].write_only && !write) continue;
         if (addr >= err_regions[i].base && addr < err_regions[i].limit) return err_regions[i].resp;
       end
       return RespOkay;

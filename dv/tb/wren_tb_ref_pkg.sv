@@ -364,7 +364,7 @@ package wren_tb_ref_pkg;
                 if (siblings[i]) continue;
                 if (!req.ctx.adue) begin
                   guest_fault = 1'b1;
-                end else if (!mem.has_monitor(addr)) begin
+                end else if (!mem.has_monitor(addr) || mem.err_of(addr, 1'b1) != RespOkay) begin
                   next.fault = FaultAccess;
                   out.push_back(next);
                   continue;
@@ -519,7 +519,7 @@ package wren_tb_ref_pkg;
                   if (siblings[i]) continue;
                   if (!adue) begin
                     page_fault = 1'b1;
-                  end else if (!mem.has_monitor(addr)) begin
+                  end else if (!mem.has_monitor(addr) || mem.err_of(addr, 1'b1) != RespOkay) begin
                     next.fault = FaultAccess;
                     out.push_back(next);
                     continue;

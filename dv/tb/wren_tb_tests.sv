@@ -1778,6 +1778,7 @@ module wren_tb_tests
   `include "wren_tb_xcheck.svh"
   `include "wren_tb_corner.svh"
   `include "wren_tb_hold.svh"
+  `include "wren_tb_reach.svh"
 
   // Select and run the test
 
@@ -1840,6 +1841,8 @@ module wren_tb_tests
       "shootdown_time": fork test_shootdown_time(); join
       "nested_sv39x4": fork test_nested(TbSv39, TbSv39x4); join
       "nested_sv48x4": fork test_nested(TbSv48, TbSv48x4); join
+      "nested_sv39_sv48x4": fork test_nested(TbSv39, TbSv48x4); join
+      "nested_sv48_sv39x4": fork test_nested(TbSv48, TbSv39x4); join
       "registers": fork test_registers(); join
       "inject": fork test_inject(); join
       "dr_clean_race": fork test_dr_clean_race(1'b0); join
@@ -1864,6 +1867,8 @@ module wren_tb_tests
       "corner_l1_overlap": fork test_corner_l1_overlap(); join
       "hold_race": fork test_hold_race(); join
       "hold_merged": fork test_hold_merged(); join
+      "reach_fences": fork test_reach_fences(); join
+      "reach_ad_errors": fork test_reach_ad_errors(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
