@@ -89,9 +89,9 @@
     foreach (ops[k]) begin
       int tile = k % NumTiles;
       bit gvma = ops[k].kind == FenceHfenceGvma;
+      string stage = gvma ? "G" : "VS";
       note($sformatf("round %0d: fill, move pages at the %s stage, %s from tile %0d with address %0d, id %0d",
-                     k, gvma ? "G" : "VS", gvma ? "HFENCE.GVMA" : "HFENCE.VVMA", tile, ops[k].use_addr,
-                     ops[k].use_id));
+                     k, stage, gvma ? "HFENCE.GVMA" : "HFENCE.VVMA", tile, ops[k].use_addr, ops[k].use_id));
       reach_touch(contexts, gva);
       wait_idle("fill");
 
