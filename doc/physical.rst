@@ -44,9 +44,13 @@ the unit. The results go to ``build/syn/<module>/``.
 The design is read by slang with ``SYNTHESIS`` and ``WREN_ASAP7`` defined,
 so ``wren_ram_sp`` instantiates the macros. Every module's ``Cfg`` parameter
 keeps its default, ``WrenCfgDefault``, and struct ports reach the netlist as
-flat bit vectors. Synthesis is flat, with ``SYNTH_ARGS = -noabc`` so that the
-flow maps the design through its own ABC run against the slow corner's
-libraries.
+flat bit vectors. ``SYNTH_ARGS = -noabc`` leaves the mapping to the flow's
+own ABC run against the slow corner's libraries. ``SYNTH_HIERARCHICAL = 1``
+keeps every module above the platform's size threshold (1,000 NAND2
+equivalents) as its own block through mapping, because ABC's run time grows
+faster than the logic and the flat tile did not finish in three hours. Each
+walk cache entry (``wren_pwc_entry``) carries the ``keep_hierarchy``
+attribute for the same reason. The timing run reads the netlist flat.
 
 Constraints
 -----------
@@ -79,16 +83,60 @@ and its ``clk_i`` group is the one to fix in its own RTL.
 Results
 -------
 
-Each unit was synthesized on its own with ``make synth-unit`` at the shipped
-configuration. Slack is the worst setup slack at the WC corner. Area is the
-sum of the cell areas and includes the macros. The rows marked "current" were
-run on the RTL as it stands except the starvation hold's release path (a
-small change to ``wren_sdn``, ``wren_ptw`` and ``wren_l1_miss``), and the
-rows marked "before" were run before the changes to the L1 miss buffer, the
-slice split and the shootdown engine's failure rules and were not rerun.
-``wren_pwc`` was started on the current RTL, and the flow's ABC mapping of
-it was still running after more than an hour, as was the full tile's (see
-Known limits).
+``make synth`` on the full tile at the shipped configuration gave the
+figures below. The run took 40 minutes, with Yosys at 1.3 GB at its peak, on
+a machine shared with other builds. It was run on the RTL
+before the held-walk count (``wren_mtq``, ``wren_sdn``, ``wren_tile``) and the
+repeated recovery flush (``wren_sdn``) were changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Full tile
+   * - Cells
+     - 511,467
+   * - Flops
+     - 70,250
+   * - Macros
+     - 4
+   * - Area (um2)
+     - 83,538
+   * - Worst ``clk_i`` (register to register) slack
+     - -58,211 ps
+   * - Worst ``input`` slack
+     - 585 ps (``tile_id_i`` to the L1D miss buffer's answer register)
+   * - Worst ``output`` slack
+     - 1,275 ps (L1D miss buffer state to ``dlookup_ready_o``)
+   * - Total negative slack
+     - -4,411,183 ps
+
+Two families of register-to-register paths fail. Both run through a net that
+has no buffer tree before placement.
+
+* The tile's synchronized reset drives 11,253 pins. One of them is the data
+  input of the ring's link reset synchronizer (``u_rni/u_link_rst``), so that
+  path is timed, and the unbuffered net alone takes 50.8 ns.
+* The walk cache lookup and fill paths start at a walker's state, pass the
+  walker port arbitration in ``wren_ptw`` (670 ps) and reach the 128 entry
+  compares through one request net of 191 loads, which takes 1,340 ps
+  unbuffered. The worst lookup path ends at the S-stage array's table
+  register with -718.5 ps. The fill path (duplicate compare, slot choice
+  and age update) fails by a similar amount.
+
+The flow's ``repair_design`` without placement resizes drivers but inserts
+no buffers, so these figures stand until a placed run. The cure for the walk
+cache paths in the RTL is a register on the walker's request and fill ports
+of ``wren_pwc``, which adds a cycle to every walk cache access, and it has not
+been made.
+
+Each unit was also synthesized on its own with ``make synth-unit`` at the
+shipped configuration, with flat mapping. Slack is the worst setup slack at
+the WC corner. Area is the sum of the cell areas and includes the macros.
+The rows marked "current" were run on the RTL as it stands except the
+starvation hold's release path and the held-walk count (``wren_sdn``,
+``wren_ptw``, ``wren_mtq`` and ``wren_l1_miss``) and the repeated recovery
+flush (``wren_sdn``).
 
 .. list-table::
    :header-rows: 1
@@ -122,12 +170,19 @@ Known limits).
      - 973
      - current
    * - ``wren_l2s`` (4 macros)
-     - 64,128
-     - 10,864
-     - 20,199
-     - 1,455
-     - 976
-     - before
+     - 62,469
+     - 10,865
+     - 20,180
+     - 1,465
+     - 1,039
+     - current
+   * - ``wren_pwc``
+     - 153,718
+     - 21,365
+     - 22,964
+     - 941
+     - -319
+     - current
    * - ``wren_mtq``
      - 50,155
      - 6,983
@@ -162,28 +217,26 @@ Known limits).
      - 1,126
      - 1,690
      - 1,385
-     - before
+     - current
    * - ``wren_ras``
      - 3,792
      - 741
      - 545
      - 2,006
      - 1,616
-     - before
+     - current
 
-Every unit that finished meets 2500 ps with margin before placement. The
-deepest register to register paths have 23 to 30 cells and run through the
-miss buffers of the L1s, the answer engine of the MTQ and the walkers' restart
-count.
+Every unit meets 2500 ps register to register on its own before placement.
+The deepest register to register paths have 23 to 30 cells and run through
+the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
+restart count. ``wren_pwc`` misses on its ``input`` group, from the fill port
+through the duplicate compare to the age bits (-319 ps with the SDC's 500 ps
+input delay), which is the fill path that fails in the full tile.
 
 Known limits
 ------------
 
-``make synth`` on the full tile was started at the shipped configuration and
-had not finished after more than three hours on a machine shared with other
-builds. Yosys's own passes completed, and the flow's ABC mapping of the flat
-tile was still running. ``wren_pwc``, whose 64-entry fully associative
-arrays with longest-prefix selection are the largest single block of logic
-outside the L1s, showed the same long ABC run on its own. No full-tile
-timing figure exists yet, and ``wren_pwc`` has no synthesis result. ``make
-pnr`` is not built.
+The full tile misses 2500 ps before placement on the two path families above
+(best figure -718.5 ps on a path that does not run through the reset net).
+Whether placement-time buffering closes the walk cache paths is not known,
+because ``make pnr`` is not built.

@@ -11,6 +11,12 @@ export VERILOG_FILES = $(strip $(file < $(SYN_FILE_LIST)))
 export SDC_FILE = $(SYN_HOME)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
+
+# Map each large module on its own
+# The mapper's run time grows faster than the logic, and the flat tile did not
+# finish in hours, so modules over the platform's size threshold keep their
+# hierarchy through mapping.
+export SYNTH_HIERARCHICAL = 1
 export VERILOG_DEFINES = -D WREN_ASAP7
 
 # Add the L2 way macros
