@@ -317,9 +317,12 @@ Of the 88 cover points, 73 were hit, so the target fails. These were never
 hit: HFENCE.GVMA on the fence port, HFENCE.VVMA with any operands but an
 identifier alone, AXI write responses with SLVERR or DECERR, nested walks that
 pair Sv39 with Sv48x4 or Sv48 with Sv39x4, the retry limit records of both
-L1s, and an L2 double-bit error during a shootdown. The test
-``corner_l2_double`` passes without the last one, and its log reports that no
-double-bit error was read back.
+L1s, and an L2 double-bit error during a shootdown. Since that run, the
+tests ``reach_fences``, ``reach_ad_errors``, ``nested_sv39_sv48x4`` and
+``nested_sv48_sv39x4`` were written for the first four groups, and
+``corner_l2_double`` was made to require the double-bit error record.
+``make coverage`` has not been run again, so the figures above do not
+include them.
 
 Protocol models
 ---------------

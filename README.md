@@ -91,10 +91,15 @@ instruction-set simulator. The requirements name Spike, which no package
 registry reachable here serves, so it uses QEMU's RISC-V system emulator
 (Debian `qemu-system-riscv`, machine `virt`) with a bare-metal program built
 by `gcc-riscv64-unknown-elf`, and installs both when they are missing.
-`make model` runs the protocol models with rumur, and `make synth-unit
-UNIT=<module>` synthesizes and times one unit on ASAP7. The Verilator, slang,
-Yosys and OpenROAD tools are those of the machine image; `.ci/run` checks
-that they are present.
+`make model` runs the protocol models with rumur. `make formal` proves the
+shootdown protocol and the ring at two tiles with SymbiYosys (bounded proofs,
+about 9 minutes) and runs the same properties as concurrent SVA under
+Verilator. `make coverage` measures line, branch and cover-point coverage of
+the cluster and unit testbenches (about 48 minutes). `make synth` synthesizes
+and times the full tile on ASAP7, and `make synth-unit UNIT=<module>` one
+unit. These run outside CI. The Verilator, slang, Yosys, SymbiYosys and
+OpenROAD tools are those of the machine image; `.ci/run` checks that the ones
+it uses are present.
 
 ## Measured results
 
@@ -110,7 +115,9 @@ that they are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 52 cycles | 49 cycles | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit but `wren_pwc`, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`) | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`), every unit met | `make synth-unit` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | -718.5 ps on the walk cache lookup from the walkers, -58 ns on the unbuffered reset net; 511,467 cells, 70,250 flops, 83,538 um2 | `make synth` |
+| Line and branch coverage of the RTL | 90% | 99.2% of lines, 98.5% of branches, 73 of 88 cover points | `make coverage` |
 
 ## Known issues
 
@@ -119,32 +126,48 @@ The cluster tests that fail are listed with their reasons in
 without failing it.
 
 - On eight tiles, under random backpressure on every port, a lookup of
-  `backpressure` seed 4 ends in an access fault at the miss retry limit,
-  because its walk takes longer than the miss timeouts under that load. It
-  is still answered within the response bound, and two tiles pass.
+  `backpressure` seed 4 ends in an access fault at the miss retry limit. It
+  merged behind a walk of the same page that faulted for another requester's
+  needs, and the MTQ walks the page again for each remaining requester one
+  redo at a time, each redo waiting behind the whole dispatch queue while the
+  MTQ is full and the ring refuses reissues. It is still answered within the
+  response bound, and two tiles pass.
 - Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
   17.0 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
-  mean slice at 14.8 to 15.2. The walkers are busy about 51 cycles a walk as
-  budgeted, but the L1D miss buffers keep only about 59 misses in flight
-  across the cluster, which leaves a slice that the random addresses load
-  less than its share short of work. Two tiles meet the target.
-- A walk held against a fence stream tags only its first requester's
-  answer, so a requester merged behind it can still see its answer overtaken
-  by the next broadcast, and the hold then ends at its timeout.
-- `corner_inv_drop` loads the request and response classes to 79 to 90%
-  when it drops a flit, but not the invalidation class, because the
-  sequencer runs one broadcast at a time.
-- `corner_l2_double` reports, without failing, that the double-bit injection
-  aimed at another page of the slice was not read back as an error.
-- The L1 multiple-match path cannot be reached from the unit's ports and is
-  not tested.
+  mean slice at 14.6 to 15.5. Two attempts did not meet it. The walkers are
+  busy about 51 cycles a walk as budgeted, and a 16-entry L1D miss buffer
+  raised the walks done by only about 2%, so MTQ admission, with a request
+  waiting for admission blocking its stop's shared request buffer, is the
+  suspect. Two tiles meet the target.
+- `corner_inv_drop` loads every ring class when it drops a flit, but the
+  invalidation class carries only 2 to 23% of the cycles on the link of the
+  loss against 75%, because the sequencer runs one broadcast at a time, and
+  the added invalidate load lowers the request and response classes below
+  75% too. Its other checks pass.
+- The L1 multiple-match path is never taken: the two-entry states can be
+  built from the tile's ports (`corner_l1_overlap`), but the L1 removes the
+  older entry when it installs the new one.
+- Full-tile timing before placement misses 2500 ps (`make synth`). The walk
+  cache lookup and fill paths from the walkers fail by up to 718.5 ps, most
+  of it in one unbuffered request net of 191 loads, and the reset net of
+  11,253 loads makes the link reset synchronizer's input path fail by 58 ns.
+  Whether placement-time buffering closes them is not known; the RTL cure is
+  a register on the walk cache's request and fill ports, which has not been
+  made.
+- `make coverage` fails: 15 of the 88 cover points were not hit in its last
+  run. Tests for the fence, AXI write error and mixed nested mode points were
+  added after it and it has not been rerun. The retry-limit records of both
+  L1s and an L2 double-bit error during a shootdown have no test.
+- `make formal` proves bounded properties only (depths 22 to 36), proves
+  nothing of the MTQ, and does not prove that a fence answered on the second
+  tile or a failed fence is correct.
+- A protocol model run with both an early timeout and a sequencer reset,
+  outside `make model`, ends in a deadlock, because the model lets a newer
+  broadcast pass a pending one at an idle tile, which the design's ring order
+  prevents. The model has not been changed to match.
 - Mutants M18, M22, M26 and M29 count as caught only when their equivalence
   proof finishes within its time limit (`dv/mutants/known_survivors.tsv`).
-- Full-tile `make synth` has not finished: the flow's ABC mapping of the flat
-  tile ran for over three hours without completing, and `wren_pwc` alone
-  showed the same long ABC run, so it has no synthesis result. Every other
-  unit has been synthesized on its own (`doc/physical.rst`).
-- Not built: `make pnr`, and the `coverage` and `formal` targets.
+- Not built: `make pnr`.
 
 ## Documents
 
