@@ -2,6 +2,7 @@
 
 TOP ?= wren_tile
 TILE_F := $(RTL)/tile.f
+YOSYS_STACK_KB ?= 262144
 
 .PHONY: lint-verilator lint-slang
 lint: lint-verilator lint-slang
@@ -19,6 +20,9 @@ elab:
 	@echo "elab: yosys read_slang on $(TOP)"
 	@mkdir -p $(BUILD)/elab
 	@# Assertions are checked by Verilator and slang, the netlist checks here need only the logic
+	@# Yosys's worker threads size their stacks from the stack limit, and the loop check on
+	@# the flat tile overflowed one, so the limit is raised as far as the hard limit allows.
+	ulimit -s $(YOSYS_STACK_KB) 2>/dev/null || ulimit -s $$(ulimit -H -s); \
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -p "\
 	  read_slang --ignore-assertions --top $(TOP) -F $(TILE_F); \
 	  hierarchy -check -top $(TOP); \
