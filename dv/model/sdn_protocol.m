@@ -795,11 +795,18 @@ ruleset t: Tile do
     (RULE_ALWAYS_ACCEPT | (!tiles[t].oack_v & tiles[t].clean = CleanIdle & !tiles[t].pend_v))
   ==>
   var m: InvMsg;
+  var m0: InvMsg;
   begin
     m := down[t].m[0];
     Remove(down[t], 0);
     alias tl: tiles[t] do
-      if tl.clean = CleanIdle then
+      if tl.clean = CleanIdle & tl.pend_v then
+        -- Start the pending broadcast and keep the arriving one behind it, as the ring
+        -- delivered them, so that a newer broadcast never passes an older one
+        m0 := tl.pend;
+        tl.pend := m;
+        TakeBcast(t, m0);
+      elsif tl.clean = CleanIdle then
         TakeBcast(t, m);
       elsif m.recov | m.epoch != tl.clean_epoch then
         -- Keep the newest broadcast until cleaning ends
@@ -856,8 +863,9 @@ ruleset t: Tile do
     undefine tiles[t].oqr;
   end;
 
+  -- A query still waiting leaves first, as from the sequencer's one output register
   rule "sequencer injects broadcast"
-    seq.obc_v[t] & down[t].cnt < CHAN_CAP
+    seq.obc_v[t] & !seq.oq_v[t] & down[t].cnt < CHAN_CAP
   ==>
   begin
     Push(down[t], seq.obc[t]);
