@@ -71,6 +71,13 @@ version, just before each fence.
        that fires while the answer is still on its way, a reset of tile 1
        and a reset of tile 0 (the sequencer), each within a budget per run
 
+The model keeps the order of each ring class as the design does. A broadcast
+that reaches an idle tile whose pending register is full starts the pending
+broadcast and takes its place in the register, as the cleaning engine of
+``wren_sdn`` does. A broadcast of the sequencer to a tile waits behind an epoch
+query to that tile that has not left, because both leave through the
+sequencer's one output register.
+
 A timeout is enabled when its answer can no longer arrive (its message was
 lost or its holder was reset), and also once per run while the answer is on
 its way, so that late answers and duplicates are explored. Epochs are kept
@@ -138,7 +145,7 @@ What the models leave out
 * The ``loss`` run loses at most one invalidation message, and the
   ``silent`` runs at most two, which is what it takes for a tile to miss a
   broadcast and its repeat. The other runs lose none. At most one timeout
-  fires early in the ``early`` and ``sync`` runs. The sequencer and each
+  fires early in the ``early``, ``earlyreset`` and ``sync`` runs. The sequencer and each
   originator slot give up after one repeat. The ``sync`` run has two resets of tile 1 and no
   lookups, and every other run has at most one reset.
 * The cluster port and the fabric are not modelled. The inbound slot is
@@ -151,9 +158,12 @@ What the models leave out
   resets in a row.
 * Liveness is checked in the rumur sense: from every reachable state a
   completion state is reachable. Fairness, and so a bound on the number of
-  retries that a miss may see, is not checked. The ``early``, ``seqreset``
-  and ``sync`` runs skip the liveness proof, which alone would pass the time
-  limit.
+  retries that a miss may see, is not checked. The ``early``, ``seqreset``,
+  ``earlyreset`` and ``sync`` runs skip the liveness proof, which alone would
+  pass the time limit.
+* The ``earlyreset`` run, which joins an early timeout with a sequencer
+  reset, has one fence from tile 1 and none from tile 0. With tile 0's fence
+  as well it had not finished after ten minutes and 19 million states.
 * The message model has one L1 a tile, so a release always carries one
   answer and a held walk tags at most two. The ``holdmerge`` run has lookups
   from both tiles, so that a held walk answers a remote and a local
@@ -369,6 +379,16 @@ testbench's ring model.
        L1 dropped as older than its latest matching invalidation.
      - Every tagged answer is released, against the home tile's count
        (rule 10)
+
+The ``earlyreset`` constants once ended in a deadlock that was an error of the
+model, not of the protocol. The model let a newer broadcast start at an idle
+tile ahead of the one in the tile's pending register. After an early timeout
+the sequencer's repeat of its recovery flush waited in tile 1's pending
+register, the next broadcast passed it, and the flush, started afterwards, was
+taken as a gap that moved tile 1's epoch back, so a miss held in tile 1's slice
+waited for ever. The ring and the pending register of ``wren_sdn`` keep the
+order, and the model now does too. With the old order the same constants reach
+the deadlock after 4.0 million states.
 
 The first two findings of the design review (a read during cleaning stamped
 with the new epoch, and a queued fill written after the probe) are

@@ -397,6 +397,47 @@ from its injection to its ejection. The slice takes each ring request within
 two cycles, or in a run chosen during reset never takes one, which blocks the
 request class for good. No parity fault is injected.
 
+Miss tracker harness
+~~~~~~~~~~~~~~~~~~~~
+
+One ``wren_mtq`` with ``WrenCfgFormal`` (two entries and two merge slots) is
+driven at its ports by a model of its slice and walkers. The bench reads no
+internal signal of the tracker, so the harness checks any organization that
+keeps the port rules of the microarchitecture description.
+
+The slice model takes a reservation whenever ``resv_avail_o`` is high, holds
+up to two lookups with a reservation and ends at most one lookup a cycle. A
+lookup ends as an array hit, whose reservation is returned later on
+``resv_return_i``, or as a lookup outcome. A replay is taken when the slice's
+ready is high and ends later as a hold, as a hit answered from the array or as
+a miss, ahead of any new lookup in the same cycle. A request is held when its
+epoch is newer than the tile epoch or the tile epoch is not valid, and may be
+held at any other time. The walker model takes a walk when its ready is high
+and answers every walk once, with the tile epoch at dispatch or any later one
+(a walk restarted after a shootdown), a free fault, free permissions at both
+stages and a free no-fill mark. It writes the walk's identity (VPN bit 0, ASID
+bit 0, ``needs``, its requester being the tracked one, the fault, the no-fill
+mark and the epoch) into the PPN of the result, which every answer carries,
+so the checks can tell which walk answered a requester. The tile epoch is
+not valid until a free time, then moves forward by at most one a cycle up to
+3. A new request has VPN bit 0, ASID bit 0, the access, the privilege,
+``needs.virt`` and its epoch (the tile epoch, one less or one more) free, and
+every other field zero. The walk hold and its requester are free.
+
+One miss is tracked. The first lookup that the choices mark is admitted with
+a requester (tile 1) that no other miss uses, and it may then be held,
+replayed, merged, dispatched again or answered from the array. The answers,
+epochs and ports tasks prove their properties unbounded with the property
+directed reachability engine of abc (pdr), with every choice free. The
+progress task adds fairness: every ready, walk result, replay outcome, array
+response and epoch step comes within two cycles of being due, a replay is held
+only when its epoch is newer than the tile epoch, and at most two misses are
+admitted after the tracked one. Without that last bound a stream of stores,
+each merging behind the walk that the tracked load is merged behind and each
+failing the check with it, is dispatched again ahead of the load without end,
+because a store is dispatched again first. With walk results free, bmc found
+such a trace in which the tracked miss waited more than 32 cycles.
+
 Results
 ~~~~~~~
 

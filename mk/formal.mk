@@ -3,12 +3,14 @@
 FORMAL_BUILD = $(BUILD)/formal
 FORMAL_DIR := dv/formal
 SBY ?= sby
-PROOF_TIMEOUT ?= 300
+PROOF_TIMEOUT ?= 900
 FORMAL_TWIN_CYCLES := 20000
 
-# Each proof is a harness and a task of its .sby file, which states the mode and depth
-FORMAL_PROOFS := sdn:safety sdn:answer sdn:recovery sdn:cover rni:safety rni:cover
-FORMAL_TWINS := sdn rni
+# Each proof is a harness and a task of its .sby file, which states the mode and depth. Each
+# twin is a harness and the file list of the unit that it checks.
+FORMAL_PROOFS := sdn:safety sdn:answer sdn:recovery sdn:cover rni:safety rni:cover \
+  mtq:answers mtq:epochs mtq:entries mtq:ports mtq:progress mtq:cover
+FORMAL_TWINS := sdn:sdn rni:rni mtq:l2
 
 .PHONY: formal
 formal:
@@ -19,7 +21,11 @@ formal:
 	  harness=$${proof%%:*}; task=$${proof#*:}; dir=$(FORMAL_BUILD)/$$harness-$$task; \
 	  mode=$$(sed -n "s/^$$task: mode //p" $(FORMAL_DIR)/$$harness.sby); \
 	  depth=$$(sed -n "s/^$$task: depth //p" $(FORMAL_DIR)/$$harness.sby); \
-	  echo "formal: $$harness $$task, $$mode to depth $$depth"; \
+	  if [ "$$mode" = prove ]; then \
+	    echo "formal: $$harness $$task, unbounded proof"; \
+	  else \
+	    echo "formal: $$harness $$task, $$mode to depth $$depth"; \
+	  fi; \
 	  start=$$(date +%s); \
 	  status=0; \
 	  timeout $(PROOF_TIMEOUT) $(SBY) -f -d $$dir $(FORMAL_DIR)/$$harness.sby $$task \
@@ -41,12 +47,13 @@ formal:
 	      | sed 's/^SBY [0-9:]* /formal:   /' | head -5 || true; \
 	  fi; \
 	done; \
-	for twin in $(FORMAL_TWINS); do \
+	for pair in $(FORMAL_TWINS); do \
+	  twin=$${pair%%:*}; list=$${pair#*:}; \
 	  dir=$(FORMAL_BUILD)/$$twin-tb; mkdir -p $$dir; \
 	  echo "formal: building the $$twin properties as concurrent SVA in $$dir"; \
 	  start=$$(date +%s); \
 	  if ! $(VERILATOR) $(VSIM_FLAGS) --top-module wren_formal_$${twin}_tb \
-	      -GCycles=$(FORMAL_TWIN_CYCLES) -F $(RTL)/common.f -F $(RTL)/$$twin.f \
+	      -GCycles=$(FORMAL_TWIN_CYCLES) -F $(RTL)/common.f -F $(RTL)/$$list.f \
 	      $(FORMAL_DIR)/wren_formal_$${twin}_bench.sv $(FORMAL_DIR)/wren_formal_$${twin}_tb.sv \
 	      -Mdir $$dir -o wren_formal_$${twin}_tb > $$dir/build.log 2>&1; then \
 	    tail -n 20 $$dir/build.log; echo "formal: $$twin twin: build failed"; \
