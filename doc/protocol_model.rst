@@ -192,32 +192,38 @@ the row says otherwise.
      - message
      - none (the file's defaults: one loss, fences from both tiles)
      - 459,593
-     - 61 s
+     - 59 s
    * - ``home``
      - message
      - ``LOOKUPS_TILE1=true``, no loss, no liveness
      - 815,235
-     - 31 s
+     - 26 s
    * - ``early``
      - message
      - no loss, one early timeout, no liveness
      - 1,169,943
-     - 38 s
+     - 21 s
    * - ``reset``
      - message
      - no loss, one reset of tile 1
      - 975,174
-     - 115 s
+     - 141 s
    * - ``seqreset``
      - message
      - no loss, one reset of the sequencer, no liveness
      - 3,420,133
-     - 91 s
+     - 83 s
+   * - ``earlyreset``
+     - message
+     - no loss, one early timeout, one reset of the sequencer, one fence from
+       tile 1 only, no liveness
+     - 4,885,217
+     - 133 s
    * - ``sync``
      - message
      - no lookups, no loss, one early timeout, two resets of tile 1, two fences from tile 1 only, no liveness
-     - 836,943
-     - 20 s
+     - 827,808
+     - 17 s
    * - ``silent``
      - message
      - two losses, one fence from tile 0
@@ -227,12 +233,12 @@ the row says otherwise.
      - message
      - two losses, no liveness
      - 3,230,204
-     - 48 s
+     - 114 s
    * - ``inbound``
      - message
      - no loss, an inbound invalidate on tile 1
      - 1,390,379
-     - 61 s
+     - 116 s
    * - ``hold``
      - message
      - no loss, two fences from tile 0
@@ -243,17 +249,17 @@ the row says otherwise.
      - ``LOOKUPS_TILE1=true``, no loss, two fences from tile 0 only,
        ``RESTART_LIMIT=0``
      - 208,510
-     - 11 s
+     - 22 s
    * - ``slice``
      - slice
      - none (two fences)
      - 357,283
-     - 10 s
+     - 25 s
 
 Every run ended with no error found. The times are the verifiers' own, from
 one ``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
-machine, which took about 50 minutes in all, most of it in compiling the
-generated verifiers.
+machine under a load average of about 18, which took 33 minutes in all, most
+of it in compiling the generated verifiers.
 
 Counterexamples
 ---------------
