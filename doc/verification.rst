@@ -333,10 +333,10 @@ Protocol models
 Formal proofs
 -------------
 
-``make formal`` proves the shootdown protocol and the ring at two tiles with
-SymbiYosys, and then runs the same properties as concurrent SVA under
-Verilator. It runs outside ``make test``. Each proof has a time limit of
-``PROOF_TIMEOUT`` seconds (300 unless you set it), and the target prints each
+``make formal`` proves the shootdown protocol and the ring at two tiles, and
+the miss tracker, with SymbiYosys, and then runs the same properties as
+concurrent SVA under Verilator. It runs outside ``make test``. Each proof has a time limit of
+``PROOF_TIMEOUT`` seconds (900 unless you set it), and the target prints each
 proof's result and time as it finishes. A proof that fails, runs out of time
 or stops on an error fails the target, and so does a cover statement that is
 not reached or a concurrent assertion that fails in simulation. The logs and
@@ -347,17 +347,20 @@ takes only immediate assertions and clocked assertions of one expression.
 Each harness is therefore split in two. A bench (``dv/formal/*_bench.sv``)
 holds the design, its surroundings and the ghost state of the checks, and
 gives one output bit for each property. The proof top
-(``dv/formal/wren_formal_sdn.sv``, ``wren_formal_rni.sv``) asserts those bits
+(``dv/formal/wren_formal_sdn.sv``, ``wren_formal_rni.sv``,
+``wren_formal_mtq.sv``) asserts those bits
 with immediate assertions, holds reset in the first cycle, and states the
 cover points. Every input of a bench is a free choice that any value may
 take, because the bench itself keeps each request until it is taken and
 bounds every delay, so the proofs assume nothing beyond reset, except for the
-answer task below. Registers without reset start at zero in the proofs. The
-buffer slots and the output and ejected flits are read only after they are
-written, and the two flops of the link reset synchronizer hold zero after any
+answer task and the miss tracker's progress task below. Registers without
+reset start at zero in the proofs. The
+buffer slots, the output and ejected flits, and the miss tracker's entries
+and payload registers are read only after they are written, and the two flops of the link reset synchronizer hold zero after any
 reset of two cycles, so this loses no trace. The simulation
 top (``*_tb.sv``) drives the same bench with random choices for 20,000
-cycles, resetting it every 2,000 cycles (shootdown) or 500 cycles (ring), and
+cycles, resetting it every 2,000 cycles (shootdown), 500 cycles (ring) or 200
+cycles (miss tracker), and
 states each property as a concurrent assertion on the bench's signals.
 
 Shootdown harness
@@ -426,25 +429,40 @@ every other field zero. The walk hold and its requester are free.
 
 One miss is tracked. The first lookup that the choices mark is admitted with
 a requester (tile 1) that no other miss uses, and it may then be held,
-replayed, merged, dispatched again or answered from the array. The answers,
-epochs and ports tasks prove their properties unbounded with the property
-directed reachability engine of abc (pdr), with every choice free. The
-progress task adds fairness: every ready, walk result, replay outcome, array
-response and epoch step comes within two cycles of being due, a replay is held
-only when its epoch is newer than the tile epoch, and at most two misses are
-admitted after the tracked one. Without that last bound a stream of stores,
-each merging behind the walk that the tracked load is merged behind and each
-failing the check with it, is dispatched again ahead of the load without end,
-because a store is dispatched again first. With walk results free, bmc found
-such a trace in which the tracked miss waited more than 32 cycles.
+replayed, merged, dispatched again or answered from the array. The tile epoch
+is counted in two bits and widened, so the upper epoch bits of every register
+are constant. The answers, epochs and entries tasks prove their properties
+for every depth with the property directed reachability engine of abc (pdr),
+and the ports task by k-induction of depth 8, all with every choice free.
+
+The progress task adds fairness. Every ready is high, every walk result,
+replay outcome and returned reservation comes in the cycle after it may
+first come, the tile epoch becomes valid and steps up to 3 at once, a replay
+is held only when its epoch is newer than the tile epoch, and at most two
+misses are admitted after the tracked one. The tracked miss must then be
+answered within 25 cycles of its admission, which bmc checks to depth 42, so
+for misses admitted in the first 16 cycles.
+
+Without the bound on later misses nothing bounds the wait. Every store that
+merges behind the walk that the tracked load is merged behind, and fails the
+check with it, is dispatched again ahead of the load, because a store among
+the merged requesters is dispatched again first. With stalls of up to two
+cycles and no bound on later misses, bmc found a trace in which the tracked
+miss waited more than 32 cycles this way. With stalls of up to one cycle and
+the bound, the longest wait that bmc found grew with the depth (37 cycles at
+depth 42), which is why the task runs without stalls. The simulation top
+runs the fair environment with stalls of up to one cycle and checks the
+progress bound at 48 cycles.
 
 Results
 ~~~~~~~
 
 The times were measured with ``make formal`` on an 8-core machine that was
-running other builds at the same time (load average falling from 12 to 3). A bounded
+running other builds at the same time (load average between 14 and 18). A bounded
 model check (bmc) proves that no trace of up to the stated depth, counted in
-cycles from reset, violates the property. None of the proofs is by induction.
+cycles from reset, violates the property. None of the shootdown and ring
+proofs is by induction. The miss tracker's pdr and k-induction proofs hold at
+every depth.
 The time is that of the whole task, which checks every property of its rows
 at once. The shootdown rows give the safety task at depth 30 first and the
 answer task at depth 35 second.
@@ -463,19 +481,19 @@ answer task at depth 35 second.
      - shootdown
      - bmc, 30 and 35
      - pass, pass
-     - 162 s, 248 s
+     - 348 s, 504 s
      - ``FenceAnsweredOnce``
    * - The same for a global invalidate on the command port
      - shootdown
      - bmc, 30 and 35
      - pass, pass
-     - 162 s, 248 s
+     - 348 s, 504 s
      - ``CommandAnsweredOnce``
    * - An inbound invalidate is acknowledged once
      - shootdown
      - bmc, 30 and 35
      - pass, pass
-     - 162 s, 248 s
+     - 348 s, 504 s
      - ``InboundAckedOnce``
    * - A done with ``StatusOk`` completes a fence, command or inbound
        invalidate only when every tile holds the done's epoch or a newer one,
@@ -484,28 +502,28 @@ answer task at depth 35 second.
      - shootdown
      - bmc, 30 and 35
      - pass, pass
-     - 162 s, 248 s
+     - 348 s, 504 s
      - ``DoneAfterEveryTile``, ``InboundDoneAfterEveryTile``
    * - The sequencer counts an acknowledgement only from a tile whose epoch is
        the broadcast's own
      - shootdown
      - bmc, 30 and 35
      - pass, pass
-     - 162 s, 248 s
+     - 348 s, 504 s
      - ``AckCountedForItsBroadcast``
    * - A broadcast that has not failed ends only after every tile holds its
        epoch
      - shootdown
      - bmc, 30 and 35
      - pass, pass
-     - 162 s, 248 s
+     - 348 s, 504 s
      - ``SequencerDoneAfterEveryTile``
    * - A repeated broadcast is acknowledged again but never cleaned a second
        time, the recovery flush excepted
      - shootdown
      - bmc, 30 and 35
      - pass, pass
-     - 162 s, 248 s
+     - 348 s, 504 s
      - ``RetransmissionCleanedOnce``
    * - Every broadcast ends with a done or a failure within 24 cycles, not
        counting the cycles in which a flit of the sequencer waits for the
@@ -513,7 +531,7 @@ answer task at depth 35 second.
      - shootdown
      - bmc, 30 and 35
      - pass, pass
-     - 162 s, 248 s
+     - 348 s, 504 s
      - ``BroadcastProgress``
    * - A repeated recovery flush is never cleaned a second time
      - shootdown
@@ -526,14 +544,14 @@ answer task at depth 35 second.
      - shootdown
      - cover, 36
      - reached
-     - 42 s
+     - 49 s
      - none
    * - The tracked flit of each class is ejected once, at its destination,
        and only after its injection
      - ring
      - bmc, 22
      - pass
-     - 44 s
+     - 45 s
      - ``OnceAtDestination``
    * - The tracked flit of each class is ejected within 16 cycles of its
        injection, the request class excepted when it is blocked, so that a
@@ -542,20 +560,20 @@ answer task at depth 35 second.
      - ring
      - bmc, 22
      - pass
-     - 44 s
+     - 45 s
      - ``Delivered``
    * - A stop sends only with a credit, and its credits and the credit in
        flight to it never exceed the buffer depth
      - ring
      - bmc, 22
      - pass
-     - 44 s
+     - 45 s
      - ``CreditNeverNegative``, ``CreditWithinDepth``
    * - A stop's buffer is never written when full
      - ring
      - bmc, 22
      - pass
-     - 44 s
+     - 45 s
      - ``BufferNeverOverflows``
    * - Cover: the tracked flit of each class arrives, and a response and an
        invalidation arrive while requests are blocked
@@ -564,12 +582,84 @@ answer task at depth 35 second.
      - reached
      - 4 s
      - none
+   * - The tracked miss gets exactly one answer, from the tracker or from the
+       array after a replay, and none before its admission
+     - miss tracker
+     - pdr, unbounded
+     - pass
+     - 305 s
+     - ``AnswerOnce``
+   * - The answers never outnumber the admitted misses, and at most five
+       admitted misses (two entries, two merge slots and the answer
+       register) wait at once
+     - miss tracker
+     - pdr, unbounded
+     - pass
+     - 305 s
+     - ``OutstandingBounded``, ``OutstandingWithinEntries``
+   * - The tracked miss is answered only from a walk of its page (VPN bit 0),
+       ASID bit 0 and ``needs.virt``, a store only from a store walk, and with
+       the walk's own fault only when its access and privilege are the
+       walk's
+     - miss tracker
+     - pdr, unbounded
+     - pass
+     - 103 s
+     - ``MergeSameWalk``
+   * - The tracked answer carries the miss's epoch as ``issue_epoch`` and the
+       epoch of the walk that answered it as ``epoch``, with the no-fill mark
+       set or not
+     - miss tracker
+     - pdr, unbounded
+     - pass
+     - 103 s
+     - ``AnswerEpochs``
+   * - No answer has an ``epoch`` older than its ``issue_epoch``, so a miss
+       merged behind a walk is never answered with an epoch that its L1 drops
+     - miss tracker
+     - pdr, unbounded
+     - pass
+     - 103 s
+     - ``AnswerNotOlderThanIssue``
+   * - A walk or a replay is issued only for an entry that has no walk or
+       replay outstanding
+     - miss tracker
+     - pdr, unbounded
+     - pass
+     - 19 s
+     - ``WalkEntryOnce``, ``ReplayEntryOnce``
+   * - A held request is replayed only once the tile epoch is valid and not
+       older than the request's epoch, and the answer, walk and replay
+       outputs hold their payload until taken
+     - miss tracker
+     - k-induction, 8
+     - pass
+     - 3 s
+     - ``ReplayAtEpoch``, ``AnswerHeld``, ``WalkHeld``, ``ReplayHeld``
+   * - In the fair environment, the tracked miss is answered within 25 cycles
+       of its admission (for misses admitted in the first 16 cycles)
+     - miss tracker
+     - bmc, 42
+     - pass
+     - 25 s
+     - ``AnswerWithinBound`` (at 48 cycles, with stalls)
+   * - Cover: the tracked miss answered, answered as a merged requester,
+       dispatched again, answered after an epoch wait, answered with
+       ``hold``, answered from a no-fill walk, answered from the array, and
+       five misses waiting at once
+     - miss tracker
+     - cover, 16
+     - reached
+     - 9 s
+     - none
 
-The concurrent twins of the shootdown properties took 11 s and those of the
-ring 12 s, each with its Verilator build. Both runs print their progress
-every 5,000 cycles. Every twin held, ``RecoveryCleanedOnce`` included, which
+The concurrent twins of the shootdown properties took 13 s and those of the
+ring 13 s, each with its Verilator build. The miss tracker's twin took 1 s
+with its build already up to date. Of its 79 tracked misses, 75 were answered
+before the next reset, after at most 19 cycles. All three runs print their
+progress every 5,000 cycles. Every twin held, ``RecoveryCleanedOnce`` included, which
 the simulation counts rather than stops on and which did not fail in its
-20,000 cycles. The whole target took 554 s.
+20,000 cycles. The whole target took 1,478 s.
 
 The recovery proof covers the case in which a tile's acknowledgement of the
 recovery flush reaches the sequencer just after its timer has expired, or is
@@ -579,8 +669,11 @@ cleaning.
 
 These are not proved. A fence answered on tile 1, a failed fence and an
 end-to-end bound from a fence's acceptance to its answer lie beyond the
-depth that fits in the time limit. The miss tracker (``wren_mtq``) has no
-formal harness.
+depth that fits in the time limit. The miss tracker's harness has
+two entries and leaves out the count of tagged answers (``held_count_o``),
+the victim fields and epochs past 3, and its progress task holds only
+without stalls, with a bound on later misses, and for misses admitted in the
+first 16 cycles.
 
 Cross-check with QEMU
 ---------------------
