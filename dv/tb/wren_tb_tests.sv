@@ -19,6 +19,7 @@ module wren_tb_tests
   localparam longint unsigned TablesBase = 64'h8000_0000;
   localparam longint unsigned TablesSize = 64'h1000_0000;
   localparam int unsigned PowerOnCycles = 2;
+  localparam logic [63:0] UnmappedBase = 64'h38_0000_0000;
 
   longint unsigned watchdog_limit;
   int unsigned targets_failed;
@@ -170,8 +171,11 @@ module wren_tb_tests
           ctx.adue = chance(90);
 
           // Mix in unmapped and non-canonical addresses
+          // The unmapped ones lie between the Sv39 and the Sv48 ranges that place() gives out, because a
+          // global page of another space at the same address may legally answer them, which the model does
+          // not predict.
           if (chance(wild_pct)) begin
-            va = chance(80) ? (64'h7_0000_0000 + (64'($urandom) << 3)) : (64'h0080_0000_0000_0000 | va);
+            va = chance(80) ? (UnmappedBase + (64'($urandom) << 3)) : (64'h0080_0000_0000_0000 | va);
           end
           lookup(t, p, make_req(va, access, priv, ctx), $urandom % (max_gap + 1));
         end
