@@ -192,6 +192,11 @@ follow the credits of each class on every link, so that the input slots in use
 at a stop are known from the ring ports alone, and keep a trace of the
 invalidation flits.
 
+To replay a failure, run the test with its seed and add ``+trace_page=<hex>``
+with the failing address's 4 KiB page number, which prints every lookup of
+that page with its answer, and ``+show_spaces``, which prints every page of
+each random address space as it is built.
+
 A cluster test that fails on the design as it stands is listed, with its
 reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,
 but does not fail ``make test``. The README's known-issues list names the

@@ -151,6 +151,9 @@ module wren_tb_core
         outstanding[Tile][p]++;
         lookups_accepted++;
         model.note_enables(req_data[p], cycle);
+        if (traced(req_data[p].vaddr)) begin
+          note($sformatf("tile %0d port %s accepted %s", Tile, port_name(p), req_text(req_data[p])));
+        end
         progress();
         presenting[Tile][p] = 1'b0;
         req_valid[p] <= 1'b0;
@@ -177,6 +180,11 @@ module wren_tb_core
           if (first_valid[p][tag] == 0) first_valid[p][tag] = cycle;
           if (rsp_ready[p]) begin
             void'(model.check(Tile, p, sent[p][tag], sent_cycle[p][tag], first_valid[p][tag], rsp_data[p]));
+            if (traced(sent[p][tag].vaddr)) begin
+              note($sformatf("tile %0d port %s answered tag %0d va %h %s accepted %0d: %s", Tile, port_name(p), tag,
+                             sent[p][tag].vaddr, access_name(sent[p][tag].access), sent_cycle[p][tag],
+                             rsp_text(rsp_data[p])));
+            end
             if (first_valid[p][tag] - sent_cycle[p][tag] > ResponseBound) begin
               fail($sformatf("tile %0d port %s tag %0d answered after %0d cycles, bound %0d", Tile, port_name(p),
                              tag, first_valid[p][tag] - sent_cycle[p][tag], ResponseBound));

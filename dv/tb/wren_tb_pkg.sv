@@ -38,6 +38,13 @@ package wren_tb_pkg;
   bit tile_in_reset[MaxTiles];
   longint unsigned tile_up_cycle[MaxTiles];
 
+  // Page number whose lookups are printed (+trace_page=<hex>), none when all ones
+  longint unsigned trace_page = 64'hffff_ffff_ffff_ffff;
+
+  function automatic bit traced(logic [63:0] va);
+    return (va >> 12) == trace_page;
+  endfunction
+
   function automatic void note(string msg);
     $display("[%0d] %s", cycle, msg);
   endfunction

@@ -209,6 +209,14 @@ module wren_tb_tests
       else size = Size512G;
       void'(space.add_next(data_ppn(size), size, random_flags(allow_clear_ad), chance(80) ? 2'd0 : 2'($urandom % 3)));
     end
+
+    // Print the pages for a replay when asked (+show_spaces)
+    if ($test$plusargs("show_spaces")) begin
+      foreach (space.page_va[i]) begin
+        note($sformatf("space %h page %0d: va %h size %0d ppn %h flags %h pbmt %0d", asid, i, space.page_va[i],
+                       space.page_size[i], space.page_ppn[i], space.page_flags[i], space.page_pbmt[i]));
+      end
+    end
     return space;
   endfunction
 
@@ -1792,6 +1800,7 @@ module wren_tb_tests
     #2 rst_no = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sv39_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("trace_page=%h", trace_page));
     void'($urandom(seed));
     num_tiles = NumTiles;
     cycle = 0;
