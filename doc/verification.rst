@@ -155,6 +155,12 @@ its requirement, the measured value and PASS or FAIL.
        page over another ASID's page, a 4 KiB page under a 2 MiB page with
        D clear), with the tables changed and only another tile fenced, and
        prints whether the next lookup hit and which translation it returned
+   * - ``corner_global_scheme``
+     - caches global 4 KiB, 2 MiB and 1 GiB pages of an Sv39 and of an Sv48
+       space on tile 0, looks them up from every tile and port under the
+       other owner and under an Sv39 and an Sv48 space of other ASIDs that
+       map nothing there, and accepts only the lookup's own page fault or
+       the global translation at its own page size
    * - ``hold_race``
      - loops fences of a guest from every tile against a cold nested walk
        of that guest, and checks that the walk completes with a correct

@@ -1328,3 +1328,101 @@
       clear_records();
     end
   endtask
+
+  // Global pages under other ASIDs and the other scheme
+
+  // Global 4 KiB, 2 MiB and 1 GiB pages of an Sv39 and of an Sv48 space are cached on tile 0, then looked up at
+  // the same addresses from every tile by the other owner and by an Sv39 and an Sv48 space of other ASIDs, none of
+  // which maps those addresses. Each answer must be the lookup's own page fault or the global translation, at the
+  // global page's size.
+  task automatic test_corner_global_scheme();
+    wren_tb_space spaces [4];
+    wren_size_e sizes [3] = '{Size4K, Size2M, Size1G};
+    string size_names [3] = '{"4 KiB", "2 MiB", "1 GiB"};
+    logic [63:0] flags = PteR | PteW | PteX | PteA | PteD | PteG;
+    logic [63:0] pages [$];
+    int owner_of [$];
+    spaces[0] = new(TbSv39, 16'h1e1);
+    spaces[1] = new(TbSv48, 16'h1e2);
+    spaces[2] = new(TbSv39, 16'h1e3);
+    spaces[3] = new(TbSv48, 16'h1e4);
+
+    // Map the global pages of both owners, and tell the model that any space may receive them
+    for (int owner = 0; owner < 2; owner++) begin
+      foreach (sizes[k]) begin
+        logic [63:0] va = 64'h3_0000_0000 + 64'(owner) * 64'h3_0000_0000 + 64'(k) * 64'h4000_0000;
+        longint unsigned ppn = data_ppn(sizes[k]);
+        foreign_global_t leaf;
+        void'(spaces[owner].add(va, ppn, sizes[k], flags, 2'd1));
+        leaf.va = va;
+        leaf.size = sizes[k];
+        leaf.ppn = ppn;
+        leaf.flags = flags;
+        leaf.pbmt = 2'd1;
+        model.foreign_globals.push_back(leaf);
+        pages.push_back(va);
+        owner_of.push_back(owner);
+      end
+    end
+    wait_drain();
+
+    note("caching every global page on tile 0 from its owner");
+    foreach (pages[i]) begin
+      wren_ctx_t ctx = spaces[owner_of[i]].ctx();
+      lookup(0, PortInst, make_req(pages[i] + 64'h100, AccExec, PrivS, ctx));
+      lookup(0, PortData0, make_req(pages[i] + 64'h108, AccLoad, PrivS, ctx));
+      lookup(0, PortData1, make_req(pages[i] + 64'h110, AccStore, PrivS, ctx));
+    end
+    wait_idle("owner lookups");
+
+    // Look each page up twice from every tile, so that the second round also hits what the first cached
+    log_done = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      note($sformatf("round %0d: every other space looks the global pages up from every tile", round));
+      clear_logs();
+      foreach (pages[i]) begin
+        for (int s = 0; s < 4; s++) begin
+          wren_ctx_t ctx = spaces[s].ctx();
+          logic [63:0] va = pages[i] + 64'h200 + 64'(s) * 64'h40 + 64'(round) * 64'h8;
+          if (s == owner_of[i]) continue;
+          for (int t = 0; t < NumTiles; t++) begin
+            lookup(t, PortInst, make_req(va, AccExec, PrivS, ctx));
+            lookup(t, PortData0, make_req(va, AccLoad, PrivS, ctx));
+            lookup(t, PortData1, make_req(va, AccStore, PrivS, ctx));
+          end
+        end
+      end
+      wait_idle("lookups of other spaces");
+
+      // Show which spaces received the global translations
+      foreach (pages[i]) begin
+        for (int s = 0; s < 4; s++) begin
+          int global_answers = 0;
+          int faults = 0;
+          string seen_sizes = "";
+          if (s == owner_of[i]) continue;
+          for (int t = 0; t < NumTiles; t++) begin
+            for (int p = 0; p < NumPorts; p++) begin
+              foreach (done_log[t][p][n]) begin
+                lookup_done_t entry = done_log[t][p][n];
+                if ((entry.req.vaddr >> 30) != (pages[i] >> 30) || entry.req.ctx.satp_asid != spaces[s].asid) continue;
+                if (entry.rsp.fault != FaultNone) begin
+                  faults++;
+                end else begin
+                  global_answers++;
+                  seen_sizes = {seen_sizes, $sformatf(" %0d", entry.rsp.size)};
+                end
+              end
+            end
+          end
+          note($sformatf("round %0d: global %s page %h of ASID %h seen by ASID %h (%s): %0d translations%s, %0d faults",
+                         round, size_names[i % 3], pages[i], spaces[owner_of[i]].asid, spaces[s].asid,
+                         (spaces[s].scheme == TbSv39) ? "Sv39" : "Sv48", global_answers,
+                         (seen_sizes == "") ? "" : {" of size", seen_sizes}, faults));
+        end
+      end
+    end
+    log_done = 1'b0;
+    clear_logs();
+    model.foreign_globals.delete();
+  endtask

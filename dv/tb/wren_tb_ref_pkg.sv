@@ -108,8 +108,18 @@ package wren_tb_ref_pkg;
   localparam int EnablePbmte = 0;
   localparam int EnableVsPbmte = 1;
 
+  // Global leaf of another space that a lookup of any ASID at its address may receive
+  typedef struct {
+    logic [63:0] va;
+    wren_size_e size;
+    longint unsigned ppn;
+    logic [63:0] flags;
+    logic [1:0] pbmt;
+  } foreign_global_t;
+
   class wren_ref;
     fence_rec_t fences[$];
+    foreign_global_t foreign_globals[$];
     longint unsigned checked;
     longint unsigned mismatches;
     enable_run_t enable_runs[2][$];
@@ -571,6 +581,44 @@ package wren_tb_ref_pkg;
       end
     endfunction
 
+    // Add the global leaves of other spaces that cover a single-stage lookup, checked against its access
+    function void foreign_results(wren_lookup_req_t req, ref wren_result out[$]);
+      if (req.virt || req.ctx.satp_mode == SatpModeBare) return;
+      foreach (foreign_globals[i]) begin
+        foreign_global_t leaf = foreign_globals[i];
+        wren_result other = new();
+        longint unsigned bytes;
+        bit allowed;
+        bit priv_ok;
+        case (leaf.size)
+          Size64K: bytes = 64'h1_0000;
+          Size2M: bytes = 64'h20_0000;
+          Size1G: bytes = 64'h4000_0000;
+          Size512G: bytes = 64'h80_0000_0000;
+          default: bytes = 64'h1000;
+        endcase
+        if ((req.vaddr[47:0] & ~(bytes - 1)) != (leaf.va[47:0] & ~(bytes - 1))) continue;
+        case (req.access)
+          AccStore: allowed = leaf.flags[2];
+          AccLoad: allowed = leaf.flags[1] || (leaf.flags[3] && req.ctx.mxr);
+          default: allowed = leaf.flags[3];
+        endcase
+        if (req.priv == PrivU) priv_ok = leaf.flags[4];
+        else priv_ok = !leaf.flags[4] || (req.ctx.sum && req.access != AccExec);
+        other.path = $sformatf(" global leaf of another space at %h", leaf.va);
+        if (!allowed || !priv_ok) begin
+          other.fault = FaultPage;
+        end else begin
+          other.level = (leaf.size == Size512G) ? 3 : (leaf.size == Size1G) ? 2 : (leaf.size == Size2M) ? 1 : 0;
+          other.napot = leaf.size == Size64K;
+          other.pbmt = leaf.pbmt;
+          other.global_map = 1'b1;
+          other.ppn = PpnWidth'((leaf.ppn & ~((bytes >> 12) - 1)) | ((req.vaddr >> 12) & ((bytes >> 12) - 1)));
+        end
+        out.push_back(other);
+      end
+    endfunction
+
     // Every legal response to a lookup, including those of translations cached under earlier
     // PBMTE enables that no fence has covered since
     function void expected(int tile, wren_lookup_req_t req, longint unsigned accepted,
@@ -578,6 +626,7 @@ package wren_tb_ref_pkg;
       longint unsigned seen_s;
       longint unsigned seen_vs;
       expected_now(tile, req, accepted, till, out);
+      foreign_results(req, out);
       if (req.priv == PrivM) return;
       seen_s = enable_seen(EnablePbmte, !req.ctx.pbmte, accepted);
       seen_vs = req.virt ? enable_seen(EnableVsPbmte, !req.ctx.vs_pbmte, accepted) : 0;

@@ -1878,6 +1878,7 @@ module wren_tb_tests
       "corner_misaligned": fork test_corner_misaligned(); join
       "corner_inv_drop": fork test_corner_inv_drop(); join
       "corner_l1_overlap": fork test_corner_l1_overlap(); join
+      "corner_global_scheme": fork test_corner_global_scheme(); join
       "hold_race": fork test_hold_race(); join
       "hold_merged": fork test_hold_merged(); join
       "reach_fences": fork test_reach_fences(); join
