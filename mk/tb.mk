@@ -10,7 +10,7 @@ TB_KNOWN_FAILURES ?= $(TB_DIR)/known_failures.txt
 # Each entry is a test name with an optional seed
 TB_TESTS ?= \
   model_selftest sv39_basic sv48_basic page_sizes faults ad_update ad_exclusive bus_errors \
-  random_sv39:1 random_sv39:2 random_sv48:3 backpressure:4 fences \
+  random_sv39:1 random_sv39:2 random_sv48:3 backpressure:4 backpressure:6 fences \
   tile_reset:5 sequencer_reset:6 reset_first_cycle \
   latency walk_rate shootdown_time nested_sv39x4 nested_sv48x4 registers inject:11 \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
