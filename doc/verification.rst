@@ -155,6 +155,12 @@ its requirement, the measured value and PASS or FAIL.
        page over another ASID's page, a 4 KiB page under a 2 MiB page with
        D clear), with the tables changed and only another tile fenced, and
        prints whether the next lookup hit and which translation it returned
+   * - ``corner_global_scheme``
+     - caches global 4 KiB, 2 MiB and 1 GiB pages of an Sv39 and of an Sv48
+       space on tile 0, looks them up from every tile and port under the
+       other owner and under an Sv39 and an Sv48 space of other ASIDs that
+       map nothing there, and accepts only the lookup's own page fault or
+       the global translation at its own page size
    * - ``hold_race``
      - loops fences of a guest from every tile against a cold nested walk
        of that guest, and checks that the walk completes with a correct
@@ -191,6 +197,11 @@ requests for one watched page by requesting tile and L1. The corner tests also
 follow the credits of each class on every link, so that the input slots in use
 at a stop are known from the ring ports alone, and keep a trace of the
 invalidation flits.
+
+To replay a failure, run the test with its seed and add ``+trace_page=<hex>``
+with the failing address's 4 KiB page number, which prints every lookup of
+that page with its answer, and ``+show_spaces``, which prints every page of
+each random address space as it is built.
 
 A cluster test that fails on the design as it stands is listed, with its
 reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,

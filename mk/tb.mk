@@ -10,13 +10,13 @@ TB_KNOWN_FAILURES ?= $(TB_DIR)/known_failures.txt
 # Each entry is a test name with an optional seed
 TB_TESTS ?= \
   model_selftest sv39_basic sv48_basic page_sizes faults ad_update ad_exclusive bus_errors \
-  random_sv39:1 random_sv39:2 random_sv48:3 backpressure:4 fences \
+  random_sv39:1 random_sv39:2 random_sv48:3 backpressure:4 backpressure:6 fences \
   tile_reset:5 sequencer_reset:6 reset_first_cycle \
   latency walk_rate shootdown_time nested_sv39x4 nested_sv48x4 registers inject:11 \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
   dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read \
   latency_hops walk_rate_slices shootdown_load corner_nested_hold corner_ad_ppn \
-  corner_l2_double corner_misaligned corner_inv_drop corner_l1_overlap \
+  corner_l2_double corner_misaligned corner_inv_drop corner_l1_overlap corner_global_scheme \
   reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
   sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged \
   reach_fences reach_ad_errors nested_sv39_sv48x4 nested_sv48_sv39x4

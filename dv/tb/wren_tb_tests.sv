@@ -19,6 +19,7 @@ module wren_tb_tests
   localparam longint unsigned TablesBase = 64'h8000_0000;
   localparam longint unsigned TablesSize = 64'h1000_0000;
   localparam int unsigned PowerOnCycles = 2;
+  localparam logic [63:0] UnmappedBase = 64'h38_0000_0000;
 
   longint unsigned watchdog_limit;
   int unsigned targets_failed;
@@ -170,8 +171,11 @@ module wren_tb_tests
           ctx.adue = chance(90);
 
           // Mix in unmapped and non-canonical addresses
+          // The unmapped ones lie between the Sv39 and the Sv48 ranges that place() gives out, because a
+          // global page of another space at the same address may legally answer them, which the model does
+          // not predict.
           if (chance(wild_pct)) begin
-            va = chance(80) ? (64'h7_0000_0000 + (64'($urandom) << 3)) : (64'h0080_0000_0000_0000 | va);
+            va = chance(80) ? (UnmappedBase + (64'($urandom) << 3)) : (64'h0080_0000_0000_0000 | va);
           end
           lookup(t, p, make_req(va, access, priv, ctx), $urandom % (max_gap + 1));
         end
@@ -204,6 +208,14 @@ module wren_tb_tests
       else if (draw < 96 || scheme == TbSv39) size = Size1G;
       else size = Size512G;
       void'(space.add_next(data_ppn(size), size, random_flags(allow_clear_ad), chance(80) ? 2'd0 : 2'($urandom % 3)));
+    end
+
+    // Print the pages for a replay when asked (+show_spaces)
+    if ($test$plusargs("show_spaces")) begin
+      foreach (space.page_va[i]) begin
+        note($sformatf("space %h page %0d: va %h size %0d ppn %h flags %h pbmt %0d", asid, i, space.page_va[i],
+                       space.page_size[i], space.page_ppn[i], space.page_flags[i], space.page_pbmt[i]));
+      end
     end
     return space;
   endfunction
@@ -1788,6 +1800,7 @@ module wren_tb_tests
     #2 rst_no = '0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sv39_basic";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("trace_page=%h", trace_page));
     void'($urandom(seed));
     num_tiles = NumTiles;
     cycle = 0;
@@ -1865,6 +1878,7 @@ module wren_tb_tests
       "corner_misaligned": fork test_corner_misaligned(); join
       "corner_inv_drop": fork test_corner_inv_drop(); join
       "corner_l1_overlap": fork test_corner_l1_overlap(); join
+      "corner_global_scheme": fork test_corner_global_scheme(); join
       "hold_race": fork test_hold_race(); join
       "hold_merged": fork test_hold_merged(); join
       "reach_fences": fork test_reach_fences(); join
