@@ -488,12 +488,15 @@ package wren_pkg;
     logic [L2WayWidth-1:0] victim_way;
   } wren_walk_req_t;
 
-  // Walk result to the MTQ
+  // Walk result to the MTQ. A fault with fault_shared set holds for every access to the page,
+  // and leaf_valid says that xlate holds the page's whole translation even with a fault.
   typedef struct packed {
     logic [MtqIndexWidth-1:0] entry;
     logic [EpochWidth-1:0] epoch;
     logic nofill;
     wren_fault_e fault;
+    logic fault_shared;
+    logic leaf_valid;
     logic [GpaWidth-1:0] gpa;
     logic implicit_access;
     wren_xlate_t xlate;

@@ -125,6 +125,9 @@ module wren_mtq
   logic [SlotIndexWidth-1:0] free_slot;
   logic free_slot_found;
   logic outcome_is_store;
+  logic [Slots-1:0] reissue_match;
+  logic reissue_found;
+  logic [SlotIndexWidth-1:0] reissue_slot;
 
   // Replay register
   logic [Entries-1:0] releasable;
@@ -141,6 +144,10 @@ module wren_mtq
   logic [MtqIndexWidth-1:0] queued_entry;
   logic walk_load;
   logic walk_valid_q;
+  logic [Entries-1:0] redo_q;
+  logic [Entries-1:0] redo_d;
+  logic [Entries-1:0] queued_redo;
+  logic redo_found;
 
   // Answer engine
   logic active_q;
@@ -164,6 +171,8 @@ module wren_mtq
   wren_needs_t step_needs;
   logic step_head;
   logic step_redo;
+  logic step_shared;
+  logic step_leaf;
   wren_check_t step_check;
   logic [Slots-1:0] remaining_slots;
   logic finish;
@@ -211,6 +220,13 @@ module wren_mtq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Same miss of one L1, in any generation
+  /* verilator lint_off UNUSEDSIGNAL */  // the generation is left out
+  function automatic logic same_miss(wren_requester_t a, wren_requester_t b);
+    return (a.tile == b.tile) && (a.port == b.port) && (a.entry == b.entry);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Find a free entry for a new miss
   always_comb begin
     logic [Entries-1:0] free_entries;
@@ -245,6 +261,17 @@ module wren_mtq
   assign free_slot = first_slot(~slot_valid_q);
   assign free_slot_found = slot_valid_q != '1;
   assign merge_found = (merge_match != '0) && free_slot_found;
+
+  // Find a reissue whose earlier generation waits merged behind an open walk. It takes over
+  // that slot, because a second slot or walk for the same miss only adds load.
+  for (genvar s = 0; s < Slots; s++) begin : gen_reissue
+    assign reissue_match[s] = slot_valid_q[s] && merge_match[slot_q[s].owner] && same_miss(
+        slot_q[s].requester, outcome_i.req.requester
+    ) && (slot_q[s].needs == outcome_i.req.needs);
+  end
+
+  assign reissue_found = reissue_match != '0;
+  assign reissue_slot  = first_slot(reissue_match);
 
   // Pick a held request whose epoch the tile has reached
   for (genvar i = 0; i < Entries; i++) begin : gen_release
@@ -284,11 +311,14 @@ module wren_mtq
       .rst_ni   (rst_ni),
       .request_i(queued),
       .grant_o  (queued_grant),
-      .advance_i(walk_load)
+      .advance_i(walk_load && !redo_found)
   );
 
+  // Dispatch a redo first. Its requesters have already waited for one walk.
+  assign queued_redo = queued & redo_q;
+  assign redo_found = queued_redo != '0;
   assign queued_found = queued != '0;
-  assign queued_entry = first_index(queued_grant);
+  assign queued_entry = redo_found ? first_index(queued_redo) : first_index(queued_grant);
   assign walk_load = (!walk_valid_q || walk_ready_i) && queued_found;
   assign walk_valid_o = walk_valid_q;
 
@@ -326,10 +356,14 @@ module wren_mtq
   end
 
   // Count merges
-  assign merge_event_o = outcome_valid_i && !outcome_hold_i && !outcome_hit_i && merge_found;
+  assign merge_event_o = outcome_valid_i && !outcome_hold_i && !outcome_hit_i &&
+      (reissue_found || merge_found);
 
-  // Check a merged requester on its own access
+  // Check a merged requester on its own access against the walk's leaf
   assign step_check = perm_check(active_result.xlate, step_needs);
+  assign step_shared = (step_needs == active_req.needs) ||
+      ((active_result.fault != FaultNone) && active_result.fault_shared);
+  assign step_leaf = (active_result.fault == FaultNone) || active_result.leaf_valid;
 
   always_comb begin
     step_redo = 1'b0;
@@ -341,15 +375,19 @@ module wren_mtq
     answer_d.gpa = active_result.gpa;
     answer_d.implicit_access = active_result.implicit_access;
     answer_d.xlate = active_result.xlate;
-    if (!step_head) begin
-      if (active_result.fault != FaultNone) begin
-        step_redo = step_needs != active_req.needs;
+    if (!step_head && !step_shared) begin
+      if (!step_leaf) begin
+        step_redo = 1'b1;
       end else if (!step_check.s1_ok) begin
         answer_d.fault = FaultPage;
         answer_d.gpa = '0;
         answer_d.implicit_access = 1'b0;
+      end else if (!step_check.s2_ok || !step_check.dirty_ok) begin
+        step_redo = 1'b1;
       end else begin
-        step_redo = !step_check.s2_ok || !step_check.dirty_ok;
+        answer_d.fault = FaultNone;
+        answer_d.gpa = '0;
+        answer_d.implicit_access = 1'b0;
       end
     end
     answer_d.hold = step_tag;
@@ -384,6 +422,7 @@ module wren_mtq
     victim_way_d = victim_way_q;
     dispatch_epoch_d = dispatch_epoch_q;
     result_d = result_q;
+    redo_d = redo_q;
     head_pending_d = head_pending_q;
     held_d = held_q;
     slot_valid_d = slot_valid_q;
@@ -441,6 +480,7 @@ module wren_mtq
         req_d[active_entry_q].needs = slot_q[promote_slot].needs;
         victim_valid_d[active_entry_q] = 1'b0;
         state_d[active_entry_q] = StateQueued;
+        redo_d[active_entry_q] = 1'b1;
         slot_valid_d[promote_slot] = 1'b0;
         for (int s = 0; s < Slots; s++) begin
           if (redo_slots[s]) begin
@@ -462,6 +502,7 @@ module wren_mtq
     if (walk_load) begin
       state_d[queued_entry] = StateWalk;
       dispatch_epoch_d[queued_entry] = epoch_i;
+      redo_d[queued_entry] = 1'b0;
     end
 
     // Resolve a lookup outcome
@@ -472,6 +513,13 @@ module wren_mtq
       end else if (outcome_hit_i) begin
         // The entry's reservation stays taken until the response leaves the slice
         state_d[outcome_entry] = StateFree;
+      end else if (reissue_found) begin
+        slot_d[reissue_slot].requester = outcome_i.req.requester;
+        slot_d[reissue_slot].epoch = outcome_i.req.epoch;
+        free_d = free_d + 1'b1;
+        if (outcome_replay_i) begin
+          state_d[outcome_entry] = StateFree;
+        end
       end else if (merge_found) begin
         slot_valid_d[free_slot] = 1'b1;
         slot_pending_d[free_slot] = 1'b0;
@@ -501,6 +549,7 @@ module wren_mtq
       end
       head_pending_q <= '0;
       held_q <= '0;
+      redo_q <= '0;
       victim_valid_q <= '0;
       slot_valid_q <= '0;
       slot_pending_q <= '0;
@@ -511,6 +560,7 @@ module wren_mtq
       state_q <= state_d;
       head_pending_q <= head_pending_d;
       held_q <= held_d;
+      redo_q <= redo_d;
       victim_valid_q <= victim_valid_d;
       slot_valid_q <= slot_valid_d;
       slot_pending_q <= slot_pending_d;
@@ -641,12 +691,25 @@ module wren_mtq
     !$past(answer_valid_o && !answer_ready_i) ||
     (answer_valid_o && (answer_o == $past(answer_o))));
 
+  SharedOnlyForFault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(walk_rsp_valid_i && walk_rsp_i.fault_shared) || (walk_rsp_i.fault != FaultNone));
+
+  ReissueSlotIsOpen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(outcome_valid_i && !outcome_hold_i && !outcome_hit_i && reissue_found) ||
+    !slot_pending_q[reissue_slot]);
+
   ReplayHeldUntilReady :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$past(replay_valid_o && !replay_ready_i) ||
     (replay_valid_o && (replay_req_o == $past(replay_req_o))));
 
   for (genvar i = 0; i < Entries; i++) begin : gen_held_check
+    RedoOnlyWhileQueued :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redo_q[i] |-> (state_q[i] == StateQueued));
+
     HeldOnlyWhileWalking :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_q[i] |-> (state_q[i] == StateWalk) || (state_q[i] == StateAnswer));
