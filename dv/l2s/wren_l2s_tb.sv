@@ -16,6 +16,8 @@ module wren_l2s_tb;
   localparam int unsigned MaxWalks = 4;
   localparam int unsigned MaxInFlight = 96;
   localparam int unsigned MergeLoads = (Cfg.mtq_entries >= 3) ? 4 : Cfg.mtq_entries + 1;
+  localparam int unsigned MissBits = TileWidth + 1 + MissIndexWidth;
+  localparam int unsigned Misses = 1 << MissBits;
   localparam logic [AsidWidth-1:0] AsidA = 16'd1;
   localparam logic [AsidWidth-1:0] AsidB = 16'd2;
   localparam logic [VmidWidth-1:0] GuestVmid = 14'd5;
@@ -160,7 +162,10 @@ module wren_l2s_tb;
   int fill_rate;
   int walk_latency_min;
   int walk_latency_max;
+  int leaf_rate;
+  int invalid_rate;
   bit walker_stalled;
+  wren_fault_e answered_fault[int];
 
   wren_glookup_rsp_t glookup_seen[$];
 
@@ -319,6 +324,11 @@ module wren_l2s_tb;
     version.w = $urandom_range(99) < 70;
     version.r = version.w || ($urandom_range(99) < 85);
     version.x = !version.r || ($urandom_range(99) < 50);
+    if ((invalid_rate != 0) && ($urandom_range(99) < invalid_rate)) begin
+      version.r = 1'b0;
+      version.w = 1'b0;
+      version.x = 1'b0;
+    end
     version.u = $urandom_range(99) < 50;
     version.gw = $urandom_range(99) < 85;
     version.gx = $urandom_range(99) < 85;
@@ -442,6 +452,30 @@ module wren_l2s_tb;
           ));
   endfunction
 
+  // Requester of an identifier. The low bits of the identifier name the miss and the high bits
+  // its generation, so that identifiers in flight never name one miss twice.
+  function automatic wren_requester_t to_requester(int id);
+    logic [$bits(wren_requester_t)-1:0] bits;
+    bits = {id[MissBits-1:0], id[MissBits+:GenWidth]};
+    return wren_requester_t'(bits);
+  endfunction
+
+  function automatic int from_requester(wren_requester_t requester);
+    logic [$bits(wren_requester_t)-1:0] bits;
+    bits = requester;
+    return int'({bits[GenWidth-1:0], bits[GenWidth+:MissBits]});
+  endfunction
+
+  // Whether any generation of an identifier's miss is outstanding
+  function automatic bit miss_outstanding(int id);
+    for (int gen = 0; gen < (1 << GenWidth); gen++) begin
+      if (pending.exists((gen << MissBits) + (id % Misses))) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // Make a request for a page of a region
   function automatic wren_l2_req_t make_req(int region, int offset, wren_access_e access,
                                             int req_epoch);
@@ -458,10 +492,10 @@ module wren_l2s_tb;
     do begin
       id = next_requester;
       next_requester = (next_requester + 1) % 1024;
-    end while (pending.exists(
+    end while (miss_outstanding(
         id
     ));
-    req.requester = wren_requester_t'(id);
+    req.requester = to_requester(id);
     req.epoch = EpochWidth'(req_epoch);
     req.vpn = regions[region].base + VpnWidth'(offset % regions[region].span);
     req.needs.access = access;
@@ -482,14 +516,16 @@ module wren_l2s_tb;
 
   // Send one request into a port
   task automatic send(int region, int offset, wren_access_e access, int ring, int req_epoch);
-    wren_l2_req_t req;
+    send_req(make_req(region, offset, access, req_epoch), region, ring);
+  endtask
+
+  task automatic send_req(wren_l2_req_t req, int region, int ring);
     pending_t entry;
-    req = make_req(region, offset, access, req_epoch);
     entry.req = req;
     entry.region = region;
     entry.issue_cycle = cycle;
-    pending[int'(req.requester)] = entry;
-    last_sent_id = int'(req.requester);
+    pending[from_requester(req.requester)] = entry;
+    last_sent_id = from_requester(req.requester);
     if (ring != 0) begin
       ring_queue.push_back(req);
     end else begin
@@ -541,7 +577,7 @@ module wren_l2s_tb;
     end else begin
       if (rsp_valid && rsp_ready) begin
         int id;
-        id = int'(rsp.requester);
+        id = from_requester(rsp.requester);
         responses++;
         last_rsp_cycle = cycle;
         if (rsp.hold) begin
@@ -552,6 +588,7 @@ module wren_l2s_tb;
         if (pending.exists(id)) begin
           judge(pending[id], rsp);
           answered_at[id] = cycle - pending[id].issue_cycle;
+          answered_fault[id] = rsp.fault;
           pending.delete(id);
         end else begin
           check(0, $sformatf("response for requester %0d that has none outstanding", id));
@@ -600,6 +637,7 @@ module wren_l2s_tb;
     int region;
     bit s1_ok;
     bit s2_ok;
+    int leaf_pick;
     req = done.walk.req;
     region = find_region(req.vpn, req.needs.virt, req.stage1.asid);
     check(region >= 0, $sformatf("walk for unknown page %h", req.vpn));
@@ -615,6 +653,7 @@ module wren_l2s_tb;
     result.nofill = done.nofill;
     if (!s1_ok) begin
       result.fault = FaultPage;
+      result.fault_shared = !version.r && !version.w && !version.x;
     end else if (!s2_ok) begin
       result.fault = FaultGuest;
       result.gpa   = GpaWidth'({req.vpn, 12'h0});
@@ -622,6 +661,13 @@ module wren_l2s_tb;
       if (req.needs.access == AccStore) begin
         dirty[region] = 1'b1;
       end
+      result.xlate = model_xlate(region, version, req.vpn, dirty[region]);
+    end
+
+    // Return the leaf with a permission fault, as a walker may
+    leaf_pick = $urandom_range(99);
+    if ((result.fault != FaultNone) && !result.fault_shared && (leaf_pick < leaf_rate)) begin
+      result.leaf_valid = 1'b1;
       result.xlate = model_xlate(region, version, req.vpn, dirty[region]);
     end
     walk_rsp <= result;
@@ -889,7 +935,7 @@ module wren_l2s_tb;
     tagged_responses = 0;
     held_reports = 0;
     expect_tags = 1'b1;
-    hold_requester <= wren_requester_t'(next_requester);
+    hold_requester <= to_requester(next_requester);
     hold_valid <= 1'b1;
     @(posedge clk);
     // Local requests only, so that the first one sent dispatches the walk
@@ -973,6 +1019,93 @@ module wren_l2s_tb;
     send(region, 0, AccExec, 1, tile_epoch);
     drain("execute behind a load walk");
     check(total_walks == walks_before + 2, "execute denied at the G stage is walked again");
+  endtask
+
+  // Merged requesters are answered from one walk result: from the leaf that a walk for other
+  // needs faulted on, or with a fault that holds for every access. A reissue of a merged miss
+  // takes over its slot.
+  task automatic test_shared_result();
+    int region;
+    int walks_before;
+    int load_id;
+    int store_id;
+    int exec_id;
+    int user_id;
+    int old_id;
+    int new_id;
+    bit exec_ok;
+    bit user_ok;
+    wren_l2_req_t req;
+    progress("test: merged requesters answered from one walk result");
+    set_knobs(100, 100, 100, 100, 40, 40);
+    leaf_rate = 100;
+
+    // Copy on write: the load behind the faulting store takes the store's leaf
+    region = small_region(0, 10);
+    make_writable(region, 0);
+    walks_before = total_walks;
+    send(region, 0, AccStore, 0, tile_epoch);
+    store_id = last_sent_id;
+    repeat (12) @(posedge clk);
+    send(region, 0, AccLoad, 1, tile_epoch);
+    load_id = last_sent_id;
+    drain("load behind a faulting store walk with its leaf");
+    check(total_walks == walks_before + 1, $sformatf(
+          "store and load took %0d walks, expected 1", total_walks - walks_before));
+    check(answered_fault.exists(store_id) && (answered_fault[store_id] == FaultPage),
+          "store on a read-only page answered with a page fault");
+    check(answered_fault.exists(load_id) && (answered_fault[load_id] == FaultNone),
+          "load behind it answered from the leaf");
+
+    // Invalid entry: every merged requester gets the page fault at once
+    region = small_region(0, 11);
+    make_writable(region, 0);
+    history[region][$].r = 1'b0;
+    history[region][$].x = 1'b0;
+    walks_before = total_walks;
+    send(region, 0, AccLoad, 0, tile_epoch);
+    repeat (12) @(posedge clk);
+    send(region, 0, AccExec, 1, tile_epoch);
+    exec_id = last_sent_id;
+    req = make_req(region, 0, AccLoad, tile_epoch);
+    req.needs.priv = PrivU;
+    send_req(req, region, 1);
+    user_id = last_sent_id;
+    drain("merged requesters on an invalid entry");
+    check(total_walks == walks_before + 1, $sformatf(
+          "three requesters on an invalid entry took %0d walks, expected 1",
+          total_walks - walks_before
+          ));
+    exec_ok = answered_fault.exists(exec_id) && (answered_fault[exec_id] == FaultPage);
+    user_ok = answered_fault.exists(user_id) && (answered_fault[user_id] == FaultPage);
+    check(exec_ok && (answered_at[exec_id] < 40 + 30),
+          "execute answered with the shared page fault");
+    check(user_ok && (answered_at[user_id] < 40 + 30),
+          "user load answered with the shared page fault");
+    make_writable(region, 0);
+
+    // Reissue: the next generation of a merged miss replaces it, one answer and one walk
+    region = small_region(0, 12);
+    make_writable(region, 1);
+    walks_before = total_walks;
+    send(region, 0, AccLoad, 0, tile_epoch);
+    repeat (12) @(posedge clk);
+    send(region, 0, AccLoad, 1, tile_epoch);
+    old_id = last_sent_id;
+    repeat (12) @(posedge clk);
+    req = pending[old_id].req;
+    req.requester.gen = req.requester.gen + 1'b1;
+    new_id = from_requester(req.requester);
+    answered_at.delete(new_id);
+    answered_at.delete(old_id);
+    pending.delete(old_id);
+    send_req(req, region, 1);
+    drain("reissue of a merged miss");
+    check(total_walks == walks_before + 1, $sformatf(
+          "a merged miss and its reissue took %0d walks, expected 1", total_walks - walks_before));
+    check(answered_at.exists(new_id), "reissue answered");
+    check(!answered_at.exists(old_id), "earlier generation not answered");
+    leaf_rate = 0;
   endtask
 
   // Three lookups with one free entry are all answered
@@ -1209,6 +1342,8 @@ module wren_l2s_tb;
     arm_double = 1'b0;
     hold_valid = 1'b0;
     hold_requester = '0;
+    leaf_rate = 0;
+    invalid_rate = 0;
     expect_tags = 1'b0;
     tagged_responses = 0;
     held_reports = 0;
@@ -1225,12 +1360,15 @@ module wren_l2s_tb;
     test_merge();
     test_merge_held();
     test_store_dirty();
+    test_shared_result();
     test_reservation();
     test_epoch_clean();
     test_secded();
     test_glookup();
     test_epoch_invalid();
     directed = 1'b0;
+    leaf_rate = 50;
+    invalid_rate = 5;
     test_random(3000, 1'b0);
     test_random(1500, 1'b1);
 
