@@ -451,13 +451,40 @@ merges behind a walk already dispatched only if its epoch is not newer than the
 tile epoch at dispatch. Without a merge the miss keeps its own entry and is
 dispatched.
 
+A reissue of a miss that is merged behind an open walk takes over that merge
+slot when it could merge there itself with the same needs. The slot is found
+by the L1 miss it names (``tile``, ``port`` and ``entry`` of the requester,
+any ``gen``), and it takes the reissue's generation and epoch. The reissue
+returns its reservation as a merge does and needs no second slot or walk. The
+earlier generation is then not answered, and the L1, which waits for its
+latest generation, still gets exactly one answer for the miss.
+
 On a walk result the entry answers its dispatching requester with the result,
-then each merged requester, one a cycle. A merged requester that fails the
-VS-stage check of the translation is answered with a page fault. One that fails
-the G-stage or D-bit check, or that meets a fault of a walk for other needs,
-is dispatched again, the entry taking a store among them first. Array
-responses and MTQ answers alternate on ``rsp_o`` when both wait, and the
-choice is held while ``rsp_ready_i`` is low.
+then each merged requester, one a cycle. The result serves a merged requester
+as it is when the requester has the dispatching requester's needs, or when
+the result is a fault with ``fault_shared`` set, which a walker reports for a
+fault that holds for every access to the page (an invalid or misaligned entry,
+or a bus error on a table read). Otherwise the requester is checked on its own
+access against the result's translation, which is present when the walk
+succeeded or when the walker set ``leaf_valid`` with its fault:
+
+* A requester that fails the VS-stage check is answered with a page fault.
+* A requester that passes every check is answered with the translation and
+  no fault.
+* A requester that fails the G-stage or D-bit check, or that meets a fault
+  without a translation, is dispatched again from the same entry.
+
+The entry takes a store among the requesters dispatched again first, and
+the others stay merged behind that walk. Dispatch takes such a redo ahead of
+the round-robin order of first walks, because its requesters have already
+waited for one walk. Every answer from a result carries the walk's start
+epoch, so the L1's epoch checks and the no-fill restart of a walk apply to
+each merged requester as to the dispatching one. ``wren_ptw`` leaves
+``fault_shared`` and ``leaf_valid`` clear, so a merged requester with other
+needs behind a faulting walk is dispatched again.
+
+Array responses and MTQ answers alternate on ``rsp_o`` when both wait, and
+the choice is held while ``rsp_ready_i`` is low.
 
 A walking entry whose dispatching requester equals ``hold_requester_i``
 while ``hold_valid_i`` is high is marked held until its last answer. Every
@@ -568,7 +595,7 @@ Pipeline and rules:
 * A response carries the tile epoch at its array read (``epoch``) and the
   request's epoch (``issue_epoch``).
 * A walk result answers the dispatching requester. A merged requester is
-  answered from the result when the result satisfies its own access, and is
+  answered from the result when the result decides its own access, and is
   dispatched again otherwise.
 
 Walkers (wren_ptw)

@@ -41,8 +41,10 @@ test a modified copy.
      - ``dv/l2s``
      - the slice and miss tracker with a walker model: hits, misses, merges,
        fills, SECDED errors, probes, scans and flash clears during traffic,
-       epoch holds, reservations, and the hold tag on every answer of a held
-       walk with its count
+       epoch holds, reservations, the hold tag on every answer of a held
+       walk with its count, merged requesters answered from one walk result
+       (a returned leaf or a shared fault), and a reissue that takes over
+       its merge slot
    * - ``test-ptw``
      - ``dv/ptw``
      - walks of every page size and fault case against a reference walk,
