@@ -201,7 +201,9 @@ cached as global. It answers a lookup of any ASID (under the same VMID for a
 guest) at that address, as the privileged specification allows for global
 mappings. An address space that maps the same address without G, differently,
 can therefore receive the global translation of another address space, with
-its permissions checked against the lookup's own access.
+its permissions checked against the lookup's own access. The match ignores the
+translation scheme too, so a Sv48 lookup can receive a global translation
+walked under Sv39, and the reverse, at an address that both schemes can name.
 
 A 64 KiB translation (Svnapot) is cached from the entry that its walk read,
 and it answers a lookup of any address in its 64 KiB range, as the privileged
