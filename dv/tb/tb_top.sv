@@ -102,14 +102,18 @@ module tb_top
     logic irq;
     wren_ring_flits_t ring_in;
     logic inv_dropped_now;
-    int unsigned inv_credits_owed;
+    logic [2:0] credit_from_tile;
+    logic [2:0] credit_to_sender;
+    int unsigned credits_owed [3];
+    int unsigned credit_wait [3];
     logic drop_inv;
 
     // Flip the parity of the invalidation flit that the test selects
     initial drop_inv = 1'b0;
     always @(negedge clk) begin
       drop_inv <= 1'b0;
-      if (ring_flits[Up].inv_valid && inv_drop_match(ring_flits[Up].inv)) begin
+      if (ring_flits[Up].inv_valid && inv_drop_match(ring_flits[Up].inv) &&
+          (inv_drop_link < 0 || inv_drop_link == t)) begin
         drop_inv <= 1'b1;
         inv_drop_armed = 1'b0;
         inv_drop_cycle = cycle;
@@ -156,18 +160,37 @@ module tb_top
       end
     end
 
-    // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free
+    // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free.
+    // A test can slow the link to one credit of a class every ring_credit_gap cycles, as a
+    // stop that frees its input slots slowly would. Held credits are returned later, none is lost.
     always_comb begin
-      ring_credits_up[t] = ring_credits[t];
-      if (inv_credits_owed > 0 && !ring_credits[t].inv) ring_credits_up[t].inv = 1'b1;
+      credit_from_tile = {ring_credits[t].inv, ring_credits[t].rsp, ring_credits[t].req};
+      for (int c = 0; c < 3; c++) begin
+        credit_to_sender[c] = (credits_owed[c] > 0 || credit_from_tile[c]) && credit_wait[c] == 0;
+      end
+      ring_credits_up[t].req = credit_to_sender[0];
+      ring_credits_up[t].rsp = credit_to_sender[1];
+      ring_credits_up[t].inv = credit_to_sender[2];
+    end
+
+    initial begin
+      for (int c = 0; c < 3; c++) begin
+        credits_owed[c] = 0;
+        credit_wait[c] = 0;
+      end
     end
 
     always @(posedge clk) begin
-      if (!link_ready[t] || !link_ready[Up]) begin
-        inv_credits_owed <= 0;
-      end else begin
-        inv_credits_owed <= inv_credits_owed + int'(inv_dropped_now) -
-                            int'(inv_credits_owed > 0 && !ring_credits[t].inv);
+      for (int c = 0; c < 3; c++) begin
+        if (!link_ready[t] || !link_ready[Up]) begin
+          credits_owed[c] <= 0;
+          credit_wait[c] <= 0;
+        end else begin
+          credits_owed[c] <= credits_owed[c] + int'(credit_from_tile[c]) + ((c == 2) ? int'(inv_dropped_now) : 0) -
+                             int'(credit_to_sender[c]);
+          if (credit_to_sender[c] && ring_credit_gap[t][c] > 1) credit_wait[c] <= ring_credit_gap[t][c] - 1;
+          else if (credit_wait[c] > 0) credit_wait[c] <= credit_wait[c] - 1;
+        end
       end
       if (inv_dropped_now) begin
         inv_dropped[t]++;

@@ -187,10 +187,14 @@ package wren_tb_pkg;
   longint unsigned inv_drop_cycle;
   int inv_drop_tile;
   logic [EpochWidth-1:0] inv_drop_epoch;
+  int inv_drop_link;
   longint unsigned inv_seen_count[MaxTiles][8];
   longint unsigned inv_seen_cycle[MaxTiles][8];
   logic [EpochWidth-1:0] inv_seen_epoch[MaxTiles][8];
   longint unsigned link_busy[MaxTiles][3];
+
+  // Cycles between two credits returned on the link into each tile, by class, or 0 for no limit
+  int unsigned ring_credit_gap[MaxTiles][3];
 
   // Slice requests for one watched page, counted at their home by requesting tile and L1
   bit watch_on;
@@ -233,6 +237,7 @@ package wren_tb_pkg;
     inv_drop_armed = 1'b0;
     inv_drop_cycle = 0;
     inv_drop_tile = -1;
+    inv_drop_link = -1;
     rd_hold_on = 1'b0;
     rd_hold_seen = 0;
     watch_on = 1'b0;
@@ -290,6 +295,7 @@ package wren_tb_pkg;
         inv_seen_epoch[t][m] = '0;
       end
       for (int c = 0; c < 3; c++) link_busy[t][c] = 0;
+      for (int c = 0; c < 3; c++) ring_credit_gap[t][c] = 0;
     end
     recovery_flush_cycle = 0;
     recovery_flush_epoch = '0;
