@@ -145,10 +145,11 @@ its requirement, the measured value and PASS or FAIL.
    * - ``corner_inv_drop``
      - drops one invalidation request, broadcast, acknowledgement and done by
        flipping its parity on a link, while lookups, local fences, global
-       invalidates and inbound invalidates from every tile load the ring.
-       It checks that the same message crosses the link again, the records,
-       the status of every invalidate and the moved page, and prints a
-       ``TARGET`` line per class for the load on the link of the loss
+       invalidates and inbound invalidates from every tile load the ring and
+       the link of the loss is slowed (see A full ring below). It checks
+       that the same message crosses the link again, the records, the status
+       of every invalidate and the moved page, and prints a ``TARGET`` line
+       per class for the load on the link of the loss
    * - ``corner_l1_overlap``
      - caches a second translation over an address that tile 0's data L1
        already holds (a 2 MiB or 64 KiB page over a 4 KiB page, a global
@@ -185,12 +186,56 @@ its requirement, the measured value and PASS or FAIL.
 The testbench can answer every access to an address range with an AXI error,
 or only its writes. It can hold one AXI read by address until the test
 releases it, and
-can flip the parity of one invalidation flit on the link into a tile. It counts
+can flip the parity of one invalidation flit on the link into a tile. It can
+also slow the link into a tile by returning the credits of each class to the
+sender at most one every given number of cycles, holding the others back
+without losing any, as a stop whose input slots drain slowly would. It counts
 the flits of each class that arrive at every tile's ring input, and the slice
 requests for one watched page by requesting tile and L1. The corner tests also
 follow the credits of each class on every link, so that the input slots in use
 at a stop are known from the ring ports alone, and keep a trace of the
 invalidation flits.
+
+A full ring
+~~~~~~~~~~~
+
+``corner_inv_drop`` loses a request or an acknowledgement on the link into
+tile 0, which every one of them crosses, and a broadcast or a done on the
+link into the originating tile. A class of that link counts as full in a
+cycle in which one of its flits crosses the link, or in which the sender
+holds at most one credit of the class, so that it may pass a flit on but not
+inject one. The test requires each class to be full in at least 75 % of the
+cycles from the start of its measurement to the loss. It prints the load
+while the loss is recovered, without a target.
+
+Traffic at the ports cannot fill the invalidation class. A tile has one
+originator slot, which its fence and command ports share, and one inbound
+slot. The sequencer runs one broadcast at a time and starts the next only
+after the done of the previous one has left, so each broadcast puts at most
+one acknowledgement from every other tile on the link into tile 0, and fewer
+flits on any other link. With a global invalidate, an inbound invalidate and
+a local fence queued at every tile and lookups on every port, the
+invalidation class was busy in 11 to 23 % of the cycles on the link of the
+loss on eight tiles and in 3 to 6 % on two, and its sender never ran short of
+credits. The request and response classes were busy in 45 to 86 % of the
+cycles on eight tiles.
+
+The test therefore also slows the link of the loss, from the start of the
+load until the lost message has crossed it again, to one credit of each
+class every four cycles. That is the slowest credit rate at which the ring
+still bounds local injection (Interface specification, Ring). On eight tiles
+the invalidation class was then full in 12 to 30 % of the cycles, the request
+class in 21 to 88 % and the response class in 69 to 88 %, so the test misses
+its target. On two tiles every flit on a link is injected by its sender,
+which sends three cycles after a credit arrives, so each class is full in
+one cycle in four. Longer gaps fill the invalidation class. With one request
+and response credit every 16 cycles and one invalidation credit every 32 or
+64, it was full in 99 % of the cycles on eight tiles. The lost request of
+the link's sender was then sent again later than its retransmission bound,
+and with 64 cycles the tiles counted 8 to 13 retransmissions a round where
+one was lost, and a lost done was also repeated late. You can set the gaps
+with ``+lookup_credit_gap=N`` for the request and response classes and
+``+inv_credit_gap=N`` for the invalidation class.
 
 A cluster test that fails on the design as it stands is listed, with its
 reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,

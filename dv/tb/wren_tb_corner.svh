@@ -28,6 +28,9 @@
   longint unsigned held_sum_at_drop[MaxTiles][3];
   longint unsigned ring_held_sum[MaxTiles][3];
   longint unsigned ring_full_cycles[MaxTiles][3];
+  longint unsigned ring_saturated_cycles[MaxTiles][3];
+  longint unsigned full_at_drop[MaxTiles][3];
+  longint unsigned saturated_at_drop[MaxTiles][3];
   longint unsigned ring_tap_cycles;
 
   // Count the input slots of each class in use at every stop, from the flits and credits on its
@@ -42,6 +45,7 @@
         ring_held_at_drop[t][c] = 0;
         ring_held_sum[t][c] = 0;
         ring_full_cycles[t][c] = 0;
+        ring_saturated_cycles[t][c] = 0;
       end
     end
     while (ring_tap_on) begin
@@ -61,6 +65,9 @@
           if (ring_held[t][c] < 0) ring_held[t][c] = 0;
           ring_held_sum[t][c] += longint'(ring_held[t][c]);
           if (ring_held[t][c] >= int'(Cfg.ring_depth) - 1) ring_full_cycles[t][c]++;
+
+          // Count a cycle with a flit sent or no room to inject one as saturated
+          if (sent[c] || ring_held[t][c] >= int'(Cfg.ring_depth) - 1) ring_saturated_cycles[t][c]++;
         end
         if (flits.inv_valid) begin
           inv_flit_t seen;
@@ -76,6 +83,8 @@
         ring_held_at_drop = ring_held;
         held_sum_at_drop = ring_held_sum;
         busy_at_drop = link_busy;
+        full_at_drop = ring_full_cycles;
+        saturated_at_drop = ring_saturated_cycles;
       end
     end
   endtask
@@ -1018,10 +1027,23 @@
     wren_inv_msg_e kinds [4] = '{InvRequest, InvBroadcast, InvAck, InvDone};
     string kind_names [4] = '{"request", "broadcast", "acknowledgement", "done"};
     string class_names [3] = '{"request", "response", "invalidation"};
+
+    // Lose a request or an acknowledgement on the link into the sequencer, which carries every one of them,
+    // and a broadcast or done on the link into the originator, the last that the done crosses
+    int loss_link [4] = '{0, origin, 0, origin};
+
+    // Slow the link of the loss to one credit of each class every four cycles, the slowest rate at which
+    // the ring still bounds local injection. With longer gaps on eight tiles, the sender's repeated
+    // request crossed the link later than its retransmission bound.
+    int unsigned credit_gap [3] = '{4, 4, 4};
     longint unsigned bound = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2) + 4000;
     longint unsigned slot_period = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2);
     longint unsigned repeat_limit [4] = '{slot_period + 400, longint'(Cfg.sdn_timeout) + 200,
                                           longint'(Cfg.sdn_timeout) + 400, slot_period + 800};
+
+    // Take other gaps from the command line
+    if ($value$plusargs("lookup_credit_gap=%d", credit_gap[0])) credit_gap[1] = credit_gap[0];
+    void'($value$plusargs("inv_credit_gap=%d", credit_gap[2]));
     for (int i = 0; i < pages; i++) begin
       void'(load.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteX | PteA | PteD,
                      2'd0));
@@ -1040,6 +1062,8 @@
       longint unsigned busy_start [MaxTiles][3];
       longint unsigned held_start [MaxTiles][3];
       longint unsigned full_start [MaxTiles][3];
+      longint unsigned saturated_start [MaxTiles][3];
+      longint unsigned retransmits_loaded = 0;
       longint unsigned start;
       longint unsigned waited;
       int unsigned done_before = fences_done;
@@ -1054,8 +1078,14 @@
       inv_drop_cycle = 0;
       start_ring_tap();
 
+      // Slow the link of the loss
+      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the full link into tile %0d", k,
+                     kind_names[k], origin, loss_link[k]));
+      note($sformatf("link into tile %0d returns one credit every %0d, %0d and %0d cycles (request, response, invalidation)",
+                     loss_link[k], credit_gap[0], credit_gap[1], credit_gap[2]));
+      for (int c = 0; c < 3; c++) ring_credit_gap[loss_link[k]][c] = credit_gap[c];
+
       // Fill the request and response classes with remote L2 hits from every port
-      note($sformatf("round %0d: losing an invalidation %s from tile %0d on a full ring", k, kind_names[k], origin));
       for (int t = 0; t < NumTiles; t++) begin
         for (int p = 0; p < NumPorts; p++) begin
           for (int n = 0; n < 3000; n++) begin
@@ -1080,6 +1110,7 @@
           busy_start[t][c] = link_busy[t][c];
           held_start[t][c] = ring_held_sum[t][c];
           full_start[t][c] = ring_full_cycles[t][c];
+          saturated_start[t][c] = ring_saturated_cycles[t][c];
         end
       end
       start = cycle;
@@ -1087,18 +1118,28 @@
       for (int t = 0; t < NumTiles; t++) begin
         longint unsigned span = cycle - start;
         for (int c = 0; c < 3; c++) begin
-          note($sformatf("link into tile %0d, %s class: %.0f%% of %0d cycles busy, %.1f of %0d slots in use on average, at most one credit left %.0f%% of cycles",
+          note($sformatf("link into tile %0d, %s class: %.0f%% of %0d cycles busy, %.1f of %0d slots in use on average, at most one credit left %.0f%% of cycles, saturated %.0f%%",
                          t, class_names[c], 100.0 * real'(link_busy[t][c] - busy_start[t][c]) / real'(span),
                          span, real'(ring_held_sum[t][c] - held_start[t][c]) / real'(span), Cfg.ring_depth,
-                         100.0 * real'(ring_full_cycles[t][c] - full_start[t][c]) / real'(span)));
+                         100.0 * real'(ring_full_cycles[t][c] - full_start[t][c]) / real'(span),
+                         100.0 * real'(ring_saturated_cycles[t][c] - saturated_start[t][c]) / real'(span)));
         end
       end
+
+      // Count the retransmissions that the load alone caused
+      for (int t = 0; t < NumTiles; t++) begin
+        longint unsigned value;
+        read_counter(t, 16, value);
+        retransmits_loaded += value;
+      end
+      note($sformatf("%0d retransmissions under the load before the loss", retransmits_loaded - retransmits_before));
 
       // Move a page and invalidate it globally with one flit of the chosen type lost
       ptb.who = "store";
       mem.store(sp.leaf_of(k), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
       inv_drop_msg = kinds[k];
       inv_drop_origin = origin;
+      inv_drop_link = loss_link[k];
       inv_drop_cycle = 0;
       inv_drop_ack_known = 1'b0;
       inv_drop_armed = 1'b1;
@@ -1114,9 +1155,10 @@
         if (inv_drop_cycle != 0) find_repeat(lost, repeat_at);
       end
       inv_drop_armed = 1'b0;
+      inv_drop_link = -1;
       if (inv_drop_cycle == 0) begin
-        fail($sformatf("no invalidation %s from tile %0d crossed a link while the loss was armed", kind_names[k],
-                       origin));
+        fail($sformatf("no invalidation %s from tile %0d crossed the link into tile %0d while the loss was armed",
+                       kind_names[k], origin, loss_link[k]));
       end else if (lost < 0) begin
         fail($sformatf("the lost invalidation %s at cycle %0d is missing from the ring trace", kind_names[k],
                        inv_drop_cycle));
@@ -1127,15 +1169,23 @@
                        inv_drop_tile, ring_held_at_drop[inv_drop_tile][0], ring_held_at_drop[inv_drop_tile][1],
                        ring_held_at_drop[inv_drop_tile][2], Cfg.ring_depth));
 
-        // Load of each class on the link of the loss, from the start of the measurement to the loss
+        // Load of each class on the link of the loss, from the start of the measurement to the loss.
+        // A class counts as full in a cycle in which a flit of it crosses the link, or in which the sender
+        // holds at most one credit and so cannot inject. The sequencer runs one broadcast at a time, which
+        // bounds the invalidation flits that the ports can put on the link.
         for (int c = 0; c < 3; c++) begin
           longint unsigned span = inv_drop_cycle - start;
           real busy = real'(busy_at_drop[inv_drop_tile][c] - busy_start[inv_drop_tile][c]) / real'(span);
+          real exhausted = real'(full_at_drop[inv_drop_tile][c] - full_start[inv_drop_tile][c]) / real'(span);
+          real saturated = real'(saturated_at_drop[inv_drop_tile][c] - saturated_start[inv_drop_tile][c]) /
+                           real'(span);
+          real capacity = (credit_gap[c] > 1) ? 1.0 / real'(credit_gap[c]) : 1.0;
           target($sformatf("%s class load at the lost %s", class_names[c], kind_names[k]),
-                 "ring full, a flit on the link of the loss in at least 75% of the cycles before it",
-                 $sformatf("%.0f%% of %0d cycles busy, %.1f of %0d slots in use on average", 100.0 * busy, span,
+                 "ring full, a flit on the link of the loss or at most one credit left in at least 75% of the cycles before it",
+                 $sformatf("%.0f%% of %0d cycles full (%.0f%% busy, %.0f%% of the credit rate, %.0f%% at most one credit left), %.1f of %0d slots in use on average",
+                           100.0 * saturated, span, 100.0 * busy, 100.0 * busy / capacity, 100.0 * exhausted,
                            real'(held_sum_at_drop[inv_drop_tile][c] - held_start[inv_drop_tile][c]) / real'(span),
-                           Cfg.ring_depth), busy >= 0.75);
+                           Cfg.ring_depth), saturated >= 0.75);
         end
         if (repeat_at < 0) begin
           fail($sformatf("the lost %s was not sent again on the link into tile %0d within %0d cycles",
@@ -1144,6 +1194,16 @@
           longint unsigned delay = inv_trace[repeat_at].cycle - inv_drop_cycle;
           note($sformatf("sent again at cycle %0d, %0d cycles after the loss: %s", inv_trace[repeat_at].cycle, delay,
                          inv_text(inv_trace[repeat_at].inv)));
+
+          // Report the load of each class on the link while the loss was recovered
+          for (int c = 0; c < 3; c++) begin
+            longint unsigned span = cycle - inv_drop_cycle;
+            note($sformatf("%s class on the link into tile %0d during the recovery: %.0f%% of %0d cycles full, %.0f%% busy",
+                           class_names[c], inv_drop_tile,
+                           100.0 * real'(ring_saturated_cycles[inv_drop_tile][c] - saturated_at_drop[inv_drop_tile][c]) /
+                           real'(span), span,
+                           100.0 * real'(link_busy[inv_drop_tile][c] - busy_at_drop[inv_drop_tile][c]) / real'(span)));
+          end
 
           // The sequencer repeats a broadcast after one timeout, a slot its request after retries + 2
           if (delay > repeat_limit[k]) begin
@@ -1157,7 +1217,8 @@
         end
       end
 
-      // Stop the load and let every issued invalidate complete
+      // Stop the load, restore the link and let every issued invalidate complete
+      for (int c = 0; c < 3; c++) ring_credit_gap[loss_link[k]][c] = 0;
       drop_invalidates();
       wait_idle("traffic after the lost flit");
       stop_ring_tap();
