@@ -200,8 +200,8 @@ A full ring
 ~~~~~~~~~~~
 
 ``corner_inv_drop`` loses a request or an acknowledgement on the link into
-tile 0, which every one of them crosses, and a broadcast or a done on the
-link into the originating tile. A class of that link counts as full in a
+tile 0, which every one of them on the ring crosses, and a broadcast or a
+done on the link into the originating tile. A class of that link counts as full in a
 cycle in which one of its flits crosses the link, or in which the sender
 holds at most one credit of the class, so that it may pass a flit on but not
 inject one. The test requires each class to be full in at least 75 % of the
@@ -214,8 +214,8 @@ slot. The sequencer runs one broadcast at a time and starts the next only
 after the done of the previous one has left, so each broadcast puts at most
 one acknowledgement from every other tile on the link into tile 0, and fewer
 flits on any other link. With a global invalidate, an inbound invalidate and
-a local fence queued at every tile and lookups on every port, the
-invalidation class was busy in 11 to 23 % of the cycles on the link of the
+a local fence queued at every tile and lookups on every port, in one run on
+each ring size, the invalidation class was busy in 11 to 23 % of the cycles on the link of the
 loss on eight tiles and in 3 to 6 % on two, and its sender never ran short of
 credits. The request and response classes were busy in 45 to 86 % of the
 cycles on eight tiles.
@@ -227,14 +227,18 @@ still bounds local injection (Interface specification, Ring). On eight tiles
 the invalidation class was then full in 12 to 30 % of the cycles, the request
 class in 21 to 88 % and the response class in 69 to 88 %, so the test misses
 its target. On two tiles every flit on a link is injected by its sender,
-which sends three cycles after a credit arrives, so each class is full in
-one cycle in four. Longer gaps fill the invalidation class. With one request
-and response credit every 16 cycles and one invalidation credit every 32 or
-64, it was full in 99 % of the cycles on eight tiles. The lost request of
-the link's sender was then sent again later than its retransmission bound,
-and with 64 cycles the tiles counted 8 to 13 retransmissions a round where
-one was lost, and a lost done was also repeated late. You can set the gaps
-with ``+lookup_credit_gap=N`` for the request and response classes and
+which sends three cycles after a credit arrives, so the request and response
+classes carry a flit for every credit and are still full in only one cycle in
+four, and the invalidation class is full in 4 to 8 %. The ``TARGET`` line
+also gives the busy cycles as a share of the credit rate.
+
+Longer gaps fill the invalidation class. With one request and response
+credit every 16 cycles and one invalidation credit every 32 or 64, it was
+full in 99 % of the cycles on eight tiles. The lost request of the link's
+sender was then sent again later than its retransmission bound, and with 64
+cycles the tiles counted 8 to 13 retransmissions a round where one was lost,
+and a lost done was also repeated late. You can set the gaps with
+``+lookup_credit_gap=N`` for the request and response classes and
 ``+inv_credit_gap=N`` for the invalidation class.
 
 A cluster test that fails on the design as it stands is listed, with its
