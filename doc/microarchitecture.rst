@@ -64,7 +64,8 @@ Shared primitives
    * - ``wren_rst_sync``
      -
      - ``clk_i``, ``rst_ni``, ``rst_no`` (asynchronous assertion,
-       two-flop synchronized deassertion)
+       two-flop synchronized deassertion), ``rst_copy_no`` (the same reset
+       from a flop of its own)
 
 Tile-wide signals
 -----------------
@@ -296,6 +297,11 @@ Ring interface (wren_rni)
      -
      - ``logic``
      - link-ready
+   * - ``link_rst_ni``
+     - in
+     - ``logic``
+     - a copy of ``rst_ni`` with its own flop, sampled by the link reset
+       synchronizer
    * - ``inject_i``, ``inject_done_o``
      - in/out
      - ``logic [2:0]``
@@ -338,7 +344,10 @@ Routing and the ring:
   nothing moves has no hold in force, and the two-credit rule keeps it free
   of deadlock as before.
 * Flit valids, credit returns and ``link_ready_o`` are flops in a link reset
-  domain, whose reset ``wren_rst_edge_sync`` samples on both edges. Their
+  domain, whose reset ``wren_rst_edge_sync`` samples on both edges. It
+  samples ``link_rst_ni``, which the tile drives from ``rst_copy_no`` of its
+  reset synchronizer, so the sampled path starts at a flop with one load and
+  not on the tile-wide reset net. Their
   next state is low from the moment the stop's own reset asserts, so they
   clear at the first edge even before the link reset arrives.
   ``link_ready_o`` follows the stop's internal link-ready one cycle later.

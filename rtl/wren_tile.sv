@@ -107,12 +107,14 @@ module wren_tile
 );
 
   logic rst_n;
+  logic link_rst_source_n;
 
   // Synchronize reset deassertion
   wren_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .rst_no     (rst_n),
+    .rst_copy_no(link_rst_source_n)
   );
 
   // Tile-wide state
@@ -314,6 +316,7 @@ module wren_tile
   ) u_rni (
     .clk_i            (clk_i),
     .rst_ni           (rst_n),
+    .link_rst_ni      (link_rst_source_n),
     .tile_id_i        (tile_id_i),
     .imiss_valid_i    (imiss_valid),
     .imiss_ready_o    (imiss_ready),

@@ -155,11 +155,13 @@ module wren_common_tb;
 
   // Reset synchronizer
   logic sync_rst_n;
+  logic sync_rst_copy_n;
 
   wren_rst_sync u_rst_sync (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .rst_no(sync_rst_n)
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .rst_no     (sync_rst_n),
+      .rst_copy_no(sync_rst_copy_n)
   );
 
   // Run FIFOs with random backpressure and a reset in mid-traffic
@@ -329,7 +331,7 @@ module wren_common_tb;
       #2;
       rst_n = 1'b0;
       #1;
-      if (sync_rst_n) begin
+      if (sync_rst_n || sync_rst_copy_n) begin
         $display("  reset not asserted at once");
         errors++;
       end
@@ -339,8 +341,8 @@ module wren_common_tb;
       for (int unsigned edges = 1; edges <= 3; edges++) begin
         @(posedge clk);
         #1;
-        if (sync_rst_n != (edges >= 2)) begin
-          $display("  after %0d edges reset is %b", edges, sync_rst_n);
+        if (sync_rst_n != (edges >= 2) || sync_rst_copy_n != sync_rst_n) begin
+          $display("  after %0d edges reset is %b, copy %b", edges, sync_rst_n, sync_rst_copy_n);
           errors++;
         end
       end

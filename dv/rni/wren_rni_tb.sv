@@ -95,6 +95,7 @@ module wren_rni_tb
     ) u_rni (
         .clk_i            (clk),
         .rst_ni           (rst_n[t]),
+        .link_rst_ni      (rst_n[t]),
         .tile_id_i        (TileWidth'(t)),
         .imiss_valid_i    (imiss_valid[t]),
         .imiss_ready_o    (imiss_ready[t]),

@@ -7,7 +7,8 @@ module wren_rst_sync
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
     input  logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    output logic rst_no
+    output logic rst_no,
+    output logic rst_copy_no
 );
 
   /* verilator lint_off SYNCASYNCNET */  // the last stage drives the tile's asynchronous resets
@@ -25,7 +26,22 @@ module wren_rst_sync
 
   assign rst_no = stages_q[1];
 
+  // Repeat the last stage for a single load
+  // The copy keeps a data input off the tile-wide reset net, which has no buffer tree before
+  // placement. It is kept in synthesis, which would otherwise merge it with the last stage.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rst_copy_no <= 1'b0;
+    end else begin
+      rst_copy_no <= stages_q[0];
+    end
+  end
+
   // Assertions
+  CopyFollowsLastStage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_copy_no == rst_no);
+
   ReleaseAfterTwoEdges :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rst_no || ($past(
       rst_ni

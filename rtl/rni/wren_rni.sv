@@ -16,6 +16,7 @@ module wren_rni
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
     input logic                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    input logic                 link_rst_ni,
     input logic [TileWidth-1:0] tile_id_i,
 
     // L1 misses
@@ -149,10 +150,12 @@ module wren_rni
   // Reset the ring outputs only at an edge
   // The neighbours sample flit valids, credits and link-ready without a synchronizer, so these
   // flops take a reset that asserts at an edge. Their next state is low from the moment rst_ni
-  // falls, which clears them at the first edge even before that reset arrives.
+  // falls, which clears them at the first edge even before that reset arrives. The synchronizer
+  // samples link_rst_ni, a copy of rst_ni with its own flop, because the timed path from rst_ni
+  // would start on a net with thousands of loads.
   wren_rst_edge_sync u_link_rst (
       .clk_i (clk_i),
-      .rst_ni(rst_ni),
+      .rst_ni(link_rst_ni),
       .rst_no(link_rst_n)
   );
 
