@@ -611,7 +611,7 @@ Walkers (wren_ptw)
        ``pwc_rsp_valid_i``, ``pwc_rsp_i``
      -
      - ``wren_pwc_req_t``, ``wren_pwc_rsp_t``
-     - walk cache lookup, answered in the next cycle
+     - walk cache lookup, answered two cycles after the handshake
    * - ``pwc_fill_valid_o``, ``pwc_fill_ready_i``, ``pwc_fill_o``
      - out/in/out
      - ``wren_pwc_fill_t``
@@ -667,6 +667,12 @@ G-stage entries only if its context matches the window's operands by the
 no-fill rule (address ignored). Other walks use the caches, because the
 cleaning cannot have removed an entry that they could hit.
 
+A warm single-stage walk with 40-cycle memory keeps a walker busy for at most
+53 cycles: the 40-cycle read and about 13 cycles of dispatch, walk cache
+lookup (three cycles from request to answer), address generation, PTE check,
+fill and release. Registering the walk cache ports added one cycle to each
+lookup, so the budget grew from 52 to 53 cycles.
+
 A walk that starts from a walk cache hit takes the entry's G bit as the G bit
 of the levels it skipped. The G bit of a walk cache fill is the OR of the G
 bits of every non-leaf PTE from the root down to the one filled.
@@ -711,11 +717,11 @@ Walk caches (wren_pwc)
    * - ``req_valid_i``, ``req_ready_o``, ``req_i``, ``rsp_valid_o``, ``rsp_o``
      -
      - ``wren_pwc_req_t``, ``wren_pwc_rsp_t``
-     - longest-prefix lookup, answered in the next cycle
+     - longest-prefix lookup, answered two cycles after the handshake
    * - ``fill_valid_i``, ``fill_ready_o``, ``fill_i``
      - in/out/in
      - ``wren_pwc_fill_t``
-     - fill of a non-leaf entry
+     - fill of a non-leaf entry, written in the next cycle
    * - ``inv_valid_i``, ``inv_i``, ``inv_done_o``
      - in/in/out
      - ``wren_inv_op_t``
@@ -730,6 +736,19 @@ Walk caches (wren_pwc)
      - counter pulses
 
 A hit answers with the deepest matching entry's level, table and G bit.
+
+Each array registers the lookup and the fill that reach it before they touch
+an entry, so the walker port arbitration and the compares are in separate
+cycles. The registers are repeated for every bank of 16 entries and are kept
+in synthesis, so that a request bit drives the compares of one bank only. A
+lookup is compared in the cycle after its handshake and answered in the cycle
+after that. A fill is written in the cycle after its handshake. An
+invalidation acts on the entries at once and is done in the next cycle, so a
+fill is dropped by an invalidation that it matches in either of its two
+cycles. Because lookups and fills take the same extra cycle, a lookup still
+sees exactly the fills offered before it, and a lookup that is registered
+when an invalidation or a parity error arrives skips the entries that they
+clear.
 
 Every entry is held in flops with one parity bit over tag and data, and the
 parity of every valid entry is checked in every cycle, not only on lookups.

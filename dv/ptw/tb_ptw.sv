@@ -1122,6 +1122,8 @@ module tb_ptw;
   // Walk cache model
   // ------------------------------------------------------------------
   wren_pwc_fill_t pwc_table[$];
+  logic pwc_answer_valid;
+  wren_pwc_rsp_t pwc_answer;
   int unsigned pwc_hits = 0;
   int unsigned pwc_fills = 0;
 
@@ -1138,8 +1140,12 @@ module tb_ptw;
       pwc_req_ready  <= 1'b0;
       pwc_fill_ready <= 1'b0;
       pwc_rsp_valid  <= 1'b0;
+      pwc_answer_valid <= 1'b0;
     end else begin
-      pwc_rsp_valid <= 1'b0;
+      // Answer in the second cycle, as the registered walk cache does
+      pwc_rsp_valid <= pwc_answer_valid;
+      pwc_rsp <= pwc_answer;
+      pwc_answer_valid <= 1'b0;
       if (pwc_req_valid && pwc_req_ready) begin
         wren_pwc_rsp_t r;
         int best;
@@ -1160,8 +1166,8 @@ module tb_ptw;
           r.ppn = pwc_table[best].ppn;
           pwc_hits++;
         end
-        pwc_rsp <= r;
-        pwc_rsp_valid <= 1'b1;
+        pwc_answer <= r;
+        pwc_answer_valid <= 1'b1;
       end
       if (pwc_fill_valid && pwc_fill_ready) begin
         check_pwc_fill(pwc_fill);
@@ -2218,7 +2224,7 @@ module tb_ptw;
     end
     $display("[%0d] walk busy time: %0d cycles mean, %0d max, over %0d walks", cycle,
              walk_cycles / walk_count_timed, walk_cycles_max, walk_count_timed);
-    if (walk_cycles_max > 52) fail("walker busy more than 52 cycles per warm walk");
+    if (walk_cycles_max > 53) fail("walker busy more than 53 cycles per warm walk");
     // Four walkers in parallel
     walk_cycles = 0;
     walk_count_timed = 0;

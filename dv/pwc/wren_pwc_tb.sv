@@ -179,7 +179,15 @@ module wren_pwc_tb;
   endfunction
 
   // Step the reference at each edge
+  // The walk cache registers its lookup and fill ports, so the reference applies each
+  // request one edge after it is offered. A fill is also dropped by an invalidation in the
+  // cycle it is offered.
   expect_t pending;
+  logic lookup_valid_d;
+  wren_pwc_req_t lookup_d;
+  logic fill_valid_d;
+  wren_pwc_fill_t fill_d;
+  logic fill_cleared_d;
 
   always @(posedge clk or negedge rst_n) begin
     expect_t next;
@@ -195,6 +203,9 @@ module wren_pwc_tb;
       exact[1] = 1'b1;
       pending.valid = 1'b0;
       inject_armed = 1'b0;
+      lookup_valid_d = 1'b0;
+      fill_valid_d = 1'b0;
+      fill_cleared_d = 1'b0;
     end else begin
       // Check last cycle's lookup
       if (rsp_valid != pending.valid) begin
@@ -263,10 +274,10 @@ module wren_pwc_tb;
         fail("event without a lookup");
       end
 
-      // Predict this cycle's lookup
-      next.valid = req_valid;
-      next.walker = req.walker;
-      next.stage = req.stage;
+      // Predict the lookup registered at the last edge
+      next.valid = lookup_valid_d;
+      next.walker = lookup_d.walker;
+      next.stage = lookup_d.stage;
       next.parity_event = 1'b0;
       next.hit = 1'b0;
       next.level = 0;
@@ -274,21 +285,21 @@ module wren_pwc_tb;
       next.may_level.delete();
       next.may_ppn.delete();
       next.may_global.delete();
-      stage = int'(req.stage);
+      stage = int'(lookup_d.stage);
       next.checked = exact[stage];
-      if (req_valid) begin
+      if (lookup_valid_d) begin
         lookups++;
         best = 99;
         foreach (model[stage][i]) begin
           logic live;
-          live = lookup_matches(model[stage][i], req) &&
-              !(inv_valid && inv_matches(model[stage][i], req.stage, inv));
+          live = lookup_matches(model[stage][i], lookup_d) &&
+              !(inv_valid && inv_matches(model[stage][i], lookup_d.stage, inv));
           if (live && !model[stage][i].bad) begin
             next.may_level.push_back(model[stage][i].level);
             next.may_ppn.push_back(model[stage][i].ppn);
             next.may_global.push_back(model[stage][i].global_map);
           end
-          if (lookup_matches(model[stage][i], req) && model[stage][i].bad) begin
+          if (lookup_matches(model[stage][i], lookup_d) && model[stage][i].bad) begin
             next.parity_event = 1'b1;
           end else if (live && model[stage][i].level < best) begin
             best = model[stage][i].level;
@@ -299,7 +310,7 @@ module wren_pwc_tb;
         end
         // Bad entries that matched are dropped
         for (int i = model[stage].size() - 1; i >= 0; i--) begin
-          if (lookup_matches(model[stage][i], req) && model[stage][i].bad) begin
+          if (lookup_matches(model[stage][i], lookup_d) && model[stage][i].bad) begin
             model[stage].delete(i);
           end
         end
@@ -320,15 +331,15 @@ module wren_pwc_tb;
         end
       end
 
-      // Apply the fill
-      if (fill_valid) begin
-        stage = int'(fill.stage);
-        entry = entry_of(fill);
+      // Apply the fill registered at the last edge
+      if (fill_valid_d) begin
+        stage = int'(fill_d.stage);
+        entry = entry_of(fill_d);
         entry.bad = inject && !inject_armed;
         if (inject && !inject_armed) begin
           inject_armed = 1'b1;
         end
-        cancelled = inv_valid && inv_matches(entry, fill.stage, inv);
+        cancelled = fill_cleared_d || (inv_valid && inv_matches(entry, fill_d.stage, inv));
         found = 0;
         foreach (model[stage][i]) begin
           if (!cancelled && same_tag(model[stage][i], entry)) begin
@@ -347,6 +358,13 @@ module wren_pwc_tb;
       if (!inject) begin
         inject_armed = 1'b0;
       end
+
+      // Register this cycle's lookup and fill
+      lookup_valid_d = req_valid;
+      lookup_d = req;
+      fill_valid_d = fill_valid;
+      fill_d = fill;
+      fill_cleared_d = inv_valid && inv_matches(entry_of(fill), fill.stage, inv);
     end
   end
 
@@ -531,8 +549,9 @@ module wren_pwc_tb;
     req.vmid = base.vmid;
     req.root = base.root;
     @(negedge clk);
-    // Fence the address, which drops every entry on its path
     req_valid = 1'b0;
+    @(negedge clk);
+    // Fence the address, which drops every entry on its path
     inv_valid = 1'b1;
     inv.kind = FenceSfenceVma;
     inv.full = 1'b0;
@@ -544,7 +563,7 @@ module wren_pwc_tb;
     req_valid = 1'b1;
     @(negedge clk);
     req_valid = 1'b0;
-    @(negedge clk);
+    repeat (2) @(negedge clk);
     if (hits != hits_at_start + 1) begin
       fail("expected exactly one hit");
     end
@@ -568,15 +587,12 @@ module wren_pwc_tb;
       fill_valid = 1'b1;
       fill = base;
       @(negedge clk);
-      inject = 1'b1;
       fill.level = 2'd0;
-      fill.ppn = fill.ppn + 1;
+      fill.ppn   = fill.ppn + 1;
+      // Corrupt the deeper fill as it is written, and look up as the fault appears
       @(negedge clk);
       fill_valid = 1'b0;
-      if (!inject_done) begin
-        fail("injection not acknowledged");
-      end
-      inject = 1'b0;
+      inject = 1'b1;
       req_valid = 1'b1;
       req.walker = 2'd2;
       req.stage = base.stage;
@@ -587,8 +603,13 @@ module wren_pwc_tb;
       req.vmid = base.vmid;
       req.root = base.root;
       @(negedge clk);
-      events += err_parity.valid ? 1 : 0;
+      if (!inject_done) begin
+        fail("injection not acknowledged");
+      end
+      inject = 1'b0;
       req_valid = 1'b0;
+      @(negedge clk);
+      events += err_parity.valid ? 1 : 0;
       @(negedge clk);
     end
     if (events != 20) begin
@@ -615,21 +636,22 @@ module wren_pwc_tb;
     @(negedge clk);
     fill_valid = 1'b1;
     fill = base;
+    @(negedge clk);
+    fill.stage = PwcStageS;
+    fill.guest = 1'b0;
 
-    // Arm with a fill that an SFENCE.VMA of every address space cancels
+    // Arm as an SFENCE.VMA of every address space cancels that fill in its write cycle
     @(negedge clk);
     unread_events_allowed = 1'b1;
     unread_events = 0;
     inject = 1'b1;
-    fill.stage = PwcStageS;
-    fill.guest = 1'b0;
+    fill_valid = 1'b0;
     inv_valid = 1'b1;
     inv.kind = FenceSfenceVma;
     inv.full = 1'b0;
     inv.use_addr = 1'b0;
     inv.use_id = 1'b0;
     @(negedge clk);
-    fill_valid = 1'b0;
     inv_valid = 1'b0;
     done_pulses += inject_done ? 1 : 0;
 
@@ -670,6 +692,7 @@ module wren_pwc_tb;
     end
     @(negedge clk);
     fill_valid = 1'b0;
+    hits_at_start = hits;
     req_valid = 1'b1;
     req.walker = 2'd3;
     req.stage = PwcStageG;
@@ -686,12 +709,11 @@ module wren_pwc_tb;
     fill.vpn[26:18] = 9'(capacity[1]);
     @(negedge clk);
     fill_valid = 1'b0;
-    hits_at_start = hits;
-    req_valid = 1'b1;
+    req_valid  = 1'b1;
     @(negedge clk);
     req_valid = 1'b0;
-    @(negedge clk);
-    if (hits != hits_at_start + 1) begin
+    repeat (2) @(negedge clk);
+    if (hits != hits_at_start + 2) begin
       fail("recently used entry was evicted");
     end
     finish_test("replacement", errors_at_start);

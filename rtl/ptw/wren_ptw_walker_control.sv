@@ -641,9 +641,15 @@ module wren_ptw_walker_control
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !mem_rsp_here || (state_q inside {StateReadWait, StateWriteWait}));
 
-  PwcAnswersNextCycle :
+  PwcResponseExpected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (state_q == StatePwcWait) == pwc_rsp_valid_i);
+    !pwc_rsp_valid_i || (state_q == StatePwcWait));
+
+  PwcAnswersSecondCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == StatePwcWait) |-> (pwc_rsp_valid_i == $past(
+      state_q == StatePwcWait
+  )));
 
   GuestLookupResponseExpected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -72,6 +72,9 @@ module wren_pwc
   logic g_parity_error;
   logic [GIndexWidth-1:0] g_parity_index;
 
+  logic req_valid_q;
+  logic [WalkerIndexWidth-1:0] req_walker_q;
+  wren_pwc_stage_e req_stage_q;
   logic rsp_valid_q;
   logic [WalkerIndexWidth-1:0] walker_q;
   wren_pwc_stage_e stage_q;
@@ -159,20 +162,24 @@ module wren_pwc
       .parity_index_o(g_parity_index)
   );
 
-  // Register the request tag beside the array results
+  // Carry the request tag beside the registered request and the array results
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      req_valid_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       inv_done_o  <= 1'b0;
     end else begin
-      rsp_valid_q <= req_valid_i;
+      req_valid_q <= req_valid_i;
+      rsp_valid_q <= req_valid_q;
       inv_done_o  <= inv_valid_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    walker_q <= req_i.walker;
-    stage_q  <= req_i.stage;
+    req_walker_q <= req_i.walker;
+    req_stage_q <= req_i.stage;
+    walker_q <= req_walker_q;
+    stage_q <= req_stage_q;
   end
 
   // Answer from the array of the request's stage

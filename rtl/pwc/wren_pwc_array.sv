@@ -40,6 +40,8 @@ module wren_pwc_array
 );
 
   localparam int unsigned NumLevels = 1 << LevelWidth;
+  localparam int unsigned BankEntries = 16;
+  localparam int unsigned Banks = (Entries + BankEntries - 1) / BankEntries;
 
   // Lowest set bit, by a log-depth prefix OR
   function automatic logic [Entries-1:0] lowest_one(logic [Entries-1:0] vector);
@@ -62,6 +64,45 @@ module wren_pwc_array
     return index;
   endfunction
 
+  // Whether an invalidation clears a fill
+  /* verilator lint_off UNUSEDSIGNAL */  // the table and root do not take part
+  function automatic logic fill_cleared(entry_t fill, logic inv_valid, inv_t op);
+    logic addr_ok;
+    logic asid_ok;
+    logic vmid_ok;
+    logic cleared;
+    addr_ok = !op.use_addr || ((fill.vpn ^ op.vpn) & pwc_tag_mask(fill.level)) == '0;
+    asid_ok = !op.use_id || (!fill.global_map && fill.asid == op.asid);
+    vmid_ok = fill.vmid == op.vmid;
+    cleared = 1'b0;
+    if (inv_valid && op.full) begin
+      cleared = 1'b1;
+    end else if (inv_valid) begin
+      unique case (op.kind)
+        FenceSfenceVma: begin
+          cleared = Stage == PwcStageS && !fill.guest && addr_ok && asid_ok;
+        end
+        FenceHfenceVvma: begin
+          cleared = Stage == PwcStageS && fill.guest && vmid_ok && addr_ok && asid_ok;
+        end
+        FenceHfenceGvma: begin
+          cleared = (Stage == PwcStageG || fill.guest) && (!op.use_id || vmid_ok);
+        end
+        default: begin
+          cleared = 1'b0;
+        end
+      endcase
+    end
+    return cleared;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic lookup_valid_q;
+  req_t lookup_q[Banks];
+  logic fill_valid_q;
+  entry_t fill_entry_q[Banks];
+  logic fill_parity_q;
+
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] recent_q;
   entry_t [Entries-1:0] entry_q;
@@ -82,7 +123,7 @@ module wren_pwc_array
   logic inv_all;
 
   entry_t fill_entry;
-  entry_t stored_entry;
+  entry_t stored_entry[Banks];
   logic fill_parity;
   logic [Entries-1:0] fill_same;
   logic [Entries-1:0] fill_slot;
@@ -94,6 +135,56 @@ module wren_pwc_array
   logic [Entries-1:0] recent_used;
   logic [Entries-1:0] touched;
   logic [Entries-1:0] recent_next;
+
+  // Build the fill entry
+  always_comb begin
+    fill_entry.mode = fill_i.mode;
+    fill_entry.guest = fill_i.guest;
+    fill_entry.global_map = fill_i.global_map;
+    fill_entry.level = fill_i.level;
+    fill_entry.vpn = fill_i.vpn & pwc_tag_mask(fill_i.level);
+    fill_entry.asid = (Stage == PwcStageS && !fill_i.global_map) ? fill_i.asid : '0;
+    fill_entry.vmid = (Stage == PwcStageG || fill_i.guest) ? fill_i.vmid : '0;
+    fill_entry.root = fill_i.root;
+    fill_entry.ppn = fill_i.ppn;
+  end
+
+  // Encode the fill's parity
+  wren_parity #(
+      .Width($bits(entry_t))
+  ) u_fill_parity (
+      .data_i  (fill_entry),
+      .parity_o(fill_parity)
+  );
+
+  // Register the lookup and the fill, one copy per bank of entries
+  // The copies are kept in synthesis, so that no request net drives more than one bank's
+  // compares. A fill that this cycle's invalidation clears is not registered, because the
+  // invalidation has passed the entries by the time the fill is written.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+      fill_valid_q   <= 1'b0;
+    end else begin
+      lookup_valid_q <= lookup_valid_i;
+      fill_valid_q   <= fill_valid_i && !fill_cleared(fill_entry, inv_valid_i, inv_i);
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      lookup_q[bank] <= lookup_i;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      fill_entry_q[bank] <= fill_entry;
+    end
+    fill_parity_q <= fill_parity;
+  end
 
   // Hold, check and match every entry
   for (genvar entry = 0; entry < Entries; entry++) begin : g_entry
@@ -107,14 +198,14 @@ module wren_pwc_array
         .rst_ni(rst_ni),
         .valid_i(valid_q[entry]),
         .write_i(fill_write && fill_slot[entry]),
-        .write_entry_i(stored_entry),
-        .write_parity_i(fill_parity),
+        .write_entry_i(stored_entry[entry/BankEntries]),
+        .write_parity_i(fill_parity_q),
         .flip_i(inject_slot[entry]),
-        .lookup_i(lookup_i),
+        .lookup_i(lookup_q[entry/BankEntries]),
         .inv_valid_i(inv_valid_i),
         .inv_all_i(inv_all),
         .inv_i(inv_i),
-        .fill_entry_i(fill_entry),
+        .fill_entry_i(fill_entry_q[entry/BankEntries]),
         .entry_o(entry_q[entry]),
         .bad_o(entry_bad[entry]),
         .lookup_match_o(lookup_match[entry]),
@@ -166,7 +257,7 @@ module wren_pwc_array
       hit_o <= 1'b0;
       parity_error_o <= 1'b0;
     end else begin
-      hit_o <= lookup_valid_i && (chosen != '0);
+      hit_o <= lookup_valid_q && (chosen != '0);
       parity_error_o <= report;
     end
   end
@@ -181,58 +272,16 @@ module wren_pwc_array
   // Clear every entry on a full invalidation
   assign inv_all = inv_valid_i && inv_i.full;
 
-  // Build the fill entry
+  // Mark the written fill in bit 0 of its table for an armed injection
   always_comb begin
-    fill_entry.mode = fill_i.mode;
-    fill_entry.guest = fill_i.guest;
-    fill_entry.global_map = fill_i.global_map;
-    fill_entry.level = fill_i.level;
-    fill_entry.vpn = fill_i.vpn & pwc_tag_mask(fill_i.level);
-    fill_entry.asid = (Stage == PwcStageS && !fill_i.global_map) ? fill_i.asid : '0;
-    fill_entry.vmid = (Stage == PwcStageG || fill_i.guest) ? fill_i.vmid : '0;
-    fill_entry.root = fill_i.root;
-    fill_entry.ppn = fill_i.ppn;
-    stored_entry = fill_entry;
-    stored_entry.ppn[0] = fill_entry.ppn[0] ^ inject_i;
-  end
-
-  // Encode the fill's parity
-  wren_parity #(
-      .Width($bits(entry_t))
-  ) u_fill_parity (
-      .data_i  (fill_entry),
-      .parity_o(fill_parity)
-  );
-
-  // A fill that the same cycle's invalidation would clear is dropped
-  always_comb begin
-    logic addr_ok;
-    logic asid_ok;
-    logic vmid_ok;
-    addr_ok = !inv_i.use_addr ||
-        ((fill_entry.vpn ^ inv_i.vpn) & pwc_tag_mask(fill_entry.level)) == '0;
-    asid_ok = !inv_i.use_id || (!fill_entry.global_map && fill_entry.asid == inv_i.asid);
-    vmid_ok = fill_entry.vmid == inv_i.vmid;
-    fill_cancelled = 1'b0;
-    if (inv_all) begin
-      fill_cancelled = 1'b1;
-    end else if (inv_valid_i) begin
-      unique case (inv_i.kind)
-        FenceSfenceVma: begin
-          fill_cancelled = Stage == PwcStageS && !fill_entry.guest && addr_ok && asid_ok;
-        end
-        FenceHfenceVvma: begin
-          fill_cancelled = Stage == PwcStageS && fill_entry.guest && vmid_ok && addr_ok && asid_ok;
-        end
-        FenceHfenceGvma: begin
-          fill_cancelled = (Stage == PwcStageG || fill_entry.guest) && (!inv_i.use_id || vmid_ok);
-        end
-        default: begin
-          fill_cancelled = 1'b0;
-        end
-      endcase
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      stored_entry[bank] = fill_entry_q[bank];
+      stored_entry[bank].ppn[0] = fill_entry_q[bank].ppn[0] ^ inject_i;
     end
   end
+
+  // A fill that the same cycle's invalidation would clear is dropped
+  assign fill_cancelled = fill_cleared(fill_entry_q[0], inv_valid_i, inv_i);
 
   // Find a duplicate, else an invalid entry, else the least recent
   always_comb begin
@@ -249,7 +298,7 @@ module wren_pwc_array
     end
   end
 
-  assign fill_write = fill_valid_i && !fill_cancelled;
+  assign fill_write = fill_valid_q && !fill_cancelled;
   assign fill_write_o = fill_write;
 
   // Without a fill, inject into a good entry that stays valid this cycle
@@ -286,7 +335,7 @@ module wren_pwc_array
       end else begin
         recent_q <= fill_slot;
       end
-      chosen_q <= lookup_valid_i ? chosen : '0;
+      chosen_q <= lookup_valid_q ? chosen : '0;
     end
   end
 
@@ -296,7 +345,7 @@ module wren_pwc_array
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(chosen) <= 1);
 
   FillSlotOneHot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_valid_i || ($countones(fill_slot) == 1));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_valid_q || ($countones(fill_slot) == 1));
 
   NoDuplicateEntries :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(fill_same) <= 1);
@@ -306,7 +355,13 @@ module wren_pwc_array
     !inject_i || fill_write || ($countones(inject_slot) == 1));
 
   HitOnlyAfterLookup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !hit_o || $past(lookup_valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !hit_o || $past(lookup_valid_q));
+
+  for (genvar bank = 1; bank < Banks; bank++) begin : g_bank_check
+    CopiesAgree :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_q[bank] == lookup_q[0] && (!fill_valid_q || fill_entry_q[bank] == fill_entry_q[0]));
+  end
   // verilog_format: on
 
 endmodule
