@@ -16,6 +16,7 @@ module wren_rst_sync
   /* verilator lint_on SYNCASYNCNET */
 
   // Assert at once, release after two edges
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stages_q <= '0;
@@ -28,7 +29,8 @@ module wren_rst_sync
 
   // Repeat the last stage for a single load
   // The copy keeps a data input off the tile-wide reset net, which has no buffer tree before
-  // placement. It is kept in synthesis, which would otherwise merge it with the last stage.
+  // placement. Both it and the stages are kept in synthesis, which would otherwise merge the
+  // copy with the last stage.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
