@@ -739,16 +739,15 @@ A hit answers with the deepest matching entry's level, table and G bit.
 
 Each array registers the lookup and the fill that reach it before they touch
 an entry, so the walker port arbitration and the compares are in separate
-cycles. The registers are repeated for every bank of 16 entries and are kept
-in synthesis, so that a request bit drives the compares of one bank only. A
-lookup is compared in the cycle after its handshake and answered in the cycle
-after that. A fill is written in the cycle after its handshake. An
-invalidation acts on the entries at once and is done in the next cycle, so a
-fill is dropped by an invalidation that it matches in either of its two
-cycles. Because lookups and fills take the same extra cycle, a lookup still
-sees exactly the fills offered before it, and a lookup that is registered
-when an invalidation or a parity error arrives skips the entries that they
-clear.
+cycles, and a request bit drives the compares of one array only. A lookup is
+compared in the cycle after its handshake and answered in the cycle after
+that. A fill is written in the cycle after its handshake. An invalidation
+acts on the entries at once and is done in the next cycle, so a fill is
+dropped by an invalidation that it matches in either of its two cycles.
+Because lookups and fills take the same extra cycle, a lookup sees the fills
+offered before it but not one offered in its own cycle, as without the
+registers. A lookup that is registered when an invalidation or a parity
+error arrives skips the entries that they clear.
 
 Every entry is held in flops with one parity bit over tag and data, and the
 parity of every valid entry is checked in every cycle, not only on lookups.

@@ -40,8 +40,6 @@ module wren_pwc_array
 );
 
   localparam int unsigned NumLevels = 1 << LevelWidth;
-  localparam int unsigned BankEntries = 16;
-  localparam int unsigned Banks = (Entries + BankEntries - 1) / BankEntries;
 
   // Lowest set bit, by a log-depth prefix OR
   function automatic logic [Entries-1:0] lowest_one(logic [Entries-1:0] vector);
@@ -98,9 +96,9 @@ module wren_pwc_array
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic lookup_valid_q;
-  req_t lookup_q[Banks];
+  req_t lookup_q;
   logic fill_valid_q;
-  entry_t fill_entry_q[Banks];
+  entry_t fill_entry_q;
   logic fill_parity_q;
 
   logic [Entries-1:0] valid_q;
@@ -123,7 +121,7 @@ module wren_pwc_array
   logic inv_all;
 
   entry_t fill_entry;
-  entry_t stored_entry[Banks];
+  entry_t stored_entry;
   logic fill_parity;
   logic [Entries-1:0] fill_same;
   logic [Entries-1:0] fill_slot;
@@ -157,10 +155,9 @@ module wren_pwc_array
       .parity_o(fill_parity)
   );
 
-  // Register the lookup and the fill, one copy per bank of entries
-  // The copies are kept in synthesis, so that no request net drives more than one bank's
-  // compares. A fill that this cycle's invalidation clears is not registered, because the
-  // invalidation has passed the entries by the time the fill is written.
+  // Register the lookup and the fill
+  // A fill that this cycle's invalidation clears is not registered, because the invalidation
+  // has passed the entries by the time the fill is written.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_q <= 1'b0;
@@ -171,18 +168,9 @@ module wren_pwc_array
     end
   end
 
-  (* keep *)
   always_ff @(posedge clk_i) begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      lookup_q[bank] <= lookup_i;
-    end
-  end
-
-  (* keep *)
-  always_ff @(posedge clk_i) begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      fill_entry_q[bank] <= fill_entry;
-    end
+    lookup_q <= lookup_i;
+    fill_entry_q <= fill_entry;
     fill_parity_q <= fill_parity;
   end
 
@@ -198,14 +186,14 @@ module wren_pwc_array
         .rst_ni(rst_ni),
         .valid_i(valid_q[entry]),
         .write_i(fill_write && fill_slot[entry]),
-        .write_entry_i(stored_entry[entry/BankEntries]),
+        .write_entry_i(stored_entry),
         .write_parity_i(fill_parity_q),
         .flip_i(inject_slot[entry]),
-        .lookup_i(lookup_q[entry/BankEntries]),
+        .lookup_i(lookup_q),
         .inv_valid_i(inv_valid_i),
         .inv_all_i(inv_all),
         .inv_i(inv_i),
-        .fill_entry_i(fill_entry_q[entry/BankEntries]),
+        .fill_entry_i(fill_entry_q),
         .entry_o(entry_q[entry]),
         .bad_o(entry_bad[entry]),
         .lookup_match_o(lookup_match[entry]),
@@ -274,14 +262,12 @@ module wren_pwc_array
 
   // Mark the written fill in bit 0 of its table for an armed injection
   always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      stored_entry[bank] = fill_entry_q[bank];
-      stored_entry[bank].ppn[0] = fill_entry_q[bank].ppn[0] ^ inject_i;
-    end
+    stored_entry = fill_entry_q;
+    stored_entry.ppn[0] = fill_entry_q.ppn[0] ^ inject_i;
   end
 
   // A fill that the same cycle's invalidation would clear is dropped
-  assign fill_cancelled = fill_cleared(fill_entry_q[0], inv_valid_i, inv_i);
+  assign fill_cancelled = fill_cleared(fill_entry_q, inv_valid_i, inv_i);
 
   // Find a duplicate, else an invalid entry, else the least recent
   always_comb begin
@@ -356,12 +342,6 @@ module wren_pwc_array
 
   HitOnlyAfterLookup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !hit_o || $past(lookup_valid_q));
-
-  for (genvar bank = 1; bank < Banks; bank++) begin : g_bank_check
-    CopiesAgree :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      lookup_q[bank] == lookup_q[0] && (!fill_valid_q || fill_entry_q[bank] == fill_entry_q[0]));
-  end
   // verilog_format: on
 
 endmodule
