@@ -125,18 +125,22 @@ has no buffer tree before placement.
   and age update) fails by a similar amount.
 
 The flow's ``repair_design`` without placement resizes drivers but inserts
-no buffers, so these figures stand until a placed run. The cure for the walk
-cache paths in the RTL is a register on the walker's request and fill ports
-of ``wren_pwc``, which adds a cycle to every walk cache access, and it has not
-been made.
+no buffers, so these figures stand until a placed run. Both families have
+since been changed in the RTL, and the figures above are from the RTL before
+those changes. The link reset synchronizer samples a copy of the tile reset
+from a flop of its own (``rst_copy_no`` of ``wren_rst_sync``), and each walk
+cache array registers its lookup and fill ports, which adds a cycle to every
+walk cache lookup.
 
 Each unit was also synthesized on its own with ``make synth-unit`` at the
 shipped configuration, with flat mapping. Slack is the worst setup slack at
 the WC corner. Area is the sum of the cell areas and includes the macros.
-The rows marked "current" were run on the RTL as it stands except the
-starvation hold's release path and the held-walk count (``wren_sdn``,
-``wren_ptw``, ``wren_mtq`` and ``wren_l1_miss``) and the repeated recovery
-flush (``wren_sdn``).
+The rows marked "registered walk cache" were run on the RTL with the
+registered walk cache ports. The rows marked "current" were run on the RTL
+before that change and also before the starvation hold's release path and
+the held-walk count (``wren_sdn``, ``wren_ptw``, ``wren_mtq`` and
+``wren_l1_miss``) and the repeated recovery flush (``wren_sdn``) were
+changed.
 
 .. list-table::
    :header-rows: 1
@@ -177,12 +181,12 @@ flush (``wren_sdn``).
      - 1,039
      - current
    * - ``wren_pwc``
-     - 153,718
-     - 21,365
-     - 22,964
-     - 941
-     - -319
-     - current
+     - 155,247
+     - 21,919
+     - 23,255
+     - 905
+     - 636
+     - registered walk cache
    * - ``wren_mtq``
      - 50,155
      - 6,983
@@ -191,12 +195,12 @@ flush (``wren_sdn``).
      - 644
      - current
    * - ``wren_ptw``
-     - 32,214
-     - 4,057
-     - 4,157
-     - 1,351
-     - 947
-     - current
+     - 37,225
+     - 4,251
+     - 4,651
+     - 904
+     - 628
+     - registered walk cache
    * - ``wren_axi``
      - 1,758
      - 398
@@ -227,11 +231,20 @@ flush (``wren_sdn``).
      - current
 
 Every unit meets 2500 ps register to register on its own before placement.
-The deepest register to register paths have 23 to 30 cells and run through
+The deepest register to register paths have 23 to 35 cells and run through
 the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
-restart count. ``wren_pwc`` misses on its ``input`` group, from the fill port
-through the duplicate compare to the age bits (-319 ps with the SDC's 500 ps
-input delay), which is the fill path that fails in the full tile.
+guest table register.
+
+Each walk cache array registers its lookup and fill before the compares.
+Before that change, ``make synth-unit UNIT=wren_pwc`` gave 154,686 cells,
+21,365 flops, 23,069 um2, 1,000 ps register to register and 102 ps on the
+``input`` group, from the fill port through the duplicate compare to the age
+bits. With the registers, that path starts at the fill register, whose 192
+loads take 308 ps, and has 905 ps of slack. The worst ``input`` path then
+runs from ``inv_valid_i`` through the invalidation compares to the answer
+register (636 ps). ``make synth-unit
+UNIT=wren_ptw`` gave the same netlist before and after the change, because
+the register is on the walk cache side of the walker ports.
 
 Known limits
 ------------
