@@ -84,10 +84,10 @@ Results
 -------
 
 ``make synth`` on the full tile at the shipped configuration gave the
-figures below. The run took 40 minutes, with Yosys at 1.3 GB at its peak, on
-a machine shared with other builds. It was run on the RTL
-before the held-walk count (``wren_mtq``, ``wren_sdn``, ``wren_tile``) and the
-repeated recovery flush (``wren_sdn``) were changed.
+figures below. It was run on the RTL with the registered walk cache ports
+and with the link reset synchronizer fed from its own copy of the tile
+reset. Synthesis took 76 minutes and timing a few more, with Yosys at
+1.3 GB at its peak, on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -95,42 +95,42 @@ repeated recovery flush (``wren_sdn``) were changed.
    * - Figure
      - Full tile
    * - Cells
-     - 511,467
+     - 515,419
    * - Flops
-     - 70,250
+     - 70,945
    * - Macros
      - 4
    * - Area (um2)
-     - 83,538
+     - 84,123
    * - Worst ``clk_i`` (register to register) slack
-     - -58,211 ps
+     - 389 ps (an invalidation operand of the shootdown engine through the
+       S-stage walk cache compares to the answer register)
    * - Worst ``input`` slack
-     - 585 ps (``tile_id_i`` to the L1D miss buffer's answer register)
+     - 628 ps (``down_link_ready_i`` to the MTQ request register)
    * - Worst ``output`` slack
-     - 1,275 ps (L1D miss buffer state to ``dlookup_ready_o``)
+     - 1,246 ps (L1D miss buffer state to ``dlookup_ready_o``)
    * - Total negative slack
-     - -4,411,183 ps
+     - 0 ps
 
-Two families of register-to-register paths fail. Both run through a net that
-has no buffer tree before placement.
+Every path group meets 2500 ps before placement. The worst register to
+register path has 30 cells. Its invalidation operand drives the 128 entries'
+invalidation compares through one buffer with 132 loads, which takes 440 ps.
 
-* The tile's synchronized reset drives 11,253 pins. One of them is the data
-  input of the ring's link reset synchronizer (``u_rni/u_link_rst``), so that
-  path is timed, and the unbuffered net alone takes 50.8 ns.
-* The walk cache lookup and fill paths start at a walker's state, pass the
-  walker port arbitration in ``wren_ptw`` (670 ps) and reach the 128 entry
-  compares through one request net of 191 loads, which takes 1,340 ps
-  unbuffered. The worst lookup path ends at the S-stage array's table
-  register with -718.5 ps. The fill path (duplicate compare, slot choice
-  and age update) fails by a similar amount.
+Two path families failed on the RTL before these changes, which gave 511,467
+cells, 70,250 flops, 83,538 um2, -58,211 ps register to register and
+-4,411,183 ps of total negative slack.
 
-The flow's ``repair_design`` without placement resizes drivers but inserts
-no buffers, so these figures stand until a placed run. Both families have
-since been changed in the RTL, and the figures above are from the RTL before
-those changes. The link reset synchronizer samples a copy of the tile reset
-from a flop of its own (``rst_copy_no`` of ``wren_rst_sync``), and each walk
-cache array registers its lookup and fill ports, which adds a cycle to every
-walk cache lookup.
+* The data input of the ring's link reset synchronizer
+  (``u_rni/u_link_rst``) was one of the 11,253 loads of the tile's
+  synchronized reset net, which has no buffer tree before placement. The
+  synchronizer now samples ``rst_copy_no`` of ``wren_rst_sync``, a copy of
+  the reset from a flop with one load, and the link reset's timing at the
+  ports is unchanged.
+* The walk cache lookup and fill paths started at a walker's state, passed
+  the walker port arbitration in ``wren_ptw`` (670 ps) and reached the 128
+  entry compares through one request net of 191 loads (-718.5 ps). Each walk
+  cache array now registers its lookup and fill, so these paths end at the
+  registers, and a lookup is answered one cycle later.
 
 Each unit was also synthesized on its own with ``make synth-unit`` at the
 shipped configuration, with flat mapping. Slack is the worst setup slack at
@@ -249,7 +249,6 @@ the register is on the walk cache side of the walker ports.
 Known limits
 ------------
 
-The full tile misses 2500 ps before placement on the two path families above
-(best figure -718.5 ps on a path that does not run through the reset net).
-Whether placement-time buffering closes the walk cache paths is not known,
-because ``make pnr`` is not built.
+The full tile meets 2500 ps before placement with ideal clocks and without
+wire parasitics. Whether it still does after placement, clock tree and
+routing is not known, because ``make pnr`` is not built.
