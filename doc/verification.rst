@@ -771,7 +771,7 @@ before and after, and the test that must catch it. The lines were drawn with
 share was added when its own tests first passed. When a later change moves a
 drawn line, its row follows the line's text to the new line number. A row
 whose line is gone leaves the table, and a new line of the same unit and
-class is drawn in its place with a new number. ``make mutants`` applies each
+class is drawn in its place with a new number (``draw.py --class``). ``make mutants`` applies each
 row to a copy of the RTL and runs its test. A failing test or assertion, or
 the testbench's cycle watchdog, kills a mutant. A build error or a wall-clock
 time-out does not. A survivor listed in ``dv/mutants/equivalent.tsv`` is

@@ -79,16 +79,25 @@ def shuf(lines, count):
 
 
 def main():
-    if len(sys.argv) < 5:
-        sys.exit("usage: draw.py UNIT TEST COUNT FILE...")
-    unit, test, count = sys.argv[1], sys.argv[2], int(sys.argv[3])
-    files = sys.argv[4:]
+    args = sys.argv[1:]
+    only = None
+    if args[:1] == ["--class"]:
+        only, args = args[1], args[2:]
+    if len(args) < 4 or only not in (None, "control", "data"):
+        sys.exit("usage: draw.py [--class control|data] UNIT TEST COUNT FILE...")
+    unit, test, count = args[0], args[1], int(args[2])
+    files = args[3:]
     rows = candidates(files)
     keys = [f"{path}:{number}" for path, number, _, _ in rows]
     by_key = dict(zip(keys, rows))
     control = [k for k in keys if by_key[k][3] == "control"]
     data = [k for k in keys if by_key[k][3] == "data"]
-    picked = shuf(control, (count + 1) // 2) + shuf(data, count // 2)
+    if only == "control":
+        picked = shuf(control, count)
+    elif only == "data":
+        picked = shuf(data, count)
+    else:
+        picked = shuf(control, (count + 1) // 2) + shuf(data, count // 2)
 
     existing = []
     if os.path.exists(TABLE):
