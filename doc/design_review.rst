@@ -137,13 +137,13 @@ it stands is listed, with its reason, in the README's known issues.
        synthesis times the full size.
      - not run: ``make pnr`` is not built
    * - 15
-     - A walker is busy about 52 cycles, so the walk-rate budget holds only
+     - A walker is busy about 53 cycles, so the walk-rate budget holds only
        with A and D preset and one address space.
      - Minor
      - The measurement presets A and D and uses one address space.
      - ``test-ptw`` (walker busy cycles), cluster tests ``walk_rate`` and
        ``walk_rate_slices``. On eight tiles the worst slice misses the target
-       (16.3 to 17.0 cycles a walk, mean 14.6 to 15.5). A 16-entry L1D miss
+       (16.3 to 16.6 cycles a walk, mean about 15.3). A 16-entry L1D miss
        buffer raised the walks done by only about 2% and did not meet it, so
        per-slice MTQ admission, with a request waiting for admission blocking
        its stop's shared request buffer, is the suspect. It is a known issue

@@ -109,14 +109,14 @@ it uses are present.
 | L1 miss, local home slice | at most 8 cycles | 7 cycles | `test-top8` (latency_hops) |
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
 | Walk rate per slice, eight tiles | one walk per 16 cycles or better | 14.5 to 17.0 cycles a walk, worst slice misses | `test-top8` (walk_rate_slices) |
-| Walk rate per slice, two tiles | one walk per 16 cycles or better | 13.1 and 14.9 cycles a walk | `test-top2` (walk_rate_slices) |
+| Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.4 and 13.8 cycles a walk | `test-top2` (walk_rate_slices) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 98 to 99% busy | `test-top8` (shootdown_load) |
-| Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 52 cycles | 49 cycles | `test-ptw` |
+| Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 53 cycles | 50 cycles | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`), every unit met | `make synth-unit` |
-| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | -718.5 ps on the walk cache lookup from the walkers, -58 ns on the unbuffered reset net; 511,467 cells, 70,250 flops, 83,538 um2 | `make synth` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Line and branch coverage of the RTL | 90% | 99.2% of lines, 98.5% of branches, 73 of 88 cover points | `make coverage` |
 
 ## Known issues
@@ -133,9 +133,9 @@ without failing it.
   MTQ is full and the ring refuses reissues. It is still answered within the
   response bound, and two tiles pass.
 - Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
-  17.0 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
-  mean slice at 14.6 to 15.5. Two attempts did not meet it. The walkers are
-  busy about 51 cycles a walk as budgeted, and a 16-entry L1D miss buffer
+  16.6 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
+  mean slice at about 15.3. Two attempts did not meet it. The walkers are
+  busy about as long a walk as budgeted, and a 16-entry L1D miss buffer
   raised the walks done by only about 2%, so MTQ admission, with a request
   waiting for admission blocking its stop's shared request buffer, is the
   suspect. Two tiles meet the target.
@@ -147,13 +147,9 @@ without failing it.
 - The L1 multiple-match path is never taken: the two-entry states can be
   built from the tile's ports (`corner_l1_overlap`), but the L1 removes the
   older entry when it installs the new one.
-- Full-tile timing before placement misses 2500 ps (`make synth`). The walk
-  cache lookup and fill paths from the walkers fail by up to 718.5 ps, most
-  of it in one unbuffered request net of 191 loads, and the reset net of
-  11,253 loads makes the link reset synchronizer's input path fail by 58 ns.
-  Whether placement-time buffering closes them is not known; the RTL cure is
-  a register on the walk cache's request and fill ports, which has not been
-  made.
+- Full-tile timing is met before placement, with ideal clocks and no wire
+  parasitics (`make synth`). Whether it holds after placement and routing at
+  full size is not known.
 - `make coverage` fails: 15 of the 88 cover points were not hit in its last
   run. Tests for the fence, AXI write error and mixed nested mode points were
   added after it and it has not been rerun. The retry-limit records of both
