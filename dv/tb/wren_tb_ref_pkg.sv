@@ -118,9 +118,15 @@ package wren_tb_ref_pkg;
     bit stale_enable[2];
     longint unsigned stale_last[2];
 
+    // Cycles from acceptance to the miss retry limit of each tile whose test set one, and the access
+    // faults answered at that limit
+    longint unsigned retry_limit[int];
+    longint unsigned retry_faults;
+
     function new();
       checked = 0;
       mismatches = 0;
+      retry_faults = 0;
       stale_enable = '{1'b0, 1'b0};
       stale_last = '{0, 0};
     endfunction
@@ -708,6 +714,13 @@ package wren_tb_ref_pkg;
           return 1'b1;
         end
         if (ad_missing) ad_note = 1'b1;
+      end
+
+      // Accept the access fault of a miss that reached its tile's retry limit
+      if (rsp.fault == FaultAccess && retry_limit.exists(tile) && till - accepted >= retry_limit[tile]) begin
+        retry_faults++;
+        pass_check();
+        return 1'b1;
       end
       mismatches++;
       foreach (legal[i]) begin
