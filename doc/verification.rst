@@ -181,11 +181,40 @@ its requirement, the measured value and PASS or FAIL.
    * - ``nested_sv39_sv48x4``, ``nested_sv48_sv39x4``
      - run the nested test with a guest scheme and a G-stage scheme of
        different depths
+   * - ``reach_retry_l1i``, ``reach_retry_l1d``
+     - set a miss timeout of 150 cycles and two retries on one tile, and hold
+       the leaf entry read of one lookup on the instruction or the data port.
+       Released after one timeout, the reissued miss must be answered with
+       the translation and leave no record. Held past the limit of 450
+       cycles, the lookup must get one answer only, an access fault 450 to
+       514 cycles after it was accepted, and the L1's retry record must be
+       fatal with a count of one, with its summary bit and the interrupt set.
+       The test then releases the read, checks that no second answer
+       follows, masks and unmasks the interrupt, clears the record and looks
+       the page up again
+   * - ``reach_l2_double_sdn``
+     - arms the double-bit injection before the last of four fills of one L2
+       set, then starts a shootdown from the slice's tile: an address fence
+       of that page, an ASID fence of another address space, an address
+       fence and a global invalidate of an unmapped page of the set, and a
+       full fence. As the broadcast reaches the slice, the slice tile's
+       instruction L1 and the other tile's data L1 miss on the set. It
+       checks the record's severity and every translation, and requires a
+       round in which the record appeared between the broadcast's arrival
+       and the slice's acknowledgement
+   * - ``reach_l1_parity_block``
+     - caches an aligned block of 32 pages in tile 0's data or instruction
+       L1, arms the parity injection before the fill of the last page or
+       before the refill of a page fenced out of the full block, looks every
+       page up twice and requires the parity record
 
 The testbench can answer every access to an address range with an AXI error,
 or only its writes. It can hold one AXI read by address until the test
 releases it, and
-can flip the parity of one invalidation flit on the link into a tile. It counts
+can flip the parity of one invalidation flit on the link into a tile. When a
+test sets a tile's miss retry limit in the reference model, the model also
+accepts an access fault for a lookup of that tile answered that many cycles
+or more after it was accepted. It counts
 the flits of each class that arrive at every tile's ring input, and the slice
 requests for one watched page by requesting tile and L1. The corner tests also
 follow the credits of each class on every link, so that the input slots in use

@@ -19,7 +19,8 @@ TB_TESTS ?= \
   corner_l2_double corner_misaligned corner_inv_drop corner_l1_overlap \
   reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
   sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged \
-  reach_fences reach_ad_errors nested_sv39_sv48x4 nested_sv48_sv39x4
+  reach_fences reach_ad_errors nested_sv39_sv48x4 nested_sv48_sv39x4 \
+  reach_retry_l1i reach_retry_l1d reach_l2_double_sdn reach_l1_parity_block
 
 # Build jobs of each cluster testbench, whose builds are the longest in the
 # test run and peak at about 2.5 GB a compiler process

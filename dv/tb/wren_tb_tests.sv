@@ -1775,6 +1775,400 @@ module wren_tb_tests
     expect_set("guest table outside the G stage", req, cycle, want);
   endtask
 
+  // Miss retry limit of each L1
+
+  localparam longint unsigned RetryTimeout = 150;
+  localparam longint unsigned RetryCount = 2;
+  localparam int RecordMissRetryI = 11;
+  localparam int RecordMissRetryD = 12;
+
+  // Check one register of one tile against its expected value
+  task automatic expect_field(int tile, logic [11:0] addr, logic [31:0] want, string what);
+    logic [31:0] data;
+    read_reg(tile, addr, data);
+    if (data !== want) begin
+      fail($sformatf("tile %0d %s (%h) reads %h, expected %h", tile, what, addr, data, want), what);
+    end else begin
+      pass_check();
+    end
+  endtask
+
+  // Check the interrupt level of every tile, high only on one
+  task automatic expect_irq(int tile, bit want, string when);
+    step(3);
+    for (int t = 0; t < NumTiles; t++) begin
+      bit expected = (t == tile) && want;
+      if (irq_level[t] !== expected) begin
+        fail($sformatf("tile %0d interrupt %0d %s, expected %0d", t, irq_level[t], when, expected), "interrupt level");
+      end else begin
+        pass_check();
+      end
+    end
+  endtask
+
+  // Issue one lookup with the memory model holding its leaf entry read, release the read after some
+  // cycles or once the lookup is answered, and return the one logged answer
+  task automatic retry_lookup(int tile, int port, wren_tb_space sp, int index, longint unsigned release_after,
+                              output lookup_done_t entry, output bit ok);
+    longint unsigned accepted_before = lookups_accepted;
+    longint unsigned accepted_cycle;
+    longint unsigned released_cycle;
+    wren_access_e access = (port == PortInst) ? AccExec : AccLoad;
+    ok = 1'b0;
+    rd_hold_addr = sp.leaf_of(index);
+    rd_hold_seen = 0;
+    rd_hold_on = 1'b1;
+    log_done = 1'b1;
+    clear_logs();
+    lookup(tile, port, make_req(sp.addr_in(index), access, PrivS, sp.ctx()));
+    while (lookups_accepted == accepted_before) step(1);
+    accepted_cycle = cycle;
+
+    // Hold the leaf read until the release time or the answer
+    while (done_log[tile][port].size() == 0 && cycle < accepted_cycle + release_after &&
+           cycle < accepted_cycle + longint'(ResponseBound)) begin
+      step(1);
+    end
+    expect_reached(rd_hold_seen > 0, $sformatf("the leaf read of %h", sp.page_va[index]), 32'(release_after));
+    rd_hold_on = 1'b0;
+    released_cycle = cycle;
+    note($sformatf("tile %0d port %s: lookup of %h accepted at cycle %0d, leaf read held from cycle %0d to %0d",
+                   tile, port_name(port), sp.page_va[index], accepted_cycle, rd_hold_cycle, released_cycle));
+    wait_idle("the lookup behind the held read");
+
+    // Let the released walk finish, so that a second answer would be seen
+    step(Cfg.mem_latency_bound);
+    log_done = 1'b0;
+    if (done_log[tile][port].size() != 1) begin
+      fail($sformatf("lookup of %h on tile %0d port %s logged %0d answers, expected one", sp.page_va[index], tile,
+                     port_name(port), done_log[tile][port].size()), "answers of a retried miss");
+    end else begin
+      entry = done_log[tile][port][0];
+      ok = 1'b1;
+      note($sformatf("tile %0d port %s: answered %s after %0d cycles", tile, port_name(port), rsp_text(entry.rsp),
+                     entry.answered - entry.accepted));
+    end
+    clear_logs();
+  endtask
+
+  // A lookup whose leaf read the memory model withholds, answered once after a reissue and once at the
+  // retry limit, with the error record and interrupt of that limit
+  task automatic test_reach_miss_retry(int port);
+    wren_tb_space sp = new(TbSv39, (port == PortInst) ? 16'h2a1 : 16'h2a2);
+    int tile = NumTiles - 1;
+    int record = (port == PortInst) ? RecordMissRetryI : RecordMissRetryD;
+    int other_record = (port == PortInst) ? RecordMissRetryD : RecordMissRetryI;
+    string name = (port == PortInst) ? "MISS_RETRY_I" : "MISS_RETRY_D";
+    longint unsigned limit = (RetryCount + 1) * RetryTimeout;
+    logic [31:0] info;
+    lookup_done_t entry;
+    bit ok;
+    for (int i = 0; i < 4; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    wait_drain();
+
+    // Shorten the miss timeout and raise the interrupt on fatal records
+    note($sformatf("tile %0d: miss timeout %0d cycles, %0d retries, interrupt on fatal records", tile,
+                   RetryTimeout, RetryCount));
+    write_reg(tile, 12'h040, (32'(RetryCount) << 16) | 32'(RetryTimeout));
+    write_reg(tile, 12'h084, 32'h8);
+    expect_irq(tile, 1'b0, "before any miss");
+
+    // Release the read after one expiry, so that the reissued miss is answered with the translation
+    note($sformatf("port %s: leaf read released after one miss timeout", port_name(port)));
+    retry_lookup(tile, port, sp, 0, RetryTimeout + RetryTimeout / 2, entry, ok);
+    if (ok && (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != sp.page_ppn[0])) begin
+      fail($sformatf("lookup answered after a reissue expected {ok ppn %h} seen %s", sp.page_ppn[0],
+                     rsp_text(entry.rsp)), "translation after a reissue");
+    end else if (ok) begin
+      pass_check();
+    end
+    expect_field(tile, 12'(12'h100 + 8 * record), 32'h0, {name, " after a late answer"});
+    expect_irq(tile, 1'b0, "after a late answer");
+
+    // Withhold the read past the limit, so that the miss ends with an access fault
+    note($sformatf("port %s: leaf read withheld past the retry limit of %0d cycles", port_name(port), limit));
+    model.retry_limit[tile] = limit;
+    retry_lookup(tile, port, sp, 1, limit + 100, entry, ok);
+    model.retry_limit.delete(tile);
+    if (ok) begin
+      longint unsigned taken = entry.answered - entry.accepted;
+      if (entry.rsp.fault != FaultAccess || taken < limit || taken > limit + 64) begin
+        fail($sformatf("lookup at the retry limit expected {access fault between %0d and %0d cycles} seen %s after %0d cycles",
+                       limit, limit + 64, rsp_text(entry.rsp), taken), "answer at the retry limit");
+      end else begin
+        pass_check();
+      end
+    end
+
+    // Check the record, the status summary and the interrupt
+    expect_field(tile, 12'(12'h100 + 8 * record), (32'h1 << 16) | (32'h3 << 1) | 32'h1, name);
+    read_reg(tile, 12'(12'h104 + 8 * record), info);
+    note($sformatf("tile %0d %s information %h", tile, name, info));
+    expect_field(tile, 12'(12'h100 + 8 * other_record), 32'h0, "the other L1's retry record");
+    expect_field(tile, 12'h080, (32'h1 << 16) | (32'h1 << record), "RAS_STATUS");
+    for (int t = 0; t < NumTiles; t++) begin
+      if (t != tile) expect_field(t, 12'h080, 32'h0, "RAS_STATUS of a tile without misses");
+    end
+    expect_irq(tile, 1'b1, {"while ", name, " is valid"});
+
+    // Mask the fatal severity, unmask it, then clear the record
+    write_reg(tile, 12'h084, 32'h0);
+    expect_irq(tile, 1'b0, "with the fatal severity masked");
+    write_reg(tile, 12'h084, 32'h8);
+    expect_irq(tile, 1'b1, "with the fatal severity enabled again");
+    write_reg(tile, 12'(12'h100 + 8 * record), 32'h1);
+    expect_field(tile, 12'(12'h100 + 8 * record), 32'h0, {name, " after its clear"});
+    expect_field(tile, 12'h080, 32'h0, "RAS_STATUS after the clear");
+    expect_irq(tile, 1'b0, "after the clear");
+
+    // Look the page up again, now without a held read
+    log_done = 1'b1;
+    clear_logs();
+    lookup(tile, port, make_req(sp.addr_in(1), (port == PortInst) ? AccExec : AccLoad, PrivS, sp.ctx()));
+    wait_idle("the lookup after the retry limit");
+    log_done = 1'b0;
+    if (done_log[tile][port].size() != 1 || done_log[tile][port][0].rsp.fault != FaultNone ||
+        longint'(done_log[tile][port][0].rsp.ppn) != sp.page_ppn[1]) begin
+      fail($sformatf("lookup of %h after the retry limit expected one answer {ok ppn %h}, logged %0d", sp.page_va[1],
+                     sp.page_ppn[1], done_log[tile][port].size()), "translation after the retry limit");
+    end else begin
+      pass_check();
+    end
+    clear_logs();
+    write_reg(tile, 12'h040, (32'(Cfg.miss_retries) << 16) | 32'(Cfg.miss_timeout));
+    write_reg(tile, 12'h084, 32'h0);
+  endtask
+
+  // Double-bit L2 error while a tile cleans for a shootdown
+
+  localparam int RecordL2Double = 4;
+  localparam int unsigned SetPages = 4;
+
+  // Map four pages homed on a slice in one L2 set that no earlier round used, and find a fifth
+  // address of the set that stays unmapped
+  task automatic map_one_set(wren_tb_space sp, int slice, logic [63:0] region, ref bit used[int], output int pages[$],
+                             output int set, output logic [63:0] spare);
+    pages.delete();
+    set = -1;
+    spare = '0;
+    for (int i = 0; i < 'h4000 && spare == '0; i++) begin
+      logic [63:0] va = region + 64'(i) * 64'h1000;
+      int index_set;
+      if (home_of(va, '0) != slice) continue;
+      index_set = int'(set_hash(va[49:12], '0, TileBits, L2SetWidth));
+      if (set < 0 && !used.exists(index_set)) set = index_set;
+      if (index_set != set) continue;
+      if (pages.size() < SetPages) begin
+        pages.push_back(sp.add(va, data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+      end else begin
+        spare = va;
+      end
+    end
+    if (set >= 0) used[set] = 1'b1;
+  endtask
+
+  // Fill one set of a slice with an armed double-bit injection taken by the last fill, then start a
+  // shootdown and miss on the set's pages from another tile as its broadcast arrives, and find when
+  // the error is recorded
+  task automatic test_reach_l2_double_sdn();
+    wren_tb_space sp = new(TbSv39, 16'h2e1);
+    int slice = NumTiles - 1;
+    int reader = 0;
+    bit used[int];
+    int rounds_inside = 0;
+    string kinds [5] = '{"an address fence of the last page filled", "an ASID fence of another address space",
+                         "an address fence of an unmapped page of the set",
+                         "a global invalidate of an unmapped page of the set", "a full fence"};
+    wait_drain();
+
+    foreach (kinds[round]) begin
+      int pages[$];
+      int set;
+      int last;
+      logic [63:0] region = 64'h6800_0000 + 64'(round) * 64'h400_0000;
+      logic [63:0] spare;
+      logic [31:0] armed;
+      logic [31:0] status;
+      longint unsigned last_count;
+      longint unsigned last_clear = 0;
+      longint unsigned first_seen = 0;
+      longint unsigned broadcast_cycle = 0;
+      longint unsigned ack_cycle;
+      longint unsigned started;
+      bit arrived;
+      bit may_clean = (round == 0) || (round == 4);
+
+      map_one_set(sp, slice, region, used, pages, set, spare);
+      if (pages.size() < SetPages || spare == '0) begin
+        fail($sformatf("found only %0d pages homed on slice %0d in one set", pages.size(), slice));
+        continue;
+      end
+      last = pages[SetPages-1];
+      note($sformatf("round %0d: set %0d of slice %0d, shootdown by %s", round, set, slice, kinds[round]));
+
+      // Fill the set through the slice tile's data L1, arming the injection before the last fill
+      for (int k = 0; k < SetPages - 1; k++) begin
+        lookup(slice, PortData0, make_req(sp.addr_in(pages[k]), AccLoad, PrivS, sp.ctx()));
+      end
+      wait_idle("fill of the set");
+      clear_records();
+      write_reg(slice, 12'h088, 32'h10);
+      lookup(slice, PortData0, make_req(sp.addr_in(last), AccLoad, PrivS, sp.ctx()));
+      wait_idle("last fill of the set");
+      read_reg(slice, 12'h088, armed);
+      read_reg(slice, 12'(12'h100 + 8 * RecordL2Double), status);
+      note($sformatf("slice %0d: RAS_INJECT %h, L2_DOUBLE record %h after the fill of %h", slice, armed, status,
+                     sp.page_va[last]));
+      if (armed[4]) begin
+        fail($sformatf("slice %0d: the L2 double-bit injection is still armed after the fill of %h", slice,
+                       sp.page_va[last]), "L2 double-bit injection not taken");
+      end
+
+      // Start the shootdown from the slice tile
+      start_ring_tap();
+      last_count = inv_seen_count[slice][int'(InvBroadcast)];
+      case (round)
+        0: fence_q[slice].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[last], 1'b0, '0, '0));
+        1: fence_q[slice].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, sp.asid + 16'h100, '0));
+        2: fence_q[slice].push_back(make_fence(FenceSfenceVma, 1'b1, spare, 1'b0, '0, '0));
+        3: cmd_q[slice].push_back(make_fence(FenceSfenceVma, 1'b1, spare, 1'b0, '0, '0));
+        default: fence_q[slice].push_back(full_fence());
+      endcase
+
+      // Miss on the last page from the slice tile's instruction L1 and on the set from the other tile as
+      // the broadcast arrives, then poll the record
+      started = cycle;
+      while (inv_seen_count[slice][int'(InvBroadcast)] == last_count && cycle < started + 4000) step(1);
+      arrived = inv_seen_count[slice][int'(InvBroadcast)] > last_count;
+      expect_reached(arrived, $sformatf("the broadcast at tile %0d", slice), 4000);
+      broadcast_cycle = inv_seen_cycle[slice][int'(InvBroadcast)];
+      lookup(slice, PortInst, make_req(sp.addr_in(last), AccExec, PrivS, sp.ctx()));
+      for (int k = SetPages - 1; k >= 0; k--) begin
+        lookup(reader, PortData0 + k % 2, make_req(sp.addr_in(pages[k]), AccLoad, PrivS, sp.ctx()));
+      end
+      while (cycle < broadcast_cycle + 500) begin
+        longint unsigned setup = cycle;
+        read_reg(slice, 12'(12'h100 + 8 * RecordL2Double), status);
+        if (status[0]) begin
+          first_seen = setup;
+          break;
+        end
+        last_clear = setup;
+      end
+      wait_idle("the shootdown and the misses around it");
+      ack_cycle = ack_sent(slice, inv_seen_epoch[slice][int'(InvBroadcast)]);
+      stop_ring_tap();
+      note($sformatf("slice %0d: broadcast arrived at cycle %0d, acknowledgement sent at cycle %0d", slice,
+                     broadcast_cycle, ack_cycle));
+
+      // Read the set from an L1 that has not cached it, if the error has not been found yet
+      if (!status[0]) begin
+        foreach (pages[k]) lookup(reader, PortInst, make_req(sp.addr_in(pages[k]), AccExec, PrivS, sp.ctx()));
+        wait_idle("read of the set after the shootdown");
+        read_reg(slice, 12'(12'h100 + 8 * RecordL2Double), status);
+        note($sformatf("slice %0d: L2_DOUBLE record %h after the set was read again", slice, status));
+      end
+      if (!status[0] && may_clean) begin
+        pass_check();
+        note($sformatf("slice %0d: no double-bit error read back, allowed because the shootdown cleaned the flipped entry",
+                       slice));
+      end else if (!status[0]) begin
+        fail($sformatf("slice %0d: no L2_DOUBLE record after the flipped set %0d was read", slice, set),
+             "L2 double-bit error not read back");
+      end else begin
+        check_double_record(slice, status);
+      end
+
+      // Count the round when the record appeared between the broadcast and the acknowledgement
+      if (first_seen != 0) begin
+        bit during = broadcast_cycle != 0 && ack_cycle != 0 && last_clear >= broadcast_cycle &&
+                     first_seen <= ack_cycle + 1;
+        if (during) begin
+          rounds_inside++;
+          note($sformatf("slice %0d: record clear at cycle %0d and valid at cycle %0d, inside the cleaning", slice,
+                         last_clear, first_seen));
+        end else begin
+          note($sformatf("slice %0d: record clear at cycle %0d and valid at cycle %0d, not shown inside the cleaning",
+                         slice, last_clear, first_seen));
+        end
+      end
+
+      // Every page of the set translates after the error
+      foreach (pages[k]) lookup(slice, PortData1, make_req(sp.addr_in(pages[k]), AccLoad, PrivS, sp.ctx()));
+      foreach (pages[k]) lookup(reader, PortData1, make_req(sp.addr_in(pages[k]), AccLoad, PrivS, sp.ctx()));
+      wait_idle("reads of the set after the error");
+      clear_records();
+    end
+    expect_reached(rounds_inside > 0, "an L2 double-bit error recorded while a tile cleaned for a shootdown",
+                   4000 * $size(kinds));
+  endtask
+
+  // Parity faults in an L1 that holds every page of an aligned block
+
+  // Cache a block of 32 pages in one L1 and arm its parity injection before the fill of the last page, or
+  // of a page fenced out of the full block, then look every page up twice. A flipped page number bit
+  // below bit 5 would make the entry claim a page that another entry of the block holds.
+  task automatic test_reach_l1_parity_block();
+    wren_tb_space sp = new(TbSv39, 16'h2f1);
+    int tile = 0;
+    int ports [2] = '{PortData0, PortInst};
+    int records [2] = '{1, 0};
+    string names [2] = '{"L1D_PARITY", "L1I_PARITY"};
+    logic [31:0] arm_bits [2] = '{32'h40, 32'h80};
+    wait_drain();
+    for (int round = 0; round < 4; round++) begin
+      int which = round % 2;
+      int port = ports[which];
+      wren_access_e access = (port == PortInst) ? AccExec : AccLoad;
+      int refill = (round < 2) ? 31 : 5;
+      logic [63:0] block = 64'h7000_0000 + 64'(round) * 64'h10_0000;
+      int first = sp.page_va.size();
+      logic [31:0] armed;
+      logic [31:0] status;
+      for (int i = 0; i < 32; i++) begin
+        void'(sp.add(block + 64'(i) * 64'h1000, data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+      end
+      note($sformatf("round %0d: %s armed before the fill of page %0d of the block", round, names[which], refill));
+
+      // Clean the L1 of the earlier block, then cache this one but the refilled page
+      fence_q[tile].push_back(full_fence());
+      wait_idle("fence before the block");
+      clear_records();
+      for (int i = 0; i < 32; i++) begin
+        if (i != refill || round >= 2) lookup(tile, port, make_req(sp.addr_in(first + i), access, PrivS, sp.ctx()));
+      end
+      wait_idle("caching the block");
+      if (round >= 2) begin
+        fence_q[tile].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[first + refill], 1'b0, '0, '0));
+        wait_idle("fence of one page of the block");
+      end
+
+      // Arm the injection and fill the page
+      write_reg(tile, 12'h088, arm_bits[which]);
+      lookup(tile, port, make_req(sp.addr_in(first + refill), access, PrivS, sp.ctx()));
+      wait_idle("fill with the injection armed");
+
+      // Look every page up twice, checked by the reference model
+      for (int pass = 0; pass < 2; pass++) begin
+        for (int i = 0; i < 32; i++) lookup(tile, port, make_req(sp.addr_in(first + i), access, PrivS, sp.ctx()));
+        wait_idle("lookups of the block");
+      end
+      read_reg(tile, 12'h088, armed);
+      read_reg(tile, 12'(12'h100 + 8 * records[which]), status);
+      note($sformatf("tile %0d: RAS_INJECT %h, %s record %h", tile, armed, names[which], status));
+      if ((armed & arm_bits[which]) != '0) begin
+        fail($sformatf("tile %0d: the %s injection is still armed after the fill of page %0d", tile, names[which],
+                       refill));
+      end else if (!status[0]) begin
+        fail($sformatf("tile %0d: no %s record after the injected fault", tile, names[which]),
+             "L1 parity fault not recorded");
+      end else begin
+        pass_check();
+      end
+      clear_records();
+    end
+  endtask
+
   `include "wren_tb_xcheck.svh"
   `include "wren_tb_corner.svh"
   `include "wren_tb_hold.svh"
@@ -1869,6 +2263,10 @@ module wren_tb_tests
       "hold_merged": fork test_hold_merged(); join
       "reach_fences": fork test_reach_fences(); join
       "reach_ad_errors": fork test_reach_ad_errors(); join
+      "reach_retry_l1i": fork test_reach_miss_retry(PortInst); join
+      "reach_retry_l1d": fork test_reach_miss_retry(PortData0); join
+      "reach_l2_double_sdn": fork test_reach_l2_double_sdn(); join
+      "reach_l1_parity_block": fork test_reach_l1_parity_block(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
