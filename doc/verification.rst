@@ -300,10 +300,13 @@ Every point is counted over both tiles.
 
 The figures below come from the data of one ``make coverage`` run on an
 8-core machine with 24 GiB that was running other builds at the same time
-(load average 24 to 28). The whole target took 47 min 43 s, most of it in the
-thirteen testbench builds. The two-tile build took 7 min 56 s with two build
-jobs (``COV_BUILD_JOBS``), and its largest process used 1.37 GB. The cluster
-tests run four at a time (``COV_JOBS``) and took about one minute.
+(load average 14 to 18). The whole target took 24 min 6 s. The two-tile build
+took 8 min 34 s with two build jobs (``COV_BUILD_JOBS``), and its largest
+process used 1.53 GB. The cluster tests ran three at a time (``COV_JOBS``).
+The report of that run stopped on the exclusion of the sequencer's
+``default`` arm, which had moved to another line, so the report was made
+again from the same data files with ``make coverage-report`` after the
+exclusion was given the new line.
 
 .. list-table::
    :header-rows: 1
@@ -321,13 +324,13 @@ tests run four at a time (``COV_JOBS``) and took about one minute.
      - 361 of 363 (99.4 %)
      - 130 of 132 (98.5 %)
    * - ``l2``
-     - 296 of 296 (100 %)
-     - 139 of 140 (99.3 %)
+     - 300 of 300 (100 %)
+     - 147 of 148 (99.3 %)
    * - ``ptw``
      - 367 of 375 (97.9 %)
      - 219 of 224 (97.8 %)
    * - ``pwc``
-     - 125 of 129 (96.9 %)
+     - 112 of 116 (96.6 %)
      - 40 of 40 (100 %)
    * - ``ras``
      - 166 of 166 (100 %)
@@ -336,22 +339,27 @@ tests run four at a time (``COV_JOBS``) and took about one minute.
      - 52 of 52 (100 %)
      - 62 of 62 (100 %)
    * - ``sdn``
-     - 218 of 218 (100 %)
-     - 177 of 182 (97.3 %)
+     - 223 of 223 (100 %)
+     - 192 of 200 (96.0 %)
    * - Total
-     - 1636 of 1650 (99.2 %)
-     - 894 of 908 (98.5 %)
+     - 1632 of 1646 (99.1 %)
+     - 917 of 934 (98.2 %)
 
-Of the 88 cover points, 73 were hit, so the target fails. These were never
-hit: HFENCE.GVMA on the fence port, HFENCE.VVMA with any operands but an
-identifier alone, AXI write responses with SLVERR or DECERR, nested walks that
-pair Sv39 with Sv48x4 or Sv48 with Sv39x4, the retry limit records of both
-L1s, and an L2 double-bit error during a shootdown. Since that run, the
-tests ``reach_fences``, ``reach_ad_errors``, ``nested_sv39_sv48x4`` and
-``nested_sv48_sv39x4`` were written for the first four groups, and
-``corner_l2_double`` was made to require the double-bit error record.
-``make coverage`` has not been run again, so the figures above do not
-include them.
+All 88 cover points were hit. The retry limit records of both L1s come from
+``reach_retry_l1i`` and ``reach_retry_l1d``, and the L2 double-bit error
+during a shootdown from ``reach_l2_double_sdn``. The target still fails,
+because ``corner_inv_drop``, a known failure, stops on its failed check and
+leaves no coverage data file.
+
+The 31 points left uncovered are listed in ``build/coverage/uncovered.txt``.
+Among them is the L1's multiple-match branch (``wren_l1_array``), which
+needs two valid entries of one L1 that match the same lookup. An install
+removes every older entry that overlaps the new one, so the overlaps that
+``corner_l1_overlap`` builds from the ports leave one entry. A parity
+injection changes an entry only at its next fill, and
+``reach_l1_parity_block`` armed it while the L1 held every page of an
+aligned block of 32, without reaching the branch. The specification does not
+say which bit the injection flips, so no test can aim it at a tag bit.
 
 Protocol models
 ---------------
