@@ -190,6 +190,32 @@ its requirement, the measured value and PASS or FAIL.
    * - ``nested_sv39_sv48x4``, ``nested_sv48_sv39x4``
      - run the nested test with a guest scheme and a G-stage scheme of
        different depths
+   * - ``reach_retry_l1i``, ``reach_retry_l1d``
+     - set a miss timeout of 150 cycles and two retries on one tile, and hold
+       the leaf entry read of one lookup on the instruction or the data port.
+       Released after one timeout, the reissued miss must be answered with
+       the translation and leave no record. Held past the limit of 450
+       cycles, the lookup must get one answer only, an access fault 450 to
+       514 cycles after it was accepted, and the L1's retry record must be
+       fatal with a count of one, with its summary bit and the interrupt set.
+       The test then releases the read, checks that no second answer
+       follows, masks and unmasks the interrupt, clears the record and looks
+       the page up again
+   * - ``reach_l2_double_sdn``
+     - arms the double-bit injection before the last of four fills of one L2
+       set, then starts a shootdown from the slice's tile: an address fence
+       of that page, an ASID fence of another address space, an address
+       fence and a global invalidate of an unmapped page of the set, and a
+       full fence. As the broadcast reaches the slice, the slice tile's
+       instruction L1 and the other tile's data L1 miss on the set. It
+       checks the record's severity and every translation, and requires a
+       round in which the record appeared between the broadcast's arrival
+       and the slice's acknowledgement
+   * - ``reach_l1_parity_block``
+     - caches an aligned block of 32 pages in tile 0's data or instruction
+       L1, arms the parity injection before the fill of the last page or
+       before the refill of a page fenced out of the full block, looks every
+       page up twice and requires the parity record
 
 The testbench can answer every access to an address range with an AXI error,
 or only its writes. It can hold one AXI read by address until the test
@@ -197,7 +223,10 @@ releases it, and
 can flip the parity of one invalidation flit on the link into a tile. It can
 also slow the link into a tile by returning the credits of each class to the
 sender at most one every given number of cycles, holding the others back
-without losing any, as a stop whose input slots drain slowly would. It counts
+without losing any, as a stop whose input slots drain slowly would. When a
+test sets a tile's miss retry limit in the reference model, the model also
+accepts an access fault for a lookup of that tile answered that many cycles
+or more after it was accepted. It counts
 the flits of each class that arrive at every tile's ring input, and the slice
 requests for one watched page by requesting tile and L1. The corner tests also
 follow the credits of each class on every link, so that the input slots in use
@@ -333,10 +362,13 @@ Every point is counted over both tiles.
 
 The figures below come from the data of one ``make coverage`` run on an
 8-core machine with 24 GiB that was running other builds at the same time
-(load average 24 to 28). The whole target took 47 min 43 s, most of it in the
-thirteen testbench builds. The two-tile build took 7 min 56 s with two build
-jobs (``COV_BUILD_JOBS``), and its largest process used 1.37 GB. The cluster
-tests run four at a time (``COV_JOBS``) and took about one minute.
+(load average 14 to 18). The whole target took 24 min 6 s. The two-tile build
+took 8 min 34 s with two build jobs (``COV_BUILD_JOBS``), and its largest
+process used 1.53 GB. The cluster tests ran three at a time (``COV_JOBS``).
+The report of that run stopped on the exclusion of the sequencer's
+``default`` arm, which had moved to another line, so the report was made
+again from the same data files with ``make coverage-report`` after the
+exclusion was given the new line.
 
 .. list-table::
    :header-rows: 1
@@ -354,13 +386,13 @@ tests run four at a time (``COV_JOBS``) and took about one minute.
      - 361 of 363 (99.4 %)
      - 130 of 132 (98.5 %)
    * - ``l2``
-     - 296 of 296 (100 %)
-     - 139 of 140 (99.3 %)
+     - 300 of 300 (100 %)
+     - 147 of 148 (99.3 %)
    * - ``ptw``
      - 367 of 375 (97.9 %)
      - 219 of 224 (97.8 %)
    * - ``pwc``
-     - 125 of 129 (96.9 %)
+     - 112 of 116 (96.6 %)
      - 40 of 40 (100 %)
    * - ``ras``
      - 166 of 166 (100 %)
@@ -369,22 +401,27 @@ tests run four at a time (``COV_JOBS``) and took about one minute.
      - 52 of 52 (100 %)
      - 62 of 62 (100 %)
    * - ``sdn``
-     - 218 of 218 (100 %)
-     - 177 of 182 (97.3 %)
+     - 223 of 223 (100 %)
+     - 192 of 200 (96.0 %)
    * - Total
-     - 1636 of 1650 (99.2 %)
-     - 894 of 908 (98.5 %)
+     - 1632 of 1646 (99.1 %)
+     - 917 of 934 (98.2 %)
 
-Of the 88 cover points, 73 were hit, so the target fails. These were never
-hit: HFENCE.GVMA on the fence port, HFENCE.VVMA with any operands but an
-identifier alone, AXI write responses with SLVERR or DECERR, nested walks that
-pair Sv39 with Sv48x4 or Sv48 with Sv39x4, the retry limit records of both
-L1s, and an L2 double-bit error during a shootdown. Since that run, the
-tests ``reach_fences``, ``reach_ad_errors``, ``nested_sv39_sv48x4`` and
-``nested_sv48_sv39x4`` were written for the first four groups, and
-``corner_l2_double`` was made to require the double-bit error record.
-``make coverage`` has not been run again, so the figures above do not
-include them.
+All 88 cover points were hit. The retry limit records of both L1s come from
+``reach_retry_l1i`` and ``reach_retry_l1d``, and the L2 double-bit error
+during a shootdown from ``reach_l2_double_sdn``. The target still fails,
+because ``corner_inv_drop``, a known failure, stops on its failed check and
+leaves no coverage data file.
+
+The 31 points left uncovered are listed in ``build/coverage/uncovered.txt``.
+Among them is the L1's multiple-match branch (``wren_l1_array``), which
+needs two valid entries of one L1 that match the same lookup. An install
+removes every older entry that overlaps the new one, so the overlaps that
+``corner_l1_overlap`` builds from the ports leave one entry. A parity
+injection changes an entry only at its next fill, and
+``reach_l1_parity_block`` armed it while the L1 held every page of an
+aligned block of 32, without reaching the branch. The specification does not
+say which bit the injection flips, so no test can aim it at a tag bit.
 
 Protocol models
 ---------------
