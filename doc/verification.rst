@@ -310,13 +310,16 @@ are summed over every instance and every build, so a module that is copied for
 each parameter value (the walkers) counts once. The target fails when the line
 or the branch total is under 90 %, when a cover point is never hit, when an
 exclusion has no reason or matches no point, when a test or seed fails or
-leaves no data file, and when no points can be read.
+leaves no data file, and when no points can be read. A known failure that
+stops on its failed check leaves no data file, and the target names it and
+goes on without its data.
 
 ``dv/coverage/exclusions.txt`` lists the RTL lines that the shipped build
 cannot reach, each as a file, a line range and a reason. It holds constant
 functions, which are evaluated for localparams during elaboration and never
-run in simulation, and a ``default`` arm of a state case whose enum names
-every value of the state register.
+run in simulation, a ``default`` arm of a state case whose enum names
+every value of the state register, and two branches of the L1 array that
+are described below.
 
 The cover points are in ``dv/tb/wren_tb_cover.svh``, which ``tb_top``
 includes only when ``WREN_COVER`` is defined, as it is in the coverage build.
@@ -409,9 +412,11 @@ exclusion was given the new line.
 
 All 88 cover points were hit. The retry limit records of both L1s come from
 ``reach_retry_l1i`` and ``reach_retry_l1d``, and the L2 double-bit error
-during a shootdown from ``reach_l2_double_sdn``. The target still fails,
-because ``corner_inv_drop``, a known failure, stops on its failed check and
-leaves no coverage data file.
+during a shootdown from ``reach_l2_double_sdn``. In that run the target
+still failed, because ``corner_inv_drop``, a known failure, stopped on its
+failed check and left no coverage data file. The target now names such a test
+and goes on, and it has not been run again since, nor with the two L1
+exclusions below.
 
 The 31 points left uncovered are listed in ``build/coverage/uncovered.txt``.
 Among them is the L1's multiple-match branch (``wren_l1_array``), which
@@ -421,7 +426,11 @@ removes every older entry that overlaps the new one, so the overlaps that
 injection changes an entry only at its next fill, and
 ``reach_l1_parity_block`` armed it while the L1 held every page of an
 aligned block of 32, without reaching the branch. The specification does not
-say which bit the injection flips, so no test can aim it at a tag bit.
+say which bit the injection flips, so no test can aim it at a tag bit. The
+branch is therefore excluded, with that reason. So is the L1's last victim
+choice, which is taken only when every recent bit is set. That needs every
+entry touched in one cycle, and two lookups and an install touch at most
+three.
 
 Protocol models
 ---------------

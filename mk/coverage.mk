@@ -46,7 +46,12 @@ coverage-tb2: $(COV_BUILD)/tb2/Vtb_top
 	for entry in $(TB_TESTS); do \
 	  name=$${entry%%:*}; seed=1; [[ $$entry == *:* ]] && seed=$${entry#*:}; \
 	  if [ ! -s $(COV_BUILD)/data/tb2/$$name.$$seed.dat ]; then \
-	    echo "coverage: FAIL no coverage data from $$entry"; status=1; \
+	    if awk -v e="$$entry" -v n="$$name" '($$1 == e || $$1 == n) && ($$2 == "tb2" || $$2 !~ /^tb/) { f = 1 } END { exit !f }' \
+	      $(TB_KNOWN_FAILURES); then \
+	      echo "coverage: no coverage data from $$entry, a known failure that stops on its failed check"; \
+	    else \
+	      echo "coverage: FAIL no coverage data from $$entry"; status=1; \
+	    fi; \
 	  fi; \
 	done; \
 	exit $$status

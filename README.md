@@ -144,9 +144,6 @@ without failing it.
   loss against 75%, because the sequencer runs one broadcast at a time, and
   the added invalidate load lowers the request and response classes below
   75% too. Its other checks pass.
-- The L1 multiple-match path is never taken: the two-entry states can be
-  built from the tile's ports (`corner_l1_overlap`), but the L1 removes the
-  older entry when it installs the new one.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
