@@ -6,7 +6,7 @@ SYN_STA := $(abspath syn/sta.tcl)
 SYN_NICE ?= nice -n 10
 UNIT ?=
 
-.PHONY: synth synth-unit
+.PHONY: synth synth-unit pnr pnr-unit pnr-gate
 
 # Find the file list of a unit
 SYN_UNIT_LIST = $(notdir $(shell grep -l '/$(UNIT)\.sv$$' $(RTL)/*.f))
@@ -28,18 +28,24 @@ expand() { \
 }
 endef
 
+# Snapshot the RTL into a run folder and list its files
+# $(1) run folder, $(2) file lists in rtl/, $(3) message prefix
+define syn_snapshot
+	@echo "$(3): copying $(RTL) to $(1)/rtl"
+	@rm -rf $(1)/rtl
+	@mkdir -p $(1)
+	@cp -r $(RTL) $(1)/rtl
+	@echo "$(3): expanding $(2)"
+	@$(syn_expand); \
+	  for list in $(2); do expand $(1)/rtl/$$list; done \
+	  > $(1)/files.txt
+	@echo "$(3): $$(wc -l < $(1)/files.txt) files, log in $(1)/flow.log"
+endef
+
 # Snapshot the RTL, synthesize one top and time it
 # $(1) top module, $(2) file lists in rtl/
 define syn_run
-	@echo "synth: copying $(RTL) to $(SYN_BUILD)/$(1)/rtl"
-	@rm -rf $(SYN_BUILD)/$(1)/rtl
-	@mkdir -p $(SYN_BUILD)/$(1)
-	@cp -r $(RTL) $(SYN_BUILD)/$(1)/rtl
-	@echo "synth: expanding $(2)"
-	@$(syn_expand); \
-	  for list in $(2); do expand $(SYN_BUILD)/$(1)/rtl/$$list; done \
-	  > $(SYN_BUILD)/$(1)/files.txt
-	@echo "synth: $$(wc -l < $(SYN_BUILD)/$(1)/files.txt) files, log in $(SYN_BUILD)/$(1)/flow.log"
+	$(call syn_snapshot,$(SYN_BUILD)/$(1),$(2),synth)
 	@echo "synth: running the flow's synth step on $(1)"
 	@env -u MAKEFLAGS -u MFLAGS $(SYN_NICE) $(MAKE) -f $$FLOW_HOME/Makefile \
 	  DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(abspath $(SYN_BUILD)/$(1)) \
@@ -68,3 +74,90 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "synth-unit: give UNIT=<module>"; exit 1; }
 	@test -n "$(SYN_UNIT_LIST)" || { echo "synth-unit: no file list in $(RTL) names $(UNIT).sv"; exit 1; }
 	$(call syn_run,$(UNIT),common.f $(filter-out common.f,$(SYN_UNIT_LIST)))
+
+# Place and route at the layout build
+
+# The tile at the layout build maps to about 194,000 cells, past the router's
+# budget of 40,000, so each unit is laid out as its own top, smallest first.
+PNR_BUILD := $(BUILD)/pnr
+PNR_PARAMS := Cfg WrenCfgLayout
+PNR_UNITS := wren_axi wren_ras wren_pwc wren_csr wren_mtq wren_ptw wren_sdn \
+  wren_rni wren_l1i wren_l2s wren_l1d
+PNR_STAGES := synth floorplan place cts route
+PNR_CORES ?= 4
+PNR_CHECK := $(abspath syn/pnr_check.tcl)
+PNR_CELLS = $$FLOW_HOME/platforms/asap7/verilog/stdcell
+GATE_DIR := dv/gate
+GATE_FILES := $(GATE_DIR)/fakeram7_64x256.v $(GATE_DIR)/fakeram7_256x256.v $(GATE_DIR)/wren_gate_tb.sv
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+# Run one target of the flow at the layout build
+# $(1) top module
+define pnr_flow
+env -u MAKEFLAGS -u MFLAGS $(SYN_NICE) $(MAKE) -f $$FLOW_HOME/Makefile \
+  DESIGN_CONFIG=$(SYN_CONFIG) WORK_HOME=$(abspath $(PNR_BUILD)/$(1)) \
+  SYN_TOP=$(1) SYN_FILE_LIST=$(abspath $(PNR_BUILD)/$(1)/files.txt) \
+  "SYN_PARAMS=$(PNR_PARAMS)" NUM_CORES=$(PNR_CORES)
+endef
+
+pnr:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@failed=""; \
+	  $(MAKE) --no-print-directory pnr-gate || failed="$$failed wren_tile(gate)"; \
+	  for unit in $(PNR_UNITS); do \
+	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	  done; \
+	  echo "pnr: figures of each unit"; \
+	  for unit in $(PNR_UNITS); do \
+	    echo "pnr: $$unit $$(tr '\n' ' ' < $(PNR_BUILD)/$$unit/figures.txt 2>/dev/null)"; \
+	  done; \
+	  if [ -n "$$failed" ]; then echo "pnr: FAIL$$failed"; exit 1; fi; \
+	  echo "pnr: every unit and the gate-level tile passed"
+
+# Lay out one unit to detailed route and check it
+pnr-unit:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test -n "$(UNIT)" || { echo "pnr-unit: give UNIT=<module>"; exit 1; }
+	@test -n "$(SYN_UNIT_LIST)" || { echo "pnr-unit: no file list in $(RTL) names $(UNIT).sv"; exit 1; }
+	@echo "pnr: $(UNIT) with $(PNR_PARAMS), fresh run in $(PNR_BUILD)/$(UNIT)"
+	@rm -rf $(PNR_BUILD)/$(UNIT)
+	$(call syn_snapshot,$(PNR_BUILD)/$(UNIT),common.f $(filter-out common.f,$(SYN_UNIT_LIST)),pnr)
+	@start=$$(date +%s); \
+	  for stage in $(PNR_STAGES); do \
+	    echo "pnr: $(UNIT) $$stage started at $$(date -u +%H:%M:%S)"; \
+	    $(call pnr_flow,$(UNIT)) $$stage >> $(PNR_BUILD)/$(UNIT)/flow.log 2>&1 \
+	      || { tail -n 30 $(PNR_BUILD)/$(UNIT)/flow.log; echo "pnr: FAIL $(UNIT) $$stage"; exit 1; }; \
+	    echo "pnr: $(UNIT) $$stage done, $$(( $$(date +%s) - start )) s so far"; \
+	  done; \
+	  echo $$(( $$(date +%s) - start )) > $(PNR_BUILD)/$(UNIT)/run_seconds.txt
+	@echo "pnr: $(UNIT) extracting parasitics and timing at WC and BC"
+	@$(call pnr_flow,$(UNIT)) PNR_REPORT_DIR=$(abspath $(PNR_BUILD)/$(UNIT)) RUN_SCRIPT=$(PNR_CHECK) \
+	  RUN_LOG_NAME_STEM=pnr_check run > $(PNR_BUILD)/$(UNIT)/check.log 2>&1 \
+	  || { tail -n 30 $(PNR_BUILD)/$(UNIT)/check.log; echo "pnr: FAIL $(UNIT) check did not run"; exit 1; }
+	@bash syn/pnr_check.sh $(PNR_BUILD)/$(UNIT) $(UNIT)
+
+# Synthesize the tile at the layout build and run it from unknown state
+pnr-gate:
+	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@command -v $(IVERILOG) > /dev/null || { echo "pnr: $(IVERILOG) is not installed"; exit 1; }
+	@echo "pnr: wren_tile with $(PNR_PARAMS), fresh synthesis in $(PNR_BUILD)/wren_tile"
+	@rm -rf $(PNR_BUILD)/wren_tile
+	$(call syn_snapshot,$(PNR_BUILD)/wren_tile,tile.f,pnr)
+	@echo "pnr: wren_tile synth started at $$(date -u +%H:%M:%S)"
+	@$(call pnr_flow,wren_tile) synth >> $(PNR_BUILD)/wren_tile/flow.log 2>&1 \
+	  || { tail -n 30 $(PNR_BUILD)/wren_tile/flow.log; echo "pnr: FAIL wren_tile synth"; exit 1; }
+	@grep -E '^ +[0-9]+ +[0-9.E+]+ +cells$$' \
+	  $(PNR_BUILD)/wren_tile/reports/asap7/wren_tile/base/synth_stat.txt | head -n 1 \
+	  | awk '{ print "pnr: wren_tile maps to " $$1 " cells" }'
+	@echo "pnr: building the gate-level test"
+	@$(IVERILOG) -g2012 -o $(PNR_BUILD)/wren_tile/gate.vvp -s wren_gate_tb $(PNR_CELLS)/*RVT*.v \
+	  $(PNR_CELLS)/empty.v $(GATE_FILES) $(PNR_BUILD)/wren_tile/results/asap7/wren_tile/base/1_2_yosys.v \
+	  > $(PNR_BUILD)/wren_tile/gate_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(PNR_BUILD)/wren_tile/gate_build.log | tail -n 30; \
+	       echo "pnr: FAIL gate-level build"; exit 1; }
+	@! grep -v 'sorry: ifnone' $(PNR_BUILD)/wren_tile/gate_build.log | grep -i -E 'warning|error' \
+	  || { echo "pnr: FAIL gate-level build warnings above"; exit 1; }
+	@echo "pnr: running the gate-level test from unknown state"
+	@$(VVP) -n $(PNR_BUILD)/wren_tile/gate.vvp | tee $(PNR_BUILD)/wren_tile/gate.log
+	@grep -q '^gate: PASS$$' $(PNR_BUILD)/wren_tile/gate.log || { echo "pnr: FAIL gate-level test"; exit 1; }

@@ -12,6 +12,10 @@ export SDC_FILE = $(SYN_HOME)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 
+# Set the top's parameters, given as name value pairs
+SYN_PARAMS ?=
+export VERILOG_TOP_PARAMS = $(SYN_PARAMS)
+
 # Map each large module on its own
 # The mapper's run time grows faster than the logic, and the flat tile did not
 # finish in hours, so modules over the platform's size threshold keep their
@@ -36,3 +40,18 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Map adders through ABC, not to the full-adder cells
 export ADDER_MAP_FILE =
+
+# Floorplan and placement
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.60
+
+# Skip the floorplan's timing repair
+# Before placement the reset net has no buffer tree and misses the clock by
+# tens of nanoseconds, so the floorplan's repair only removes the mapper's
+# buffers, and timing is repaired after placement.
+export REMOVE_ABC_BUFFERS = 1
+
+# Repair hold with a small margin, so the routed design keeps positive slack
+export HOLD_SLACK_MARGIN = 20

@@ -2,9 +2,15 @@
 
 set clk_period 2500
 set input_delay_max 500
-set input_delay_min 50
 set output_delay_max 500
 set output_delay_min 50
+
+# Count the neighbour's clock tree in the minimum input delay
+# Port delays count from the ideal clock edge, but after clock tree synthesis
+# the flops of a block see 70 to 250 ps of insertion delay. The minimum input
+# delay stands for a neighbouring flop behind a tree like this one plus its
+# clock-to-Q, so hold at the inputs is checked as it would be in the tile.
+set input_delay_min 200
 
 # Define the clock
 create_clock -name clk_i -period $clk_period [get_ports clk_i]
