@@ -147,9 +147,9 @@ pnr-gate:
 	@echo "pnr: wren_tile synth started at $$(date -u +%H:%M:%S)"
 	@$(call pnr_flow,wren_tile) synth >> $(PNR_BUILD)/wren_tile/flow.log 2>&1 \
 	  || { tail -n 30 $(PNR_BUILD)/wren_tile/flow.log; echo "pnr: FAIL wren_tile synth"; exit 1; }
-	@grep -E '^ +[0-9]+ +[0-9.E+]+ +cells$$' \
-	  $(PNR_BUILD)/wren_tile/reports/asap7/wren_tile/base/synth_stat.txt | head -n 1 \
-	  | awk '{ print "pnr: wren_tile maps to " $$1 " cells" }'
+	@awk '/design hierarchy/ { tree = 1 } tree && / cells$$/ { print "pnr: wren_tile maps to " $$1 " cells"; \
+	  found = 1; exit } END { if (!found) exit 1 }' $(PNR_BUILD)/wren_tile/reports/asap7/wren_tile/base/synth_stat.txt \
+	  || { echo "pnr: FAIL no cell count for wren_tile"; exit 1; }
 	@echo "pnr: building the gate-level test"
 	@$(IVERILOG) -g2012 -o $(PNR_BUILD)/wren_tile/gate.vvp -s wren_gate_tb $(PNR_CELLS)/*RVT*.v \
 	  $(PNR_CELLS)/empty.v $(GATE_FILES) $(PNR_BUILD)/wren_tile/results/asap7/wren_tile/base/1_2_yosys.v \
