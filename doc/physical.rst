@@ -5,8 +5,9 @@ The tile is synthesized and timed with the stock OpenROAD flow on the ASAP7
 platform. Each L2 way maps to one ``fakeram7_256x256`` macro, and every other
 array is built from flops. ``make synth`` runs the flow's synthesis step on the
 full tile at the shipped configuration and then times the netlist at the slow
-corner. ``make pnr``, which would place and route a tile at the layout
-configuration, is not built yet.
+corner. ``make pnr`` places and routes the design at the layout
+configuration one unit at a time, and runs the tile's synthesized netlist in a
+gate-level test.
 
 Running synthesis
 -----------------
@@ -55,8 +56,8 @@ attribute for the same reason. The timing run reads the netlist flat.
 Constraints
 -----------
 
-``syn/constraint.sdc`` is shared by the tile and the units and has no timing
-exceptions.
+``syn/constraint.sdc`` is shared by the tile, the units and the layout runs,
+and has no timing exceptions.
 
 .. list-table::
    :header-rows: 1
@@ -66,9 +67,16 @@ exceptions.
    * - clock ``clk_i`` period
      - 2500 ps (400 MHz)
    * - input delay, maximum and minimum
-     - 500 ps and 50 ps on every input but ``clk_i``
+     - 500 ps and 200 ps on every input but ``clk_i``
    * - output delay, maximum and minimum
      - 500 ps and 50 ps on every output
+
+Port delays count from the ideal clock edge, while after clock tree synthesis
+the flops of a unit see 70 to 250 ps of insertion delay. The minimum input
+delay therefore stands for a neighbouring flop behind a tree like the unit's
+own plus its clock-to-Q, so that hold at the inputs is checked as it would be
+inside the tile. With the 50 ps used before, the hold repair of the smallest
+unit already ran out of buffers on its input paths.
 
 Setup is checked at the WC corner (SS, 0.63 V, 100 C) and hold at the BC
 corner (FF, 0.77 V, 25 C). The clock is ideal, no wire load or parasitics are
@@ -233,10 +241,167 @@ restart count. ``wren_pwc`` misses on its ``input`` group, from the fill port
 through the duplicate compare to the age bits (-319 ps with the SDC's 500 ps
 input delay), which is the fill path that fails in the full tile.
 
+Place and route
+---------------
+
+At the layout configuration (``WrenCfgLayout``: 8-entry L1s, 64 L2 sets, 4
+MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 194,099
+cells and 33,327 um2, of which the four ``fakeram7_64x256`` macros take 6,070
+um2. The router handles about 40,000 cells within 10 GB, so the tile is not
+laid out whole. ``make pnr`` lays out each of the eleven units as its own top
+instead, at the same configuration and from the same ``syn/config.mk`` and
+``syn/constraint.sdc``, and runs the whole tile's netlist in a gate-level
+test. To run all of it, smallest unit first, use::
+
+   make pnr
+
+To lay out one unit, or to run only the gate-level test, use::
+
+   make pnr-unit UNIT=wren_mtq
+   make pnr-gate
+
+Each unit goes through the flow's ``synth``, ``floorplan``, ``place``,
+``cts`` and ``route`` steps with four threads, afresh in
+``build/pnr/<module>/``. The routed design is then loaded, its parasitics are
+extracted with OpenRCX, and it is timed at both corners with recovery and
+removal checks included. A unit passes when:
+
+* every net with two or more pins has wires,
+* the detailed router's last violation count is 0 and its DRC report lists
+  no violation,
+* the worst setup slack and the worst hold slack are not negative at WC or
+  at BC.
+
+A missing log, report or figure fails the unit. ``make pnr`` goes on with the
+next unit after a failure, prints the figures of every unit and fails at the
+end, naming the units that failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flow setting
+     - Value
+   * - ``CORE_UTILIZATION``, ``CORE_ASPECT_RATIO``, ``CORE_MARGIN``
+     - 40%, 1, 2 um
+   * - ``PLACE_DENSITY``
+     - 0.60
+   * - ``REMOVE_ABC_BUFFERS``
+     - 1, so the floorplan skips timing repair, because the unbuffered reset
+       net misses by tens of nanoseconds before placement
+   * - ``HOLD_SLACK_MARGIN``
+     - 20 ps
+   * - ``NUM_CORES``
+     - 4
+
+.. list-table::
+   :header-rows: 1
+
+   * - File in ``build/pnr/<module>/``
+     - Contents
+   * - ``figures.txt``
+     - slack at both corners, cells, area, utilization, DRC count, unrouted
+       nets, wire length, run time and peak memory
+   * - ``summary.txt``
+     - the figures measured on the routed design
+   * - ``timing.rpt``
+     - the worst setup and hold path at each corner in full and the 20
+       worst endpoints of each
+   * - ``flow.log``, ``check.log``
+     - the output of the flow and of the check
+
+Gate-level test
+~~~~~~~~~~~~~~~
+
+``make pnr-gate`` synthesizes the whole tile at the layout configuration and
+simulates the netlist in Icarus Verilog with the platform's RVT cell models
+and ``empty.v``. The ``fakeram7`` macros have no models in the platform, so
+``dv/gate`` has its own, which write or read one word at a clock edge like
+``wren_ram_model``. Every flop and every macro word starts unknown.
+
+The test (``dv/gate/wren_gate_tb.sv``) holds ``rst_ni`` low for 8 cycles and
+checks that the 29 control outputs are known and low: every valid, ready and
+acknowledge, the three flit valids of ``ring_out_o``, ``ring_in_credit_o``,
+``link_ready_o``, the AXI and APB handshakes, ``apb_pslverr_o`` and
+``irq_o``. From there to the end it checks every cycle that they are known.
+After reset it runs the register checks of the cluster test ``registers`` on
+one tile: the identification and configuration registers must read the
+layout configuration, an unmapped and an unaligned offset must answer with
+an error, and a control register must be written and read back while the
+identification register ignores a write. It then runs 1,200 more cycles, past
+the memory port's drain interval. A lone tile cannot complete its sync
+request without the ring, so its lookup ports stay not ready and the test
+makes no lookup.
+
+Layout results
+~~~~~~~~~~~~~~
+
+The figures below were measured by ``make pnr-unit`` for each unit, which is
+the step that ``make pnr`` runs, on a machine shared with other builds (load
+average 12 to 17 on 8 cores), so the run times are long for the size. Cells
+count the routed design without fill, tap and decap cells, so they include
+the buffers of placement, clock tree and hold repair. Area is the cell area,
+and utilization is that area over the core. Slack is in ps, after OpenRCX
+extraction. Run time covers the flow's steps from synthesis to detailed
+route, and peak memory is the largest of any step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Wire (um)
+     - Run time
+     - Peak memory
+   * - ``wren_axi``
+     - 2,220
+     - 312
+     - 47.0%
+     - 1,439.1
+     - 70.9
+     - 1,745.4
+     - 39.2
+     - 0
+     - 7,408
+     - 13 min
+     - 2.0 GB
+   * - ``wren_ras``
+     - 5,677
+     - 684
+     - 50.6%
+     - 1,534.9
+     - 43.0
+     - 1,785.3
+     - 38.9
+     - 0
+     - 18,681
+     - 30 min
+     - 3.5 GB
+
+Every net of these units is routed. The other units (``wren_pwc``,
+``wren_csr``, ``wren_mtq``, ``wren_ptw``, ``wren_sdn``, ``wren_rni``,
+``wren_l1i``, ``wren_l2s`` and ``wren_l1d``) have not been laid out yet, so
+``make pnr`` as a whole has not been run to its end.
+
+``make pnr-gate`` passed: the tile at the layout configuration mapped to
+194,099 cells, every control output was known and low after 8 cycles of reset
+and known in each of the 1,242 cycles checked, and every register read
+matched. Synthesis took 27 minutes and the simulation under 3 minutes,
+on the same shared machine.
+
 Known limits
 ------------
 
 The full tile misses 2500 ps before placement on the two path families above
 (best figure -718.5 ps on a path that does not run through the reset net).
 Whether placement-time buffering closes the walk cache paths is not known,
-because ``make pnr`` is not built.
+because neither the tile nor ``wren_pwc`` and ``wren_ptw`` together have been
+laid out. The units are laid out alone, so the wires between units and the
+tile's reset and clock trees are not part of any layout, and the port delays
+of the SDC stand in for them.
