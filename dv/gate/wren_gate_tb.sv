@@ -221,12 +221,14 @@ module wren_gate_tb;
   // Name the control outputs in the order above
   task print_control;
     begin
-      $display("gate:   ilookup_ready %b ilookup_rsp_valid %b dlookup_ready %b dlookup_rsp_valid %b",
-               ilookup_ready, ilookup_rsp_valid, dlookup_ready, dlookup_rsp_valid);
+      $display(
+          "gate:   ilookup_ready %b ilookup_rsp_valid %b dlookup_ready %b dlookup_rsp_valid %b",
+          ilookup_ready, ilookup_rsp_valid, dlookup_ready, dlookup_rsp_valid);
       $display("gate:   fence_ready %b fence_rsp_valid %b cmd_ready %b cmd_rsp_valid %b",
                fence_ready, fence_rsp_valid, cmd_ready, cmd_rsp_valid);
-      $display("gate:   cluster_out_valid %b cluster_in_ready %b cluster_in_ack %b cluster_in_ack_failed %b",
-               cluster_out_valid, cluster_in_ready, cluster_in_ack, cluster_in_ack_failed);
+      $display(
+          "gate:   cluster_out_valid %b cluster_in_ready %b cluster_in_ack %b cluster_in_ack_failed %b",
+          cluster_out_valid, cluster_in_ready, cluster_in_ack, cluster_in_ack_failed);
       $display("gate:   ring flit valids %b%b%b ring_in_credit %b link_ready %b",
                ring_out[FlitReqValid], ring_out[FlitRspValid], ring_out[FlitInvValid],
                ring_in_credit, link_ready);
@@ -280,7 +282,7 @@ module wren_gate_tb;
         wait_cycles = wait_cycles + 1;
         @(posedge clk);
       end
-      rdata = apb_prdata;
+      rdata  = apb_prdata;
       slverr = apb_pslverr;
       if (wait_cycles == ApbTimeout) fail("APB access not answered");
       @(negedge clk);
@@ -352,9 +354,9 @@ module wren_gate_tb;
   reg slverr;
 
   initial begin
-    errors = 0;
-    cycles = 0;
-    checks = 0;
+    errors   = 0;
+    cycles   = 0;
+    checks   = 0;
     checking = 1'b0;
     idle_inputs();
 
