@@ -383,11 +383,27 @@ route, and peak memory is the largest of any step.
      - 18,681
      - 30 min
      - 3.5 GB
+   * - ``wren_pwc``
+     - 21,482
+     - 3,203
+     - 42.8%
+     - 509.9
+     - 64.4
+     - 1,306.4
+     - 37.0
+     - 0
+     - 134,289
+     - 63 min
+     - 10.1 GB
 
-Every net of these units is routed. The other units (``wren_pwc``,
-``wren_csr``, ``wren_mtq``, ``wren_ptw``, ``wren_sdn``, ``wren_rni``,
+Every net of these units is routed. ``wren_pwc`` needed seven detailed
+routing iterations (5,813 violations after the first), and its router peaked
+at 10.1 GB, at the limit for a shared machine. The other units
+(``wren_csr``, ``wren_mtq``, ``wren_ptw``, ``wren_sdn``, ``wren_rni``,
 ``wren_l1i``, ``wren_l2s`` and ``wren_l1d``) have not been laid out yet, so
-``make pnr`` as a whole has not been run to its end.
+``make pnr`` as a whole has not been run to its end. The largest of them map
+to about 30,000 cells each before buffering, and judged by the walk cache
+they may need more than 10 GB.
 
 ``make pnr-gate`` passed: the tile at the layout configuration mapped to
 194,099 cells, every control output was known and low after 8 cycles of reset
