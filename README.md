@@ -91,11 +91,12 @@ instruction-set simulator. The requirements name Spike, which no package
 registry reachable here serves, so it uses QEMU's RISC-V system emulator
 (Debian `qemu-system-riscv`, machine `virt`) with a bare-metal program built
 by `gcc-riscv64-unknown-elf`, and installs both when they are missing.
-`make model` runs the protocol models with rumur. `make formal` proves the
-shootdown protocol and the ring at two tiles with SymbiYosys (bounded proofs,
-about 9 minutes) and runs the same properties as concurrent SVA under
-Verilator. `make coverage` measures line, branch and cover-point coverage of
-the cluster and unit testbenches (about 48 minutes). `make synth` synthesizes
+`make model` runs the protocol models with rumur (about 35 minutes).
+`make formal` proves the shootdown protocol and the ring at two tiles and the
+miss tracker at a small size with SymbiYosys (about 25 minutes), and runs the
+same properties as concurrent SVA under Verilator. `make coverage` measures
+line, branch and cover-point coverage of the cluster and unit testbenches
+(about 25 minutes). `make synth` synthesizes
 and times the full tile on ASAP7, and `make synth-unit UNIT=<module>` one
 unit. These run outside CI. The Verilator, slang, Yosys, SymbiYosys and
 OpenROAD tools are those of the machine image; `.ci/run` checks that the ones
@@ -154,10 +155,9 @@ without failing it.
 - `make formal` proves bounded properties only (depths 22 to 36), proves
   nothing of the MTQ, and does not prove that a fence answered on the second
   tile or a failed fence is correct.
-- A protocol model run with both an early timeout and a sequencer reset,
-  outside `make model`, ends in a deadlock, because the model lets a newer
-  broadcast pass a pending one at an idle tile, which the design's ring order
-  prevents. The model has not been changed to match.
+- The protocol model run with both an early timeout and a sequencer reset
+  (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
+  fence as well it ran past the models' five-minute limit without an error.
 - Mutants M18, M22, M26 and M29 count as caught only when their equivalence
   proof finishes within its time limit (`dv/mutants/known_survivors.tsv`).
 - Not built: `make pnr`.
