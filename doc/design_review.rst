@@ -306,3 +306,24 @@ it stands is listed, with its reason, in the README's known issues.
        reissue of a miss that was already answered.
      - cluster test ``backpressure`` seed 4 on eight tiles (listed as a known
        failure)
+   * - 34
+     - Merged stores that each fail their check against a shared walk result
+       are dispatched again ahead of first walks, and an endless stream of
+       them could keep a merged load of the same entry waiting.
+     - Minor
+     - None. A redo walks with the store's own needs and sets D, so the next
+       store of the page passes its check, and only a PTE rewritten between
+       walks can make the stream go on.
+     - ``make formal`` (``mtq progress``, answered within 25 cycles without
+       stalls); the bench leaves walk results free, so it does not model D
+       being set
+   * - 35
+     - The sequencer runs one broadcast at a time and each tile has one
+       originator and one inbound slot, so traffic at the ports cannot fill
+       the invalidation class of a link, and the corner case of a lost
+       invalidation recovered while the ring is full cannot be built from the
+       ports.
+     - Minor
+     - None yet. The test slows the link of the loss to the slowest credit
+       rate at which the ring still bounds injection.
+     - cluster test ``corner_inv_drop`` (listed as a known failure)
