@@ -141,11 +141,13 @@ without failing it.
   raised the walks done by only about 2%, so MTQ admission, with a request
   waiting for admission blocking its stop's shared request buffer, is the
   suspect. Two tiles meet the target.
-- `corner_inv_drop` loads every ring class when it drops a flit, but the
-  invalidation class carries only 2 to 23% of the cycles on the link of the
-  loss against 75%, because the sequencer runs one broadcast at a time, and
-  the added invalidate load lowers the request and response classes below
-  75% too. Its other checks pass.
+- `corner_inv_drop` misses its 75% full-ring figure. Traffic at the ports
+  keeps the invalidation class of the link of the loss busy in only 11 to 23%
+  of the cycles on eight tiles, because the sequencer runs one broadcast at a
+  time. With that link also slowed to one credit every four cycles, the
+  class is full in 12 to 30% of the cycles and request and response fall
+  short too. Slower links fill the class but delay retransmission past its
+  bound. Its recovery and ordering checks pass.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
