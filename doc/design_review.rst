@@ -301,11 +301,15 @@ it stands is listed, with its reason, in the README's known issues.
        the ring refusing reissues, the lookup reaches the miss retry limit
        and ends in an access fault.
      - Major
-     - None yet. Proposed: answer every merged requester from one walk
-       result when its fault holds for every access, and give no walk to a
-       reissue of a miss that was already answered.
-     - cluster test ``backpressure`` seed 4 on eight tiles (listed as a known
-       failure)
+     - In part. A redo is dispatched ahead of first walks, and a reissue of
+       a merged miss takes over its earlier generation's merge slot instead
+       of a second slot or walk. A walk result can carry the faulting leaf
+       and mark a fault that holds for every access, and the MTQ judges each
+       merged requester against them, but the walker does not yet return
+       them, so a merged requester with other needs is still walked again.
+     - ``test-l2s`` (merged requesters answered from one walk result),
+       cluster test ``backpressure`` seeds 4 and 6 (listed as known
+       failures)
    * - 34
      - Merged stores that each fail their check against a shared walk result
        are dispatched again ahead of first walks, and an endless stream of

@@ -127,13 +127,17 @@ The cluster tests that fail are listed with their reasons in
 `dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
 without failing it.
 
-- On eight tiles, under random backpressure on every port, a lookup of
-  `backpressure` seed 4 ends in an access fault at the miss retry limit. It
-  merged behind a walk of the same page that faulted for another requester's
-  needs, and the MTQ walks the page again for each remaining requester one
-  redo at a time, each redo waiting behind the whole dispatch queue while the
-  MTQ is full and the ring refuses reissues. It is still answered within the
-  response bound, and two tiles pass.
+- Under random backpressure on every port, some lookups of valid pages end
+  in an access fault at the miss retry limit (`backpressure`, seeds 1, 4 and
+  8 on eight tiles and seed 6 on two tiles, in runs before the last MTQ
+  change). A lookup that merged behind a walk of the same page which faulted
+  for another requester's needs is walked again, and under this load walks
+  outlast the miss timeout and their late answers are dropped. The MTQ now
+  dispatches such a redo ahead of first walks and lets a reissue take over
+  its earlier generation's place, and it can answer merged requesters from
+  one walk result, but the walker does not yet return the faulting leaf or
+  mark a fault that holds for every access, so that path is not used. The
+  lookup is still answered within the response bound.
 - Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
   16.6 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
   mean slice at about 15.3. Two attempts did not meet it. The walkers are
@@ -160,7 +164,7 @@ without failing it.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
-- Mutants M18, M22, M26 and M29 count as caught only when their equivalence
+- Mutants M18, M22, M26, M29 and M33 count as caught only when their equivalence
   proof finishes within its time limit (`dv/mutants/known_survivors.tsv`).
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   194,099 cells, so it lays out each unit alone from one config and SDC.
