@@ -24,6 +24,8 @@ module wren_formal_mtq
   logic tracked_tagged_answered;
   logic tracked_nofill_answered;
   logic tracked_array_answered;
+  logic tracked_shared_answered;
+  logic tracked_takeover_answered;
   logic outstanding_full;
 
   wren_formal_mtq_bench u_bench (
@@ -45,8 +47,10 @@ module wren_formal_mtq
       .tracked_waited_answered_o (tracked_waited_answered),
       .tracked_tagged_answered_o (tracked_tagged_answered),
       .tracked_nofill_answered_o (tracked_nofill_answered),
-      .tracked_array_answered_o  (tracked_array_answered),
-      .outstanding_full_o        (outstanding_full)
+      .tracked_array_answered_o   (tracked_array_answered),
+      .tracked_shared_answered_o  (tracked_shared_answered),
+      .tracked_takeover_answered_o(tracked_takeover_answered),
+      .outstanding_full_o         (outstanding_full)
   );
 
   // Hold reset in the first cycle only
@@ -95,6 +99,8 @@ module wren_formal_mtq
       TrackedTaggedAnswered : cover (tracked_tagged_answered);
       TrackedNofillAnswered : cover (tracked_nofill_answered);
       TrackedArrayAnswered : cover (tracked_array_answered);
+      TrackedSharedAnswered : cover (tracked_shared_answered);
+      TrackedTakeoverAnswered : cover (tracked_takeover_answered);
       OutstandingFull : cover (outstanding_full);
     end
   end

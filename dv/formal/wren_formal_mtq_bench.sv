@@ -33,6 +33,8 @@ module wren_formal_mtq_bench
     output logic                   tracked_tagged_answered_o,
     output logic                   tracked_nofill_answered_o,
     output logic                   tracked_array_answered_o,
+    output logic                   tracked_shared_answered_o,
+    output logic                   tracked_takeover_answered_o,
     output logic                   outstanding_full_o
 );
 
@@ -49,6 +51,8 @@ module wren_formal_mtq_bench
 
   // Choices of one cycle
   typedef struct packed {
+    logic fault_shared;
+    logic leaf_valid;
     wren_access_e access;
     logic supervisor;
     logic requester;
@@ -85,9 +89,11 @@ module wren_formal_mtq_bench
 
   // Walk identity, carried through the walk result in the translation's PPN
   typedef struct packed {
-    logic [PpnWidth-EpochWidth-11:0] unused;
+    logic [PpnWidth-EpochWidth-13:0] unused;
     logic [EpochWidth-1:0] epoch;
     wren_fault_e fault;
+    logic fault_shared;
+    logic leaf_valid;
     logic nofill;
     logic for_tracked;
     logic supervisor;
@@ -100,8 +106,27 @@ module wren_formal_mtq_bench
   choice_t choice;
   assign choice = choice_t'(choice_i[$bits(choice_t)-1:0]);
 
-  // Requester of the tracked miss, which no other miss uses
+  // Requester of the tracked miss, which no other miss uses. It may be reissued once.
   localparam wren_requester_t Tracked = '{tile: TileWidth'(1), port: PortD, entry: '0, gen: '0};
+  localparam int unsigned Identities = 3;
+  localparam int unsigned TrackedIdentity = 2;
+  localparam int unsigned GenUsed = 4;
+
+  // L1 miss entry of a requester, Identities when it is none of the bench's
+  function automatic int unsigned identity(wren_requester_t requester);
+    if ((requester.tile == Tracked.tile) && (requester.port == Tracked.port) &&
+        (requester.entry == Tracked.entry)) begin
+      return TrackedIdentity;
+    end else if ((requester.tile == '0) && (requester.port == wren_port_e'(1'b0)) &&
+                 (32'(requester.entry) < TrackedIdentity)) begin
+      return 32'(requester.entry);
+    end
+    return Identities;
+  endfunction
+
+  function automatic logic is_tracked(wren_requester_t requester);
+    return identity(requester) == TrackedIdentity;
+  endfunction
 
   // Tile epoch, moving forward only. It is counted in a narrow register and widened, so that
   // the upper epoch bits of every register are constant and drop out of the proofs.
@@ -204,23 +229,70 @@ module wren_formal_mtq_bench
   assign older_epoch = EpochWidth'((step_q == '0) ? step_q : step_q - 1'b1);
   assign newer_epoch = EpochWidth'((step_q == LastStep) ? step_q : step_q + 1'b1);
 
+  // Request of an untracked L1 miss entry, kept for its reissues
+  typedef struct packed {
+    logic vpn;
+    logic context_id;
+    wren_access_e access;
+    logic supervisor;
+    logic virt;
+  } miss_t;
+
+  // Generations owed an answer, per L1 miss entry. An entry issues a new miss only once its
+  // last one is answered, and otherwise reissues that miss with the next generation. A
+  // generation still owed an answer is not issued again.
+  logic [Identities-1:0][GenUsed-1:0] owed_q;
+  logic [TrackedIdentity-1:0][1:0] latest_gen_q;
+  miss_t [TrackedIdentity-1:0] miss_q;
   logic tracked_issued_q;
+  logic tracked_reissued_q;
+  logic [EpochWidth-1:0] reissue_epoch_q;
+  logic track_first;
+  logic track_again;
   logic track_now;
   logic new_track;
+  logic new_reissue;
+  logic untracked_live;
+  logic [1:0] untracked_gen;
+  logic issue_ok;
+  miss_t chosen_miss;
+  miss_t untracked_miss;
+  wren_l2_req_t tracked_req_q;
 
-  assign track_now = choice.track && !tracked_issued_q;
+  assign track_first = choice.track && !tracked_issued_q;
+  assign track_again = !Fair && choice.track && tracked_issued_q && !tracked_reissued_q &&
+      owed_q[TrackedIdentity][0] && !(answer_valid && is_tracked(answer.requester));
+  assign track_now = track_first || track_again;
+  assign untracked_live = owed_q[choice.requester][latest_gen_q[choice.requester]];
+  assign untracked_gen = latest_gen_q[choice.requester] + 1'b1;
+  assign issue_ok = track_now || !owed_q[choice.requester][untracked_gen];
+
+  assign chosen_miss = '{
+          vpn: choice.vpn,
+          context_id: choice.context_id,
+          access: choice.access,
+          supervisor: choice.supervisor,
+          virt: choice.virt
+      };
+  assign untracked_miss = (untracked_live && !track_first) ? miss_q[choice.requester] :
+      chosen_miss;
 
   always_comb begin
     new_req = '0;
     new_req.requester.entry = MissIndexWidth'(choice.requester);
-    if (track_now) begin
+    new_req.requester.gen = GenWidth'(untracked_gen);
+    new_req.vpn = VpnWidth'(untracked_miss.vpn);
+    new_req.stage1.asid = AsidWidth'(untracked_miss.context_id);
+    new_req.needs.access = untracked_miss.access;
+    new_req.needs.priv = untracked_miss.supervisor ? PrivS : PrivU;
+    new_req.needs.virt = untracked_miss.virt;
+    if (track_first) begin
       new_req.requester = Tracked;
     end
-    new_req.vpn = VpnWidth'(choice.vpn);
-    new_req.stage1.asid = AsidWidth'(choice.context_id);
-    new_req.needs.access = choice.access;
-    new_req.needs.priv = choice.supervisor ? PrivS : PrivU;
-    new_req.needs.virt = choice.virt;
+    if (track_again) begin
+      new_req = tracked_req_q;
+      new_req.requester.gen = GenWidth'(1);
+    end
     unique case (choice.epoch_select)
       2'd1: new_req.epoch = older_epoch;
       2'd2: new_req.epoch = newer_epoch;
@@ -235,10 +307,11 @@ module wren_formal_mtq_bench
   logic admit_closed;
 
   assign admit_closed = Fair && (32'(later_q) >= LaterMisses);
-  assign lookup_done = !replay_out && choice.lookup_done && (lookups_q != '0) &&
+  assign lookup_done = !replay_out && choice.lookup_done && (lookups_q != '0) && issue_ok &&
       (!admit_closed || choice.lookup_hit);
   assign lookup_hit = lookup_done && choice.lookup_hit && !track_now;
-  assign new_track = lookup_done && !lookup_hit && track_now;
+  assign new_track = lookup_done && !lookup_hit && track_first;
+  assign new_reissue = lookup_done && !lookup_hit && track_again;
 
   always_comb begin
     outcome_valid = replay_out || (lookup_done && !lookup_hit);
@@ -336,7 +409,7 @@ module wren_formal_mtq_bench
     walk_print.virt = walk.req.needs.virt;
     walk_print.access = walk.req.needs.access;
     walk_print.supervisor = walk.req.needs.priv != PrivU;
-    walk_print.for_tracked = walk.req.requester == Tracked;
+    walk_print.for_tracked = is_tracked(walk.req.requester);
     walk_print.epoch = tile_epoch;
   end
 
@@ -345,6 +418,8 @@ module wren_formal_mtq_bench
     result_print = walk_print_q[result_entry];
     result_print.nofill = choice.nofill;
     result_print.fault = choice.fault;
+    result_print.fault_shared = choice.fault_shared && (choice.fault != FaultNone);
+    result_print.leaf_valid = choice.leaf_valid;
     if (!choice.result_old) begin
       result_print.epoch = tile_epoch;
     end
@@ -353,6 +428,8 @@ module wren_formal_mtq_bench
     walk_rsp.epoch = result_print.epoch;
     walk_rsp.nofill = choice.nofill;
     walk_rsp.fault = choice.fault;
+    walk_rsp.fault_shared = result_print.fault_shared;
+    walk_rsp.leaf_valid = result_print.leaf_valid;
     walk_rsp.xlate.ppn = result_print;
     walk_rsp.xlate.s1 = choice.s1;
     walk_rsp.xlate.s2 = choice.s2;
@@ -438,19 +515,24 @@ module wren_formal_mtq_bench
       .merge_event_o   (merge_event)
   );
 
-  // Admissions and answers of every requester
+  // Admissions, answers and takeovers of every requester. A takeover is read from the miss
+  // tracker, and the generation that it supersedes is owed no answer from then on.
   logic admit;
   logic mtq_answer;
   logic array_answer;
+  logic takeover;
+  wren_requester_t superseded;
   logic [OutstandingWidth-1:0] outstanding_q;
   logic [OutstandingWidth:0] outstanding_next;
 
   assign admit = outcome_valid && !outcome_replay;
   assign mtq_answer = answer_valid && answer_ready;
   assign array_answer = outcome_valid && outcome_hit;
+  assign takeover = outcome_valid && !outcome_hold && !outcome_hit && u_mtq.reissue_found;
+  assign superseded = u_mtq.slot_q[u_mtq.reissue_slot].requester;
   assign outstanding_next = (OutstandingWidth + 1)'(outstanding_q) +
       (OutstandingWidth + 1)'(admit) - (OutstandingWidth + 1)'(mtq_answer) -
-      (OutstandingWidth + 1)'(array_answer);
+      (OutstandingWidth + 1)'(array_answer) - (OutstandingWidth + 1)'(takeover);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -465,24 +547,76 @@ module wren_formal_mtq_bench
       (32'(outstanding_next) <= OutstandingMax);
   assign outstanding_full_o = 32'(outstanding_q) == OutstandingMax;
 
-  // The tracked miss as admitted
+  // Track the generations owed an answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+      latest_gen_q <= '0;
+      tracked_reissued_q <= 1'b0;
+    end else begin
+      if (mtq_answer && (identity(answer.requester) < Identities) &&
+          (32'(answer.requester.gen) < GenUsed)) begin
+        owed_q[identity(answer.requester)][answer.requester.gen] <= 1'b0;
+      end
+      if (array_answer && (identity(outcome.req.requester) < Identities) &&
+          (32'(outcome.req.requester.gen) < GenUsed)) begin
+        owed_q[identity(outcome.req.requester)][outcome.req.requester.gen] <= 1'b0;
+      end
+      if (takeover && (identity(superseded) < Identities) &&
+          (32'(superseded.gen) < GenUsed)) begin
+        owed_q[identity(superseded)][superseded.gen] <= 1'b0;
+      end
+      if (new_track) begin
+        owed_q[TrackedIdentity][0] <= 1'b1;
+      end
+      if (new_reissue) begin
+        owed_q[TrackedIdentity][1] <= 1'b1;
+        tracked_reissued_q <= 1'b1;
+      end
+      if (lookup_done && !lookup_hit && !track_now) begin
+        owed_q[choice.requester][untracked_gen] <= 1'b1;
+        latest_gen_q[choice.requester] <= untracked_gen;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_done && !lookup_hit && !track_now) begin
+      miss_q[choice.requester] <= untracked_miss;
+    end
+    if (new_reissue) begin
+      reissue_epoch_q <= new_req.epoch;
+    end
+  end
+
+  // The tracked miss as admitted, answered once its latest generation is
   logic tracked_in_q;
   logic tracked_answered_q;
   logic tracked_merged_q;
   logic tracked_held_q;
-  wren_l2_req_t tracked_req_q;
+  logic tracked_taken_over_q;
   logic [AgeWidth-1:0] tracked_age_q;
   logic tracked_mtq_answer;
   logic tracked_array_answer;
   logic tracked_answer;
+  logic tracked_latest_answer;
   logic tracked_walk;
+  logic tracked_mtq_owed;
+  logic tracked_array_owed;
   print_t answer_print;
 
-  assign tracked_mtq_answer = mtq_answer && (answer.requester == Tracked);
-  assign tracked_array_answer = array_answer && (outcome.req.requester == Tracked);
+  assign tracked_mtq_answer = mtq_answer && is_tracked(answer.requester);
+  assign tracked_array_answer = array_answer && is_tracked(outcome.req.requester);
   assign tracked_answer = tracked_mtq_answer || tracked_array_answer;
-  assign tracked_walk = walk_valid && walk_ready && (walk.req.requester == Tracked);
+  assign tracked_latest_answer =
+      (tracked_mtq_answer && (answer.requester.gen == GenWidth'(tracked_reissued_q))) ||
+      (tracked_array_answer && (outcome.req.requester.gen == GenWidth'(tracked_reissued_q)));
+  assign tracked_walk = walk_valid && walk_ready && is_tracked(walk.req.requester);
   assign answer_print = print_t'(answer.xlate.ppn);
+  assign tracked_mtq_owed = (32'(answer.requester.gen) < GenUsed) &&
+      owed_q[TrackedIdentity][answer.requester.gen];
+  assign tracked_array_owed = (32'(outcome.req.requester.gen) < GenUsed) &&
+      owed_q[TrackedIdentity][outcome.req.requester.gen];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -490,6 +624,7 @@ module wren_formal_mtq_bench
       tracked_answered_q <= 1'b0;
       tracked_merged_q <= 1'b0;
       tracked_held_q <= 1'b0;
+      tracked_taken_over_q <= 1'b0;
       tracked_age_q <= '0;
     end else begin
       if (new_track) begin
@@ -497,13 +632,16 @@ module wren_formal_mtq_bench
         tracked_merged_q <= merge_event;
         tracked_held_q <= outcome_hold;
       end
-      if (outcome_valid && outcome_replay && (outcome.req.requester == Tracked)) begin
+      if (outcome_valid && outcome_replay && is_tracked(outcome.req.requester)) begin
         tracked_merged_q <= merge_event;
       end
-      if (tracked_answer) begin
+      if (takeover && is_tracked(superseded)) begin
+        tracked_taken_over_q <= 1'b1;
+      end
+      if (tracked_latest_answer) begin
         tracked_answered_q <= 1'b1;
       end
-      if (tracked_in_q && !tracked_answered_q && !tracked_answer &&
+      if (tracked_in_q && !tracked_answered_q && !tracked_latest_answer &&
           (32'(tracked_age_q) <= AnswerBound)) begin
         tracked_age_q <= tracked_age_q + 1'b1;
       end
@@ -516,27 +654,34 @@ module wren_formal_mtq_bench
     end
   end
 
-  // Exactly one answer for the tracked miss, and none before its admission
-  assign answer_once_o = !tracked_answer || (tracked_in_q && !tracked_answered_q &&
-                                             !(tracked_mtq_answer && tracked_array_answer));
+  // Exactly one answer for the latest generation of the tracked miss, at most one for an
+  // earlier one, none for a generation that a reissue took over, and none before admission
+  assign answer_once_o = (!tracked_mtq_answer || tracked_mtq_owed) &&
+      (!tracked_array_answer || tracked_array_owed) &&
+      !(tracked_mtq_answer && tracked_array_answer &&
+        (answer.requester.gen == outcome.req.requester.gen));
 
   // Answered within the bound when every wait of the environment is bounded
   assign answer_within_bound_o = !Fair || (32'(tracked_age_q) <= AnswerBound);
 
   // Answered from a walk of the same page, context and stage, a store only from a store walk,
-  // and a fault of the walk only for the same needs
-  assign merge_same_walk_o = !(answer_valid && (answer.requester == Tracked)) || (
+  // and a fault of the walk for other needs only when it is shared or the leaf came with it
+  assign merge_same_walk_o = !(answer_valid && is_tracked(answer.requester)) || (
       (answer_print.vpn == tracked_req_q.vpn[0]) &&
       (answer_print.context_id == tracked_req_q.stage1.asid[0]) &&
       (answer_print.virt == tracked_req_q.needs.virt) &&
       ((tracked_req_q.needs.access != AccStore) || (answer_print.access == AccStore)) &&
-      ((answer_print.fault == FaultNone) || (
+      ((answer_print.fault == FaultNone) || answer_print.fault_shared ||
+       answer_print.leaf_valid || (
        (answer_print.access == tracked_req_q.needs.access) &&
        (answer_print.supervisor == (tracked_req_q.needs.priv != PrivU)))));
 
-  // The tracked answer carries its own issue epoch and the epoch of its walk, no-fill or not
-  assign answer_epochs_o = !(answer_valid && (answer.requester == Tracked)) || (
-      (answer.issue_epoch == tracked_req_q.epoch) && (answer.epoch == answer_print.epoch));
+  // The tracked answer carries the issue epoch of its generation and the epoch of its walk,
+  // no-fill or not
+  assign answer_epochs_o = !(answer_valid && is_tracked(answer.requester)) || (
+      (answer.issue_epoch == ((answer.requester.gen == GenWidth'(1)) ? reissue_epoch_q :
+                              tracked_req_q.epoch)) &&
+      (answer.epoch == answer_print.epoch));
 
   // No answer is older than its issue epoch, so an L1 that has not cleaned takes it
   assign answer_not_older_o = !answer_valid || !epoch_newer(answer.issue_epoch, answer.epoch);
@@ -612,6 +757,12 @@ module wren_formal_mtq_bench
   assign tracked_tagged_answered_o = tracked_mtq_answer && answer.hold;
   assign tracked_nofill_answered_o = tracked_mtq_answer && answer_print.nofill;
   assign tracked_array_answered_o = tracked_array_answer;
+  assign tracked_shared_answered_o = tracked_mtq_answer && !answer_print.for_tracked &&
+      answer_print.fault_shared && (answer.fault == answer_print.fault) &&
+      ((answer_print.access != tracked_req_q.needs.access) ||
+       (answer_print.supervisor != (tracked_req_q.needs.priv != PrivU)));
+  assign tracked_takeover_answered_o = tracked_mtq_answer && tracked_taken_over_q &&
+      (answer.requester.gen == GenWidth'(1));
 
   // Assertions
   initial begin

@@ -18,6 +18,7 @@ module wren_formal_mtq_tb
   int unsigned answered = 0;
   int unsigned merged = 0;
   int unsigned merges = 0;
+  int unsigned takeovers = 0;
   int unsigned longest = 0;
 
   always #5 clk = !clk;
@@ -32,6 +33,7 @@ module wren_formal_mtq_tb
     if (cycle == Cycles) begin
       $display("wren_formal_mtq_tb: %0d tracked misses, %0d answered, %0d as merged, %0d merges",
                tracked, answered, merged, merges);
+      $display("wren_formal_mtq_tb: %0d reissues took over a merge slot", takeovers);
       $display("wren_formal_mtq_tb: longest wait for an answer %0d cycles", longest);
       $display("wren_formal_mtq_tb: every property held for %0d cycles", Cycles);
       $finish;
@@ -67,8 +69,10 @@ module wren_formal_mtq_tb
       .tracked_waited_answered_o (),
       .tracked_tagged_answered_o (),
       .tracked_nofill_answered_o (),
-      .tracked_array_answered_o  (),
-      .outstanding_full_o        ()
+      .tracked_array_answered_o   (),
+      .tracked_shared_answered_o  (),
+      .tracked_takeover_answered_o(),
+      .outstanding_full_o         ()
   );
 
   // Draw every choice afresh each cycle. The tracked miss comes late, lookups are frequent,
@@ -90,6 +94,7 @@ module wren_formal_mtq_tb
     answered<= answered + 32'(tracked_answered);
     merged<= merged + 32'(tracked_merged_answered);
     merges<= merges + 32'(u_bench.merge_event);
+    takeovers<= takeovers + 32'(u_bench.takeover);
     if (tracked_answered && (32'(u_bench.tracked_age_q) + 1 > longest)) begin
       longest<= 32'(u_bench.tracked_age_q) + 1;
     end
@@ -126,18 +131,26 @@ module wren_formal_mtq_tb
   assign walk_ready = u_bench.walk_ready;
   assign walk = u_bench.walk;
 
+  // Answer of any generation of the tracked miss
+  logic tracked_answer_shown;
+
+  assign tracked_answer_shown = (answer.requester.tile == Tracked.tile) &&
+      (answer.requester.port == Tracked.port) && (answer.requester.entry == Tracked.entry);
+
   // Concurrent twins of the harness properties
   AnswerOnce :
   assert property (@(posedge clk) disable iff (!rst_n)
     u_bench.tracked_answer |->
-    u_bench.tracked_in_q && !u_bench.tracked_answered_q &&
-    !(u_bench.tracked_mtq_answer && u_bench.tracked_array_answer));
+    (!u_bench.tracked_mtq_answer || u_bench.tracked_mtq_owed) &&
+    (!u_bench.tracked_array_answer || u_bench.tracked_array_owed) &&
+    !(u_bench.tracked_mtq_answer && u_bench.tracked_array_answer &&
+      (u_bench.answer.requester.gen == u_bench.outcome.req.requester.gen)));
 
   OutstandingBounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (u_bench.mtq_answer || u_bench.array_answer) |->
+    (u_bench.mtq_answer || u_bench.array_answer || u_bench.takeover) |->
     (32'(u_bench.outstanding_q) + 32'(u_bench.admit) >=
-     32'(u_bench.mtq_answer) + 32'(u_bench.array_answer)));
+     32'(u_bench.mtq_answer) + 32'(u_bench.array_answer) + 32'(u_bench.takeover)));
 
   OutstandingWithinEntries :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -149,20 +162,22 @@ module wren_formal_mtq_tb
 
   MergeSameWalk :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_bench.answer_valid && (u_bench.answer.requester == Tracked) |->
+    u_bench.answer_valid && tracked_answer_shown |->
     (u_bench.answer_print.vpn == u_bench.tracked_req_q.vpn[0]) &&
     (u_bench.answer_print.context_id == u_bench.tracked_req_q.stage1.asid[0]) &&
     (u_bench.answer_print.virt == u_bench.tracked_req_q.needs.virt) &&
     ((u_bench.tracked_req_q.needs.access != AccStore) ||
      (u_bench.answer_print.access == AccStore)) &&
-    ((u_bench.answer_print.fault == FaultNone) ||
+    ((u_bench.answer_print.fault == FaultNone) || u_bench.answer_print.fault_shared ||
+     u_bench.answer_print.leaf_valid ||
      ((u_bench.answer_print.access == u_bench.tracked_req_q.needs.access) &&
       (u_bench.answer_print.supervisor == (u_bench.tracked_req_q.needs.priv != PrivU)))));
 
   AnswerEpochs :
   assert property (@(posedge clk) disable iff (!rst_n)
-    u_bench.answer_valid && (u_bench.answer.requester == Tracked) |->
-    (u_bench.answer.issue_epoch == u_bench.tracked_req_q.epoch) &&
+    u_bench.answer_valid && tracked_answer_shown |->
+    (u_bench.answer.issue_epoch == ((u_bench.answer.requester.gen == GenWidth'(1)) ?
+                                    u_bench.reissue_epoch_q : u_bench.tracked_req_q.epoch)) &&
     (u_bench.answer.epoch == u_bench.answer_print.epoch));
 
   AnswerNotOlderThanIssue :
