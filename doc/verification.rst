@@ -512,9 +512,10 @@ Miss tracker harness
 ~~~~~~~~~~~~~~~~~~~~
 
 One ``wren_mtq`` with ``WrenCfgFormal`` (two entries and two merge slots) is
-driven at its ports by a model of its slice and walkers. The bench reads no
-internal signal of the tracker, so the harness checks any organization that
-keeps the port rules of the microarchitecture description.
+driven at its ports by a model of its slice, walkers and L1 miss entries.
+The bench reads one internal decision of the tracker, whether a lookup outcome
+is a reissue that takes over a merge slot and which requester it supersedes,
+because no port shows it. Every other check rests on the ports alone.
 
 The slice model takes a reservation whenever ``resv_avail_o`` is high, holds
 up to two lookups with a reservation and ends at most one lookup a cycle. A
@@ -526,18 +527,30 @@ epoch is newer than the tile epoch or the tile epoch is not valid, and may be
 held at any other time. The walker model takes a walk when its ready is high
 and answers every walk once, with the tile epoch at dispatch or any later one
 (a walk restarted after a shootdown), a free fault, free permissions at both
-stages and a free no-fill mark. It writes the walk's identity (VPN bit 0, ASID
-bit 0, ``needs``, its requester being the tracked one, the fault, the no-fill
-mark and the epoch) into the PPN of the result, which every answer carries,
-so the checks can tell which walk answered a requester. The tile epoch is
+stages, a free no-fill mark, a free ``leaf_valid`` and a free
+``fault_shared`` that is set only with a fault. It writes the walk's identity
+(VPN bit 0, ASID bit 0, ``needs``, its requester being the tracked one, the
+fault, both result marks, the no-fill mark and the epoch) into the PPN of the
+result, which every answer carries, so the checks can tell which walk
+answered a requester. The tile epoch is
 not valid until a free time, then moves forward by at most one a cycle up to
 3. A new request has VPN bit 0, ASID bit 0, the access, the privilege,
 ``needs.virt`` and its epoch (the tile epoch, one less or one more) free, and
 every other field zero. The walk hold and its requester are free.
 
+The requests follow the L1's rule that one miss entry has at most one live
+miss. Untracked misses come from two L1 miss entries of tile 0, and the bench
+counts their generations in two bits. A miss entry whose latest miss has been
+answered issues a new miss with free fields. Otherwise it reissues that miss
+with the same fields, the next generation and a free epoch. A generation that
+is still owed an answer is not issued again. The bench owes an answer to
+every admitted generation until it is answered or a takeover supersedes it.
+
 One miss is tracked. The first lookup that the choices mark is admitted with
 a requester (tile 1) that no other miss uses, and it may then be held,
-replayed, merged, dispatched again or answered from the array. The tile epoch
+replayed, merged, dispatched again or answered from the array. While it is
+owed an answer it may be reissued once, as generation 1 with a free epoch,
+except in the progress task. The tile epoch
 is counted in two bits and widened, so the upper epoch bits of every register
 are constant. The answers, epochs and entries tasks prove their properties
 for every depth with the property directed reachability engine of abc (pdr),
@@ -690,51 +703,53 @@ answer task at depth 35 second.
      - reached
      - 4 s
      - none
-   * - The tracked miss gets exactly one answer, from the tracker or from the
-       array after a replay, and none before its admission
+   * - The tracked miss gets one answer for each generation, from the
+       tracker or from the array after a replay, none before the
+       generation's admission and none for a generation that a takeover
+       superseded
      - miss tracker
      - pdr, unbounded
      - pass
-     - 305 s
+     - 586 s
      - ``AnswerOnce``
-   * - The answers never outnumber the admitted misses, and at most five
-       admitted misses (two entries, two merge slots and the answer
+   * - The answers and takeovers never outnumber the admitted misses, and at
+       most five admitted misses (two entries, two merge slots and the answer
        register) wait at once
      - miss tracker
      - pdr, unbounded
      - pass
-     - 305 s
+     - 586 s
      - ``OutstandingBounded``, ``OutstandingWithinEntries``
    * - The tracked miss is answered only from a walk of its page (VPN bit 0),
        ASID bit 0 and ``needs.virt``, a store only from a store walk, and with
        the walk's own fault only when its access and privilege are the
-       walk's
+       walk's or the result is marked ``fault_shared`` or ``leaf_valid``
      - miss tracker
      - pdr, unbounded
      - pass
-     - 103 s
+     - 204 s
      - ``MergeSameWalk``
-   * - The tracked answer carries the miss's epoch as ``issue_epoch`` and the
-       epoch of the walk that answered it as ``epoch``, with the no-fill mark
-       set or not
+   * - The tracked answer carries its generation's epoch as ``issue_epoch``
+       and the epoch of the walk that answered it as ``epoch``, with the
+       no-fill mark set or not
      - miss tracker
      - pdr, unbounded
      - pass
-     - 103 s
+     - 204 s
      - ``AnswerEpochs``
    * - No answer has an ``epoch`` older than its ``issue_epoch``, so a miss
        merged behind a walk is never answered with an epoch that its L1 drops
      - miss tracker
      - pdr, unbounded
      - pass
-     - 103 s
+     - 204 s
      - ``AnswerNotOlderThanIssue``
    * - A walk or a replay is issued only for an entry that has no walk or
        replay outstanding
      - miss tracker
      - pdr, unbounded
      - pass
-     - 19 s
+     - 17 s
      - ``WalkEntryOnce``, ``ReplayEntryOnce``
    * - A held request is replayed only once the tile epoch is valid and not
        older than the request's epoch, and the answer, walk and replay
@@ -753,21 +768,28 @@ answer task at depth 35 second.
      - ``AnswerWithinBound`` (at 48 cycles, with stalls)
    * - Cover: the tracked miss answered, answered as a merged requester,
        dispatched again, answered after an epoch wait, answered with
-       ``hold``, answered from a no-fill walk, answered from the array, and
-       five misses waiting at once
+       ``hold``, answered from a no-fill walk, answered from the array,
+       answered as a merged requester of other needs with a shared fault,
+       reissued with a takeover of its slot and then answered, and five
+       misses waiting at once
      - miss tracker
      - cover, 16
      - reached
-     - 9 s
+     - 8 s
      - none
 
 The concurrent twins of the shootdown properties took 13 s and those of the
-ring 13 s, each with its Verilator build. The miss tracker's twin took 1 s
-with its build already up to date. Of its 79 tracked misses, 75 were answered
-before the next reset, after at most 19 cycles. All three runs print their
+ring 13 s, each with its Verilator build. The miss tracker's twin took 7 s
+with its build. Of its 76 tracked misses, 72 were answered before the next
+reset, after at most 15 cycles, and of its 290 merges 17 were reissues that
+took over a merge slot. It never reissues the tracked miss, because it runs
+the fair environment. All three runs print their
 progress every 5,000 cycles. Every twin held, ``RecoveryCleanedOnce`` included, which
 the simulation counts rather than stops on and which did not fail in its
-20,000 cycles. The whole target took 1,478 s.
+20,000 cycles. The whole target took 1,478 s before the miss tracker's
+bench last changed. The miss tracker's rows were then measured again in two
+``make formal`` runs side by side, one with the answers task (586 s) and one
+with the other five tasks and the twin (264 s), at a load average of about 6.
 
 The recovery proof covers the case in which a tile's acknowledgement of the
 recovery flush reaches the sequencer just after its timer has expired, or is
@@ -781,7 +803,9 @@ depth that fits in the time limit. The miss tracker's harness has
 two entries and leaves out the count of tagged answers (``held_count_o``),
 the victim fields and epochs past 3, and its progress task holds only
 without stalls, with a bound on later misses, and for misses admitted in the
-first 16 cycles.
+first 16 cycles. The progress task does not reissue the tracked miss, so that
+the latest generation after a reissue is answered at all is shown only by the
+cover trace, not proved.
 
 Cross-check with QEMU
 ---------------------
