@@ -260,7 +260,7 @@ module wren_formal_mtq_bench
   wren_l2_req_t tracked_req_q;
 
   assign track_first = choice.track && !tracked_issued_q;
-  assign track_again = !Fair && choice.track && tracked_issued_q && !tracked_reissued_q &&
+  assign track_again = choice.track && tracked_issued_q && !tracked_reissued_q &&
       owed_q[TrackedIdentity][0] && !(answer_valid && is_tracked(answer.requester));
   assign track_now = track_first || track_again;
   assign untracked_live = owed_q[choice.requester][latest_gen_q[choice.requester]];
@@ -641,8 +641,10 @@ module wren_formal_mtq_bench
       if (tracked_latest_answer) begin
         tracked_answered_q <= 1'b1;
       end
-      if (tracked_in_q && !tracked_answered_q && !tracked_latest_answer &&
-          (32'(tracked_age_q) <= AnswerBound)) begin
+      if (new_reissue) begin
+        tracked_age_q <= '0;
+      end else if (tracked_in_q && !tracked_answered_q && !tracked_latest_answer &&
+                   (32'(tracked_age_q) <= AnswerBound)) begin
         tracked_age_q <= tracked_age_q + 1'b1;
       end
     end

@@ -19,6 +19,7 @@ module wren_formal_mtq_tb
   int unsigned merged = 0;
   int unsigned merges = 0;
   int unsigned takeovers = 0;
+  int unsigned reissues = 0;
   int unsigned longest = 0;
 
   always #5 clk = !clk;
@@ -33,7 +34,8 @@ module wren_formal_mtq_tb
     if (cycle == Cycles) begin
       $display("wren_formal_mtq_tb: %0d tracked misses, %0d answered, %0d as merged, %0d merges",
                tracked, answered, merged, merges);
-      $display("wren_formal_mtq_tb: %0d reissues took over a merge slot", takeovers);
+      $display("wren_formal_mtq_tb: %0d tracked misses reissued, %0d reissues took over a merge slot",
+               reissues, takeovers);
       $display("wren_formal_mtq_tb: longest wait for an answer %0d cycles", longest);
       $display("wren_formal_mtq_tb: every property held for %0d cycles", Cycles);
       $finish;
@@ -95,6 +97,7 @@ module wren_formal_mtq_tb
     merged<= merged + 32'(tracked_merged_answered);
     merges<= merges + 32'(u_bench.merge_event);
     takeovers<= takeovers + 32'(u_bench.takeover);
+    reissues<= reissues + 32'(u_bench.new_reissue);
     if (tracked_answered && (32'(u_bench.tracked_age_q) + 1 > longest)) begin
       longest<= 32'(u_bench.tracked_age_q) + 1;
     end
@@ -102,6 +105,8 @@ module wren_formal_mtq_tb
 
   // Local copies of the signals that temporal operators sample
   logic new_track;
+  logic new_reissue;
+  logic tracked_latest_answer;
   logic tracked_answer;
   logic epoch_valid;
   logic [EpochWidth-1:0] epoch;
@@ -117,6 +122,8 @@ module wren_formal_mtq_tb
   wren_walk_req_t walk;
 
   assign new_track = u_bench.new_track;
+  assign new_reissue = u_bench.new_reissue;
+  assign tracked_latest_answer = u_bench.tracked_latest_answer;
   assign tracked_answer = u_bench.tracked_answer;
   assign epoch_valid = u_bench.epoch_valid_q;
   assign epoch = u_bench.tile_epoch;
@@ -159,6 +166,10 @@ module wren_formal_mtq_tb
   AnswerWithinBound :
   assert property (@(posedge clk) disable iff (!rst_n)
     new_track |-> ##[1:AnswerBound+1] tracked_answer);
+
+  ReissueAnswerWithinBound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    new_reissue |-> ##[1:AnswerBound+1] tracked_latest_answer);
 
   MergeSameWalk :
   assert property (@(posedge clk) disable iff (!rst_n)
