@@ -549,10 +549,9 @@ every admitted generation until it is answered or a takeover supersedes it.
 One miss is tracked. The first lookup that the choices mark is admitted with
 a requester (tile 1) that no other miss uses, and it may then be held,
 replayed, merged, dispatched again or answered from the array. While it is
-owed an answer it may be reissued once, as generation 1 with a free epoch,
-except in the progress task. The tile epoch
-is counted in two bits and widened, so the upper epoch bits of every register
-are constant. The answers, epochs and entries tasks prove their properties
+owed an answer it may be reissued once, as generation 1 with a free epoch.
+The tile epoch is counted in two bits and widened, so the upper epoch bits of
+every register are constant. The answers, epochs and entries tasks prove their properties
 for every depth with the property directed reachability engine of abc (pdr),
 and the ports task by k-induction of depth 8, all with every choice free.
 
@@ -560,9 +559,14 @@ The progress task adds fairness. Every ready is high, every walk result,
 replay outcome and returned reservation comes in the cycle after it may
 first come, the tile epoch becomes valid and steps up to 3 at once, a replay
 is held only when its epoch is newer than the tile epoch, and at most two
-misses are admitted after the tracked one. The tracked miss must then be
-answered within 25 cycles of its admission, which bmc checks to depth 42, so
-for misses admitted in the first 16 cycles.
+misses are admitted after the tracked one, a reissue among them. The latest
+generation of the tracked miss must then be answered within 25 cycles of its
+own admission, which bmc checks to depth 42, so for generations admitted in
+the first 16 cycles. The wait starts again at a reissue, because a reissue
+that finds its earlier generation at the head of an entry needs a walk of its
+own. When the wait was counted from the first generation, bmc found a trace
+in which a reissue admitted 12 cycles after the first generation was
+answered more than 25 cycles after the first generation's admission.
 
 Without the bound on later misses nothing bounds the wait. Every store that
 merges behind the walk that the tracked load is merged behind, and fails the
@@ -710,7 +714,7 @@ answer task at depth 35 second.
      - miss tracker
      - pdr, unbounded
      - pass
-     - 586 s
+     - 800 s
      - ``AnswerOnce``
    * - The answers and takeovers never outnumber the admitted misses, and at
        most five admitted misses (two entries, two merge slots and the answer
@@ -718,7 +722,7 @@ answer task at depth 35 second.
      - miss tracker
      - pdr, unbounded
      - pass
-     - 586 s
+     - 800 s
      - ``OutstandingBounded``, ``OutstandingWithinEntries``
    * - The tracked miss is answered only from a walk of its page (VPN bit 0),
        ASID bit 0 and ``needs.virt``, a store only from a store walk, and with
@@ -727,7 +731,7 @@ answer task at depth 35 second.
      - miss tracker
      - pdr, unbounded
      - pass
-     - 204 s
+     - 240 s
      - ``MergeSameWalk``
    * - The tracked answer carries its generation's epoch as ``issue_epoch``
        and the epoch of the walk that answered it as ``epoch``, with the
@@ -735,21 +739,21 @@ answer task at depth 35 second.
      - miss tracker
      - pdr, unbounded
      - pass
-     - 204 s
+     - 240 s
      - ``AnswerEpochs``
    * - No answer has an ``epoch`` older than its ``issue_epoch``, so a miss
        merged behind a walk is never answered with an epoch that its L1 drops
      - miss tracker
      - pdr, unbounded
      - pass
-     - 204 s
+     - 240 s
      - ``AnswerNotOlderThanIssue``
    * - A walk or a replay is issued only for an entry that has no walk or
        replay outstanding
      - miss tracker
      - pdr, unbounded
      - pass
-     - 17 s
+     - 19 s
      - ``WalkEntryOnce``, ``ReplayEntryOnce``
    * - A held request is replayed only once the tile epoch is valid and not
        older than the request's epoch, and the answer, walk and replay
@@ -759,13 +763,15 @@ answer task at depth 35 second.
      - pass
      - 3 s
      - ``ReplayAtEpoch``, ``AnswerHeld``, ``WalkHeld``, ``ReplayHeld``
-   * - In the fair environment, the tracked miss is answered within 25 cycles
-       of its admission (for misses admitted in the first 16 cycles)
+   * - In the fair environment, the tracked miss's latest generation is
+       answered within 25 cycles of its admission (for generations admitted
+       in the first 16 cycles)
      - miss tracker
      - bmc, 42
      - pass
-     - 25 s
-     - ``AnswerWithinBound`` (at 48 cycles, with stalls)
+     - 45 s
+     - ``AnswerWithinBound``, ``ReissueAnswerWithinBound`` (at 48 cycles,
+       with stalls)
    * - Cover: the tracked miss answered, answered as a merged requester,
        dispatched again, answered after an epoch wait, answered with
        ``hold``, answered from a no-fill walk, answered from the array,
@@ -775,21 +781,23 @@ answer task at depth 35 second.
      - miss tracker
      - cover, 16
      - reached
-     - 8 s
+     - 10 s
      - none
 
 The concurrent twins of the shootdown properties took 13 s and those of the
-ring 13 s, each with its Verilator build. The miss tracker's twin took 7 s
-with its build. Of its 76 tracked misses, 72 were answered before the next
-reset, after at most 15 cycles, and of its 290 merges 17 were reissues that
-took over a merge slot. It never reissues the tracked miss, because it runs
-the fair environment. All three runs print their
+ring 13 s, each with its Verilator build. The miss tracker's twin took 11 s
+with its build. Of its 76 tracked misses, 73 were answered before the next
+reset, after at most 15 cycles, and one was reissued. Of its 290 merges, 17
+were reissues that took over a merge slot. All three runs print their
 progress every 5,000 cycles. Every twin held, ``RecoveryCleanedOnce`` included, which
 the simulation counts rather than stops on and which did not fail in its
 20,000 cycles. The whole target took 1,478 s before the miss tracker's
 bench last changed. The miss tracker's rows were then measured again in two
-``make formal`` runs side by side, one with the answers task (586 s) and one
-with the other five tasks and the twin (264 s), at a load average of about 6.
+``make formal`` runs side by side, one with the answers task (800 s) and one
+with the other five tasks and the twin (328 s), at a load average of about 6.
+The answers task is close to its time limit. It took 586 s in an earlier run
+at the same load, on a bench that differed only in the progress task's
+environment, so its time varies from run to run.
 
 The recovery proof covers the case in which a tile's acknowledgement of the
 recovery flush reaches the sequencer just after its timer has expired, or is
@@ -803,9 +811,7 @@ depth that fits in the time limit. The miss tracker's harness has
 two entries and leaves out the count of tagged answers (``held_count_o``),
 the victim fields and epochs past 3, and its progress task holds only
 without stalls, with a bound on later misses, and for misses admitted in the
-first 16 cycles. The progress task does not reissue the tracked miss, so that
-the latest generation after a reissue is answered at all is shown only by the
-cover trace, not proved.
+first 16 cycles.
 
 Cross-check with QEMU
 ---------------------
