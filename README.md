@@ -158,9 +158,13 @@ without failing it.
 - `make coverage` failed in its last run only because the known failure
   `corner_inv_drop` left no data file. The target now goes on without such a
   test's data, and has not been run again since.
-- `make formal` proves bounded properties only (depths 22 to 36), proves
-  nothing of the MTQ, and does not prove that a fence answered on the second
-  tile or a failed fence is correct.
+- `make formal` proves the shootdown engine and the ring to bounded depths
+  only (22 to 36), and does not prove that a fence answered on the second
+  tile or a failed fence is correct. The miss tracker's answer, merge, epoch
+  and entry properties are proved at every depth at two entries, but its
+  progress bound (25 cycles, to depth 42) holds only without stalls and with
+  at most two later misses, and the answers proof takes close to its
+  900-second limit on a loaded machine.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
