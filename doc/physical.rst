@@ -408,11 +408,25 @@ route, and peak memory is the largest of any step.
      - 134,289
      - 63 min
      - 10.1 GB
+   * - ``wren_csr``
+     - 9,507
+     - 1,269
+     - 45.6%
+     - 1,178.8
+     - 63.1
+     - 1,426.5
+     - 38.9
+     - 0
+     - 45,476
+     - 22 min
+     - 3.9 GB
 
-Every net of these units is routed. ``wren_pwc`` needed seven detailed
+The ``wren_pwc`` row comes from the walk cache before its lookup and fill
+ports were registered, and has not been run again since. Every net of these
+units is routed. ``wren_pwc`` needed seven detailed
 routing iterations (5,813 violations after the first), and its router peaked
 at 10.1 GB, at the limit for a shared machine. The other units
-(``wren_csr``, ``wren_mtq``, ``wren_ptw``, ``wren_sdn``, ``wren_rni``,
+(``wren_mtq``, ``wren_ptw``, ``wren_sdn``, ``wren_rni``,
 ``wren_l1i``, ``wren_l2s`` and ``wren_l1d``) have not been laid out yet, so
 ``make pnr`` as a whole has not been run to its end. The largest of them map
 to about 30,000 cells each before buffering, and judged by the walk cache
