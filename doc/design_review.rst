@@ -308,8 +308,8 @@ it stands is listed, with its reason, in the README's known issues.
        merged requester against them, but the walker does not yet return
        them, so a merged requester with other needs is still walked again.
      - ``test-l2s`` (merged requesters answered from one walk result),
-       cluster test ``backpressure`` seeds 4 and 6 (listed as known
-       failures)
+       cluster test ``backpressure`` seed 4 on eight tiles (listed as a
+       known failure), seed 6 passes
    * - 34
      - Merged stores that each fail their check against a shared walk result
        are dispatched again ahead of first walks, and an endless stream of

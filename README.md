@@ -128,9 +128,9 @@ The cluster tests that fail are listed with their reasons in
 without failing it.
 
 - Under random backpressure on every port, some lookups of valid pages end
-  in an access fault at the miss retry limit (`backpressure`, seeds 1, 4 and
-  8 on eight tiles and seed 6 on two tiles, in runs before the last MTQ
-  change). A lookup that merged behind a walk of the same page which faulted
+  in an access fault at the miss retry limit (`backpressure` seed 4 on eight
+  tiles in the suite; seeds 1 and 8 on eight tiles also failed in a sweep).
+  Two tiles pass seeds 1 to 8. A lookup that merged behind a walk of the same page which faulted
   for another requester's needs is walked again, and under this load walks
   outlast the miss timeout and their late answers are dropped. The MTQ now
   dispatches such a redo ahead of first walks and lets a reissue take over
