@@ -130,14 +130,14 @@ without failing it.
 - Under random backpressure on every port, some lookups of valid pages end
   in an access fault at the miss retry limit (`backpressure` seed 4 on eight
   tiles in the suite; seeds 1 and 8 on eight tiles also failed in a sweep).
-  Two tiles pass seeds 1 to 8. A lookup that merged behind a walk of the same page which faulted
-  for another requester's needs is walked again, and under this load walks
-  outlast the miss timeout and their late answers are dropped. The MTQ now
-  dispatches such a redo ahead of first walks and lets a reissue take over
-  its earlier generation's place, and it can answer merged requesters from
-  one walk result, but the walker does not yet return the faulting leaf or
-  mark a fault that holds for every access, so that path is not used. The
-  lookup is still answered within the response bound.
+  Two tiles pass seeds 4 and 6. A lookup that merged behind a walk of the
+  same page which faulted for another requester's needs is walked again, and
+  under this load walks outlast the miss timeout and their late answers are
+  dropped. The MTQ now dispatches such a redo ahead of first walks and lets a
+  reissue take over its earlier generation's place, and it can answer merged
+  requesters from one walk result, but the walker does not yet return the
+  faulting leaf or mark a fault that holds for every access, so that path is
+  not used. The lookup is still answered within the response bound.
 - Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
   16.6 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
   mean slice at about 15.3. Two attempts did not meet it. The walkers are
