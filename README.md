@@ -109,7 +109,7 @@ it uses are present.
 | L1 hit | answered in the next cycle | 1 cycle | `test-top8` (latency) |
 | L1 miss, local home slice | at most 8 cycles | 7 cycles | `test-top8` (latency_hops) |
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
-| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 14.5 to 17.0 cycles a walk, worst slice misses | `test-top8` (walk_rate_slices) |
+| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 14.1 to 16.6 cycles a walk, slice 5 misses | `test-top8` (walk_rate_slices) |
 | Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.4 and 13.8 cycles a walk | `test-top2` (walk_rate_slices) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 98 to 99% busy | `test-top8` (shootdown_load) |
