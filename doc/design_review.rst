@@ -136,8 +136,8 @@ it stands is listed, with its reason, in the README's known issues.
      - The layout build is still 194,099 cells, so each unit is laid out
        alone at that build from one config and SDC, and synthesis times the
        full size.
-     - ``make pnr``: ``wren_axi``, ``wren_ras``, ``wren_csr`` and
-       ``wren_pwc`` pass, the other seven units not run. ``make pnr-gate`` passes.
+     - ``make pnr``: ``wren_axi``, ``wren_ras``, ``wren_csr``, ``wren_mtq``
+       and ``wren_pwc`` pass, the other six units not run. ``make pnr-gate`` passes.
    * - 15
      - A walker is busy about 53 cycles, so the walk-rate budget holds only
        with A and D preset and one address space.

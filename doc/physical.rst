@@ -420,13 +420,25 @@ route, and peak memory is the largest of any step.
      - 45,476
      - 22 min
      - 3.9 GB
+   * - ``wren_mtq``
+     - 14,299
+     - 2,057
+     - 42.3%
+     - 414.4
+     - 61.9
+     - 987.6
+     - 37.0
+     - 0
+     - 69,101
+     - 42 min
+     - 5.5 GB
 
 The ``wren_pwc`` row comes from the walk cache before its lookup and fill
 ports were registered, and has not been run again since. Every net of these
 units is routed. ``wren_pwc`` needed seven detailed
 routing iterations (5,813 violations after the first), and its router peaked
 at 10.1 GB, at the limit for a shared machine. The other units
-(``wren_mtq``, ``wren_ptw``, ``wren_sdn``, ``wren_rni``,
+(``wren_ptw``, ``wren_sdn``, ``wren_rni``,
 ``wren_l1i``, ``wren_l2s`` and ``wren_l1d``) have not been laid out yet, so
 ``make pnr`` as a whole has not been run to its end. The largest of them map
 to about 30,000 cells each before buffering, and judged by the walk cache
