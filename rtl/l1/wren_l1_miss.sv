@@ -145,6 +145,14 @@ module wren_l1_miss
   logic [Entries-1:0] retry;
   logic [Entries-1:0] reissue;
   logic [IndexWidth-1:0] limit_index;
+  logic [Entries-1:0] orphan;
+  logic [Entries-1:0] successor;
+  logic [IndexWidth-1:0] successor_index;
+
+  // Leadership
+  logic [Entries-1:0] restart;
+  logic [Entries-1:0] lead_start;
+  logic [Entries-1:0] lead_stop;
 
   // Issue
   logic [Entries-1:0] issue_request;
@@ -336,12 +344,17 @@ module wren_l1_miss
   assign limit_pick  = lowest(at_limit);
   assign limit_index = encode(limit_pick);
 
+  // Fail the followers whose own limit expires with their leader's. The others keep their
+  // own retries, so the lowest of them takes over the page and the rest follow it.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      limit_group[i] = limit_pick[i] || ((limit_pick != '0) && (state_q[i] == MissFollow)
-          && (leader_q[i] == limit_index));
+      orphan[i] = (limit_pick != '0) && (state_q[i] == MissFollow) && (leader_q[i] == limit_index);
+      limit_group[i] = limit_pick[i] || (orphan[i] && at_limit[i]);
     end
   end
+
+  assign successor = lowest(orphan & ~at_limit);
+  assign successor_index = encode(successor);
 
   // Arbitrate misses for the output register
   always_comb begin
@@ -484,6 +497,15 @@ module wren_l1_miss
     end
   end
 
+  // Collect every reason to issue an entry again. A leader that reissues keeps leading, while
+  // a follower or an answered entry starts leading its page.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      restart[i] = (waiting(state_q[i]) && (fill_own[i] || fill_drop[i] || reissue[i] ||
+          successor[i])) || recall[i];
+    end
+  end
+
   // Find free entries and leaders to join
   always_comb begin
     logic [Entries-1:0] remaining;
@@ -601,34 +623,42 @@ module wren_l1_miss
           if (fill_group[i] && !fill_own[i]) begin
             state_d[i]  = MissAnswer;
             answer_d[i] = fill_result[i];
-          end else if (fill_own[i] || fill_drop[i] || reissue[i]) begin
-            state_d[i] = MissIssue;
-            leader_d[i] = IndexWidth'(i);
-            gen_d[i] = gen_q[i] + 1'b1;
-            issue_d[i] = reissue_epoch[i];
-            span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
           end else if (limit_group[i]) begin
             state_d[i] = MissAnswer;
             answer_d[i] = '0;
             answer_d[i].fault = FaultAccess;
             answer_d[i].size = Size4K;
+          end else if (orphan[i] && !restart[i]) begin
+            leader_d[i] = successor_index;
           end
         end
         MissAnswer: begin
           if (taken[i]) begin
             state_d[i] = MissFree;
-          end else if (recall[i]) begin
-            state_d[i] = MissIssue;
-            leader_d[i] = IndexWidth'(i);
-            gen_d[i] = gen_q[i] + 1'b1;
-            issue_d[i] = reissue_epoch[i];
-            span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
           end
         end
         default: begin
           state_d[i] = MissFree;
         end
       endcase
+
+      // Queue the entry for issue with the next generation. This is the only way into
+      // MissIssue apart from allocation.
+      if (restart[i]) begin
+        state_d[i] = MissIssue;
+        leader_d[i] = IndexWidth'(i);
+        gen_d[i] = gen_q[i] + 1'b1;
+        issue_d[i] = reissue_epoch[i];
+        span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
+      end
+    end
+  end
+
+  // Track where entries start and stop leading a page
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      lead_start[i] = !joinable(state_q[i]) && joinable(state_d[i]);
+      lead_stop[i]  = joinable(state_q[i]) && !joinable(state_d[i]);
     end
   end
 
@@ -783,6 +813,21 @@ module wren_l1_miss
 
     OneFillGroupOrLimit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_group[i] && limit_group[i]));
+
+    FollowerFailsOnOwnLimit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(limit_group[i] && (state_q[i] == MissFollow)) || at_limit[i]);
+
+    LeaderStartsAtIssue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lead_start[i] || (state_d[i] == MissIssue) || (state_q[i] == MissFree));
+
+    LeaderStopsAnswered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lead_stop[i] || (state_d[i] == MissAnswer));
   end
+
+  OneSuccessor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(successor));
 
 endmodule
