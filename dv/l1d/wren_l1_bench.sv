@@ -87,6 +87,14 @@ module wren_l1_bench
     int ctx;
   } todo_t;
 
+  typedef struct {
+    int port;
+    wren_lookup_req_t req;
+    wren_fault_e fault;
+    longint accepted;
+    longint answered;
+  } answer_seen_t;
+
   // DUT signals
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -125,6 +133,9 @@ module wren_l1_bench
   miss_seen_t miss_log[$];
   bit lossy[logic [VpnWidth-1:0]];
   bit lost_last[logic [VpnWidth-1:0]];
+  int lossy_sender[logic [VpnWidth-1:0]];
+  bit lossy_stores[logic [VpnWidth-1:0]];
+  answer_seen_t answer_log[$];
   longint cycle = 0;
   longint last_latency = 0;
   longint last_fill = 0;
@@ -416,6 +427,8 @@ module wren_l1_bench
     pending_t pend;
     int r;
     bit legal;
+    bit lost;
+    logic [VpnWidth-1:0] vpn;
     wren_lookup_rsp_t want;
     version_t none;
     key = port * 256 + int'(got.tag);
@@ -428,6 +441,8 @@ module wren_l1_bench
     last_accepted = pend.accepted;
     if (last_latency > max_latency) max_latency = last_latency;
     if (got.fault == FaultAccess) access_faults++;
+    answer_log.push_back('{port: port, req: pend.req, fault: got.fault, accepted: pend.accepted,
+                         answered: cycle});
     outstanding.delete(key);
     if (strict.exists(key)) strict.delete(key);
     r = find_region(pend.ctx, pend.req.vaddr[PageOffsetWidth+:VpnWidth]);
@@ -446,11 +461,9 @@ module wren_l1_bench
         end
       end
     end
-    if (!legal && (got.fault == FaultAccess) && (ring_refuses || lossy.exists(
-            pend.req.vaddr[PageOffsetWidth+:VpnWidth]
-        ))) begin
-      legal = 1'b1;
-    end
+    vpn  = pend.req.vaddr[PageOffsetWidth+:VpnWidth];
+    lost = lossy.exists(vpn) || lossy_sender.exists(vpn) || lossy_stores.exists(vpn);
+    if (!legal && (got.fault == FaultAccess) && (ring_refuses || lost)) legal = 1'b1;
     if (!legal) begin
       fail({
            $sformatf(
@@ -816,6 +829,9 @@ module wren_l1_bench
       end
       if (sample_miss) begin
         walk_t item;
+        logic [VpnWidth-1:0] vpn;
+        int sender;
+        vpn = sample_miss_data.vpn;
         if (sample_miss_data.requester.tile != TileWidth'(TileId)) fail("miss with wrong tile");
         if (sample_miss_data.requester.port != PortCode) fail("miss with wrong port");
         miss_log.push_back('{cycle: cycle, req: sample_miss_data});
@@ -826,6 +842,16 @@ module wren_l1_bench
         // clear of the retry limit
         item.lose = (($urandom_range(999) < lose_permille) &&
                      !lost_last.exists(sample_miss_data.vpn)) || lossy.exists(sample_miss_data.vpn);
+
+        // Lose every miss from the entry that sent the page's first miss, or every store miss
+        if (lossy_sender.exists(vpn) && (lossy_sender[vpn] < 0)) begin
+          lossy_sender[vpn] = int'(sample_miss_data.requester.entry);
+        end
+        sender = int'(sample_miss_data.requester.entry);
+        if (lossy_sender.exists(vpn) && (lossy_sender[vpn] == sender)) item.lose = 1'b1;
+        if (lossy_stores.exists(vpn) && (sample_miss_data.needs.access == AccStore)) begin
+          item.lose = 1'b1;
+        end
         if (item.lose) begin
           lost_last[sample_miss_data.vpn] = 1'b1;
         end else if (lost_last.exists(sample_miss_data.vpn)) begin
@@ -1446,6 +1472,166 @@ module wren_l1_bench
     finish_test("timeout", start_errors);
   endtask
 
+  // Wait until every queued lookup has been accepted
+  task automatic wait_accepted(int limit);
+    for (int i = 0; i < limit; i++) begin
+      if ((todo[0].size() == 0) && (todo[Ports-1].size() == 0) && (drive_valid == '0)) return;
+      step(1);
+    end
+  endtask
+
+  // Answers of a page logged from an index on, oldest acceptance first
+  function automatic void answers_of(int from, logic [VpnWidth-1:0] vpn,
+                                     output answer_seen_t found[$]);
+    found.delete();
+    for (int a = from; a < answer_log.size(); a++) begin
+      if (answer_log[a].req.vaddr[PageOffsetWidth+:VpnWidth] == vpn) found.push_back(answer_log[a]);
+    end
+    found.sort(item) with (item.accepted);
+  endfunction
+
+  // Check that an access fault came at the request's own last expiry, within the bound
+  function automatic void check_limit_answer(string name, answer_seen_t seen);
+    longint latency;
+    latency = seen.answered - seen.accepted;
+    if (seen.fault != FaultAccess) begin
+      fail($sformatf("%s answered with fault %0d, want an access fault", name, seen.fault));
+    end
+    if (latency < longint'((Retries + 1) * Timeout)) begin
+      fail($sformatf(
+           "%s failed after %0d cycles, before its own %0d expiries", name, latency, Retries + 1));
+    end
+    if (latency > longint'((Retries + 1) * Timeout + 64)) begin
+      fail($sformatf("%s failed after %0d cycles, past the bound", name, latency));
+    end
+  endfunction
+
+  // Followers keep their own retries when the miss they follow reaches the retry limit
+  task automatic test_follower_takeover();
+    int start_errors;
+    int from;
+    int events_before;
+    int r;
+    int misses;
+    longint mark;
+    logic [VpnWidth-1:0] page;
+    answer_seen_t found[$];
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    $display("test follower_takeover: followers outlive a leader at the retry limit");
+    r = find_region(HostSv39, regions[0].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    settle(400);
+
+    // Lose every miss of the leader, then add two followers after its first expiry
+    page = regions[r].hot[0];
+    lossy_sender[page] = -1;
+    from = answer_log.size();
+    events_before = retry_events;
+    mark = cycle;
+    send(0, HostSv39, page, access, PrivS);
+    wait_accepted(50);
+    step(Timeout + 20);
+    send(Ports - 1, HostSv39, page, access, PrivS);
+    wait_accepted(50);
+    step(10);
+    send(0, HostSv39, page, access, PrivS);
+    settle((Retries + 2) * Timeout + 200);
+    answers_of(from, page, found);
+    $display("follower_takeover: %0d answers, %0d misses, %0d retry events", found.size(),
+             misses_since(mark, page), retry_events - events_before);
+    if (found.size() != 3) begin
+      fail($sformatf("%0d answers for three lookups", found.size()));
+    end else begin
+      check_limit_answer("leader", found[0]);
+      if ((found[1].fault != FaultNone) || (found[2].fault != FaultNone)) begin
+        fail($sformatf(
+             "followers answered with faults %0d and %0d, want translations",
+             found[1].fault,
+             found[2].fault
+             ));
+      end
+    end
+    if (retry_events - events_before != 1) begin
+      fail($sformatf("%0d retry events, want 1", retry_events - events_before));
+    end
+    misses = misses_since(mark, page);
+    if (misses != Retries + 2) begin
+      fail($sformatf(
+           "%0d misses, want %0d from the leader and one for both followers", misses, Retries + 2));
+    end
+    lossy_sender.delete();
+
+    // Lose every miss of another page, so that leader and followers each end at their own limit
+    r = find_region(HostSv39, regions[4].base);
+    page = regions[r].base;
+    lossy[page] = 1'b1;
+    from = answer_log.size();
+    events_before = retry_events;
+    send(0, HostSv39, page, access, PrivS);
+    send(Ports - 1, HostSv39, page, access, PrivS);
+    wait_accepted(50);
+    step(Timeout + 20);
+    send(0, HostSv39, page, access, PrivS);
+    settle((Retries + 3) * Timeout + 200);
+    answers_of(from, page, found);
+    $display("follower_takeover: all lost, %0d answers, %0d retry events", found.size(),
+             retry_events - events_before);
+    if (found.size() != 3) fail($sformatf("%0d answers for three lookups", found.size()));
+    foreach (found[k]) check_limit_answer($sformatf("lookup %0d of a lost page", k), found[k]);
+    if (retry_events == events_before) fail("no retry event");
+    lossy.delete();
+    finish_test("follower_takeover", start_errors);
+  endtask
+
+  // A follower sent as its own miss after its leader's answer keeps its retries
+  task automatic test_follower_own_miss();
+    int start_errors;
+    int from;
+    int events_before;
+    int r;
+    logic [VpnWidth-1:0] page;
+    answer_seen_t found[$];
+    start_errors = errors;
+    $display("test follower_own_miss: a store behind a load keeps its retries");
+    r = find_region(HostSv39, regions[4].base);
+    set_version(r, 1'b1, 1'b0, 1'b1);
+    settle(400);
+
+    // Answer the load late, after one expiry of both, and lose every store miss
+    page = regions[r].base;
+    lossy_stores[page] = 1'b1;
+    read_latency_min = Timeout + 20;
+    deliver_latency_max = 0;
+    from = answer_log.size();
+    events_before = retry_events;
+    send(0, HostSv39, page, AccLoad, PrivS);
+    send(1, HostSv39, page, AccStore, PrivS);
+    wait_accepted(50);
+    settle((Retries + 3) * Timeout + 200);
+    read_latency_min = 0;
+    deliver_latency_max = 4;
+    answers_of(from, page, found);
+    $display("follower_own_miss: %0d answers, %0d retry events", found.size(),
+             retry_events - events_before);
+    if (found.size() != 2) begin
+      fail($sformatf("%0d answers for two lookups", found.size()));
+    end else begin
+      foreach (found[k]) begin
+        if ((found[k].req.access == AccLoad) && (found[k].fault != FaultNone)) begin
+          fail($sformatf("load answered with fault %0d, want a translation", found[k].fault));
+        end
+        if (found[k].req.access == AccStore) check_limit_answer("store", found[k]);
+      end
+    end
+    if (retry_events - events_before != 1) begin
+      fail($sformatf("%0d retry events, want 1", retry_events - events_before));
+    end
+    lossy_stores.delete();
+    finish_test("follower_own_miss", start_errors);
+  endtask
+
   // Fills slower than the timeout still answer, here while a hit waits in the response register
   task automatic test_late_fill();
     int start_errors;
@@ -1798,6 +1984,8 @@ module wren_l1_bench
     test_fill_across_reset();
     if (DataSide) test_dirty_and_stages();
     test_timeout();
+    test_follower_takeover();
+    if (DataSide) test_follower_own_miss();
     test_late_fill();
     test_ring_refuses();
     parity_events = 0;
