@@ -501,8 +501,8 @@ module wren_l1_miss
   // a follower or an answered entry starts leading its page.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      restart[i] = (waiting(state_q[i]) && (fill_own[i] || fill_drop[i] || reissue[i] ||
-          successor[i])) || recall[i];
+      restart[i] = (waiting(state_q[i]) &&
+                    (fill_own[i] || fill_drop[i] || reissue[i] || successor[i])) || recall[i];
     end
   end
 
