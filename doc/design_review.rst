@@ -331,3 +331,13 @@ it stands is listed, with its reason, in the README's known issues.
      - None yet. The test slows the link of the loss to the slowest credit
        rate at which the ring still bounds injection.
      - cluster test ``corner_inv_drop`` (listed as a known failure)
+   * - 36
+     - A lookup merges in the L1 behind a miss that later reaches the retry
+       limit, and is answered with that miss's access fault although its own
+       timeout, counted from its later acceptance, has retries left.
+     - Major
+     - A follower keeps its own retries. When its leader fails, a follower
+       that has not reached its own limit takes over the page and is issued
+       again, and the other followers follow it.
+     - ``test-l1d`` and ``test-l1i`` (follower_takeover), ``test-l1d``
+       (follower_own_miss)

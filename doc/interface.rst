@@ -224,9 +224,13 @@ response or waits behind another miss to the same page, and restarts only
 when it expires. Each expiry counts a retry. A miss that was sent is then
 reissued, and a miss that the ring has not taken yet goes on waiting. The
 expiry after ``miss_retries`` retries answers the request with an access
-fault and a fatal error record. A lost response, a tile held in reset and a
-ring that keeps refusing misses therefore all end within the bound. A
-response that arrives after its miss was reissued still answers it. With the
+fault and a fatal error record. A request that waits behind another miss to
+the same page keeps its own timeout and retries. When that miss reaches its
+limit, the requests behind it that have not reached their own are sent again
+as one miss, so a request is answered with this access fault only at its own
+last expiry. A lost response, a tile held in reset and a ring that keeps
+refusing misses therefore all end within the bound. A response that arrives
+after its miss was reissued still answers it. With the
 shipped reset values the bound is 16,448 cycles, and a miss timeout of 0
 turns it off.
 

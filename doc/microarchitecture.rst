@@ -211,15 +211,24 @@ Lookups, fills and cleaning:
   dropped, and the miss reissued with the next generation, when its
   ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch``
   is older than the entry's issue epoch or its latest matching invalidation.
-* Every entry in use runs its timeout from allocation until it is answered
-  and restarts it only when it expires, through reissues and recalls alike
-  (a ``miss_timeout`` of 0 turns the timeout off). Each expiry counts a
-  retry, and reissues the miss when it was sent. A miss that is queued, held
-  in the miss output register or following a leader only counts the retry.
-  The expiry after ``ctrl.miss_retries`` retries answers the entry and its
-  followers with an access fault and a fatal retry event, one entry a cycle.
-  A request already in the miss output register is still sent, and its fill
-  is ignored.
+* Every entry in use runs its own timeout from allocation until it is
+  answered and restarts it only when it expires, through reissues, recalls
+  and changes of leader alike (a ``miss_timeout`` of 0 turns the timeout
+  off). Each expiry counts a retry, and reissues the miss when it was sent. A
+  miss that is queued, held in the miss output register or following a
+  leader only counts the retry. The expiry after ``ctrl.miss_retries``
+  retries answers the entry with an access fault and a fatal retry event,
+  one entry a cycle. A request already in the miss output register is still
+  sent, and its fill is ignored.
+* Followers of an entry that reaches its limit keep their own retries. Those
+  whose own limit expires in the same cycle are answered with it and share
+  its event. The lowest-numbered of the others takes over the page and is
+  issued with the next generation, and the rest follow it. A follower that
+  is issued again as its own miss after a fill also keeps its retry count.
+* An entry is offered to issue arbitration only in ``MissIssue``, which it
+  enters at allocation or through ``restart`` (a reissue, a dropped fill, a
+  recall, its own miss or a takeover). It leads its page from then, or from
+  a direct issue, until it is answered.
 * A miss is issued and reissued with the newer of the tile epoch and its
   latest matching invalidation as its issue epoch, so that the home slice
   holds it until its own cleaning is done.

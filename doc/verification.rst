@@ -29,9 +29,10 @@ test a modified copy.
    * - ``test-l1d``, ``test-l1i``
      - ``dv/l1d``, ``dv/l1i``
      - lookups on every port, merges, fills and their drop rules, parity,
-       cleaning during misses, timeouts and retries, fills slower than the
-       timeout while the response register is full, and the response bound
-       with a ring that refuses every miss
+       cleaning during misses, timeouts and retries, followers that outlive a
+       leader at the retry limit, fills slower than the timeout while the
+       response register is full, and the response bound with a ring that
+       refuses every miss
    * - ``test-rni``
      - ``dv/rni``
      - rings of two and eight stops at full rate, throughput per class,
