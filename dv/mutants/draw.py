@@ -8,6 +8,8 @@ import sys
 
 TABLE = os.path.join(os.path.dirname(os.path.abspath(__file__)), "mutants.tsv")
 HEADER = "id\tunit\tclass\tfile\tline\told\tnew\ttest\n"
+ANCHORS = os.path.join(os.path.dirname(os.path.abspath(__file__)), "anchors.tsv")
+ANCHOR_HEADER = "id\tnext\n"
 
 # Fixed operator list, tried in a random order per line
 OPERATORS = [
@@ -70,6 +72,19 @@ def candidates(files):
     return rows
 
 
+# Next non-blank line of a drawn line whose text repeats in its file
+def next_line(path, number):
+    with open(path) as handle:
+        lines = [line.strip() for line in handle]
+    text = lines[number - 1]
+    if sum(1 for line in lines if line == text) < 2:
+        return None
+    for line in lines[number:]:
+        if line:
+            return line
+    return None
+
+
 def shuf(lines, count):
     if count <= 0 or not lines:
         return []
@@ -115,6 +130,13 @@ def main():
             new = mutate(op, code) + (text[len(code):] if "//" in text else "")
             rel = os.path.relpath(path)
             handle.write(f"M{next_id:02d}\t{unit}\t{kind}\t{rel}\t{number}\t{text.strip()}\t{new.strip()}\t{test}\n")
+            anchor = next_line(path, number)
+            if anchor is not None:
+                fresh = not os.path.exists(ANCHORS)
+                with open(ANCHORS, "a") as anchors:
+                    if fresh:
+                        anchors.write(ANCHOR_HEADER)
+                    anchors.write(f"M{next_id:02d}\t{anchor}\n")
             print(f"draw: M{next_id:02d} {unit} {kind} {rel}:{number}")
             next_id += 1
 

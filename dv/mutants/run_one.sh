@@ -7,29 +7,36 @@ limit=${MUTANT_TIMEOUT:-1200}
 work="$build/$id"
 rm -rf "$work"
 mkdir -p "$work"
-cp -r rtl "$work/rtl"
-target="$work/$file"
 
-# Check that the line is still there
-current=$(sed -n "${line}p" "$target" | sed 's/^[[:space:]]*//;s/[[:space:]]*$//')
-if [ "$current" != "$old" ]; then
-  echo "$id GONE $unit $file:$line"
-  exit 0
-fi
-
-# Replace the line, keeping its indent
-indent=$(sed -n "${line}p" "$target" | sed 's/[^[:space:]].*//')
-NEWLINE="$indent$new" LINE="$line" perl -i -pe 'if ($. == $ENV{LINE}) { $_ = "$ENV{NEWLINE}\n" }' "$target"
+# Apply the mutant where its old text now stands
+bash dv/mutants/apply.sh "$1" "$work" > "$work/apply.log" 2>&1
+case $? in
+  0) ;;
+  3)
+    echo "$id AMBIGUOUS $unit $file:$line"
+    exit 0
+    ;;
+  *)
+    echo "$id GONE $unit $file:$line"
+    exit 0
+    ;;
+esac
+at=$(cat "$work/line")
+moved=""
+[ "$at" = "$line" ] || moved=" moved from $line"
 
 # Run the test on the copy
+start=$(date +%s)
 timeout "$limit" make --no-print-directory "$test" RTL="$work/rtl" BUILD="$work/build" >"$work/log" 2>&1
 status=$?
+seconds=$(($(date +%s) - start))
 if [ $status -eq 124 ]; then
-  echo "$id TIMEOUT $unit $file:$line $test"
+  outcome=TIMEOUT
 elif grep -q '%Error: Exiting due to' "$work/log"; then
-  echo "$id NOBUILD $unit $file:$line $test"
+  outcome=NOBUILD
 elif [ $status -ne 0 ]; then
-  echo "$id KILLED $unit $file:$line $test"
+  outcome=KILLED
 else
-  echo "$id SURVIVED $unit $file:$line $test"
+  outcome=SURVIVED
 fi
+echo "$id $outcome $unit $file:$at $test ${seconds} s$moved"
