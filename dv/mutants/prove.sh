@@ -1,38 +1,85 @@
 #!/usr/bin/env bash
-# Prove a surviving mutant equivalent with eqy
+# Prove a surviving mutant equivalent with yosys
 set -uo pipefail
+cd "$(dirname "$0")/../.."
 id=$1
-top=$2
+table=dv/mutants/mutants.tsv
 build=${BUILD:-build}/mutants
-work="$build/$id"
-[ -d "$work/rtl" ] || { echo "$id NOPROOF no mutated copy"; exit 0; }
-file=$(awk -F'\t' -v id="$id" '$1 == id { print $4 }' dv/mutants/mutants.tsv)
+work="$build/$id/proof"
+limit=${PROOF_TIMEOUT:-900}
+
+# Read the proof settings, a dash for none
+row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/equivalent.tsv)
+[ -n "$row" ] || { echo "$id NOPROOF no row in equivalent.tsv"; exit 0; }
+IFS=$'\t' read -r _ top params env unmatched reason <<< "$row"
+[ "$params" = - ] && params=""
+[ "$env" = - ] && env=""
+[ "$unmatched" = - ] && unmatched=""
+
+# Apply the mutant to a copy of its own
+mutant=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+[ -n "$mutant" ] || { echo "$id NOPROOF no row in mutants.tsv"; exit 0; }
+rm -rf "$work"
+mkdir -p "$work"
+bash dv/mutants/apply.sh "$mutant" "$work" > "$work/apply.log" 2>&1 \
+  || { echo "$id NOPROOF $top mutant not applied"; exit 0; }
+file=$(cut -f4 <<< "$mutant")
 unit_f=$(grep -l "$(basename "$file")" rtl/*.f | grep -v tile.f | head -1)
-work_abs=$(realpath "$work")
+[ -n "$unit_f" ] || { echo "$id NOPROOF $top no file list for $file"; exit 0; }
+unit_f=${unit_f#rtl/}
 
-# Write the equivalence job for the unit's top
-cat > "$work/equiv.eqy" <<JOB
-[gold]
-read_slang --ignore-assertions -F $PWD/rtl/common.f -F $PWD/$unit_f --top $top
-prep -top $top
+# Build each side flat, with asynchronous resets as synchronous ones
+gold_abs=$(realpath rtl)
+gate_abs=$(realpath "$work/rtl")
+env_abs=""
+[ -n "$env" ] && env_abs=$(realpath "$env")
+G_args=""
+for p in $params; do
+  G_args="$G_args -G $p"
+done
+script="$work/equiv.ys"
+: > "$script"
+for side in gold gate; do
+  src=$gold_abs
+  [ $side = gate ] && src=$gate_abs
+  cat >> "$script" <<YS
+read_slang --ignore-assertions -F $src/common.f -F $src/$unit_f $env_abs --top $top$G_args
+hierarchy -top $top
+proc
+flatten
+async2sync
 memory_map
 opt_clean
+rename $top $side
+design -stash $side
+YS
+done
 
-[gate]
-read_slang --ignore-assertions -F $work_abs/rtl/common.f -F $work_abs/$unit_f --top $top
-prep -top $top
-memory_map
-opt_clean
+# Match the sides by name and prove every matched signal
+blacklist=""
+if [ -n "$unmatched" ]; then
+  tr ' ' '\n' <<< "$unmatched" > "$work/unmatched.txt"
+  blacklist="-blacklist $(realpath "$work/unmatched.txt")"
+fi
+cat >> "$script" <<YS
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make $blacklist gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 2
+equiv_status -assert
+YS
 
-[strategy sby]
-use sby
-depth 5
-engine smtbmc bitwuzla
-JOB
-
-if (cd "$work" && timeout "${PROOF_TIMEOUT:-1200}" eqy -f equiv.eqy > eqy.log 2>&1) \
-    && grep -q 'Successfully proved designs equivalent' "$work/eqy.log"; then
-  echo "$id PROVED $top"
+# Run the proof, an unfinished one is no proof
+start=$(date +%s)
+timeout "$limit" yosys -q -l "$work/equiv.log" "$script" > "$work/equiv.out" 2>&1
+status=$?
+seconds=$(($(date +%s) - start))
+cells=$(grep -o 'Of those cells [0-9]* are proven and [0-9]* are unproven' "$work/equiv.log" | tail -1)
+if [ $status -eq 0 ] && grep -q 'and 0 are unproven' <<< "$cells"; then
+  echo "$id PROVED $top ${seconds} s"
+elif [ $status -eq 124 ]; then
+  echo "$id NOPROOF $top timed out after $limit s"
 else
-  echo "$id NOPROOF $top"
+  echo "$id NOPROOF $top ${seconds} s ${cells:-no result}"
 fi
