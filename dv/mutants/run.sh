@@ -7,44 +7,68 @@ waived=dv/mutants/waived.tsv
 equivalent=dv/mutants/equivalent.tsv
 known=dv/mutants/known_survivors.tsv
 jobs=${MUTANT_JOBS:-4}
+max_waived=2
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
 export BUILD=${BUILD:-build}
 mkdir -p "$BUILD/mutants"
 
+# Look up a row of a list and give its reason
+listed() {
+  [ -f "$2" ] && awk -F'\t' -v id="$1" '$1 == id && $NF != "" { print $NF; found = 1 } END { exit !found }' "$2"
+}
+
+# Run each mutant against its test
 echo "mutants: $(($(wc -l < "$table") - 1)) mutants, $jobs at a time"
 tail -n +2 "$table" | tr '\n' '\0' \
   | xargs -0 -P "$jobs" -I{} bash dv/mutants/run_one.sh {} \
   | tee "$BUILD/mutants/results.txt"
 
-# Prove the survivors listed as equivalent, all at once
+# Prove the survivors listed as equivalent
 : > "$BUILD/mutants/proofs.txt"
-if [ -f "$equivalent" ]; then
-  while read -r id outcome rest; do
-    [ "$outcome" = SURVIVED ] || continue
-    grep "^$id"$'\t' "$equivalent" || true
-  done < "$BUILD/mutants/results.txt" | tr '\t' ' ' \
-    | xargs -r -P "$jobs" -L 1 bash dv/mutants/prove.sh | tee "$BUILD/mutants/proofs.txt"
-fi
+while read -r id outcome rest; do
+  [ "$outcome" = SURVIVED ] || continue
+  listed "$id" "$equivalent" > /dev/null && echo "$id"
+done < "$BUILD/mutants/results.txt" \
+  | xargs -r -P "$jobs" -n 1 bash dv/mutants/prove.sh | tee "$BUILD/mutants/proofs.txt"
 
-# Count outcomes, a waived survivor needs a reason in the waiver list
-killed=$(grep -c ' KILLED ' "$BUILD/mutants/results.txt")
+# Count outcomes, a survivor needs a finished proof, a waiver or a known-survivor row
+killed=0
+proved=0
+waived_count=0
+known_count=0
 failed=0
 while read -r id outcome rest; do
-  [ "$outcome" = KILLED ] && continue
+  if [ "$outcome" = KILLED ]; then
+    killed=$((killed + 1))
+    continue
+  fi
   if [ "$outcome" = SURVIVED ] && grep -q "^$id PROVED" "$BUILD/mutants/proofs.txt"; then
     echo "mutants: $id proved equivalent"
+    proved=$((proved + 1))
     continue
   fi
-  if [ "$outcome" = SURVIVED ] && [ -f "$waived" ] && grep -q "^$id"$'\t' "$waived"; then
-    echo "mutants: $id survived, waived: $(grep "^$id"$'\t' "$waived" | cut -f2)"
+  if [ "$outcome" = SURVIVED ] && reason=$(listed "$id" "$waived"); then
+    echo "mutants: $id survived, waived: $reason"
+    waived_count=$((waived_count + 1))
     continue
   fi
-  if [ "$outcome" = SURVIVED ] && [ -f "$known" ] && grep -q "^$id"$'\t' "$known"; then
-    echo "mutants: $id KNOWN-SURVIVOR: $(grep "^$id"$'\t' "$known" | cut -f2)"
+  if [ "$outcome" = SURVIVED ] && reason=$(listed "$id" "$known"); then
+    echo "mutants: $id KNOWN-SURVIVOR: $reason"
+    known_count=$((known_count + 1))
     continue
   fi
   echo "mutants: $id $outcome"
   failed=$((failed + 1))
 done < "$BUILD/mutants/results.txt"
-echo "$killed passed, $failed failed"
+
+# Hold the waivers to their limit
+rows=0
+[ -f "$waived" ] && rows=$(grep -c . "$waived")
+if [ "$rows" -gt "$max_waived" ]; then
+  echo "mutants: $rows waived rows, at most $max_waived are allowed"
+  failed=$((failed + 1))
+fi
+
+echo "mutants: $killed killed, $proved proved equivalent, $waived_count waived, $known_count known survivors"
+echo "$((killed + proved)) passed, $failed failed"
 [ "$failed" -eq 0 ]
