@@ -841,19 +841,129 @@ Mutants
 -------
 
 ``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults planted
-in a copy of the RTL, never in the design itself. Each row gives the line
-before and after, and the test that must catch it. The lines were drawn with
-``shuf`` by ``dv/mutants/draw.py``, half from control logic, and a unit's
-share was added when its own tests first passed. When a later change moves a
-drawn line, its row follows the line's text to the new line number. A row
-whose line is gone leaves the table, and a new line of the same unit and
-class is drawn in its place with a new number (``draw.py --class``). ``make mutants`` applies each
-row to a copy of the RTL and runs its test. A failing test or assertion, or
-the testbench's cycle watchdog, kills a mutant. A build error or a wall-clock
-time-out does not. A survivor listed in ``dv/mutants/equivalent.tsv`` is
-run through ``dv/mutants/prove.sh``, which asks eqy to prove the mutated unit
-equivalent to the design, and counts as caught only if the proof succeeds.
-``dv/mutants/waived.tsv`` lists the survivors that are waived, with the
-reason. ``dv/mutants/known_survivors.tsv`` lists the survivors that still
-need a test or a finished proof. They are reported but do not fail the run,
-and the README lists them among the known issues.
+in a copy of the RTL, never in the design itself. Each row gives the file, the
+line before and after the fault, and the test that must catch it. The lines
+were drawn with ``shuf`` by ``dv/mutants/draw.py``, half from control logic,
+and a unit's share was added when its own tests first passed. Later draws only
+add rows. A row leaves the table only when its line is gone or the mutant does
+not build, and a new line of the same unit and class is then drawn in its place
+with a new number (``draw.py --class``).
+
+Running the mutants
+~~~~~~~~~~~~~~~~~~~
+
+``make mutants`` applies each row to its own copy of the RTL in
+``build/mutants/<id>`` and runs the row's test on that copy, ``MUTANT_JOBS``
+rows at a time (4 unless you set it). A failing test or assertion, or the
+testbench's cycle watchdog, kills a mutant. A build error or a wall-clock
+time-out (``MUTANT_TIMEOUT``, 1,200 s unless you set it) does not. Each result
+line gives the mutant, its outcome, the line that was changed, the test and its
+time.
+
+The line number in a row is only a hint, because later changes move lines.
+``dv/mutants/apply.sh`` looks for the row's old text instead. Where that text
+stands on several lines of the file, it keeps the lines whose next non-blank
+line matches the row's entry in ``dv/mutants/anchors.tsv``, and of those the
+one nearest the listed number. ``draw.py`` writes the anchor when it draws a
+line whose text repeats. A result line ends with ``moved from <n>`` when the
+line was found elsewhere, so you can bring the table up to date. A row whose
+text is gone is reported as ``GONE``, and one with two candidates equally near
+as ``AMBIGUOUS``.
+
+A survivor is accepted when one of these holds:
+
+- It is listed in ``dv/mutants/equivalent.tsv`` and its equivalence proof
+  finishes within ``PROOF_TIMEOUT`` (900 s unless you set it).
+- It is listed in ``dv/mutants/waived.tsv`` with its reason. At most two rows
+  may be waived, and a longer list fails the run.
+- It is listed in ``dv/mutants/known_survivors.tsv`` with its reason. Such a
+  survivor is reported but does not fail the run, and the README lists it among
+  the known issues.
+
+Every other survivor fails the run, and so does a row that is ``GONE``,
+``AMBIGUOUS``, ``NOBUILD`` or ``TIMEOUT``. The run ends with
+``<n> passed, <m> failed``, where the passed count holds the killed and the
+proved mutants.
+
+Equivalence proofs
+~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/prove.sh`` reads the design and the mutated copy with yosys, at
+the top module and parameters given in ``equivalent.tsv``. It flattens each
+side, turns asynchronous resets into synchronous ones and matches the two sides
+by signal name (``equiv_make``). ``equiv_simple`` must then prove every matched
+signal equal over two cycles, given that the matched registers held equal
+values before. Because both sides leave reset in the same state, this covers
+every trace from reset. The signals of the row's ``unmatched`` column are left
+out of the matching, so a difference in them still has to vanish before any
+matched register or output. A proof that leaves a signal unproven, stops on an
+error or runs out of time does not count. ``make mutant-proofs`` runs every
+listed proof without the tests, and the logs are in
+``build/mutants/<id>/proof``.
+
+The proofs take the mutated module alone. A parameter is reduced only where the
+mutated line's loop follows it, so the smaller size still runs the extra pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Top
+     - Sizes
+     - Why the mutant is equivalent
+     - Proof time
+   * - M18
+     - ``wren_csr``
+     - as built
+     - The extra pass selects counter 17. The record range decodes to indices
+       0 to 13 and the counter range to 0 to 16, so no address reaches it.
+     - 38 s
+   * - M22
+     - ``wren_mutant_walker_env``
+     - as built
+     - See below.
+     - 129 s
+   * - M26
+     - ``wren_sdn_slots``
+     - as built
+     - The extra pass writes slot 2 of two-slot packed arrays. A write past
+       the end of an array is dropped, and the pass writes nothing else.
+     - 4 s
+   * - M29
+     - ``wren_l1_miss``
+     - ``Entries`` = 2
+     - The extra pass writes one entry past the end of the request array,
+       which is dropped.
+     - 31 s
+   * - M33
+     - ``wren_pwc_array``
+     - ``Entries`` = 4
+     - The extra pass of the lowest-one prefix shifts by the vector's whole
+       width, which gives zero. It runs only when ``Entries`` is a power of
+       two, as 4 is.
+     - 76 s
+
+The times were measured by ``make mutant-proofs`` with two proofs at a time,
+on a shared machine with a load average of about 20.
+
+M22 changes the default arm of ``new_canonical`` in the walker's restart
+module. The walker reads that bit only when stage 1 is not Bare, so the change
+shows only for stage-1 mode code 3, which ``wren_mode_e`` does not name. The
+walker alone is therefore not equivalent, and a proof with a free mode field
+fails. In the tile, every mode comes from ``mode_of`` in the L1 decode, which
+never returns code 3, and the L1 miss buffer, the L2 slice and the miss tracker
+copy it to the walker unchanged. A test cannot kill the mutant, because no
+request of the tile carries code 3. The proof top
+``dv/mutants/env/wren_mutant_walker_env.sv`` therefore feeds both mode fields
+of the walker's start request through ``mode_of`` from free four-bit fields,
+and the restart module's ``new_canonical`` wires are left unmatched.
+
+Waived mutants
+~~~~~~~~~~~~~~
+
+M07 and M24 are waived, with the reasons given in ``waived.tsv``. Each changes
+a value that is never read. The reset value of ``lock_valid_q`` in the L2
+response path would steer only a response in the first cycle after reset, and
+no response can be ready then. The value that ``cmd_fabric_acked_q`` takes when
+a command's response is taken is cleared by the next command before it is read.
+Neither has an equivalence proof.
