@@ -23,10 +23,11 @@ tail -n +2 "$table" | tr '\n' '\0' \
   | xargs -0 -P "$jobs" -I{} bash dv/mutants/run_one.sh {} \
   | tee "$BUILD/mutants/results.txt"
 
-# Prove the survivors listed as equivalent
+# Prove the survivors listed as equivalent. A proof also settles a row whose test ran out
+# of time, because a test cannot kill an equivalent mutant on a less loaded machine either.
 : > "$BUILD/mutants/proofs.txt"
 while read -r id outcome rest; do
-  [ "$outcome" = SURVIVED ] || continue
+  [ "$outcome" = SURVIVED ] || [ "$outcome" = TIMEOUT ] || continue
   listed "$id" "$equivalent" > /dev/null && echo "$id"
 done < "$BUILD/mutants/results.txt" \
   | xargs -r -P "$jobs" -n 1 bash dv/mutants/prove.sh | tee "$BUILD/mutants/proofs.txt"
@@ -42,8 +43,8 @@ while read -r id outcome rest; do
     killed=$((killed + 1))
     continue
   fi
-  if [ "$outcome" = SURVIVED ] && grep -q "^$id PROVED" "$BUILD/mutants/proofs.txt"; then
-    echo "mutants: $id proved equivalent"
+  if grep -q "^$id PROVED" "$BUILD/mutants/proofs.txt"; then
+    echo "mutants: $id proved equivalent, its test $outcome"
     proved=$((proved + 1))
     continue
   fi
