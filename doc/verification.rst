@@ -873,7 +873,8 @@ as ``AMBIGUOUS``.
 A survivor is accepted when one of these holds:
 
 - It is listed in ``dv/mutants/equivalent.tsv`` and its equivalence proof
-  finishes within ``PROOF_TIMEOUT`` (900 s unless you set it).
+  finishes within ``PROOF_TIMEOUT`` (900 s unless you set it). The proof also
+  runs for a listed row whose test ran out of time.
 - It is listed in ``dv/mutants/waived.tsv`` with its reason. At most two rows
   may be waived, and a longer list fails the run.
 - It is listed in ``dv/mutants/known_survivors.tsv`` with its reason. Such a
@@ -911,30 +912,35 @@ mutated line's loop follows it, so the smaller size still runs the extra pass.
      - Top
      - Sizes
      - Why the mutant is equivalent
-     - Proof time
+     - Time at load 20
+     - Time at load 40
    * - M18
      - ``wren_csr``
      - as built
      - The extra pass selects counter 17. The record range decodes to indices
        0 to 13 and the counter range to 0 to 16, so no address reaches it.
      - 38 s
+     - 86 s
    * - M22
      - ``wren_mutant_walker_env``
      - as built
      - See below.
      - 129 s
+     - 524 s
    * - M26
      - ``wren_sdn_slots``
      - as built
      - The extra pass writes slot 2 of two-slot packed arrays. A write past
        the end of an array is dropped, and the pass writes nothing else.
      - 4 s
+     - 12 s
    * - M29
      - ``wren_l1_miss``
      - ``Entries`` = 2
      - The extra pass writes one entry past the end of the request array,
        which is dropped.
      - 31 s
+     - 104 s
    * - M33
      - ``wren_pwc_array``
      - ``Entries`` = 4
@@ -942,9 +948,13 @@ mutated line's loop follows it, so the smaller size still runs the extra pass.
        width, which gives zero. It runs only when ``Entries`` is a power of
        two, as 4 is.
      - 76 s
+     - 684 s
 
-The times were measured by ``make mutant-proofs`` with two proofs at a time,
-on a shared machine with a load average of about 20.
+The times are wall-clock times with two proofs at a time on a shared machine
+of eight cores, measured by ``make mutant-proofs`` at a load average of about
+20 and by ``dv/mutants/run.sh`` at about 40 with the memory full. Together
+the five proofs need about 3 minutes of processor time, so the slower figures
+show the load rather than the proofs. M33 has the least margin under load.
 
 M22 changes the default arm of ``new_canonical`` in the walker's restart
 module. The walker reads that bit only when stage 1 is not Bare, so the change
