@@ -4,70 +4,103 @@ FORMAL_BUILD = $(BUILD)/formal
 FORMAL_DIR := dv/formal
 SBY ?= sby
 PROOF_TIMEOUT ?= 900
+FORMAL_JOBS ?= 2
 FORMAL_TWIN_CYCLES := 20000
 
-# Each proof is a harness and a task of its .sby file, which states the mode and depth. Each
-# twin is a harness and the file list of the unit that it checks.
-FORMAL_PROOFS := sdn:safety sdn:answer sdn:recovery sdn:cover rni:safety rni:cover \
-  mtq:answers mtq:epochs mtq:entries mtq:ports mtq:progress mtq:cover
+# Each proof is a harness and a task of its .sby file, which states the mode and depth. The
+# longest proofs come first, so that two jobs finish close together. Each twin is a harness and
+# the file list of the unit that it checks.
+FORMAL_PROOFS := sdn:remote mtq:answers sdn:answer sdn:safety sdn:silent sdn:remote_cover \
+  mtq:epochs sdn:recovery rni:safety mtq:progress sdn:silent_cover sdn:cover mtq:entries \
+  rni:cover mtq:cover mtq:ports
 FORMAL_TWINS := sdn:sdn rni:rni mtq:l2
 
-.PHONY: formal
+FORMAL_PROOF_RUNS := $(addprefix formal-proof-,$(subst :,.,$(FORMAL_PROOFS)))
+FORMAL_TWIN_RUNS := $(addprefix formal-twin-,$(subst :,.,$(FORMAL_TWINS)))
+
+.PHONY: formal formal-runs $(FORMAL_PROOF_RUNS) $(FORMAL_TWIN_RUNS)
+
+# Run every proof and twin, then pass only if each one left a PASS result. A proof that runs out
+# of time, ends undecided or leaves no result fails the target.
 formal:
 	@command -v $(SBY) > /dev/null || (echo "formal: $(SBY) is not on PATH"; exit 1)
+	@command -v $(VERILATOR) > /dev/null || (echo "formal: $(VERILATOR) is not on PATH"; exit 1)
 	@mkdir -p $(FORMAL_BUILD)
-	@failed=0; passed=0; total_start=$$(date +%s); \
-	for proof in $(FORMAL_PROOFS); do \
-	  harness=$${proof%%:*}; task=$${proof#*:}; dir=$(FORMAL_BUILD)/$$harness-$$task; \
-	  mode=$$(sed -n "s/^$$task: mode //p" $(FORMAL_DIR)/$$harness.sby); \
-	  depth=$$(sed -n "s/^$$task: depth //p" $(FORMAL_DIR)/$$harness.sby); \
-	  if [ "$$mode" = prove ]; then \
-	    echo "formal: $$harness $$task, unbounded proof"; \
+	@rm -f $(FORMAL_BUILD)/*.result
+	@start=$$(date +%s); \
+	echo "formal: $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_TWINS)) twins, $(FORMAL_JOBS) at a time"; \
+	$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) formal-runs || true; \
+	passed=0; failed=0; \
+	for run in $(subst :,-,$(FORMAL_PROOFS)) $(addsuffix -twin,$(foreach pair,$(FORMAL_TWINS),$(firstword $(subst :, ,$(pair))))); do \
+	  if [ -f $(FORMAL_BUILD)/$$run.result ]; then \
+	    line=$$(cat $(FORMAL_BUILD)/$$run.result); \
 	  else \
-	    echo "formal: $$harness $$task, $$mode to depth $$depth"; \
+	    line="$$run: NO RESULT"; \
 	  fi; \
-	  start=$$(date +%s); \
-	  status=0; \
-	  timeout $(PROOF_TIMEOUT) $(SBY) -f -d $$dir $(FORMAL_DIR)/$$harness.sby $$task \
-	    > $(FORMAL_BUILD)/$$harness-$$task.log 2>&1 || status=$$?; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if [ $$status -eq 124 ]; then \
-	    result="TIMEOUT after $(PROOF_TIMEOUT) s"; \
-	  elif [ -f $$dir/status ]; then \
-	    result=$$(cut -d ' ' -f 1 $$dir/status); \
-	  else \
-	    result=ERROR; \
-	  fi; \
-	  echo "formal: $$harness $$task: $$result in $$seconds s"; \
-	  if [ "$$result" = PASS ]; then \
-	    passed=$$((passed + 1)); \
-	  else \
-	    failed=$$((failed + 1)); \
-	    grep -h "Assert failed\|Unreached cover\|ERROR" $(FORMAL_BUILD)/$$harness-$$task.log \
-	      | sed 's/^SBY [0-9:]* /formal:   /' | head -5 || true; \
-	  fi; \
+	  echo "formal: $$line"; \
+	  case "$$line" in *": PASS "*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
 	done; \
-	for pair in $(FORMAL_TWINS); do \
-	  twin=$${pair%%:*}; list=$${pair#*:}; \
-	  dir=$(FORMAL_BUILD)/$$twin-tb; mkdir -p $$dir; \
-	  echo "formal: building the $$twin properties as concurrent SVA in $$dir"; \
-	  start=$$(date +%s); \
-	  if ! $(VERILATOR) $(VSIM_FLAGS) --top-module wren_formal_$${twin}_tb \
-	      -GCycles=$(FORMAL_TWIN_CYCLES) -F $(RTL)/common.f -F $(RTL)/$$list.f \
-	      $(FORMAL_DIR)/wren_formal_$${twin}_bench.sv $(FORMAL_DIR)/wren_formal_$${twin}_tb.sv \
-	      -Mdir $$dir -o wren_formal_$${twin}_tb > $$dir/build.log 2>&1; then \
-	    tail -n 20 $$dir/build.log; echo "formal: $$twin twin: build failed"; \
-	    failed=$$((failed + 1)); continue; \
-	  fi; \
-	  $$dir/wren_formal_$${twin}_tb $(SIM_PLUSARGS) +verilator+seed+1 2>&1 | tee $$dir/run.log || true; \
-	  seconds=$$(( $$(date +%s) - start )); \
-	  if grep -q "held for $(FORMAL_TWIN_CYCLES) cycles" $$dir/run.log && \
-	     ! grep -q "failed [1-9]" $$dir/run.log && ! grep -qi "assertion failed\|%Error" $$dir/run.log; then \
-	    echo "formal: $$twin twin: PASS in $$seconds s"; passed=$$((passed + 1)); \
-	  else \
-	    echo "formal: $$twin twin: FAIL in $$seconds s"; failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "formal: $$(( $$(date +%s) - total_start )) s in all"; \
+	echo "formal: $$(( $$(date +%s) - start )) s in all"; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+formal-runs: $(FORMAL_PROOF_RUNS) $(FORMAL_TWIN_RUNS)
+
+# Copy the .sby file with the time limit added, so that SymbiYosys stops its own solvers and
+# reports TIMEOUT. The outer limit only catches a hung front end.
+$(FORMAL_PROOF_RUNS): formal-proof-%:
+	@harness=$(firstword $(subst ., ,$*)); task=$(lastword $(subst ., ,$*)); \
+	name=$$harness-$$task; dir=$(FORMAL_BUILD)/$$name; \
+	mode=$$(sed -n "s/^$$task: mode //p" $(FORMAL_DIR)/$$harness.sby); \
+	depth=$$(sed -n "s/^$$task: depth //p" $(FORMAL_DIR)/$$harness.sby); \
+	if [ "$$mode" = prove ]; then \
+	  what="unbounded proof"; [ -n "$$depth" ] && what="unbounded proof, induction depth $$depth"; \
+	else \
+	  what="$$mode to depth $$depth"; \
+	fi; \
+	echo "formal: $$harness $$task, $$what, started"; \
+	sed "/^\[options\]/a timeout $(PROOF_TIMEOUT)" $(FORMAL_DIR)/$$harness.sby \
+	  > $(FORMAL_BUILD)/$$name.sby; \
+	start=$$(date +%s); status=0; \
+	timeout --kill-after=30 $$(( $(PROOF_TIMEOUT) + 120 )) \
+	  $(SBY) -f -d $$dir $(FORMAL_BUILD)/$$name.sby $$task \
+	  > $(FORMAL_BUILD)/$$name.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	  result="TIMEOUT"; \
+	elif [ -f $$dir/status ]; then \
+	  result=$$(cut -d ' ' -f 1 $$dir/status); \
+	else \
+	  result=ERROR; \
+	fi; \
+	echo "$$harness $$task ($$what): $$result in $$seconds s" > $(FORMAL_BUILD)/$$name.result; \
+	echo "formal: $$harness $$task: $$result in $$seconds s"; \
+	if [ "$$result" != PASS ]; then \
+	  grep -h "Assert failed\|Unreached cover\|ERROR\|TIMEOUT\|UNKNOWN" $(FORMAL_BUILD)/$$name.log \
+	    | sed 's/^SBY [0-9:]* /formal:   /' | head -5 || true; \
+	fi
+
+# Build each twin with Verilator and run it with random choices and resets
+$(FORMAL_TWIN_RUNS): formal-twin-%:
+	@twin=$(firstword $(subst ., ,$*)); list=$(lastword $(subst ., ,$*)); \
+	dir=$(FORMAL_BUILD)/$$twin-tb; mkdir -p $$dir; \
+	echo "formal: building the $$twin properties as concurrent SVA in $$dir"; \
+	start=$$(date +%s); result=FAIL; \
+	if $(VERILATOR) $(VSIM_FLAGS) --top-module wren_formal_$${twin}_tb \
+	    -GCycles=$(FORMAL_TWIN_CYCLES) -F $(RTL)/common.f -F $(RTL)/$$list.f \
+	    $(FORMAL_DIR)/wren_formal_$${twin}_bench.sv $(FORMAL_DIR)/wren_formal_$${twin}_tb.sv \
+	    -Mdir $$dir -o wren_formal_$${twin}_tb > $$dir/build.log 2>&1; then \
+	  $$dir/wren_formal_$${twin}_tb $(SIM_PLUSARGS) +verilator+seed+1 > $$dir/run.log 2>&1 || true; \
+	  sed 's/^/formal:   /' $$dir/run.log | grep "wren_formal_$${twin}_tb:" || true; \
+	  if grep -q "held for $(FORMAL_TWIN_CYCLES) cycles" $$dir/run.log && \
+	     ! grep -q "failed [1-9]" $$dir/run.log && \
+	     ! grep -qi "assertion failed\|%Error" $$dir/run.log; then \
+	    result=PASS; \
+	  fi; \
+	else \
+	  tail -n 20 $$dir/build.log; echo "formal: $$twin twin: build failed"; \
+	fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$twin twin ($(FORMAL_TWIN_CYCLES) cycles): $$result in $$seconds s" \
+	  > $(FORMAL_BUILD)/$$twin-twin.result; \
+	echo "formal: $$twin twin: $$result in $$seconds s"
