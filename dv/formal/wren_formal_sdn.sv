@@ -18,8 +18,10 @@ module wren_formal_sdn
     input logic            [1:0][      3:0] clean_go_i,
     input logic            [           1:0] walk_hold_i,
     input logic            [           1:0] release_i,
+    input logic            [           1:0] count_i,
     input logic            [           1:0] link_go_i,
-    input logic            [           1:0] link_drop_i
+    input logic            [           1:0] link_drop_i,
+    input logic            [           1:0] silent_i
 );
 
   logic [1:0] fence_once;
@@ -31,28 +33,58 @@ module wren_formal_sdn
   logic [1:0] clean_once;
   logic [1:0] recovery_clean_once;
   logic broadcast_progress;
+  logic [1:0] cleaned_before_answer;
+  logic [1:0] failed_after_fatal;
+  logic fatal_names_missing;
+  logic [1:0] answer_within_bound;
+  logic [1:0] no_unexpected;
+  logic [1:0] fence_failed;
+  logic [1:0] inbound_ok;
+  logic [1:0] silenced;
+  logic seq_failed;
   logic [1:0] fence_ok;
   logic dropped;
   logic retransmit;
 
+  // Start the remote and failure tasks from the state that a run with every choice at zero
+  // reaches after the sequencer's boot and tile 1's sync. The proof script simulates these cycles
+  // and takes their final state as the initial state.
+`ifdef BOOTED
+  localparam int unsigned BootCycles = `BOOTED;
+`else
+  localparam int unsigned BootCycles = 0;
+`endif
+  logic [6:0] boot_q = '0;
+  logic booting;
+
+  assign booting = 32'(boot_q) < BootCycles;
+
+  always_ff @(posedge clk_i) begin
+    if (booting) begin
+      boot_q <= boot_q + 1'b1;
+    end
+  end
+
   wren_formal_sdn_bench u_bench (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .fence_new_i         (fence_new_i),
-      .fence_op_i          (fence_op_i),
-      .fence_rsp_ready_i   (fence_rsp_ready_i),
-      .cmd_new_i           (cmd_new_i),
-      .cmd_op_i            (cmd_op_i),
-      .cmd_rsp_ready_i     (cmd_rsp_ready_i),
-      .inbound_new_i       (inbound_new_i),
-      .inbound_op_i        (inbound_op_i),
-      .fabric_go_i         (fabric_go_i),
-      .fabric_failed_i     (fabric_failed_i),
-      .clean_go_i          (clean_go_i),
-      .walk_hold_i         (walk_hold_i),
-      .release_i           (release_i),
-      .link_go_i           (link_go_i),
-      .link_drop_i         (link_drop_i),
+      .fence_new_i         (booting ? '0 : fence_new_i),
+      .fence_op_i          (booting ? '0 : fence_op_i),
+      .fence_rsp_ready_i   (booting ? '0 : fence_rsp_ready_i),
+      .cmd_new_i           (booting ? '0 : cmd_new_i),
+      .cmd_op_i            (booting ? '0 : cmd_op_i),
+      .cmd_rsp_ready_i     (booting ? '0 : cmd_rsp_ready_i),
+      .inbound_new_i       (booting ? '0 : inbound_new_i),
+      .inbound_op_i        (booting ? '0 : inbound_op_i),
+      .fabric_go_i         (booting ? '0 : fabric_go_i),
+      .fabric_failed_i     (booting ? '0 : fabric_failed_i),
+      .clean_go_i          (booting ? '0 : clean_go_i),
+      .walk_hold_i         (booting ? '0 : walk_hold_i),
+      .release_i           (booting ? '0 : release_i),
+      .count_i             (booting ? '0 : count_i),
+      .link_go_i           (booting ? '0 : link_go_i),
+      .link_drop_i         (booting ? '0 : link_drop_i),
+      .silent_i            (booting ? '0 : silent_i),
       .fence_once_o        (fence_once),
       .cmd_once_o          (cmd_once),
       .inbound_once_o      (inbound_once),
@@ -62,10 +94,18 @@ module wren_formal_sdn
       .clean_once_o         (clean_once),
       .recovery_clean_once_o(recovery_clean_once),
       .broadcast_progress_o (broadcast_progress),
+      .cleaned_before_answer_o(cleaned_before_answer),
+      .failed_after_fatal_o (failed_after_fatal),
+      .fatal_names_missing_o(fatal_names_missing),
+      .answer_within_bound_o(answer_within_bound),
+      .no_unexpected_o     (no_unexpected),
       .fence_ok_o          (fence_ok),
-      .fence_failed_o      (),
+      .fence_failed_o      (fence_failed),
       .dropped_o           (dropped),
-      .retransmit_o        (retransmit)
+      .retransmit_o        (retransmit),
+      .inbound_ok_o        (inbound_ok),
+      .silenced_o          (silenced),
+      .seq_failed_o        (seq_failed)
   );
 
   // Hold reset in the first cycle only
@@ -79,6 +119,14 @@ module wren_formal_sdn
     end
   end
 
+  // Note a retransmission for the cover statements
+  logic retransmit_seen_q = 1'b0;
+  always_ff @(posedge clk_i) begin
+    if (retransmit) begin
+      retransmit_seen_q <= 1'b1;
+    end
+  end
+
   // Only fences on tile 0, with no hold, so that a fence's answer fits within the depth
 `ifdef ANSWER
   always_comb begin
@@ -87,6 +135,21 @@ module wren_formal_sdn
     assume (inbound_new_i == '0);
     assume (walk_hold_i == '0);
     assume (release_i == '0);
+    assume (count_i == '0);
+  end
+`endif
+
+  // Only fences on tile 1 in the remote tasks, since the answer task covers tile 0
+`ifdef REMOTE
+  always_comb begin
+    assume (fence_new_i[0] == 1'b0);
+  end
+`endif
+
+  // Only fences on tile 0 while tile 1 may fall silent
+`ifdef SILENT
+  always_comb begin
+    assume (fence_new_i[1] == 1'b0);
   end
 `endif
 
@@ -108,6 +171,11 @@ module wren_formal_sdn
       SequencerDoneAfterEveryTile : assert (seq_done_after_all);
       RetransmissionCleanedOnce : assert (clean_once == '1);
       BroadcastProgress : assert (broadcast_progress);
+      CleanedBeforeAnswer : assert (cleaned_before_answer == '1);
+      FailedAfterFatal : assert (failed_after_fatal == '1);
+      FatalNamesMissing : assert (fatal_names_missing);
+      AnswerWithinBound : assert (answer_within_bound == '1);
+      NoUnexpectedMessage : assert (no_unexpected == '1);
     end
   end
 `endif
@@ -115,9 +183,17 @@ module wren_formal_sdn
   // Reachability of the interesting cases
   always_comb begin
     if (rst_ni) begin
+`ifdef REMOTE_COVER
+      RemoteFenceOk : cover (fence_ok[1]);
+      RemoteFenceRetransmitted : cover (fence_ok[1] && retransmit_seen_q);
+`elsif SILENT_COVER
+      SequencerFailed : cover (seq_failed);
+      FenceFailed : cover (fence_failed[0]);
+`else
       FenceOk : cover (fence_ok != '0);
       FlitDropped : cover (dropped);
       Retransmitted : cover (retransmit);
+`endif
     end
   end
 

@@ -8,7 +8,10 @@ module wren_formal_sdn_bench
     parameter int unsigned Retries = 1,
     parameter int unsigned DropBudget = 1,
     parameter int unsigned MaxWait = 2,
-    parameter int unsigned BroadcastBound = 24
+    parameter int unsigned BroadcastBound = 24,
+    parameter int unsigned AnswerBound = 2 * (Retries + 2) * (Timeout + 1) + 4,
+    parameter bit Prompt = 1'b0,
+    parameter logic [1:0] SilentTiles = 2'b00
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -26,8 +29,10 @@ module wren_formal_sdn_bench
     input  logic            [1:0][      3:0] clean_go_i,
     input  logic            [           1:0] walk_hold_i,
     input  logic            [           1:0] release_i,
+    input  logic            [           1:0] count_i,
     input  logic            [           1:0] link_go_i,
     input  logic            [           1:0] link_drop_i,
+    input  logic            [           1:0] silent_i,
     // Properties, each high when it holds
     output logic            [           1:0] fence_once_o,
     output logic            [           1:0] cmd_once_o,
@@ -38,14 +43,48 @@ module wren_formal_sdn_bench
     output logic            [           1:0] clean_once_o,
     output logic            [           1:0] recovery_clean_once_o,
     output logic                             broadcast_progress_o,
+    output logic            [           1:0] cleaned_before_answer_o,
+    output logic            [           1:0] failed_after_fatal_o,
+    output logic                             fatal_names_missing_o,
+    output logic            [           1:0] answer_within_bound_o,
+    output logic            [           1:0] no_unexpected_o,
     // Events for cover statements
     output logic            [           1:0] fence_ok_o,
     output logic            [           1:0] fence_failed_o,
     output logic                             dropped_o,
-    output logic                             retransmit_o
+    output logic                             retransmit_o,
+    output logic            [           1:0] inbound_ok_o,
+    output logic            [           1:0] silenced_o,
+    output logic                             seq_failed_o
 );
 
   localparam int unsigned NumTiles = 2;
+
+  // Choices as the bench uses them. A prompt bench answers every handshake in the cycle it is
+  // offered and runs fences only, which keeps the deeper sequences within the time limit.
+  logic [1:0] fence_rsp_go;
+  logic [1:0] cmd_new;
+  logic [1:0] cmd_rsp_go;
+  logic [1:0] inbound_new;
+  logic [1:0] fabric_go;
+  logic [1:0][3:0] clean_go;
+  logic [1:0] walk_hold;
+  logic [1:0] release_valid;
+  logic [1:0] count_valid;
+  logic [1:0] link_go;
+  logic [1:0] silent_now;
+
+  assign fence_rsp_go = Prompt ? '1 : fence_rsp_ready_i;
+  assign cmd_new = Prompt ? '0 : cmd_new_i;
+  assign cmd_rsp_go = Prompt ? '1 : cmd_rsp_ready_i;
+  assign inbound_new = Prompt ? '0 : inbound_new_i;
+  assign fabric_go = Prompt ? '1 : fabric_go_i;
+  assign clean_go = Prompt ? '1 : clean_go_i;
+  assign walk_hold = Prompt ? '0 : walk_hold_i;
+  assign release_valid = Prompt ? '0 : release_i;
+  assign count_valid = Prompt ? '0 : count_i;
+  assign link_go = Prompt ? '1 : link_go_i;
+  assign silent_now = silent_i & SilentTiles;
   localparam int unsigned WaitWidth = $clog2(MaxWait + 1);
   localparam int unsigned AgeWidth = $clog2(BroadcastBound + 2);
   localparam logic [WaitWidth-1:0] WaitLimit = WaitWidth'(MaxWait);
@@ -96,6 +135,15 @@ module wren_formal_sdn_bench
   logic [NumTiles-1:0] mark_valid;
   logic [NumTiles-1:0] mark_done;
   logic [NumTiles-1:0] retransmit;
+  logic [NumTiles-1:0] l1_clean_valid;
+  logic [NumTiles-1:0] l1_clean_start;
+  wren_l1_clean_t [NumTiles-1:0] l1_clean;
+  wren_l2_clean_t [NumTiles-1:0] l2_clean;
+  wren_inv_op_t [NumTiles-1:0] pwc_inv;
+  wren_inv_op_t [NumTiles-1:0] mark_op;
+  logic [NumTiles-1:0][EpochWidth-1:0] mark_epoch;
+  wren_err_t [NumTiles-1:0] err_fatal;
+  wren_err_t [NumTiles-1:0] err_unexpected;
 
   // Shootdown timeout and retry limit as the registers set them
   always_comb begin
@@ -170,31 +218,34 @@ module wren_formal_sdn_bench
         .epoch_o                 (epoch[tile]),
         .epoch_valid_o           (epoch_valid[tile]),
         .accept_o                (),
-        .l1i_clean_valid_o       (),
+        .l1i_clean_valid_o       (l1_clean_valid[tile]),
         .l1d_clean_valid_o       (),
-        .l1_clean_start_o        (),
-        .l1_clean_o              (),
+        .l1_clean_start_o        (l1_clean_start[tile]),
+        .l1_clean_o              (l1_clean[tile]),
         .l2_clean_valid_o        (l2_clean_valid[tile]),
         .l2_clean_ready_i        (l2_clean_ready[tile]),
-        .l2_clean_o              (),
+        .l2_clean_o              (l2_clean[tile]),
         .l2_clean_done_i         (l2_clean_done[tile]),
         .pwc_inv_valid_o         (pwc_inv_valid[tile]),
-        .pwc_inv_o               (),
+        .pwc_inv_o               (pwc_inv[tile]),
         .pwc_inv_done_i          (pwc_inv_done[tile]),
         .mark_valid_o            (mark_valid[tile]),
-        .mark_o                  (),
-        .mark_epoch_o            (),
+        .mark_o                  (mark_op[tile]),
+        .mark_epoch_o            (mark_epoch[tile]),
         .mark_done_i             (mark_done[tile]),
-        .walk_hold_i             (walk_hold_i[tile]),
+        .walk_hold_i             (walk_hold[tile]),
         .walk_held_o             (),
-        .irelease_valid_i        (release_i[tile]),
+        .irelease_valid_i        (release_valid[tile]),
         .irelease_epoch_i        (epoch[tile]),
         .drelease_valid_i        (1'b0),
         .drelease_epoch_i        ('0),
+        .held_valid_i            (count_valid[tile]),
+        .held_count_i            (HoldCountWidth'(1)),
+        .held_epoch_i            (epoch[tile]),
         .ctrl_i                  (ctrl),
         .err_retry_o             (),
-        .err_fatal_o             (),
-        .err_unexpected_o        (),
+        .err_fatal_o             (err_fatal[tile]),
+        .err_unexpected_o        (err_unexpected[tile]),
         .shootdown_event_o       (),
         .retransmit_event_o      (retransmit[tile])
     );
@@ -213,11 +264,11 @@ module wren_formal_sdn_bench
           fence_valid[tile] <= !fence_valid[tile];
           fence_req[tile] <= narrow(fence_op_i[tile]);
         end
-        if (cmd_valid[tile] ? cmd_ready[tile] : cmd_new_i[tile]) begin
+        if (cmd_valid[tile] ? cmd_ready[tile] : cmd_new[tile]) begin
           cmd_valid[tile] <= !cmd_valid[tile];
           cmd_req[tile] <= narrow(cmd_op_i[tile]);
         end
-        if (in_valid[tile] ? in_ready[tile] : inbound_new_i[tile]) begin
+        if (in_valid[tile] ? in_ready[tile] : inbound_new[tile]) begin
           in_valid[tile] <= !in_valid[tile];
           in_req[tile] <= narrow(inbound_op_i[tile]);
         end
@@ -226,8 +277,8 @@ module wren_formal_sdn_bench
 
     // Take responses after at most MaxWait cycles
     assign fence_wait_rsp = fence_rsp_valid[tile] && !fence_rsp_ready[tile];
-    assign fence_rsp_ready[tile] = fence_rsp_ready_i[tile] || (fence_rsp_wait_q == WaitLimit);
-    assign cmd_rsp_ready[tile] = cmd_rsp_ready_i[tile] || (cmd_rsp_wait_q == WaitLimit);
+    assign fence_rsp_ready[tile] = fence_rsp_go[tile] || (fence_rsp_wait_q == WaitLimit);
+    assign cmd_rsp_ready[tile] = cmd_rsp_go[tile] || (cmd_rsp_wait_q == WaitLimit);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -241,8 +292,8 @@ module wren_formal_sdn_bench
     end
 
     // Fabric side of the cluster port, acknowledging each outbound invalidate once
-    assign out_ready[tile] = fabric_go_i[tile] || (out_wait_q == WaitLimit);
-    assign out_ack[tile] = out_pending_q && (fabric_go_i[tile] || (ack_wait_q == WaitLimit));
+    assign out_ready[tile] = fabric_go[tile] || (out_wait_q == WaitLimit);
+    assign out_ack[tile] = out_pending_q && (fabric_go[tile] || (ack_wait_q == WaitLimit));
     assign out_ack_failed[tile] = out_ack[tile] && fabric_failed_i[tile];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -262,11 +313,11 @@ module wren_formal_sdn_bench
     end
 
     // Walk marking, slice and walk cache cleaning, each done within MaxWait cycles
-    assign mark_done[tile] = mark_pending_q && (clean_go_i[tile][0] || (mark_wait_q == WaitLimit));
-    assign l2_clean_ready[tile] = clean_go_i[tile][1] || (slice_wait_q == WaitLimit);
+    assign mark_done[tile] = mark_pending_q && (clean_go[tile][0] || (mark_wait_q == WaitLimit));
+    assign l2_clean_ready[tile] = clean_go[tile][1] || (slice_wait_q == WaitLimit);
     assign l2_clean_done[tile] = slice_pending_q &&
-        (clean_go_i[tile][2] || (slice_done_wait_q == WaitLimit));
-    assign pwc_inv_done[tile] = pwc_pending_q && (clean_go_i[tile][3] || (pwc_wait_q == WaitLimit));
+        (clean_go[tile][2] || (slice_done_wait_q == WaitLimit));
+    assign pwc_inv_done[tile] = pwc_pending_q && (clean_go[tile][3] || (pwc_wait_q == WaitLimit));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -315,15 +366,21 @@ module wren_formal_sdn_bench
   logic [NumTiles-1:0] link_drop;
   logic [$clog2(DropBudget+2)-1:0] drops_q;
 
+  logic [NumTiles-1:0] silent_q;
+  logic [NumTiles-1:0] silent;
+
+  // Lose every flit of a tile from the cycle in which it falls silent, outside the drop budget
+  assign silent = silent_q | silent_now;
+
   for (genvar from = 0; from < NumTiles; from++) begin : gen_link
     localparam int unsigned To = 1 - from;
 
     assign link_leave[from] = link_valid_q[from] &&
-        (link_go_i[from] || (link_wait_q[from] == WaitLimit));
+        (link_go[from] || (link_wait_q[from] == WaitLimit));
     assign link_drop[from] = link_leave[from] && link_drop_i[from] &&
         (32'(drops_q) < DropBudget) && !((from == 1) && link_drop[0]);
     assign tx_ready[from] = !link_valid_q[from] || link_leave[from];
-    assign rx_valid[To] = link_leave[from] && !link_drop[from];
+    assign rx_valid[To] = link_leave[from] && !link_drop[from] && !silent[from];
     assign rx_msg[To] = link_q[from];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -344,9 +401,13 @@ module wren_formal_sdn_bench
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      drops_q <= '0;
-    end else if (link_drop != '0) begin
-      drops_q <= drops_q + 1'b1;
+      drops_q  <= '0;
+      silent_q <= '0;
+    end else begin
+      if (link_drop != '0) begin
+        drops_q <= drops_q + 1'b1;
+      end
+      silent_q <= silent;
     end
   end
 
@@ -541,7 +602,305 @@ module wren_formal_sdn_bench
 
   assign broadcast_progress_o = 32'(broadcast_age_q) <= BroadcastBound;
 
+  // Operands of the request open on each slot of each tile
+  localparam int unsigned NumSlots = 2;
+  localparam int unsigned AnswerAgeWidth = $clog2(AnswerBound + 2);
+
+  function automatic wren_inv_op_t to_op(wren_fence_req_t request);
+    wren_inv_op_t op;
+    op = '0;
+    op.kind = request.kind;
+    op.use_addr = request.use_addr;
+    op.use_id = request.use_id;
+    op.vpn = request.addr[PageOffsetWidth+:VpnWidth];
+    op.asid = request.asid;
+    op.vmid = request.vmid;
+    return op;
+  endfunction
+
+  function automatic logic covers(wren_inv_op_t clean, wren_inv_op_t request);
+    return clean.full || (clean == request);
+  endfunction
+
+  logic [NumTiles-1:0][NumSlots-1:0] slot_take;
+  logic [NumTiles-1:0][NumSlots-1:0] slot_open;
+  wren_inv_op_t [NumTiles-1:0][NumSlots-1:0] slot_op_q;
+  logic [NumTiles-1:0][NumSlots-1:0] slot_global_q;
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_slot
+    assign slot_take[tile][Originator] = fence_take[tile] || cmd_take[tile];
+    assign slot_take[tile][Inbound] = inbound_take[tile];
+    assign slot_open[tile][Originator] = fence_open_q[tile] || cmd_open_q[tile];
+    assign slot_open[tile][Inbound] = inbound_open_q[tile];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_op_q <= '0;
+      slot_global_q <= '0;
+    end else begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        if (cmd_take[tile]) begin
+          slot_op_q[tile][Originator] <= to_op(cmd_req[tile]);
+          slot_global_q[tile][Originator] <= 1'b1;
+        end else if (fence_take[tile]) begin
+          slot_op_q[tile][Originator] <= to_op(fence_req[tile]);
+          slot_global_q[tile][Originator] <= 1'b0;
+        end
+        if (inbound_take[tile]) begin
+          slot_op_q[tile][Inbound] <= to_op(in_req[tile]);
+          slot_global_q[tile][Inbound] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Follow, at every tile, the latest cleaning that started after a request was taken and
+  // covers its operands: walk marking, slice command and its done, walk cache invalidation and
+  // its done, the L1 window from the marking to the epoch advance, and the epoch advance itself
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] armed_q;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0][EpochWidth-1:0] armed_epoch_q;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] window_q;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] slice_issued_q;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] slice_done_q;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] pwc_issued_q;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] pwc_done_q;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] covered_q;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] covered_now;
+  logic [NumTiles-1:0][NumSlots-1:0][NumTiles-1:0] reached_now;
+  logic [NumTiles-1:0][NumSlots-1:0] covered_all;
+
+  always_comb begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        covered_all[tile][slot] = 1'b1;
+        for (int other = 0; other < NumTiles; other++) begin
+          reached_now[tile][slot][other] = armed_q[tile][slot][other] && epoch_valid[other] &&
+              (epoch[other] == armed_epoch_q[tile][slot][other]);
+          covered_now[tile][slot][other] = reached_now[tile][slot][other] &&
+              slice_done_q[tile][slot][other] && pwc_done_q[tile][slot][other] &&
+              (window_q[tile][slot][other] || !((other == tile) || slot_global_q[tile][slot]));
+          covered_all[tile][slot] &= covered_q[tile][slot][other] || covered_now[tile][slot][other];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      armed_q <= '0;
+      armed_epoch_q <= '0;
+      window_q <= '0;
+      slice_issued_q <= '0;
+      slice_done_q <= '0;
+      pwc_issued_q <= '0;
+      pwc_done_q <= '0;
+      covered_q <= '0;
+    end else begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        for (int slot = 0; slot < NumSlots; slot++) begin
+          for (int other = 0; other < NumTiles; other++) begin
+            if (slot_take[tile][slot]) begin
+              armed_q[tile][slot][other] <= 1'b0;
+              covered_q[tile][slot][other] <= 1'b0;
+            end else if (slot_open[tile][slot] && !covered_q[tile][slot][other]) begin
+              covered_q[tile][slot][other] <= covered_now[tile][slot][other];
+              if (mark_valid[other]) begin
+                armed_q[tile][slot][other] <= covers(mark_op[other], slot_op_q[tile][slot]);
+                armed_epoch_q[tile][slot][other] <= mark_epoch[other];
+                window_q[tile][slot][other] <= l1_clean_start[other] &&
+                    covers(l1_clean[other].op, slot_op_q[tile][slot]) &&
+                    (l1_clean[other].epoch == mark_epoch[other]);
+                slice_issued_q[tile][slot][other] <= 1'b0;
+                slice_done_q[tile][slot][other] <= 1'b0;
+                pwc_issued_q[tile][slot][other] <= 1'b0;
+                pwc_done_q[tile][slot][other] <= 1'b0;
+              end else if (armed_q[tile][slot][other] && !reached_now[tile][slot][other]) begin
+                if (!l1_clean_valid[other]) begin
+                  window_q[tile][slot][other] <= 1'b0;
+                end
+                if (l2_clean_valid[other] && l2_clean_ready[other]) begin
+                  slice_issued_q[tile][slot][other] <=
+                      covers(l2_clean[other].op, slot_op_q[tile][slot]);
+                end
+                if (slice_issued_q[tile][slot][other] && l2_clean_done[other]) begin
+                  slice_done_q[tile][slot][other] <= 1'b1;
+                end
+                if (pwc_inv_valid[other]) begin
+                  pwc_issued_q[tile][slot][other] <= covers(pwc_inv[other], slot_op_q[tile][slot]);
+                end
+                if (pwc_issued_q[tile][slot][other] && pwc_inv_done[other]) begin
+                  pwc_done_q[tile][slot][other] <= 1'b1;
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Fatal records since each request was taken, and the sequencer's latest one
+  wren_err_t seq_fatal;
+  logic [NumTiles-1:0] give_up_orig;
+  logic [NumTiles-1:0] give_up_inbound;
+  logic seq_fatal_valid_q;
+  logic [EpochWidth-1:0] seq_fatal_epoch_q;
+  logic [NumTiles-1:0][NumSlots-1:0] fatal_seen_q;
+  logic [NumTiles-1:0] fabric_failed_seen_q;
+
+  assign seq_fatal = gen_tile[0].u_sdn.u_seq.err_fatal_o;
+  assign give_up_orig[0] = gen_tile[0].u_sdn.u_slots.give_up[Originator];
+  assign give_up_orig[1] = gen_tile[1].u_sdn.u_slots.give_up[Originator];
+  assign give_up_inbound[0] = gen_tile[0].u_sdn.u_slots.give_up[Inbound];
+  assign give_up_inbound[1] = gen_tile[1].u_sdn.u_slots.give_up[Inbound];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seq_fatal_valid_q <= 1'b0;
+      seq_fatal_epoch_q <= '0;
+      fatal_seen_q <= '0;
+      fabric_failed_seen_q <= '0;
+    end else begin
+      if (seq_fatal.valid) begin
+        seq_fatal_valid_q <= 1'b1;
+        seq_fatal_epoch_q <= seq_fatal.info[ErrInfoWidth-1-:EpochWidth];
+      end
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        for (int slot = 0; slot < NumSlots; slot++) begin
+          if (slot_take[tile][slot]) begin
+            fatal_seen_q[tile][slot] <= 1'b0;
+          end else if (slot_open[tile][slot] && (err_fatal[0].valid || err_fatal[tile].valid)) begin
+            fatal_seen_q[tile][slot] <= 1'b1;
+          end
+        end
+        if (cmd_take[tile]) begin
+          fabric_failed_seen_q[tile] <= 1'b0;
+        end else if (out_ack_failed[tile]) begin
+          fabric_failed_seen_q[tile] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Keep a command's outcome at its local done, because a fence can take the slot while the
+  // command still waits for the fabric
+  logic [NumTiles-1:0] cmd_local_done;
+  logic [NumTiles-1:0] cmd_covered_q;
+  logic [NumTiles-1:0] cmd_fatal_q;
+
+  assign cmd_local_done[0] = done_match_orig[0] && orig_waiting[0] &&
+      gen_tile[0].u_sdn.u_slots.orig_is_cmd_q;
+  assign cmd_local_done[1] = done_match_orig[1] && orig_waiting[1] &&
+      gen_tile[1].u_sdn.u_slots.orig_is_cmd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_covered_q <= '0;
+      cmd_fatal_q <= '0;
+    end else begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        if (cmd_take[tile]) begin
+          cmd_covered_q[tile] <= 1'b0;
+          cmd_fatal_q[tile] <= 1'b0;
+        end else if (cmd_local_done[tile] || (give_up_orig[tile] && cmd_open_q[tile])) begin
+          cmd_covered_q[tile] <= covered_all[tile][Originator];
+          cmd_fatal_q[tile] <= fatal_seen_q[tile][Originator] || err_fatal[0].valid ||
+              err_fatal[tile].valid;
+        end
+      end
+    end
+  end
+
+  // Age of each open request
+  logic [NumTiles-1:0][2:0][AnswerAgeWidth-1:0] answer_age_q;
+  logic [NumTiles-1:0][2:0] age_open;
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_age
+    assign age_open[tile] = {inbound_open_q[tile], cmd_open_q[tile], fence_open_q[tile]};
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_age_q <= '0;
+    end else begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        for (int kind = 0; kind < 3; kind++) begin
+          if (!age_open[tile][kind]) begin
+            answer_age_q[tile][kind] <= '0;
+          end else if (32'(answer_age_q[tile][kind]) <= AnswerBound) begin
+            answer_age_q[tile][kind] <= answer_age_q[tile][kind] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_answer
+    logic fence_good;
+    logic cmd_good;
+    logic inbound_good;
+    logic fence_bad;
+    logic cmd_bad;
+    logic inbound_bad;
+    logic done_failed;
+
+    assign fence_good = fence_end[tile] && (fence_rsp[tile].status == StatusOk);
+    assign cmd_good = cmd_end[tile] && (cmd_rsp[tile].status == StatusOk);
+    assign inbound_good = in_ack[tile] && !in_ack_failed[tile];
+    assign fence_bad = fence_end[tile] && (fence_rsp[tile].status == StatusFailed);
+    assign cmd_bad = cmd_end[tile] && (cmd_rsp[tile].status == StatusFailed);
+    assign inbound_bad = in_ack[tile] && in_ack_failed[tile];
+    assign done_failed = ((done_match_orig[tile] && orig_waiting[tile]) ||
+                          (done_match_inbound[tile] && inbound_waiting[tile])) &&
+        (done_msg[tile].status == StatusFailed);
+
+    // A request answered with StatusOk was cleaned at every tile after it was taken
+    assign cleaned_before_answer_o[tile] =
+        (!fence_good || covered_all[tile][Originator]) && (!cmd_good || cmd_covered_q[tile]) &&
+        (!inbound_good || covered_all[tile][Inbound]);
+
+    // A request answered with StatusFailed follows a fatal record: the sequencer's for the
+    // failed broadcast, or the tile's own when its slot gives up
+    assign failed_after_fatal_o[tile] =
+        (!done_failed || (seq_fatal_valid_q && (seq_fatal_epoch_q == done_msg[tile].epoch))) &&
+        (!(give_up_orig[tile] || give_up_inbound[tile]) ||
+         (err_fatal[tile].valid && (err_fatal[tile].severity == SevFatal) &&
+          err_fatal[tile].info[0])) &&
+        (!fence_bad || fatal_seen_q[tile][Originator]) &&
+        (!cmd_bad || cmd_fatal_q[tile] || fabric_failed_seen_q[tile]) &&
+        (!inbound_bad || fatal_seen_q[tile][Inbound]);
+
+    assign answer_within_bound_o[tile] = (32'(answer_age_q[tile][0]) <= AnswerBound) &&
+        (32'(answer_age_q[tile][1]) <= AnswerBound) && (32'(answer_age_q[tile][2]) <= AnswerBound);
+
+    assign inbound_ok_o[tile] = inbound_good;
+
+    // Every message reaches a receiver that takes it
+    assign no_unexpected_o[tile] = !err_unexpected[tile].valid;
+  end
+
+  // The sequencer's fatal record names at least one tile, and a tile that it does not name holds
+  // the failed broadcast's epoch
+  always_comb begin
+    fatal_names_missing_o = 1'b1;
+    if (seq_fatal.valid) begin
+      if ((seq_fatal.severity != SevFatal) || (seq_fatal.info[NumTiles-1:0] == '0) ||
+          (seq_fatal.info[ErrInfoWidth-1-:EpochWidth] != act_epoch) || !err_fatal[0].valid) begin
+        fatal_names_missing_o = 1'b0;
+      end
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        if (!seq_fatal.info[tile] &&
+            !(epoch_valid[tile] && !epoch_newer(act_epoch, epoch[tile]))) begin
+          fatal_names_missing_o = 1'b0;
+        end
+      end
+    end
+  end
+
   assign dropped_o = link_drop != '0;
   assign retransmit_o = retransmit != '0;
+  assign silenced_o = silent_q;
+  assign seq_failed_o = seq_fatal.valid;
 
 endmodule

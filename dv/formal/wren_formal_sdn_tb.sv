@@ -4,7 +4,8 @@ module wren_formal_sdn_tb
   import wren_pkg::*;
 #(
     parameter int unsigned Cycles = 20000,
-    parameter int unsigned BroadcastBound = 24
+    parameter int unsigned BroadcastBound = 24,
+    parameter int unsigned AnswerBound = 63
 );
 
   localparam logic [2:0] SeqCollect = 3'd3;
@@ -18,6 +19,12 @@ module wren_formal_sdn_tb
   int unsigned fences_ok = 0;
   int unsigned fences_failed = 0;
   int unsigned drops = 0;
+  int unsigned silences = 0;
+  int unsigned sequencer_failures = 0;
+  int unsigned inbound_ok_count = 0;
+  int unsigned remote_ok = 0;
+  int unsigned silent_at = 0;
+  int unsigned longest_answer = 0;
 
   logic [1:0] fence_new;
   wren_fence_req_t [1:0] fence_op;
@@ -32,6 +39,11 @@ module wren_formal_sdn_tb
   logic [1:0][3:0] clean_go;
   logic [1:0] walk_hold;
   logic [1:0] release_valid;
+  logic [1:0] count;
+  logic [1:0] silent;
+  logic [1:0] silenced;
+  logic [1:0] inbound_ok;
+  logic seq_failed;
   logic [1:0] link_go;
   logic [1:0] link_drop;
   logic [1:0] fence_ok;
@@ -39,7 +51,8 @@ module wren_formal_sdn_tb
   logic dropped;
 
   wren_formal_sdn_bench #(
-      .BroadcastBound(BroadcastBound)
+      .BroadcastBound(BroadcastBound),
+      .AnswerBound   (AnswerBound)
   ) u_bench (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -56,8 +69,10 @@ module wren_formal_sdn_tb
       .clean_go_i           (clean_go),
       .walk_hold_i          (walk_hold),
       .release_i            (release_valid),
+      .count_i              (count),
       .link_go_i            (link_go),
       .link_drop_i          (link_drop),
+      .silent_i             (silent),
       .fence_once_o         (),
       .cmd_once_o           (),
       .inbound_once_o       (),
@@ -67,16 +82,29 @@ module wren_formal_sdn_tb
       .clean_once_o         (),
       .recovery_clean_once_o(),
       .broadcast_progress_o (),
+      .cleaned_before_answer_o(),
+      .failed_after_fatal_o (),
+      .fatal_names_missing_o(),
+      .answer_within_bound_o(),
+      .no_unexpected_o      (),
       .fence_ok_o           (fence_ok),
       .fence_failed_o       (fence_failed),
       .dropped_o            (dropped),
-      .retransmit_o         ()
+      .retransmit_o         (),
+      .inbound_ok_o         (inbound_ok),
+      .silenced_o           (silenced),
+      .seq_failed_o         (seq_failed)
   );
 
   always #5 clk = !clk;
 
-  // Draw every choice afresh each cycle, a drop rarely
+  // Draw every choice afresh each cycle, a drop rarely, and let tile 1 fall silent in one reset
+  // period of four at a time drawn at the period's start
   always @(negedge clk) begin
+    if ((cycle % 2000) == 1) begin
+      silent_at = ($urandom_range(3) == 0) ? cycle + $urandom_range(1999) : 0;
+    end
+    silent = {(silent_at != 0) && (cycle == silent_at), 1'b0};
     for (int tile = 0; tile < 2; tile++) begin
       fence_new[tile] = ($urandom_range(7) == 0);
       fence_op[tile] = wren_fence_req_t'({$urandom, $urandom, $urandom, $urandom});
@@ -91,6 +119,7 @@ module wren_formal_sdn_tb
       clean_go[tile] = 4'($urandom);
       walk_hold[tile] = ($urandom_range(15) == 0);
       release_valid[tile] = ($urandom_range(15) == 0);
+      count[tile] = ($urandom_range(31) == 0);
       link_go[tile] = $urandom_range(1);
       link_drop[tile] = ($urandom_range(63) == 0);
     end
@@ -102,14 +131,28 @@ module wren_formal_sdn_tb
     fences_ok <= fences_ok + int'(fence_ok[0]) + int'(fence_ok[1]);
     fences_failed <= fences_failed + int'(fence_failed[0]) + int'(fence_failed[1]);
     drops <= drops + int'(dropped);
+    silences <= silences + int'(silent[1]);
+    sequencer_failures <= sequencer_failures + int'(seq_failed);
+    inbound_ok_count <= inbound_ok_count + int'(inbound_ok[0]) + int'(inbound_ok[1]);
+    remote_ok <= remote_ok + int'(fence_ok[1]);
+    for (int tile = 0; tile < 2; tile++) begin
+      for (int kind = 0; kind < 3; kind++) begin
+        if (rst_n && (int'(u_bench.answer_age_q[tile][kind]) > longest_answer)) begin
+          longest_answer <= int'(u_bench.answer_age_q[tile][kind]);
+        end
+      end
+    end
     rst_n <= (cycle % 2000) != 0;
     if ((cycle % 5000) == 0) begin
       $display("wren_formal_sdn_tb: cycle %0d, %0d fences ok, %0d failed, %0d drops", cycle,
                fences_ok, fences_failed, drops);
     end
     if (cycle == Cycles) begin
-      $display("wren_formal_sdn_tb: %0d fences ok, %0d failed, %0d drops", fences_ok,
-               fences_failed, drops);
+      $display("wren_formal_sdn_tb: %0d fences ok (%0d on tile 1), %0d failed, %0d drops",
+               fences_ok, remote_ok, fences_failed, drops);
+      $display("wren_formal_sdn_tb: %0d silent tiles, %0d broadcasts failed, %0d inbound ok",
+               silences, sequencer_failures, inbound_ok_count);
+      $display("wren_formal_sdn_tb: longest wait for an answer %0d cycles", longest_answer);
       $display("wren_formal_sdn_tb: RecoveryCleanedOnce failed %0d times", recovery_twice);
       $display("wren_formal_sdn_tb: every other property held for %0d cycles", Cycles);
       $finish;
@@ -164,6 +207,48 @@ module wren_formal_sdn_tb
       !(u_bench.epoch_valid[tile] && (u_bench.clean_epoch[tile] == u_bench.epoch[tile])))
     else recovery_twice++;
   end
+
+  for (genvar tile = 0; tile < 2; tile++) begin : gen_answer_twin
+    CleanedBeforeAnswer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (u_bench.gen_answer[tile].fence_good |-> u_bench.covered_all[tile][0]) and
+      (u_bench.gen_answer[tile].cmd_good |-> u_bench.cmd_covered_q[tile]) and
+      (u_bench.gen_answer[tile].inbound_good |-> u_bench.covered_all[tile][1]));
+
+    FailedAfterFatal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (u_bench.gen_answer[tile].done_failed |->
+       u_bench.seq_fatal_valid_q && (u_bench.seq_fatal_epoch_q == u_bench.done_msg[tile].epoch)) and
+      (u_bench.give_up_orig[tile] || u_bench.give_up_inbound[tile] |->
+       u_bench.err_fatal[tile].valid && (u_bench.err_fatal[tile].severity == SevFatal) &&
+       u_bench.err_fatal[tile].info[0]) and
+      (u_bench.gen_answer[tile].fence_bad |-> u_bench.fatal_seen_q[tile][0]) and
+      (u_bench.gen_answer[tile].cmd_bad |->
+       u_bench.cmd_fatal_q[tile] || u_bench.fabric_failed_seen_q[tile]) and
+      (u_bench.gen_answer[tile].inbound_bad |-> u_bench.fatal_seen_q[tile][1]));
+
+    AnswerWithinBound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (u_bench.fence_open_q[tile] |-> 32'(u_bench.answer_age_q[tile][0]) <= AnswerBound) and
+      (u_bench.cmd_open_q[tile] |-> 32'(u_bench.answer_age_q[tile][1]) <= AnswerBound) and
+      (u_bench.inbound_open_q[tile] |-> 32'(u_bench.answer_age_q[tile][2]) <= AnswerBound));
+  end
+
+  for (genvar tile = 0; tile < 2; tile++) begin : gen_message_twin
+    NoUnexpectedMessage :
+    assert property (@(posedge clk) disable iff (!rst_n) !u_bench.err_unexpected[tile].valid);
+  end
+
+  FatalNamesMissing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_bench.seq_fatal.valid |->
+    (u_bench.seq_fatal.severity == SevFatal) && u_bench.err_fatal[0].valid &&
+    (u_bench.seq_fatal.info[1:0] != '0) &&
+    (u_bench.seq_fatal.info[ErrInfoWidth-1-:EpochWidth] == u_bench.act_epoch) &&
+    (u_bench.seq_fatal.info[0] || (u_bench.epoch_valid[0] &&
+                                   !epoch_newer(u_bench.act_epoch, u_bench.epoch[0]))) &&
+    (u_bench.seq_fatal.info[1] || (u_bench.epoch_valid[1] &&
+                                   !epoch_newer(u_bench.act_epoch, u_bench.epoch[1]))));
 
   SequencerDoneAfterEveryTile :
   assert property (@(posedge clk) disable iff (!rst_n)
