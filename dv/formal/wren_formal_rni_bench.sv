@@ -182,6 +182,7 @@ module wren_formal_rni_bench
     ) u_rni (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
+        .link_rst_ni      (rst_ni),
         .tile_id_i        (TileWidth'(tile)),
         .imiss_valid_i    (miss_valid_q[tile][PortI]),
         .imiss_ready_o    (miss_ready[tile][PortI]),
