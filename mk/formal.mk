@@ -66,11 +66,11 @@ $(FORMAL_PROOF_RUNS): formal-proof-%:
 	  $(SBY) -f -d $$dir $(FORMAL_BUILD)/$$name.sby $$task \
 	  > $(FORMAL_BUILD)/$$name.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+	result=$$(sed -n 's/.*\] DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$$name.log | tail -n 1); \
+	if [ $$status -eq 124 ] || [ $$status -eq 137 ] || \
+	   grep -q "Reached TIMEOUT" $(FORMAL_BUILD)/$$name.log; then \
 	  result="TIMEOUT"; \
-	elif [ -f $$dir/status ]; then \
-	  result=$$(cut -d ' ' -f 1 $$dir/status); \
-	else \
+	elif [ -z "$$result" ]; then \
 	  result=ERROR; \
 	fi; \
 	echo "$$harness $$task ($$what): $$result in $$seconds s" > $(FORMAL_BUILD)/$$name.result; \
