@@ -38,6 +38,7 @@ module wren_formal_sdn
   logic fatal_names_missing;
   logic [1:0] answer_within_bound;
   logic [1:0] no_unexpected;
+  logic failed_done_delivered;
   logic [1:0] fence_failed;
   logic [1:0] inbound_ok;
   logic [1:0] silenced;
@@ -99,6 +100,7 @@ module wren_formal_sdn
       .fatal_names_missing_o(fatal_names_missing),
       .answer_within_bound_o(answer_within_bound),
       .no_unexpected_o     (no_unexpected),
+      .failed_done_delivered_o(failed_done_delivered),
       .fence_ok_o          (fence_ok),
       .fence_failed_o      (fence_failed),
       .dropped_o           (dropped),
@@ -176,6 +178,7 @@ module wren_formal_sdn
       FatalNamesMissing : assert (fatal_names_missing);
       AnswerWithinBound : assert (answer_within_bound == '1);
       NoUnexpectedMessage : assert (no_unexpected == '1);
+      FailedDoneDelivered : assert (failed_done_delivered);
     end
   end
 `endif

@@ -10,6 +10,7 @@ module wren_formal_sdn_bench
     parameter int unsigned MaxWait = 2,
     parameter int unsigned BroadcastBound = 24,
     parameter int unsigned AnswerBound = 2 * (Retries + 2) * (Timeout + 1) + 4,
+    parameter int unsigned FailedDoneBound = 24,
     parameter bit Prompt = 1'b0,
     parameter logic [1:0] SilentTiles = 2'b00
 ) (
@@ -48,6 +49,7 @@ module wren_formal_sdn_bench
     output logic                             fatal_names_missing_o,
     output logic            [           1:0] answer_within_bound_o,
     output logic            [           1:0] no_unexpected_o,
+    output logic                             failed_done_delivered_o,
     // Events for cover statements
     output logic            [           1:0] fence_ok_o,
     output logic            [           1:0] fence_failed_o,
@@ -897,6 +899,51 @@ module wren_formal_sdn_bench
       end
     end
   end
+
+  // The done of a failed broadcast reaches its originating tile within FailedDoneBound cycles,
+  // unless a flit was lost. The recovery flush and the catch-up broadcast send no done.
+  localparam int unsigned FailedAgeWidth = $clog2(FailedDoneBound + 2);
+
+  logic failed_wait_q;
+  logic failed_origin_q;
+  logic [EpochWidth-1:0] failed_epoch_q;
+  logic [FailedAgeWidth-1:0] failed_age_q;
+  logic [NumTiles-1:0] done_arrives;
+  logic [NumTiles-1:0] done_valid;
+  logic failed_start;
+
+  assign done_valid[0] = gen_tile[0].u_sdn.u_slots.done_valid_i;
+  assign done_valid[1] = gen_tile[1].u_sdn.u_slots.done_valid_i;
+  assign failed_start = seq_fatal.valid && !gen_tile[0].u_sdn.u_seq.act_recovery_q &&
+      !gen_tile[0].u_sdn.u_seq.act_catchup_q;
+
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_failed_done
+    assign done_arrives[tile] = done_valid[tile] && (done_msg[tile].msg == InvDone) &&
+        (done_msg[tile].status == StatusFailed) && (done_msg[tile].epoch == failed_epoch_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      failed_wait_q <= 1'b0;
+      failed_origin_q <= 1'b0;
+      failed_epoch_q <= '0;
+      failed_age_q <= '0;
+    end else if (failed_start) begin
+      failed_wait_q <= 1'b1;
+      failed_origin_q <= gen_tile[0].u_sdn.u_seq.act_origin_q[0];
+      failed_epoch_q <= act_epoch;
+      failed_age_q <= '0;
+    end else if (failed_wait_q) begin
+      if (done_arrives[failed_origin_q]) begin
+        failed_wait_q <= 1'b0;
+      end else if (32'(failed_age_q) <= FailedDoneBound) begin
+        failed_age_q <= failed_age_q + 1'b1;
+      end
+    end
+  end
+
+  assign failed_done_delivered_o = !failed_wait_q || (32'(failed_age_q) <= FailedDoneBound) ||
+      (drops_q != '0);
 
   assign dropped_o = link_drop != '0;
   assign retransmit_o = retransmit != '0;

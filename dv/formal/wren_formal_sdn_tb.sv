@@ -25,6 +25,7 @@ module wren_formal_sdn_tb
   int unsigned remote_ok = 0;
   int unsigned silent_at = 0;
   int unsigned longest_answer = 0;
+  int unsigned longest_failed_done = 0;
 
   logic [1:0] fence_new;
   wren_fence_req_t [1:0] fence_op;
@@ -52,7 +53,8 @@ module wren_formal_sdn_tb
 
   wren_formal_sdn_bench #(
       .BroadcastBound(BroadcastBound),
-      .AnswerBound   (AnswerBound)
+      .AnswerBound   (AnswerBound),
+      .SilentTiles   (2'b10)
   ) u_bench (
       .clk_i                (clk),
       .rst_ni               (rst_n),
@@ -87,6 +89,7 @@ module wren_formal_sdn_tb
       .fatal_names_missing_o(),
       .answer_within_bound_o(),
       .no_unexpected_o      (),
+      .failed_done_delivered_o(),
       .fence_ok_o           (fence_ok),
       .fence_failed_o       (fence_failed),
       .dropped_o            (dropped),
@@ -135,6 +138,9 @@ module wren_formal_sdn_tb
     sequencer_failures <= sequencer_failures + int'(seq_failed);
     inbound_ok_count <= inbound_ok_count + int'(inbound_ok[0]) + int'(inbound_ok[1]);
     remote_ok <= remote_ok + int'(fence_ok[1]);
+    if (rst_n && u_bench.failed_wait_q && (int'(u_bench.failed_age_q) > longest_failed_done)) begin
+      longest_failed_done <= int'(u_bench.failed_age_q);
+    end
     for (int tile = 0; tile < 2; tile++) begin
       for (int kind = 0; kind < 3; kind++) begin
         if (rst_n && (int'(u_bench.answer_age_q[tile][kind]) > longest_answer)) begin
@@ -153,6 +159,8 @@ module wren_formal_sdn_tb
       $display("wren_formal_sdn_tb: %0d silent tiles, %0d broadcasts failed, %0d inbound ok",
                silences, sequencer_failures, inbound_ok_count);
       $display("wren_formal_sdn_tb: longest wait for an answer %0d cycles", longest_answer);
+      $display("wren_formal_sdn_tb: longest wait for the done of a failed broadcast %0d cycles",
+               longest_failed_done);
       $display("wren_formal_sdn_tb: RecoveryCleanedOnce failed %0d times", recovery_twice);
       $display("wren_formal_sdn_tb: every other property held for %0d cycles", Cycles);
       $finish;
@@ -238,6 +246,12 @@ module wren_formal_sdn_tb
     NoUnexpectedMessage :
     assert property (@(posedge clk) disable iff (!rst_n) !u_bench.err_unexpected[tile].valid);
   end
+
+  // Counted on the bench's age of the failed broadcast's done
+  FailedDoneDelivered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u_bench.failed_wait_q && (u_bench.drops_q == '0) |->
+    32'(u_bench.failed_age_q) <= u_bench.FailedDoneBound);
 
   FatalNamesMissing :
   assert property (@(posedge clk) disable iff (!rst_n)
