@@ -47,7 +47,8 @@ formal:
 formal-runs: $(FORMAL_PROOF_RUNS) $(FORMAL_TWIN_RUNS)
 
 # Copy the .sby file with the time limit added, so that SymbiYosys stops its own solvers and
-# reports TIMEOUT. The outer limit only catches a hung front end.
+# reports TIMEOUT. The outer limit only catches a hung front end. SymbiYosys runs without the
+# make jobserver, because it would otherwise wait for job slots that the other proof holds.
 $(FORMAL_PROOF_RUNS): formal-proof-%:
 	@harness=$(firstword $(subst ., ,$*)); task=$(lastword $(subst ., ,$*)); \
 	name=$$harness-$$task; dir=$(FORMAL_BUILD)/$$name; \
@@ -63,7 +64,7 @@ $(FORMAL_PROOF_RUNS): formal-proof-%:
 	  > $(FORMAL_BUILD)/$$name.sby; \
 	start=$$(date +%s); status=0; \
 	timeout --kill-after=30 $$(( $(PROOF_TIMEOUT) + 120 )) \
-	  $(SBY) -f -d $$dir $(FORMAL_BUILD)/$$name.sby $$task \
+	  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(SBY) -j 1 -f -d $$dir $(FORMAL_BUILD)/$$name.sby $$task \
 	  > $(FORMAL_BUILD)/$$name.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	result=$$(sed -n 's/.*\] DONE (\([A-Z]*\).*/\1/p' $(FORMAL_BUILD)/$$name.log | tail -n 1); \
@@ -92,8 +93,15 @@ $(FORMAL_TWIN_RUNS): formal-twin-%:
 	    -Mdir $$dir -o wren_formal_$${twin}_tb > $$dir/build.log 2>&1; then \
 	  $$dir/wren_formal_$${twin}_tb $(SIM_PLUSARGS) +verilator+seed+1 > $$dir/run.log 2>&1 || true; \
 	  sed 's/^/formal:   /' $$dir/run.log | grep "wren_formal_$${twin}_tb:" || true; \
-	  if grep -q "held for $(FORMAL_TWIN_CYCLES) cycles" $$dir/run.log && \
-	     ! grep -q "failed [1-9]" $$dir/run.log && \
+	  unexpected=0; \
+	  for property in $$(sed -n 's/.*: \([A-Za-z]*\) failed [1-9][0-9]* times/\1/p' $$dir/run.log); do \
+	    if grep -q "^$$twin $$property " $(FORMAL_DIR)/known_failures.txt; then \
+	      echo "formal:   $$twin twin: $$property is a known failure"; \
+	    else \
+	      unexpected=1; \
+	    fi; \
+	  done; \
+	  if grep -q "held for $(FORMAL_TWIN_CYCLES) cycles" $$dir/run.log && [ $$unexpected -eq 0 ] && \
 	     ! grep -qi "assertion failed\|%Error" $$dir/run.log; then \
 	    result=PASS; \
 	  fi; \

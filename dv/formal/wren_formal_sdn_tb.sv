@@ -16,6 +16,7 @@ module wren_formal_sdn_tb
   logic rst_n = 1'b0;
   int unsigned cycle = 0;
   int unsigned recovery_twice = 0;
+  int unsigned reachable_give_ups = 0;
   int unsigned fences_ok = 0;
   int unsigned fences_failed = 0;
   int unsigned drops = 0;
@@ -162,6 +163,8 @@ module wren_formal_sdn_tb
       $display("wren_formal_sdn_tb: longest wait for the done of a failed broadcast %0d cycles",
                longest_failed_done);
       $display("wren_formal_sdn_tb: RecoveryCleanedOnce failed %0d times", recovery_twice);
+      $display("wren_formal_sdn_tb: GiveUpOnlyWhenUnreachable failed %0d times",
+               reachable_give_ups);
       $display("wren_formal_sdn_tb: every other property held for %0d cycles", Cycles);
       $finish;
     end
@@ -252,6 +255,14 @@ module wren_formal_sdn_tb
   assert property (@(posedge clk) disable iff (!rst_n)
     u_bench.failed_wait_q && (u_bench.drops_q == '0) |->
     32'(u_bench.failed_age_q) <= u_bench.FailedDoneBound);
+
+  // Count slots that give up while their tile reaches the sequencer, which fail the run at its
+  // end. Tile 0 holds the sequencer, and tile 1 loses it only when silent.
+  GiveUpOnlyWhenUnreachable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(u_bench.give_up_orig[0] || u_bench.give_up_inbound[0]) and
+    (u_bench.give_up_orig[1] || u_bench.give_up_inbound[1] |-> u_bench.silent_q[1]))
+  else reachable_give_ups++;
 
   FatalNamesMissing :
   assert property (@(posedge clk) disable iff (!rst_n)
