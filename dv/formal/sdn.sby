@@ -29,9 +29,12 @@ multiclock off
 vcd_sim on
 
 [engines]
-free: smtbmc --nopresat yices
+safety: abc bmc3
+answer: abc bmc3
+recovery: abc bmc3
 remote: abc bmc3
 silent: abc bmc3
+cover: smtbmc --nopresat yices
 remote_cover: smtbmc --nopresat yices
 silent_cover: smtbmc --nopresat yices
 
@@ -54,9 +57,9 @@ setundef -zero -init
 opt -full
 ~free: chformal -lower
 ~free: sim -clock clk_i -resetn rst_ni -n 33 -w
-~free: techmap
-~free: opt -fast
-~free: setundef -zero
+techmap
+opt -fast
+setundef -zero
 
 [files]
 rtl rtl

@@ -44,7 +44,7 @@ module wren_formal_sdn
   logic [1:0] silenced;
   logic seq_failed;
   logic [1:0] fence_ok;
-  logic dropped;
+  logic [1:0] dropped;
   logic retransmit;
 
   // Start the remote and failure tasks from the state that a run with every choice at zero
@@ -121,11 +121,15 @@ module wren_formal_sdn
     end
   end
 
-  // Note a retransmission for the cover statements
+  // Note a retransmission and a flit lost from tile 0 for the cover statements
   logic retransmit_seen_q = 1'b0;
+  logic lost_from_sequencer_q = 1'b0;
   always_ff @(posedge clk_i) begin
     if (retransmit) begin
       retransmit_seen_q <= 1'b1;
+    end
+    if (dropped[0]) begin
+      lost_from_sequencer_q <= 1'b1;
     end
   end
 
@@ -189,12 +193,13 @@ module wren_formal_sdn
 `ifdef REMOTE_COVER
       RemoteFenceOk : cover (fence_ok[1]);
       RemoteFenceRetransmitted : cover (fence_ok[1] && retransmit_seen_q);
+      RemoteFenceBroadcastLost : cover (fence_ok[1] && lost_from_sequencer_q);
 `elsif SILENT_COVER
       SequencerFailed : cover (seq_failed);
       FenceFailed : cover (fence_failed[0]);
 `else
       FenceOk : cover (fence_ok != '0);
-      FlitDropped : cover (dropped);
+      FlitDropped : cover (dropped != '0);
       Retransmitted : cover (retransmit);
 `endif
     end

@@ -53,7 +53,7 @@ module wren_formal_sdn_bench
     // Events for cover statements
     output logic            [           1:0] fence_ok_o,
     output logic            [           1:0] fence_failed_o,
-    output logic                             dropped_o,
+    output logic            [           1:0] dropped_o,
     output logic                             retransmit_o,
     output logic            [           1:0] inbound_ok_o,
     output logic            [           1:0] silenced_o,
@@ -945,7 +945,7 @@ module wren_formal_sdn_bench
   assign failed_done_delivered_o = !failed_wait_q || (32'(failed_age_q) <= FailedDoneBound) ||
       (drops_q != '0);
 
-  assign dropped_o = link_drop != '0;
+  assign dropped_o = link_drop;
   assign retransmit_o = retransmit != '0;
   assign silenced_o = silent_q;
   assign seq_failed_o = seq_fatal.valid;

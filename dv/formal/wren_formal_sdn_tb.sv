@@ -50,7 +50,7 @@ module wren_formal_sdn_tb
   logic [1:0] link_drop;
   logic [1:0] fence_ok;
   logic [1:0] fence_failed;
-  logic dropped;
+  logic [1:0] dropped;
 
   wren_formal_sdn_bench #(
       .BroadcastBound(BroadcastBound),
@@ -134,7 +134,7 @@ module wren_formal_sdn_tb
     cycle <= cycle + 1;
     fences_ok <= fences_ok + int'(fence_ok[0]) + int'(fence_ok[1]);
     fences_failed <= fences_failed + int'(fence_failed[0]) + int'(fence_failed[1]);
-    drops <= drops + int'(dropped);
+    drops <= drops + int'(dropped != '0);
     silences <= silences + int'(silent[1]);
     sequencer_failures <= sequencer_failures + int'(seq_failed);
     inbound_ok_count <= inbound_ok_count + int'(inbound_ok[0]) + int'(inbound_ok[1]);
