@@ -261,6 +261,73 @@ one ``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
 machine under a load average of about 18, which took 33 minutes in all, most
 of it in compiling the generated verifiers.
 
+Properties at the ports
+-----------------------
+
+``make formal`` states the checks of both models again at two tiles, as
+SymbiYosys properties on the RTL and as concurrent SVA run under Verilator.
+The verification document gives each harness, its depths and its results. The
+table names the property that states each check, or gives the reason why the
+check cannot be stated at the ports of a harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 30 36
+
+   * - Model check
+     - Property (harness)
+     - What the harness cannot reach
+   * - After a shootdown completes with ``StatusOk``, no L1 holds an older
+       translation (message model), and no L1 holds a translation older than
+       the last completed shootdown (slice model)
+     - ``CleanedBeforeAnswer``, ``DoneAfterEveryTile`` (shootdown)
+     - The harness ends at the L1 and slice cleaning ports. That an L1 or
+       slice given a covering command then holds no matching entry, and that
+       an L1 drops a fill older than its window, is left to ``make test-l1d``,
+       ``test-l1i`` and ``test-l2s``.
+   * - A done completes only the request that it was sent for
+     - ``FenceAnsweredOnce``, ``CommandAnsweredOnce``, ``InboundAckedOnce``,
+       ``DoneAfterEveryTile`` (shootdown)
+     -
+   * - A failed broadcast ends its request with ``StatusFailed`` and a fatal
+       record, not a hang (rules 4, 11 and 16)
+     - ``FailedAfterFatal``, ``FatalNamesMissing``, ``FailedDoneDelivered``,
+       ``BroadcastProgress`` (shootdown)
+     -
+   * - A repeat or duplicate is acknowledged and never cleaned again
+       (rules 5 and 6)
+     - ``RetransmissionCleanedOnce``, ``RecoveryCleanedOnce``,
+       ``AckCountedForItsBroadcast`` (shootdown)
+     -
+   * - Every miss gets exactly one response, and no fill reaches an L1 with
+       no miss waiting for it
+     - ``AnswerOnce``, ``OutstandingBounded`` (miss tracker)
+     - Responses left behind by a reset are not followed, because the miss
+       tracker harness is reset only at its start.
+   * - No channel or register overflows
+     - ``BufferNeverOverflows``, ``CreditNeverNegative``,
+       ``CreditWithinDepth`` (ring), ``AnswerHeld`` (miss tracker)
+     - The shootdown output registers replace an unsent message by design
+       (rule 2), so they have no overflow to check.
+   * - No message reaches a receiver that does not take it
+     - ``NoUnexpectedMessage`` (shootdown)
+     -
+   * - A walk restarts at most the restart limit plus one times
+     - none
+     - The walker is in no harness, and ``walk_hold`` is a free input of the
+       shootdown harness.
+   * - No L1 drops the answer of a held walk for a later broadcast
+     - none
+     - The L1 fill check and the walker are in no harness, and the shootdown
+       harness takes the hold, the releases and the counts as free inputs.
+   * - No state is stuck with work outstanding, and an idle state is always
+       reachable
+     - ``BroadcastProgress``, ``AnswerWithinBound``, ``FailedDoneDelivered``
+       (shootdown), ``Delivered`` (ring), ``AnswerWithinBound`` (miss
+       tracker)
+     - A bounded proof states progress only as a bound on the wait, and only
+       for requests that it sees answered within its depth.
+
 Counterexamples
 ---------------
 
@@ -656,6 +723,21 @@ Open points
 * The home tile keeps one held requester. When walks on several walkers are
   held at once, the answer of the lowest held walker is tagged, and the
   others are bounded by the timeout.
+* A slot can give up while the sequencer is reachable. Rule 11 assumes that
+  a request is broadcast soon after it reaches the sequencer, but a request
+  queued behind a failed broadcast also waits for the catch-up broadcast
+  that follows it. Each fails after ``sdn_retries + 1`` periods, so the
+  request's own broadcast ends ``3 × (sdn_retries + 1)`` periods after it
+  was queued at the earliest, and its slot gives up after
+  ``2 × (sdn_retries + 2)`` periods. That is sooner for every retry limit
+  above 1, and at the limit of 1 that the proof bench uses, the cycles that
+  each broadcast spends on the ring make it sooner too. The request then ends with ``StatusFailed``, as
+  it should, but its fatal record names tile 0 instead of the tile that did
+  not answer, and its broadcast is still sent after its answer. The proof
+  bench's timeout of 8 cycles is short next to its broadcasts, so there a
+  queue of ordinary broadcasts has the same effect. The shootdown twin checks
+  rule 11 as ``GiveUpOnlyWhenUnreachable``, which fails, and
+  ``dv/formal/known_failures.txt`` lists it.
 * The interface specification describes the epoch query as one flit that
   circulates and collects the highest epoch. ``wren_rni`` forwards broadcast
   flits unchanged, so ``wren_sdn`` sends the query as a broadcast and each

@@ -442,13 +442,19 @@ Formal proofs
 -------------
 
 ``make formal`` proves the shootdown protocol and the ring at two tiles, and
-the miss tracker, with SymbiYosys, and then runs the same properties as
-concurrent SVA under Verilator. It runs outside ``make test``. Each proof has a time limit of
-``PROOF_TIMEOUT`` seconds (900 unless you set it), and the target prints each
-proof's result and time as it finishes. A proof that fails, runs out of time
-or stops on an error fails the target, and so does a cover statement that is
-not reached or a concurrent assertion that fails in simulation. The logs and
-traces are in ``build/formal``.
+the miss tracker, with SymbiYosys, and runs the same properties as concurrent
+SVA under Verilator. It runs outside ``make test``. The proofs and the
+simulation twins run ``FORMAL_JOBS`` at a time (2 unless you set it), longest
+first. Each proof has a time limit of ``PROOF_TIMEOUT`` seconds (900 unless you
+set it), which is added to a copy of its ``.sby`` file so that SymbiYosys stops
+its own solvers. The target prints each result and time as it finishes and a
+summary at the end. It fails unless every proof and every twin leaves a
+``PASS``: a failed assertion, an unreached cover statement, a proof that runs
+out of time (``TIMEOUT``) or ends undecided (``UNKNOWN``), a front-end error, a
+missing result, a twin that does not build and a concurrent assertion that
+fails in simulation all fail it. The only exception is a twin property listed
+in ``dv/formal/known_failures.txt``, whose failures are reported as known.
+The logs and traces are in ``build/formal``.
 
 The proof front end reads the RTL with its assertions left out, because it
 takes only immediate assertions and clocked assertions of one expression.
@@ -456,20 +462,19 @@ Each harness is therefore split in two. A bench (``dv/formal/*_bench.sv``)
 holds the design, its surroundings and the ghost state of the checks, and
 gives one output bit for each property. The proof top
 (``dv/formal/wren_formal_sdn.sv``, ``wren_formal_rni.sv``,
-``wren_formal_mtq.sv``) asserts those bits
-with immediate assertions, holds reset in the first cycle, and states the
-cover points. Every input of a bench is a free choice that any value may
-take, because the bench itself keeps each request until it is taken and
-bounds every delay, so the proofs assume nothing beyond reset, except for the
-answer task and the miss tracker's progress task below. Registers without
-reset start at zero in the proofs. The
-buffer slots, the output and ejected flits, and the miss tracker's entries
-and payload registers are read only after they are written, and the two flops of the link reset synchronizer hold zero after any
-reset of two cycles, so this loses no trace. The simulation
-top (``*_tb.sv``) drives the same bench with random choices for 20,000
-cycles, resetting it every 2,000 cycles (shootdown), 500 cycles (ring) or 200
-cycles (miss tracker), and
-states each property as a concurrent assertion on the bench's signals.
+``wren_formal_mtq.sv``) asserts those bits with immediate assertions, holds
+reset in the first cycle, and states the cover points. Every input of a bench
+is a free choice that any value may take, because the bench itself keeps each
+request until it is taken and bounds every delay, so the proofs assume nothing
+beyond reset, except where a task below says so. Registers without reset
+start at zero in the proofs. The buffer slots, the output and ejected flits,
+and the miss tracker's entries and payload registers are read only after they
+are written, and the two flops of the link reset synchronizer hold zero after
+any reset of two cycles, so this loses no trace. The simulation top
+(``*_tb.sv``) drives the same bench with random choices for 20,000 cycles,
+resetting it every 2,000 cycles (shootdown), 500 cycles (ring) or 200 cycles
+(miss tracker), and states each property as a concurrent assertion on the
+bench's signals.
 
 Shootdown harness
 ~~~~~~~~~~~~~~~~~
@@ -481,24 +486,129 @@ may be dropped in each run. The walk marking, slice cleaning, walk cache
 invalidation, fabric acknowledgement and response ready of each tile answer
 within two cycles. Fences, global invalidates and inbound invalidates arrive
 at any time on both tiles, with the kind, both use flags, address bit 12 and
-ASID bit 0 free and every other operand bit zero. The walk hold and the
-release of each tile are free. The control port sets a shootdown timeout of
-8 cycles and one retry, so that a retransmission fits within the depth.
+ASID bit 0 free and every other operand bit zero. The walk hold, the release
+and the count of each tile are free. The control port sets a shootdown
+timeout of 8 cycles and one retry.
 
-A fence on tile 0 first meets its done in cycle 34 and is answered in cycle
-35, after the sequencer's epoch query and recovery flush. A fence on tile 1
-needs longer than the depth, because the tile must first sync. The safety task checks every property with
-every choice free to depth 30, which covers the sequencer's boot, the
-recovery flush, the start of tile 1's sync and the requests that tile 0 takes
-meanwhile. The answer task
-checks the same properties to depth 35 with fences on tile 0 only (no
-command, inbound invalidate, walk hold or release), so that the answer of a
-fence is inside the depth. The cover task runs under the same limits.
+The bench follows every request from its acceptance to its answer. At each
+tile it follows the latest cleaning that started after the acceptance and
+covers the request's operands (the same operands, or a full flush): the walk
+marking with its epoch, the slice command and its done, the walk cache
+invalidation and its done, the L1 window from the marking to the epoch advance
+(at the originating tile, and at every tile for a global invalidate), and the
+tile epoch reaching the marking's epoch. That is as far as the harness
+reaches. The L1s, the slice and the walkers are not in it, so the checks end
+at their cleaning ports, and the unit testbenches show that those units act on
+the commands. The bench also keeps the sequencer's latest fatal record and
+whether a fatal record was raised while each request was open.
+
+The shootdown properties are these. A fence, command or inbound invalidate is
+answered once, and no second one is taken before the answer. A done with
+``StatusOk`` completes a request only when every tile holds the done's epoch or
+a newer one, and that epoch is newer than the sequencer's epoch when the
+request was taken. A request answered with ``StatusOk`` was cleaned at every
+tile as described above (``CleanedBeforeAnswer``). A request answered with
+``StatusFailed`` follows a fatal record: a done with ``StatusFailed`` carries
+the epoch of the sequencer's latest fatal record, and a slot that gives up
+raises its own record naming tile 0 (``FailedAfterFatal``). The sequencer's
+fatal record names at least one tile and the failed epoch, and every tile that
+it does not name holds that epoch (``FatalNamesMissing``). The done of a
+failed broadcast reaches its originating tile within 24 cycles unless a flit
+was lost, which allows for the six other flit sources of tile 0 ahead of it at
+three cycles each (``FailedDoneDelivered``). The sequencer counts an
+acknowledgement only from a tile that holds the broadcast's epoch, ends a
+broadcast that has not failed only after every tile holds its epoch, and ends
+every broadcast within 24 cycles, not counting the cycles in which its flit
+waits for the ring. A repeated broadcast is acknowledged again but never
+cleaned a second time, and no tile raises an unexpected-message error. Every
+request is answered within ``2 × (retries + 2) × (timeout + 1) + 4`` cycles of
+its acceptance, which is when its slot gives up at the latest, plus the wait
+for the response to be taken (``AnswerWithinBound``).
+
+The tasks differ in what they leave free and where they start:
+
+* ``safety`` checks every property from reset with every choice free.
+* ``answer`` and ``cover`` allow fences on tile 0 only, with no command,
+  inbound invalidate, hold, release or count, so that a fence's answer fits
+  within the depth.
+* ``recovery`` checks that a repeated recovery flush is never cleaned a second
+  time. It covers the case in which a tile's acknowledgement of the flush
+  reaches the sequencer just after its timer has expired, or is dropped, so
+  that the flush is repeated to a tile that has already cleaned it. Such a
+  tile holds the flush's epoch and acknowledges the repeat without cleaning.
+* ``remote`` and ``remote_cover`` prove fences on tile 1. ``silent`` and
+  ``silent_cover`` prove fences on tile 0 while tile 1 may fall silent at any
+  time, after which every flit that it sends is lost and no other flit is.
+  These four tasks use a prompt bench (``Prompt``), in which every handshake
+  is answered in the cycle it is offered and only fences are issued, and a
+  timeout of 10 cycles. They start from the state that the bench reaches 33
+  cycles after reset with every choice at zero: the proof script simulates
+  those cycles with Yosys and takes their final state as the initial state.
+  In that state the sequencer has queried both tiles, cleaned its recovery
+  flush and completed tile 1's sync, and tile 1 accepts fences. With a
+  timeout of 8, tile 1's first sync times out before its done arrives, which
+  adds a second sync and 12 cycles to the boot.
+
+The free tasks explore every trace from reset, and the four prompt tasks
+explore every trace from one reachable state after the boot, which reaches
+further into the protocol at the same cost. A trace that needs a choice
+during the boot, or a slow handshake after it, is seen only by the free
+tasks to their depth.
+
+Depths
+~~~~~~
+
+The longest protocol sequence that a depth must cover at two tiles is a
+fence whose broadcast is lost once: the request reaches the sequencer, the
+broadcast is sent and lost, the timeout expires, the broadcast is repeated,
+the tile cleans and acknowledges, the done returns and the fence is answered.
+With the bench's timeouts, the fence's answer comes in these cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - Bench
+     - Answer
+     - Depth
+   * - Fence on tile 0 from reset, no loss (sequencer query, recovery flush
+       and the fence's broadcast)
+     - free, timeout 8
+     - cycle 35
+     - 35 (``answer``), 36 (``cover``)
+   * - Fence on tile 1 after the boot, no loss
+     - prompt, timeout 10
+     - step 21
+     - 36 (``remote``)
+   * - Fence on tile 1 after the boot, acknowledgement lost and broadcast
+       repeated
+     - prompt, timeout 10
+     - step 30
+     - 36
+   * - Fence on tile 1 after the boot, broadcast lost and repeated
+     - prompt, timeout 10
+     - step 34
+     - 36
+   * - Fence on tile 0 after the boot, tile 1 silent: broadcast, repeat,
+       failure, fatal record in step 30, done and answer with
+       ``StatusFailed``
+     - prompt, timeout 10
+     - step 33
+     - 36 (``silent``)
+
+The steps of the prompt tasks count from the boot state. The cover tasks reach
+each of these answers at the step given, which shows that the depth covers
+the sequence. The ``safety`` task (depth 30) ends before the first answer of
+a fence, so it checks the boot, the recovery flush, tile 1's sync and the
+requests that the sequencer takes meanwhile. ``AnswerWithinBound`` (58 cycles
+in the free tasks and 70 in the prompt tasks) is longer than every depth, so
+no bounded proof sees a request reach the bound, and only the twin checks it.
 
 Ring harness
 ~~~~~~~~~~~~
 
-Two ``wren_rni`` instances with ``WrenCfgFormal`` are joined in a ring, with
+Two ``wren_rni`` instances with ``WrenCfgFormal`` are joined in a ring, each
+with its link reset driven by the tile reset, and with
 the buffer of each class three flits deep instead of six to keep the proof
 small. Both data ports of each tile offer misses for either slice, each tile
 offers slice responses for either tile and invalidations to the other tile or
@@ -578,6 +688,15 @@ the bound, the longest wait that bmc found grew with the depth (37 cycles at
 depth 42), which is why the task runs without stalls. The simulation top
 runs the fair environment with stalls of up to one cycle and checks the
 progress bound at 48 cycles.
+
+
+Two assumptions of the progress task remain: no stalls on the walk, dispatch
+and fill paths, and at most two misses admitted after the tracked one. They
+stay because of the dispatch order above, which lets later stores overtake a
+merged load for as long as they keep coming, so no bound holds without them.
+A bound with stalls and any number of later misses needs a dispatch order in
+which a requester that has waited is served before later ones, and the
+progress task will be widened when the tracker has one.
 
 Results
 ~~~~~~~
