@@ -587,7 +587,7 @@ With the bench's timeouts, the fence's answer comes in these cycles.
      - 36
    * - Fence on tile 1 after the boot, broadcast lost and repeated
      - prompt, timeout 10
-     - step 34
+     - step 35
      - 36
    * - Fence on tile 0 after the boot, tile 1 silent: broadcast, repeat,
        failure, fatal record in step 30, done and answer with
@@ -701,236 +701,249 @@ progress task will be widened when the tracker has one.
 Results
 ~~~~~~~
 
-The times were measured with ``make formal`` on an 8-core machine that was
-running other builds at the same time (load average between 14 and 18). A bounded
-model check (bmc) proves that no trace of up to the stated depth, counted in
-cycles from reset, violates the property. None of the shootdown and ring
-proofs is by induction. The miss tracker's pdr and k-induction proofs hold at
-every depth.
-The time is that of the whole task, which checks every property of its rows
-at once. The shootdown rows give the safety task at depth 30 first and the
-answer task at depth 35 second.
+A bounded model check (bmc) proves that no trace of up to the stated depth
+violates the property, counting cycles from reset, or from the boot state in
+the four prompt tasks. The miss tracker's pdr and k-induction proofs hold at
+every depth. The shootdown and ring proofs are all bounded. The tasks of one
+run of ``make formal`` with two jobs are listed below. The machine had 8
+cores and was running other builds and simulations at the same time, at a
+load average of about 30, so the times are those of a loaded machine. Each time
+is that of the whole task, front end included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode and depth
+     - Start
+     - Result
+     - Time
+   * - shootdown ``safety``
+     - bmc, 30
+     - reset
+     - pass
+     - 952 s
+   * - shootdown ``answer``
+     - bmc, 35
+     - reset
+     - time limit
+     - 934 s
+   * - shootdown ``recovery``
+     - bmc, 30
+     - reset
+     - pass
+     - 32 s
+   * - shootdown ``cover``
+     - cover, 36
+     - reset
+     - not finished
+     - none
+   * - shootdown ``remote``
+     - bmc, 36
+     - boot state
+     - pass
+     - 435 s
+   * - shootdown ``remote_cover``
+     - cover, 36
+     - boot state
+     - pass
+     - 90 s
+   * - shootdown ``silent``
+     - bmc, 36
+     - boot state
+     - pass
+     - 777 s
+   * - shootdown ``silent_cover``
+     - cover, 36
+     - boot state
+     - not finished
+     - none
+   * - ring ``safety``
+     - bmc, 22
+     - reset
+     - not finished
+     - none
+   * - ring ``cover``
+     - cover, 20
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``answers``
+     - pdr, unbounded
+     - reset
+     - time limit
+     - 1037 s
+   * - miss tracker ``epochs``
+     - pdr, unbounded
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``entries``
+     - pdr, unbounded
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``ports``
+     - k-induction, 8
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``progress``
+     - bmc, 42
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``cover``
+     - cover, 16
+     - reset
+     - not finished
+     - none
+
+The run was stopped before the tasks marked as not finished had run with the
+present files, so this run gives no whole-target time. Two tasks reached
+their 900-second limit at this load. The shootdown ``answer`` task took 504 s
+and the miss tracker's ``answers`` task 800 s in earlier runs at a load
+average of about 6 to 18. Runs of single tasks made during the same session,
+on files that differed only in properties added later, gave these results:
+``silent_cover`` reached the sequencer's fatal record in step 30 and the
+failed fence's answer in step 33, ``cover`` of the
+ring reached every cover statement in 18 s, and the shootdown twin passed in
+78 s with its build, with ``GiveUpOnlyWhenUnreachable`` failing 437 times as
+a known failure. In that twin run the longest wait for an answer was 58
+cycles, the longest wait for the done of a failed broadcast 4 cycles, and
+121 fences were answered with ``StatusOk`` (48 on tile 1) and 261 with
+``StatusFailed``. The covers of ``remote_cover`` were reached in steps 21
+(no loss), 30 (acknowledgement lost) and 35 (broadcast lost).
+
+The properties, the tasks that check them and their concurrent twins are
+these.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
-     - Harness
-     - Mode and depth
-     - Result
-     - Time
+     - Tasks
      - SVA twin
-   * - A fence is answered once, and no fence is taken before the previous
-       one is answered
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``FenceAnsweredOnce``
-   * - The same for a global invalidate on the command port
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``CommandAnsweredOnce``
-   * - An inbound invalidate is acknowledged once
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``InboundAckedOnce``
-   * - A done with ``StatusOk`` completes a fence, command or inbound
-       invalidate only when every tile holds the done's epoch or a newer one,
-       and that epoch is newer than the sequencer's epoch when the request
-       was taken
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
+   * - A fence, command or inbound invalidate is answered once, and no second
+       one is taken before the answer
+     - shootdown ``safety``, ``answer``, ``remote``, ``silent``
+     - ``FenceAnsweredOnce``, ``CommandAnsweredOnce``, ``InboundAckedOnce``
+   * - A done with ``StatusOk`` completes a request only when every tile holds
+       its epoch, which is newer than the sequencer's epoch at acceptance
+     - as above
      - ``DoneAfterEveryTile``, ``InboundDoneAfterEveryTile``
-   * - The sequencer counts an acknowledgement only from a tile whose epoch is
-       the broadcast's own
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``AckCountedForItsBroadcast``
-   * - A broadcast that has not failed ends only after every tile holds its
-       epoch
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``SequencerDoneAfterEveryTile``
+   * - A request answered with ``StatusOk`` was cleaned at every tile after
+       its acceptance, up to the cleaning ports
+     - as above
+     - ``CleanedBeforeAnswer``
+   * - A request answered with ``StatusFailed`` follows the fatal record of
+       its failed broadcast or of its slot
+     - as above
+     - ``FailedAfterFatal``
+   * - The sequencer's fatal record names at least one tile and the failed
+       epoch, and every tile that it does not name holds that epoch
+     - as above
+     - ``FatalNamesMissing``
+   * - The done of a failed broadcast reaches its originator within 24
+       cycles unless a flit was lost
+     - as above
+     - ``FailedDoneDelivered``
+   * - The sequencer counts an acknowledgement only from a tile that holds
+       the broadcast's epoch, and ends a broadcast that has not failed only
+       after every tile holds it
+     - as above
+     - ``AckCountedForItsBroadcast``, ``SequencerDoneAfterEveryTile``
    * - A repeated broadcast is acknowledged again but never cleaned a second
        time, the recovery flush excepted
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
+     - as above
      - ``RetransmissionCleanedOnce``
    * - Every broadcast ends with a done or a failure within 24 cycles, not
        counting the cycles in which a flit of the sequencer waits for the
        ring
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
+     - as above
      - ``BroadcastProgress``
+   * - No tile raises an unexpected-message error
+     - as above
+     - ``NoUnexpectedMessage``
+   * - Every request is answered within its bound (58 cycles, or 70 with a
+       timeout of 10). No task is deep enough to see a request reach it.
+     - as above
+     - ``AnswerWithinBound``
    * - A repeated recovery flush is never cleaned a second time
-     - shootdown
-     - bmc, 30
-     - pass
-     - 37 s
+     - shootdown ``recovery``
      - ``RecoveryCleanedOnce``
+   * - A slot gives up only when its tile cannot reach the sequencer (rule
+       11), a known failure
+     - none, the case lies past every depth
+     - ``GiveUpOnlyWhenUnreachable``
    * - Cover: a dropped flit, a retransmission, a fence answered with
        ``StatusOk``
-     - shootdown
-     - cover, 36
-     - reached
-     - 49 s
+     - shootdown ``cover``
+     - none
+   * - Cover: a fence on tile 1 answered with ``StatusOk``, after a
+       retransmission, and after its broadcast was lost
+     - shootdown ``remote_cover``
+     - none
+   * - Cover: the sequencer's fatal record, and a fence answered with
+       ``StatusFailed``, with tile 1 silent
+     - shootdown ``silent_cover``
      - none
    * - The tracked flit of each class is ejected once, at its destination,
        and only after its injection
-     - ring
-     - bmc, 22
-     - pass
-     - 45 s
+     - ring ``safety``
      - ``OnceAtDestination``
    * - The tracked flit of each class is ejected within 16 cycles of its
-       injection, the request class excepted when it is blocked, so that a
-       blocked class delays no other (at this depth, for flits injected in
-       the first five cycles)
-     - ring
-     - bmc, 22
-     - pass
-     - 45 s
+       injection, the request class excepted when it is blocked (for flits
+       injected in the first five cycles)
+     - ring ``safety``
      - ``Delivered``
-   * - A stop sends only with a credit, and its credits and the credit in
-       flight to it never exceed the buffer depth
-     - ring
-     - bmc, 22
-     - pass
-     - 45 s
-     - ``CreditNeverNegative``, ``CreditWithinDepth``
-   * - A stop's buffer is never written when full
-     - ring
-     - bmc, 22
-     - pass
-     - 45 s
-     - ``BufferNeverOverflows``
+   * - A stop sends only with a credit, its credits and the credit in flight
+       to it never exceed the buffer depth, and its buffer is never written
+       when full
+     - ring ``safety``
+     - ``CreditNeverNegative``, ``CreditWithinDepth``,
+       ``BufferNeverOverflows``
    * - Cover: the tracked flit of each class arrives, and a response and an
        invalidation arrive while requests are blocked
-     - ring
-     - cover, 20
-     - reached
-     - 4 s
+     - ring ``cover``
      - none
-   * - The tracked miss gets one answer for each generation, from the
-       tracker or from the array after a replay, none before the
-       generation's admission and none for a generation that a takeover
-       superseded
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 800 s
-     - ``AnswerOnce``
-   * - The answers and takeovers never outnumber the admitted misses, and at
-       most five admitted misses (two entries, two merge slots and the answer
-       register) wait at once
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 800 s
-     - ``OutstandingBounded``, ``OutstandingWithinEntries``
-   * - The tracked miss is answered only from a walk of its page (VPN bit 0),
-       ASID bit 0 and ``needs.virt``, a store only from a store walk, and with
-       the walk's own fault only when its access and privilege are the
-       walk's or the result is marked ``fault_shared`` or ``leaf_valid``
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 240 s
-     - ``MergeSameWalk``
-   * - The tracked answer carries its generation's epoch as ``issue_epoch``
-       and the epoch of the walk that answered it as ``epoch``, with the
-       no-fill mark set or not
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 240 s
-     - ``AnswerEpochs``
-   * - No answer has an ``epoch`` older than its ``issue_epoch``, so a miss
-       merged behind a walk is never answered with an epoch that its L1 drops
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 240 s
-     - ``AnswerNotOlderThanIssue``
-   * - A walk or a replay is issued only for an entry that has no walk or
-       replay outstanding
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 19 s
+   * - The tracked miss gets one answer for each generation, none before its
+       admission and none for a superseded generation, and the answers and
+       takeovers never outnumber the admitted misses, at most five waiting
+     - miss tracker ``answers``
+     - ``AnswerOnce``, ``OutstandingBounded``, ``OutstandingWithinEntries``
+   * - The tracked miss is answered only from a walk of its page, ASID bit 0
+       and ``needs.virt``, with the right fault, epochs and no-fill mark, and
+       no answer is older than its ``issue_epoch``
+     - miss tracker ``epochs``
+     - ``MergeSameWalk``, ``AnswerEpochs``, ``AnswerNotOlderThanIssue``
+   * - A walk or a replay is issued only for an entry that has none
+       outstanding
+     - miss tracker ``entries``
      - ``WalkEntryOnce``, ``ReplayEntryOnce``
-   * - A held request is replayed only once the tile epoch is valid and not
-       older than the request's epoch, and the answer, walk and replay
-       outputs hold their payload until taken
-     - miss tracker
-     - k-induction, 8
-     - pass
-     - 3 s
+   * - A held request is replayed only at its epoch, and the answer, walk and
+       replay outputs hold their payload until taken
+     - miss tracker ``ports``
      - ``ReplayAtEpoch``, ``AnswerHeld``, ``WalkHeld``, ``ReplayHeld``
    * - In the fair environment, the tracked miss's latest generation is
        answered within 25 cycles of its admission (for generations admitted
        in the first 16 cycles)
-     - miss tracker
-     - bmc, 42
-     - pass
-     - 45 s
+     - miss tracker ``progress``
      - ``AnswerWithinBound``, ``ReissueAnswerWithinBound`` (at 48 cycles,
        with stalls)
-   * - Cover: the tracked miss answered, answered as a merged requester,
-       dispatched again, answered after an epoch wait, answered with
-       ``hold``, answered from a no-fill walk, answered from the array,
-       answered as a merged requester of other needs with a shared fault,
-       reissued with a takeover of its slot and then answered, and five
-       misses waiting at once
-     - miss tracker
-     - cover, 16
-     - reached
-     - 10 s
+   * - Cover: the tracked miss answered in each of the ways that the miss
+       tracker harness section lists, and five misses waiting at once
+     - miss tracker ``cover``
      - none
 
-The concurrent twins of the shootdown properties took 13 s and those of the
-ring 13 s, each with its Verilator build. The miss tracker's twin took 11 s
-with its build. Of its 76 tracked misses, 73 were answered before the next
-reset, after at most 15 cycles, and one was reissued. Of its 290 merges, 17
-were reissues that took over a merge slot. All three runs print their
-progress every 5,000 cycles. Every twin held, ``RecoveryCleanedOnce`` included, which
-the simulation counts rather than stops on and which did not fail in its
-20,000 cycles. The whole target took 1,478 s before the miss tracker's
-bench last changed. The miss tracker's rows were then measured again in two
-``make formal`` runs side by side, one with the answers task (800 s) and one
-with the other five tasks and the twin (328 s), at a load average of about 6.
-The answers task is close to its time limit. It took 586 s in an earlier run
-at the same load, on a bench that differed only in the progress task's
-environment, so its time varies from run to run.
-
-The recovery proof covers the case in which a tile's acknowledgement of the
-recovery flush reaches the sequencer just after its timer has expired, or is
-dropped, so that the flush is repeated to a tile that has already cleaned it.
-Such a tile holds the flush's epoch and acknowledges the repeat without
-cleaning.
-
-These are not proved. A fence answered on tile 1, a failed fence and an
-end-to-end bound from a fence's acceptance to its answer lie beyond the
-depth that fits in the time limit. The miss tracker's harness has
-two entries and leaves out the count of tagged answers (``held_count_o``),
-the victim fields and epochs past 3, and its progress task holds only
-without stalls, with a bound on later misses, and for misses admitted in the
-first 16 cycles.
+These are not proved. No bounded task reaches a request's answer bound, so
+``AnswerWithinBound`` of the shootdown harness holds only in simulation. The
+case of rule 11 lies past every depth, and its twin fails. The four prompt
+tasks start from one boot state and see only prompt handshakes. The
+shootdown and ring properties were not tried with pdr or k-induction. The
+miss tracker's harness has two entries and leaves out the count of tagged
+answers (``held_count_o``), the victim fields and epochs past 3, and its
+progress task holds only under the assumptions given above.
 
 Cross-check with QEMU
 ---------------------
