@@ -761,8 +761,8 @@ is that of the whole task, front end included.
    * - ring ``safety``
      - bmc, 22
      - reset
-     - not finished
-     - none
+     - pass
+     - 148 s
    * - ring ``cover``
      - cover, 20
      - reset
