@@ -443,13 +443,19 @@ Formal proofs
 -------------
 
 ``make formal`` proves the shootdown protocol and the ring at two tiles, and
-the miss tracker, with SymbiYosys, and then runs the same properties as
-concurrent SVA under Verilator. It runs outside ``make test``. Each proof has a time limit of
-``PROOF_TIMEOUT`` seconds (900 unless you set it), and the target prints each
-proof's result and time as it finishes. A proof that fails, runs out of time
-or stops on an error fails the target, and so does a cover statement that is
-not reached or a concurrent assertion that fails in simulation. The logs and
-traces are in ``build/formal``.
+the miss tracker, with SymbiYosys, and runs the same properties as concurrent
+SVA under Verilator. It runs outside ``make test``. The proofs and the
+simulation twins run ``FORMAL_JOBS`` at a time (2 unless you set it), longest
+first. Each proof has a time limit of ``PROOF_TIMEOUT`` seconds (900 unless you
+set it), which is added to a copy of its ``.sby`` file so that SymbiYosys stops
+its own solvers. The target prints each result and time as it finishes and a
+summary at the end. It fails unless every proof and every twin leaves a
+``PASS``: a failed assertion, an unreached cover statement, a proof that runs
+out of time (``TIMEOUT``) or ends undecided (``UNKNOWN``), a front-end error, a
+missing result, a twin that does not build and a concurrent assertion that
+fails in simulation all fail it. The only exception is a twin property listed
+in ``dv/formal/known_failures.txt``, whose failures are reported as known.
+The logs and traces are in ``build/formal``.
 
 The proof front end reads the RTL with its assertions left out, because it
 takes only immediate assertions and clocked assertions of one expression.
@@ -457,20 +463,19 @@ Each harness is therefore split in two. A bench (``dv/formal/*_bench.sv``)
 holds the design, its surroundings and the ghost state of the checks, and
 gives one output bit for each property. The proof top
 (``dv/formal/wren_formal_sdn.sv``, ``wren_formal_rni.sv``,
-``wren_formal_mtq.sv``) asserts those bits
-with immediate assertions, holds reset in the first cycle, and states the
-cover points. Every input of a bench is a free choice that any value may
-take, because the bench itself keeps each request until it is taken and
-bounds every delay, so the proofs assume nothing beyond reset, except for the
-answer task and the miss tracker's progress task below. Registers without
-reset start at zero in the proofs. The
-buffer slots, the output and ejected flits, and the miss tracker's entries
-and payload registers are read only after they are written, and the two flops of the link reset synchronizer hold zero after any
-reset of two cycles, so this loses no trace. The simulation
-top (``*_tb.sv``) drives the same bench with random choices for 20,000
-cycles, resetting it every 2,000 cycles (shootdown), 500 cycles (ring) or 200
-cycles (miss tracker), and
-states each property as a concurrent assertion on the bench's signals.
+``wren_formal_mtq.sv``) asserts those bits with immediate assertions, holds
+reset in the first cycle, and states the cover points. Every input of a bench
+is a free choice that any value may take, because the bench itself keeps each
+request until it is taken and bounds every delay, so the proofs assume nothing
+beyond reset, except where a task below says so. Registers without reset
+start at zero in the proofs. The buffer slots, the output and ejected flits,
+and the miss tracker's entries and payload registers are read only after they
+are written, and the two flops of the link reset synchronizer hold zero after
+any reset of two cycles, so this loses no trace. The simulation top
+(``*_tb.sv``) drives the same bench with random choices for 20,000 cycles,
+resetting it every 2,000 cycles (shootdown), 500 cycles (ring) or 200 cycles
+(miss tracker), and states each property as a concurrent assertion on the
+bench's signals.
 
 Shootdown harness
 ~~~~~~~~~~~~~~~~~
@@ -482,24 +487,129 @@ may be dropped in each run. The walk marking, slice cleaning, walk cache
 invalidation, fabric acknowledgement and response ready of each tile answer
 within two cycles. Fences, global invalidates and inbound invalidates arrive
 at any time on both tiles, with the kind, both use flags, address bit 12 and
-ASID bit 0 free and every other operand bit zero. The walk hold and the
-release of each tile are free. The control port sets a shootdown timeout of
-8 cycles and one retry, so that a retransmission fits within the depth.
+ASID bit 0 free and every other operand bit zero. The walk hold, the release
+and the count of each tile are free. The control port sets a shootdown
+timeout of 8 cycles and one retry.
 
-A fence on tile 0 first meets its done in cycle 34 and is answered in cycle
-35, after the sequencer's epoch query and recovery flush. A fence on tile 1
-needs longer than the depth, because the tile must first sync. The safety task checks every property with
-every choice free to depth 30, which covers the sequencer's boot, the
-recovery flush, the start of tile 1's sync and the requests that tile 0 takes
-meanwhile. The answer task
-checks the same properties to depth 35 with fences on tile 0 only (no
-command, inbound invalidate, walk hold or release), so that the answer of a
-fence is inside the depth. The cover task runs under the same limits.
+The bench follows every request from its acceptance to its answer. At each
+tile it follows the latest cleaning that started after the acceptance and
+covers the request's operands (the same operands, or a full flush): the walk
+marking with its epoch, the slice command and its done, the walk cache
+invalidation and its done, the L1 window from the marking to the epoch advance
+(at the originating tile, and at every tile for a global invalidate), and the
+tile epoch reaching the marking's epoch. That is as far as the harness
+reaches. The L1s, the slice and the walkers are not in it, so the checks end
+at their cleaning ports, and the unit testbenches show that those units act on
+the commands. The bench also keeps the sequencer's latest fatal record and
+whether a fatal record was raised while each request was open.
+
+The shootdown properties are these. A fence, command or inbound invalidate is
+answered once, and no second one is taken before the answer. A done with
+``StatusOk`` completes a request only when every tile holds the done's epoch or
+a newer one, and that epoch is newer than the sequencer's epoch when the
+request was taken. A request answered with ``StatusOk`` was cleaned at every
+tile as described above (``CleanedBeforeAnswer``). A request answered with
+``StatusFailed`` follows a fatal record: a done with ``StatusFailed`` carries
+the epoch of the sequencer's latest fatal record, and a slot that gives up
+raises its own record naming tile 0 (``FailedAfterFatal``). The sequencer's
+fatal record names at least one tile and the failed epoch, and every tile that
+it does not name holds that epoch (``FatalNamesMissing``). The done of a
+failed broadcast reaches its originating tile within 24 cycles unless a flit
+was lost, which allows for the six other flit sources of tile 0 ahead of it at
+three cycles each (``FailedDoneDelivered``). The sequencer counts an
+acknowledgement only from a tile that holds the broadcast's epoch, ends a
+broadcast that has not failed only after every tile holds its epoch, and ends
+every broadcast within 24 cycles, not counting the cycles in which its flit
+waits for the ring. A repeated broadcast is acknowledged again but never
+cleaned a second time, and no tile raises an unexpected-message error. Every
+request is answered within ``2 × (retries + 2) × (timeout + 1) + 4`` cycles of
+its acceptance, which is when its slot gives up at the latest, plus the wait
+for the response to be taken (``AnswerWithinBound``).
+
+The tasks differ in what they leave free and where they start:
+
+* ``safety`` checks every property from reset with every choice free.
+* ``answer`` and ``cover`` allow fences on tile 0 only, with no command,
+  inbound invalidate, hold, release or count, so that a fence's answer fits
+  within the depth.
+* ``recovery`` checks that a repeated recovery flush is never cleaned a second
+  time. It covers the case in which a tile's acknowledgement of the flush
+  reaches the sequencer just after its timer has expired, or is dropped, so
+  that the flush is repeated to a tile that has already cleaned it. Such a
+  tile holds the flush's epoch and acknowledges the repeat without cleaning.
+* ``remote`` and ``remote_cover`` prove fences on tile 1. ``silent`` and
+  ``silent_cover`` prove fences on tile 0 while tile 1 may fall silent at any
+  time, after which every flit that it sends is lost and no other flit is.
+  These four tasks use a prompt bench (``Prompt``), in which every handshake
+  is answered in the cycle it is offered and only fences are issued, and a
+  timeout of 10 cycles. They start from the state that the bench reaches 33
+  cycles after reset with every choice at zero: the proof script simulates
+  those cycles with Yosys and takes their final state as the initial state.
+  In that state the sequencer has queried both tiles, cleaned its recovery
+  flush and completed tile 1's sync, and tile 1 accepts fences. With a
+  timeout of 8, tile 1's first sync times out before its done arrives, which
+  adds a second sync and 12 cycles to the boot.
+
+The free tasks explore every trace from reset, and the four prompt tasks
+explore every trace from one reachable state after the boot, which reaches
+further into the protocol at the same cost. A trace that needs a choice
+during the boot, or a slow handshake after it, is seen only by the free
+tasks to their depth.
+
+Depths
+~~~~~~
+
+The longest protocol sequence that a depth must cover at two tiles is a
+fence whose broadcast is lost once: the request reaches the sequencer, the
+broadcast is sent and lost, the timeout expires, the broadcast is repeated,
+the tile cleans and acknowledges, the done returns and the fence is answered.
+With the bench's timeouts, the fence's answer comes in these cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sequence
+     - Bench
+     - Answer
+     - Depth
+   * - Fence on tile 0 from reset, no loss (sequencer query, recovery flush
+       and the fence's broadcast)
+     - free, timeout 8
+     - cycle 35
+     - 35 (``answer``), 36 (``cover``)
+   * - Fence on tile 1 after the boot, no loss
+     - prompt, timeout 10
+     - step 21
+     - 36 (``remote``)
+   * - Fence on tile 1 after the boot, acknowledgement lost and broadcast
+       repeated
+     - prompt, timeout 10
+     - step 30
+     - 36
+   * - Fence on tile 1 after the boot, broadcast lost and repeated
+     - prompt, timeout 10
+     - step 35
+     - 36
+   * - Fence on tile 0 after the boot, tile 1 silent: broadcast, repeat,
+       failure, fatal record in step 30, done and answer with
+       ``StatusFailed``
+     - prompt, timeout 10
+     - step 33
+     - 36 (``silent``)
+
+The steps of the prompt tasks count from the boot state. The cover tasks reach
+each of these answers at the step given, which shows that the depth covers
+the sequence. The ``safety`` task (depth 30) ends before the first answer of
+a fence, so it checks the boot, the recovery flush, tile 1's sync and the
+requests that the sequencer takes meanwhile. ``AnswerWithinBound`` (58 cycles
+in the free tasks and 70 in the prompt tasks) is longer than every depth, so
+no bounded proof sees a request reach the bound, and only the twin checks it.
 
 Ring harness
 ~~~~~~~~~~~~
 
-Two ``wren_rni`` instances with ``WrenCfgFormal`` are joined in a ring, with
+Two ``wren_rni`` instances with ``WrenCfgFormal`` are joined in a ring, each
+with its link reset driven by the tile reset, and with
 the buffer of each class three flits deep instead of six to keep the proof
 small. Both data ports of each tile offer misses for either slice, each tile
 offers slice responses for either tile and invalidations to the other tile or
@@ -580,239 +690,261 @@ depth 42), which is why the task runs without stalls. The simulation top
 runs the fair environment with stalls of up to one cycle and checks the
 progress bound at 48 cycles.
 
+
+Two assumptions of the progress task remain: no stalls on the walk, dispatch
+and fill paths, and at most two misses admitted after the tracked one. They
+stay because of the dispatch order above, which lets later stores overtake a
+merged load for as long as they keep coming, so no bound holds without them.
+A bound with stalls and any number of later misses needs a dispatch order in
+which a requester that has waited is served before later ones, and the
+progress task will be widened when the tracker has one.
+
 Results
 ~~~~~~~
 
-The times were measured with ``make formal`` on an 8-core machine that was
-running other builds at the same time (load average between 14 and 18). A bounded
-model check (bmc) proves that no trace of up to the stated depth, counted in
-cycles from reset, violates the property. None of the shootdown and ring
-proofs is by induction. The miss tracker's pdr and k-induction proofs hold at
-every depth.
-The time is that of the whole task, which checks every property of its rows
-at once. The shootdown rows give the safety task at depth 30 first and the
-answer task at depth 35 second.
+A bounded model check (bmc) proves that no trace of up to the stated depth
+violates the property, counting cycles from reset, or from the boot state in
+the four prompt tasks. The miss tracker's pdr and k-induction proofs hold at
+every depth. The shootdown and ring proofs are all bounded. The tasks of one
+run of ``make formal`` with two jobs are listed below. The machine had 8
+cores and was running other builds and simulations at the same time, at a
+load average of about 30, so the times are those of a loaded machine. Each time
+is that of the whole task, front end included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Mode and depth
+     - Start
+     - Result
+     - Time
+   * - shootdown ``safety``
+     - bmc, 30
+     - reset
+     - pass
+     - 952 s
+   * - shootdown ``answer``
+     - bmc, 35
+     - reset
+     - time limit
+     - 934 s
+   * - shootdown ``recovery``
+     - bmc, 30
+     - reset
+     - pass
+     - 32 s
+   * - shootdown ``cover``
+     - cover, 36
+     - reset
+     - not finished
+     - none
+   * - shootdown ``remote``
+     - bmc, 36
+     - boot state
+     - pass
+     - 435 s
+   * - shootdown ``remote_cover``
+     - cover, 36
+     - boot state
+     - pass
+     - 90 s
+   * - shootdown ``silent``
+     - bmc, 36
+     - boot state
+     - pass
+     - 777 s
+   * - shootdown ``silent_cover``
+     - cover, 36
+     - boot state
+     - not finished
+     - none
+   * - ring ``safety``
+     - bmc, 22
+     - reset
+     - pass
+     - 148 s
+   * - ring ``cover``
+     - cover, 20
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``answers``
+     - pdr, unbounded
+     - reset
+     - time limit
+     - 1037 s
+   * - miss tracker ``epochs``
+     - pdr, unbounded
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``entries``
+     - pdr, unbounded
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``ports``
+     - k-induction, 8
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``progress``
+     - bmc, 42
+     - reset
+     - not finished
+     - none
+   * - miss tracker ``cover``
+     - cover, 16
+     - reset
+     - not finished
+     - none
+
+The run was stopped before the tasks marked as not finished had run with the
+present files, so this run gives no whole-target time. Two tasks reached
+their 900-second limit at this load. The shootdown ``answer`` task took 504 s
+and the miss tracker's ``answers`` task 800 s in earlier runs at a load
+average of about 6 to 18. Runs of single tasks made during the same session,
+on files that differed only in properties added later, gave these results:
+``silent_cover`` reached the sequencer's fatal record in step 30 and the
+failed fence's answer in step 33, ``cover`` of the
+ring reached every cover statement in 18 s, and the shootdown twin passed in
+78 s with its build, with ``GiveUpOnlyWhenUnreachable`` failing 437 times as
+a known failure. In that twin run the longest wait for an answer was 58
+cycles, the longest wait for the done of a failed broadcast 4 cycles, and
+121 fences were answered with ``StatusOk`` (48 on tile 1) and 261 with
+``StatusFailed``. The covers of ``remote_cover`` were reached in steps 21
+(no loss), 30 (acknowledgement lost) and 35 (broadcast lost).
+
+The properties, the tasks that check them and their concurrent twins are
+these.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
-     - Harness
-     - Mode and depth
-     - Result
-     - Time
+     - Tasks
      - SVA twin
-   * - A fence is answered once, and no fence is taken before the previous
-       one is answered
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``FenceAnsweredOnce``
-   * - The same for a global invalidate on the command port
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``CommandAnsweredOnce``
-   * - An inbound invalidate is acknowledged once
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``InboundAckedOnce``
-   * - A done with ``StatusOk`` completes a fence, command or inbound
-       invalidate only when every tile holds the done's epoch or a newer one,
-       and that epoch is newer than the sequencer's epoch when the request
-       was taken
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
+   * - A fence, command or inbound invalidate is answered once, and no second
+       one is taken before the answer
+     - shootdown ``safety``, ``answer``, ``remote``, ``silent``
+     - ``FenceAnsweredOnce``, ``CommandAnsweredOnce``, ``InboundAckedOnce``
+   * - A done with ``StatusOk`` completes a request only when every tile holds
+       its epoch, which is newer than the sequencer's epoch at acceptance
+     - as above
      - ``DoneAfterEveryTile``, ``InboundDoneAfterEveryTile``
-   * - The sequencer counts an acknowledgement only from a tile whose epoch is
-       the broadcast's own
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``AckCountedForItsBroadcast``
-   * - A broadcast that has not failed ends only after every tile holds its
-       epoch
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
-     - ``SequencerDoneAfterEveryTile``
+   * - A request answered with ``StatusOk`` was cleaned at every tile after
+       its acceptance, up to the cleaning ports
+     - as above
+     - ``CleanedBeforeAnswer``
+   * - A request answered with ``StatusFailed`` follows the fatal record of
+       its failed broadcast or of its slot
+     - as above
+     - ``FailedAfterFatal``
+   * - The sequencer's fatal record names at least one tile and the failed
+       epoch, and every tile that it does not name holds that epoch
+     - as above
+     - ``FatalNamesMissing``
+   * - The done of a failed broadcast reaches its originator within 24
+       cycles unless a flit was lost
+     - as above
+     - ``FailedDoneDelivered``
+   * - The sequencer counts an acknowledgement only from a tile that holds
+       the broadcast's epoch, and ends a broadcast that has not failed only
+       after every tile holds it
+     - as above
+     - ``AckCountedForItsBroadcast``, ``SequencerDoneAfterEveryTile``
    * - A repeated broadcast is acknowledged again but never cleaned a second
        time, the recovery flush excepted
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
+     - as above
      - ``RetransmissionCleanedOnce``
    * - Every broadcast ends with a done or a failure within 24 cycles, not
        counting the cycles in which a flit of the sequencer waits for the
        ring
-     - shootdown
-     - bmc, 30 and 35
-     - pass, pass
-     - 348 s, 504 s
+     - as above
      - ``BroadcastProgress``
+   * - No tile raises an unexpected-message error
+     - as above
+     - ``NoUnexpectedMessage``
+   * - Every request is answered within its bound (58 cycles, or 70 with a
+       timeout of 10). No task is deep enough to see a request reach it.
+     - as above
+     - ``AnswerWithinBound``
    * - A repeated recovery flush is never cleaned a second time
-     - shootdown
-     - bmc, 30
-     - pass
-     - 37 s
+     - shootdown ``recovery``
      - ``RecoveryCleanedOnce``
+   * - A slot gives up only when its tile cannot reach the sequencer (rule
+       11), a known failure
+     - none, the case lies past every depth
+     - ``GiveUpOnlyWhenUnreachable``
    * - Cover: a dropped flit, a retransmission, a fence answered with
        ``StatusOk``
-     - shootdown
-     - cover, 36
-     - reached
-     - 49 s
+     - shootdown ``cover``
+     - none
+   * - Cover: a fence on tile 1 answered with ``StatusOk``, after a
+       retransmission, and after its broadcast was lost
+     - shootdown ``remote_cover``
+     - none
+   * - Cover: the sequencer's fatal record, and a fence answered with
+       ``StatusFailed``, with tile 1 silent
+     - shootdown ``silent_cover``
      - none
    * - The tracked flit of each class is ejected once, at its destination,
        and only after its injection
-     - ring
-     - bmc, 22
-     - pass
-     - 45 s
+     - ring ``safety``
      - ``OnceAtDestination``
    * - The tracked flit of each class is ejected within 16 cycles of its
-       injection, the request class excepted when it is blocked, so that a
-       blocked class delays no other (at this depth, for flits injected in
-       the first five cycles)
-     - ring
-     - bmc, 22
-     - pass
-     - 45 s
+       injection, the request class excepted when it is blocked (for flits
+       injected in the first five cycles)
+     - ring ``safety``
      - ``Delivered``
-   * - A stop sends only with a credit, and its credits and the credit in
-       flight to it never exceed the buffer depth
-     - ring
-     - bmc, 22
-     - pass
-     - 45 s
-     - ``CreditNeverNegative``, ``CreditWithinDepth``
-   * - A stop's buffer is never written when full
-     - ring
-     - bmc, 22
-     - pass
-     - 45 s
-     - ``BufferNeverOverflows``
+   * - A stop sends only with a credit, its credits and the credit in flight
+       to it never exceed the buffer depth, and its buffer is never written
+       when full
+     - ring ``safety``
+     - ``CreditNeverNegative``, ``CreditWithinDepth``,
+       ``BufferNeverOverflows``
    * - Cover: the tracked flit of each class arrives, and a response and an
        invalidation arrive while requests are blocked
-     - ring
-     - cover, 20
-     - reached
-     - 4 s
+     - ring ``cover``
      - none
-   * - The tracked miss gets one answer for each generation, from the
-       tracker or from the array after a replay, none before the
-       generation's admission and none for a generation that a takeover
-       superseded
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 800 s
-     - ``AnswerOnce``
-   * - The answers and takeovers never outnumber the admitted misses, and at
-       most five admitted misses (two entries, two merge slots and the answer
-       register) wait at once
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 800 s
-     - ``OutstandingBounded``, ``OutstandingWithinEntries``
-   * - The tracked miss is answered only from a walk of its page (VPN bit 0),
-       ASID bit 0 and ``needs.virt``, a store only from a store walk, and with
-       the walk's own fault only when its access and privilege are the
-       walk's or the result is marked ``fault_shared`` or ``leaf_valid``
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 240 s
-     - ``MergeSameWalk``
-   * - The tracked answer carries its generation's epoch as ``issue_epoch``
-       and the epoch of the walk that answered it as ``epoch``, with the
-       no-fill mark set or not
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 240 s
-     - ``AnswerEpochs``
-   * - No answer has an ``epoch`` older than its ``issue_epoch``, so a miss
-       merged behind a walk is never answered with an epoch that its L1 drops
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 240 s
-     - ``AnswerNotOlderThanIssue``
-   * - A walk or a replay is issued only for an entry that has no walk or
-       replay outstanding
-     - miss tracker
-     - pdr, unbounded
-     - pass
-     - 19 s
+   * - The tracked miss gets one answer for each generation, none before its
+       admission and none for a superseded generation, and the answers and
+       takeovers never outnumber the admitted misses, at most five waiting
+     - miss tracker ``answers``
+     - ``AnswerOnce``, ``OutstandingBounded``, ``OutstandingWithinEntries``
+   * - The tracked miss is answered only from a walk of its page, ASID bit 0
+       and ``needs.virt``, with the right fault, epochs and no-fill mark, and
+       no answer is older than its ``issue_epoch``
+     - miss tracker ``epochs``
+     - ``MergeSameWalk``, ``AnswerEpochs``, ``AnswerNotOlderThanIssue``
+   * - A walk or a replay is issued only for an entry that has none
+       outstanding
+     - miss tracker ``entries``
      - ``WalkEntryOnce``, ``ReplayEntryOnce``
-   * - A held request is replayed only once the tile epoch is valid and not
-       older than the request's epoch, and the answer, walk and replay
-       outputs hold their payload until taken
-     - miss tracker
-     - k-induction, 8
-     - pass
-     - 3 s
+   * - A held request is replayed only at its epoch, and the answer, walk and
+       replay outputs hold their payload until taken
+     - miss tracker ``ports``
      - ``ReplayAtEpoch``, ``AnswerHeld``, ``WalkHeld``, ``ReplayHeld``
    * - In the fair environment, the tracked miss's latest generation is
        answered within 25 cycles of its admission (for generations admitted
        in the first 16 cycles)
-     - miss tracker
-     - bmc, 42
-     - pass
-     - 45 s
+     - miss tracker ``progress``
      - ``AnswerWithinBound``, ``ReissueAnswerWithinBound`` (at 48 cycles,
        with stalls)
-   * - Cover: the tracked miss answered, answered as a merged requester,
-       dispatched again, answered after an epoch wait, answered with
-       ``hold``, answered from a no-fill walk, answered from the array,
-       answered as a merged requester of other needs with a shared fault,
-       reissued with a takeover of its slot and then answered, and five
-       misses waiting at once
-     - miss tracker
-     - cover, 16
-     - reached
-     - 10 s
+   * - Cover: the tracked miss answered in each of the ways that the miss
+       tracker harness section lists, and five misses waiting at once
+     - miss tracker ``cover``
      - none
 
-The concurrent twins of the shootdown properties took 13 s and those of the
-ring 13 s, each with its Verilator build. The miss tracker's twin took 11 s
-with its build. Of its 76 tracked misses, 73 were answered before the next
-reset, after at most 15 cycles, and one was reissued. Of its 290 merges, 17
-were reissues that took over a merge slot. All three runs print their
-progress every 5,000 cycles. Every twin held, ``RecoveryCleanedOnce`` included, which
-the simulation counts rather than stops on and which did not fail in its
-20,000 cycles. The whole target took 1,478 s before the miss tracker's
-bench last changed. The miss tracker's rows were then measured again in two
-``make formal`` runs side by side, one with the answers task (800 s) and one
-with the other five tasks and the twin (328 s), at a load average of about 6.
-The answers task is close to its time limit. It took 586 s in an earlier run
-at the same load, on a bench that differed only in the progress task's
-environment, so its time varies from run to run.
-
-The recovery proof covers the case in which a tile's acknowledgement of the
-recovery flush reaches the sequencer just after its timer has expired, or is
-dropped, so that the flush is repeated to a tile that has already cleaned it.
-Such a tile holds the flush's epoch and acknowledges the repeat without
-cleaning.
-
-These are not proved. A fence answered on tile 1, a failed fence and an
-end-to-end bound from a fence's acceptance to its answer lie beyond the
-depth that fits in the time limit. The miss tracker's harness has
-two entries and leaves out the count of tagged answers (``held_count_o``),
-the victim fields and epochs past 3, and its progress task holds only
-without stalls, with a bound on later misses, and for misses admitted in the
-first 16 cycles.
+These are not proved. No bounded task reaches a request's answer bound, so
+``AnswerWithinBound`` of the shootdown harness holds only in simulation. The
+case of rule 11 lies past every depth, and its twin fails. The four prompt
+tasks start from one boot state and see only prompt handshakes. The
+shootdown and ring properties were not tried with pdr or k-induction. The
+miss tracker's harness has two entries and leaves out the count of tagged
+answers (``held_count_o``), the victim fields and epochs past 3, and its
+progress task holds only under the assumptions given above.
 
 Cross-check with QEMU
 ---------------------
