@@ -274,7 +274,7 @@ To lay out one unit, or to run only the gate-level test, use::
    make pnr-gate
 
 Each unit goes through the flow's ``synth``, ``floorplan``, ``place``,
-``cts`` and ``route`` steps with four threads, afresh in
+``cts`` and ``route`` steps with three threads, afresh in
 ``build/pnr/<module>/``. The routed design is then loaded, its parasitics are
 extracted with OpenRCX, and it is timed at both corners with recovery and
 removal checks included. A unit passes when:
@@ -304,7 +304,8 @@ end, naming the units that failed.
    * - ``HOLD_SLACK_MARGIN``
      - 20 ps
    * - ``NUM_CORES``
-     - 4
+     - 3, set by ``PNR_CORES``, to leave room for other jobs on a shared
+       machine
 
 .. list-table::
    :header-rows: 1

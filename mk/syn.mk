@@ -84,7 +84,7 @@ PNR_PARAMS := Cfg WrenCfgLayout
 PNR_UNITS := wren_axi wren_ras wren_pwc wren_csr wren_mtq wren_ptw wren_sdn \
   wren_rni wren_l1i wren_l2s wren_l1d
 PNR_STAGES := synth floorplan place cts route
-PNR_CORES ?= 4
+PNR_CORES ?= 3
 PNR_CHECK := $(abspath syn/pnr_check.tcl)
 PNR_CELLS = $$FLOW_HOME/platforms/asap7/verilog/stdcell
 GATE_DIR := dv/gate
