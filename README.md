@@ -47,7 +47,9 @@ testbench runs every test on two tiles and on eight.
   the instruction side and two on the data side, hits answered in the next
   cycle, per-entry parity and permission results beside each match line,
   miss buffers with merge, epochs, generations, and a timeout that runs from
-  acceptance, so every lookup is answered within the response bound.
+  acceptance, so every lookup is answered within the response bound. A miss
+  that follows another of the same page keeps its own retries, and takes the
+  page over when the leading miss reaches the retry limit.
 - Ring interface (`wren_rni`): home routing by hash, three credited classes
   with 6-flit input buffers, parity checked at the buffer write, link-ready
   credit recovery, injection only with two downstream credits and a
@@ -93,8 +95,9 @@ registry reachable here serves, so it uses QEMU's RISC-V system emulator
 by `gcc-riscv64-unknown-elf`, and installs both when they are missing.
 `make model` runs the protocol models with rumur (about 35 minutes).
 `make formal` proves the shootdown protocol and the ring at two tiles and the
-miss tracker at a small size with SymbiYosys (about 25 minutes), and runs the
-same properties as concurrent SVA under Verilator. `make coverage` measures
+miss tracker at a small size with SymbiYosys, two proofs at a time, and runs the
+same properties as concurrent SVA under Verilator. It fails on any proof that
+does not end in a pass, a time-out included. `make coverage` measures
 line, branch and cover-point coverage of the cluster and unit testbenches
 (about 25 minutes). `make synth` synthesizes
 and times the full tile on ASAP7, and `make synth-unit UNIT=<module>` one
@@ -158,18 +161,34 @@ without failing it.
 - `make coverage` failed in its last run only because the known failure
   `corner_inv_drop` left no data file. The target now goes on without such a
   test's data, and has not been run again since.
-- `make formal` proves the shootdown engine and the ring to bounded depths
-  only (22 to 36), and does not prove that a fence answered on the second
-  tile or a failed fence is correct. The miss tracker's answer, merge, epoch
-  and entry properties are proved at every depth at two entries, but its
-  progress bound (25 cycles, to depth 42) holds only without stalls and with
-  at most two later misses, and the answers proof takes close to its
-  900-second limit on a loaded machine.
+- `make formal` has not passed as a whole. It now also proves a fence from
+  tile 1 with its status, a failed shootdown ending with the failed status and
+  a fatal record naming the silent tile, and the cleaning of both tiles before
+  every answer, to bounded depths of 30 to 36 from the state after the
+  sequencer's boot. In its last run, on a machine at a load of about 30, the
+  shootdown `answer` proof and the miss tracker `answers` proof stopped at
+  their 900-second limits, and the ring, miss tracker and twin tasks after
+  them did not run. The response bound of a shootdown (58 cycles) is longer
+  than every proof depth, so only the Verilator twin checks it. The miss
+  tracker's progress bound holds only without stalls and with at most two
+  later misses.
+- The shootdown twin finds that an originator slot gives up while the
+  sequencer is reachable: with tile 1 silent, one failed broadcast and its
+  catch-up outlast a slot's 2 x (`sdn_retries` + 2) timeouts, so a fence
+  queued behind them on tile 0 ends with a fatal record naming tile 0, and its
+  broadcast is still sent after its answer (`GiveUpOnlyWhenUnreachable`,
+  listed in `dv/formal/known_failures.txt`). The fence is answered with the
+  failed status, so no lookup sees a wrong translation, but the record names
+  the wrong tile.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
-- Mutants M18, M22, M26, M29 and M33 count as caught only when their equivalence
-  proof finishes within its time limit (`dv/mutants/known_survivors.tsv`).
+- Mutants M07 and M24 are waived as equivalent, with their reasons in
+  `dv/mutants/waived.tsv`, and have no proof. M18, M22, M26, M29 and M33 are
+  proved equivalent on their own modules (`make mutant-proofs`, 4 to 129
+  seconds each at a load of about 20, M33 684 seconds of its 900 at a load of
+  about 40). A full `make mutants` with these proofs has not run to its end
+  yet.
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   194,099 cells, so it lays out each unit alone from one config and SDC.
   `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq` and `wren_pwc` (before its
