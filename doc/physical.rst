@@ -353,10 +353,9 @@ The figures below were measured by ``make pnr-unit`` for each unit, which is
 the step that ``make pnr`` runs, on a machine shared with other builds (load
 average 12 to 17 on 8 cores), so the run times are long for the size. Cells
 count the routed design without fill, tap and decap cells, so they include
-the buffers of placement, clock tree and hold repair. Area is the cell area,
-and utilization is that area over the core. Slack is in ps, after OpenRCX
-extraction. Run time covers the flow's steps from synthesis to detailed
-route, and peak memory is the largest of any step.
+the buffers of placement, clock tree and hold repair. Area is the cell area.
+Slack is in ps, after OpenRCX extraction. None of these units contains a
+macro.
 
 .. list-table::
    :header-rows: 1
@@ -364,86 +363,140 @@ route, and peak memory is the largest of any step.
    * - Unit
      - Cells
      - Area (um2)
-     - Utilization
+     - Macros
      - Setup WC
      - Hold WC
      - Setup BC
      - Hold BC
+     - Make target
+   * - ``wren_axi``
+     - 2,220
+     - 312
+     - 0
+     - 1,439.1
+     - 70.9
+     - 1,745.4
+     - 39.2
+     - ``make pnr-unit UNIT=wren_axi``
+   * - ``wren_ras``
+     - 5,677
+     - 684
+     - 0
+     - 1,534.9
+     - 43.0
+     - 1,785.3
+     - 38.9
+     - ``make pnr-unit UNIT=wren_ras``
+   * - ``wren_csr``
+     - 9,507
+     - 1,269
+     - 0
+     - 1,178.8
+     - 63.1
+     - 1,426.5
+     - 38.9
+     - ``make pnr-unit UNIT=wren_csr``
+   * - ``wren_mtq``
+     - 14,299
+     - 2,057
+     - 0
+     - 414.4
+     - 61.9
+     - 987.6
+     - 37.0
+     - ``make pnr-unit UNIT=wren_mtq``
+   * - ``wren_pwc``
+     - 21,482
+     - 3,203
+     - 0
+     - 509.9
+     - 64.4
+     - 1,306.4
+     - 37.0
+     - ``make pnr-unit UNIT=wren_pwc``
+
+Every net of these units is routed and the router reports no violation.
+Utilization is the cell area over the core. Run time covers the flow's steps
+from synthesis to detailed route, with four threads, and peak memory is the
+largest of any step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Utilization
      - DRC
      - Wire (um)
      - Run time
      - Peak memory
    * - ``wren_axi``
-     - 2,220
-     - 312
      - 47.0%
-     - 1,439.1
-     - 70.9
-     - 1,745.4
-     - 39.2
      - 0
      - 7,408
      - 13 min
      - 2.0 GB
    * - ``wren_ras``
-     - 5,677
-     - 684
      - 50.6%
-     - 1,534.9
-     - 43.0
-     - 1,785.3
-     - 38.9
      - 0
      - 18,681
      - 30 min
      - 3.5 GB
-   * - ``wren_pwc``
-     - 21,482
-     - 3,203
-     - 42.8%
-     - 509.9
-     - 64.4
-     - 1,306.4
-     - 37.0
-     - 0
-     - 134,289
-     - 63 min
-     - 10.1 GB
    * - ``wren_csr``
-     - 9,507
-     - 1,269
      - 45.6%
-     - 1,178.8
-     - 63.1
-     - 1,426.5
-     - 38.9
      - 0
      - 45,476
      - 22 min
      - 3.9 GB
    * - ``wren_mtq``
-     - 14,299
-     - 2,057
      - 42.3%
-     - 414.4
-     - 61.9
-     - 987.6
-     - 37.0
      - 0
      - 69,101
      - 42 min
      - 5.5 GB
+   * - ``wren_pwc``
+     - 42.8%
+     - 0
+     - 134,289
+     - 63 min
+     - 10.1 GB
 
 The ``wren_pwc`` row comes from the walk cache before its lookup and fill
-ports were registered, and has not been run again since. Every net of these
-units is routed. ``wren_pwc`` needed seven detailed
-routing iterations (5,813 violations after the first), and its router peaked
-at 10.1 GB, at the limit for a shared machine. The other units
-(``wren_ptw``, ``wren_sdn``, ``wren_rni``,
-``wren_l1i``, ``wren_l2s`` and ``wren_l1d``) have not been laid out yet, so
-``make pnr`` as a whole has not been run to its end. The largest of them map
-to about 30,000 cells each before buffering, and judged by the walk cache
-they may need more than 10 GB.
+ports were registered, and has not been run again since. It needed seven
+detailed routing iterations (5,813 violations after the first), and its
+router peaked at 10.1 GB.
+
+The other six units have not been laid out yet, so ``make pnr`` as a whole
+has not been run to its end. The flow's synthesis step at the layout
+configuration, with ``syn/config.mk``, maps them to the cell counts below,
+before any buffering. Each is below the router's budget of 40,000 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Mapped cells
+     - Macros
+   * - ``wren_sdn``
+     - 15,929
+     - 0
+   * - ``wren_ptw``
+     - 19,625
+     - 0
+   * - ``wren_pwc``
+     - 20,942
+     - 0
+   * - ``wren_rni``
+     - 23,150
+     - 0
+   * - ``wren_l1i``
+     - 23,806
+     - 0
+   * - ``wren_l1d``
+     - 30,888
+     - 0
+   * - ``wren_l2s``
+     - 34,059
+     - 4
 
 ``make pnr-gate`` passed: the tile at the layout configuration mapped to
 194,099 cells, every control output was known and low after 8 cycles of reset
