@@ -804,7 +804,7 @@ The run was stopped before the tasks marked as not finished had run with the
 present files, so this run gives no whole-target time. Two tasks reached
 their 900-second limit at this load. The shootdown ``answer`` task took 504 s
 and the miss tracker's ``answers`` task 800 s in earlier runs at a load
-average of about 6 to 18. Runs of single tasks made during the same session,
+average of about 6 to 18. Earlier runs of single tasks,
 on files that differed only in properties added later, gave these results:
 ``silent_cover`` reached the sequencer's fatal record in step 30 and the
 failed fence's answer in step 33, ``cover`` of the
