@@ -414,11 +414,20 @@ macro.
      - 1,306.4
      - 37.0
      - ``make pnr-unit UNIT=wren_pwc``
+   * - ``wren_sdn``
+     - 18,368
+     - 2,330
+     - 0
+     - 172.2
+     - 54.4
+     - 992.0
+     - 35.1
+     - ``make pnr-unit UNIT=wren_sdn``
 
 Every net of these units is routed and the router reports no violation.
 Utilization is the cell area over the core. Run time covers the flow's steps
-from synthesis to detailed route, with four threads, and peak memory is the
-largest of any step.
+from synthesis to detailed route, and peak memory is the largest of any step.
+``wren_sdn`` ran with three threads and the others with four.
 
 .. list-table::
    :header-rows: 1
@@ -459,16 +468,29 @@ largest of any step.
      - 134,289
      - 63 min
      - 10.1 GB
+   * - ``wren_sdn``
+     - 44.0%
+     - 0
+     - 65,282
+     - 209 min
+     - 6.0 GB
 
 The ``wren_pwc`` row comes from the walk cache before its lookup and fill
 ports were registered, and has not been run again since. It needed seven
 detailed routing iterations (5,813 violations after the first), and its
-router peaked at 10.1 GB.
+router peaked at 10.1 GB. ``wren_sdn`` was laid out from the RTL of commit
+``7dd103f``. Its detailed router needed four iterations (4,761 violations after
+the first), and the run took 209 minutes because other builds filled the
+machine's memory (load average up to 44). The worst setup path at WC starts
+at ``rst_ni`` and ends at a pending bit of the cleaning stage
+(``u_clean/pending_q``).
 
-The other six units have not been laid out yet, so ``make pnr`` as a whole
-has not been run to its end. The flow's synthesis step at the layout
-configuration, with ``syn/config.mk``, maps them to the cell counts below,
-before any buffering. Each is below the router's budget of 40,000 cells.
+The other five units, and ``wren_pwc`` with its registered ports, have not
+been laid out yet, so ``make pnr`` as a whole has not been run to its end.
+The flow's synthesis step at the layout configuration, with
+``syn/config.mk``, maps them to the cell counts below, before any buffering.
+For comparison, the synthesis step of ``make pnr-unit UNIT=wren_sdn`` gave
+15,929 cells. Each unit is below the router's budget of 40,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -476,9 +498,6 @@ before any buffering. Each is below the router's budget of 40,000 cells.
    * - Unit
      - Mapped cells
      - Macros
-   * - ``wren_sdn``
-     - 15,929
-     - 0
    * - ``wren_ptw``
      - 19,625
      - 0
