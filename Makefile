@@ -8,6 +8,7 @@ RTL ?= rtl
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+TIME ?= /usr/bin/time
 
 # Simulation options shared by every testbench, two build jobs each because
 # make runs several testbench builds at once

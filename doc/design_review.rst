@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed for faults before design work began, by working
 concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the latency and rate budgets.
-A second review of the plan added the cases at the end of the table. Each row
+A second review of the plan added the cases at the end of the table, and the
+review of end-to-end admission added rows 37 to 42. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues.
@@ -301,26 +302,26 @@ it stands is listed, with its reason, in the README's known issues.
        the ring refusing reissues, the lookup reaches the miss retry limit
        and ends in an access fault.
      - Major
-     - In part. A redo is dispatched ahead of first walks, and a reissue of
-       a merged miss takes over its earlier generation's merge slot instead
-       of a second slot or walk. A walk result can carry the faulting leaf
-       and mark a fault that holds for every access, and the MTQ judges each
-       merged requester against them, but the walker does not yet return
-       them, so a merged requester with other needs is still walked again.
-     - ``test-l2s`` (merged requesters answered from one walk result),
-       cluster test ``backpressure`` seed 4 on eight tiles (listed as a
-       known failure), seed 6 passes
+     - The walker returns the faulting leaf (``leaf_valid``) and marks a
+       fault that every access meets (``fault_shared``), and the MTQ answers
+       each merged requester from the result, walking it again only for an
+       update or a translation the walk did not reach. A reissue of a merged
+       miss takes over its earlier generation's merge slot. Dispatch is
+       oldest first, so a redo or reissue waits for at most the other 15
+       entries, and the miss timeout and retry limit now exceed the longest
+       answer under legal load.
+     - ``test-ptw`` (other accesses judged against every result),
+       ``test-l2s`` (merged requesters answered from one walk result,
+       dispatch wait), cluster test ``backpressure``
    * - 34
      - Merged stores that each fail their check against a shared walk result
        are dispatched again ahead of first walks, and an endless stream of
        them could keep a merged load of the same entry waiting.
      - Minor
-     - None. A redo walks with the store's own needs and sets D, so the next
-       store of the page passes its check, and only a PTE rewritten between
-       walks can make the stream go on.
-     - ``make formal`` (``mtq progress``, answered within 25 cycles without
-       stalls); the bench leaves walk results free, so it does not model D
-       being set
+     - An entry queued again for a redo takes no new merges, so its merged
+       requesters are answered within one walk each, and dispatch is oldest
+       first, so the redo waits for at most the other 15 entries.
+     - ``test-l2s`` (dispatch wait of every miss)
    * - 35
      - The sequencer runs one broadcast at a time and each tile has one
        originator and one inbound slot, so traffic at the ports cannot fill
@@ -341,3 +342,60 @@ it stands is listed, with its reason, in the README's known issues.
        again, and the other followers follow it.
      - ``test-l1d`` and ``test-l1i`` (follower_takeover), ``test-l1d``
        (follower_own_miss)
+   * - 37
+     - A request at the head of a stop's request buffer waits for an MTQ
+       reservation at its home and holds every request behind it, those for
+       other tiles included. On eight tiles under random walks the slice
+       downstream of a busy one completes one walk per 16.6 cycles against
+       16.
+     - Major
+     - Admission is end to end. A tile sends a request only with a token for
+       its home, and every home ejects each request on arrival into an
+       admission queue that holds every token of the other tiles.
+     - ``test-rni`` (busy_home, last_token), ``test-l2s`` (reservation,
+       epoch_invalid), cluster tests ``walk_rate`` and ``walk_rate_slices``
+       with each slice's admission waits printed
+   * - 38
+     - A miss issued by the direct path from the lookup stage took no token,
+       and a pending-load term in the ring interface counted a token that the
+       ledger also counted, so a home could be over-subscribed or starved.
+     - Major
+     - One ledger. An entry takes its token in the cycle it is selected, by
+       the direct path or by arbitration, and the registered count includes
+       that cycle's selection, with no pending term.
+     - ``test-l1d`` (tokens), the ledger and cap assertions in every unit and
+       cluster test
+   * - 39
+     - The home counted messages per requester tile, so a slow walk's
+       reissue counted twice and requests were dropped on a healthy cluster.
+     - Major
+     - The home keeps one inside bit per requester miss-buffer entry. A
+       reissue whose entry is inside is not admitted and makes no record,
+       and the L1 takes the earlier generation's answer.
+     - ``test-l2s`` (shared_result, the reissue of a merged miss)
+   * - 40
+     - With the MTQ reservation demoted to an assertion, local reissues whose
+       earlier generations were still inside took more entries than the MTQ
+       holds.
+     - Critical
+     - The reservation still gates the slice taking the head of the local
+       and the admission queue. The head may wait, because both queues hold
+       every token and MTQ entries free without the ring.
+     - ``test-l2s`` (reservation, over_cap)
+   * - 41
+     - A cap of two tokens serialises one core's misses to one home, and the
+       wait for a token ran the miss timeout, so misses that wait reached
+       the retry limit with no fault anywhere.
+     - Major
+     - A miss runs its timeout only while it holds a token. The interface
+       specification states the response bound with the token wait and the
+       legal load under which no miss reaches the retry limit.
+     - ``test-l1d`` (tokens, six misses to one home with one token)
+   * - 42
+     - The remote latency budget had no margin left if the admission queue
+       added a register stage to the remote path.
+     - Minor
+     - The admission queue replaces the ring request skid register and keeps
+       its bypass, so a request that finds it empty while the lookup slot is
+       free goes straight to arbitration.
+     - cluster test ``latency_hops`` on eight tiles

@@ -70,7 +70,7 @@ Configuration
      - 6
      - input buffer slots per class at each stop
    * - ``miss_timeout``, ``miss_retries``
-     - 4096, 3
+     - 65535, 15
      - reset values of the L1 miss timeout and retry limit
    * - ``sdn_timeout``, ``sdn_retries``
      - 1024, 4
@@ -231,8 +231,124 @@ as one miss, so a request is answered with this access fault only at its own
 last expiry. A lost response, a tile held in reset and a ring that keeps
 refusing misses therefore all end within the bound. A response that arrives
 after its miss was reissued still answers it. With the
-shipped reset values the bound is 16,448 cycles, and a miss timeout of 0
+shipped reset values the bound is 1,048,624 cycles, and a miss timeout of 0
 turns it off.
+A miss is sent to its home slice only with one of the tile's admission
+tokens for that home (see Ring, Admission). A miss runs its miss timeout from
+acceptance until it is answered, through the wait for the ring, the wait for
+its response, the wait behind another miss to the same page and every
+reissue, and stops it only while it waits for a token that its home has none
+left to offer. The timeout restarts only when it expires, and each expiry
+counts a retry. A miss that was sent is then reissued, and a miss that the
+ring has not taken yet goes on waiting. The expiry after ``miss_retries``
+retries answers the request with an access fault and a fatal error record. A
+request that waits behind another miss to the same page keeps its own timeout
+and retries. When that miss reaches its limit, the requests behind it that
+have not reached their own are sent again as one miss, so a request is
+answered with this access fault only at its own last expiry. A miss whose
+timeout runs is therefore answered within ``B = (miss_retries + 1) *
+miss_timeout + 64`` cycles of acceptance, using the values of the miss
+timeout and retry registers. A response that arrives after its miss was
+reissued still answers it.
+
+The wait for a token does not count toward the retry limit. It ends when one
+of the tile's misses that hold a token for the same home is answered, and the
+L1I and L1D take turns at the last free token, so every accepted request is
+answered within ``ceil((l1i_miss_entries + l1d_miss_entries) / C) * B``
+cycles, where ``C`` is the smaller of the two token caps. With the shipped
+values (``C`` = 2, ``B`` = 16,448) the bound is 98,688 cycles. A miss
+timeout of 0 turns it off. A lost request or response, a home tile held in
+reset and a ring that keeps refusing misses all end within the bound.
+
+The legal load is the load under which no miss reaches its retry limit. A
+home slice holds at most ``mtq_entries`` requests, and four walkers serve
+them, so a miss waits for at most four walks, its own included. A walk makes
+at most 36 memory accesses (the 24 reads of a nested Sv48 over Sv48x4 walk,
+and the exclusive pairs of A/D updates) and spends about 13 cycles of its own
+around each. With every memory access answered within 80 cycles, a miss is
+answered within about 4 x 36 x 93 + 200 = 13,592 cycles of taking its
+token, under the 16,384 cycles (``(miss_retries + 1) * miss_timeout``) at
+which it would fail. Above that latency, or under a stream of fences that
+restarts walks, a miss can be answered with an access fault.
+
+Longest answer under legal load
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On a healthy cluster under legal load every miss is answered well before the
+retry limit, so only a lost message or a reset can reach it. Legal load is
+defined as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Party
+     - Requirement
+   * - Memory
+     - accepts each address within 16 cycles and answers within
+       ``mem_latency_bound`` (1,024) cycles of the handshake
+   * - Core
+     - takes each answer on a response port within 16 cycles
+   * - Fences
+     - at most one broadcast (fence, command or inbound invalidate) per
+       262,144 cycles in the cluster
+   * - Page tables
+     - the entries of a missing page are not rewritten while the miss is
+       open, and no other agent fails a walker's exclusive write
+
+Under these rules one access of a walk takes at most 1,056 cycles (the
+memory's 1,040 and 16 for the walker's step and the shared memory port), and
+a nested walk of 24 accesses takes at most 25,344 cycles (W). Each term below
+is counted from the end of the one above it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Rule
+     - Cycles
+   * - wait for an admission token
+     - the miss waits for at most two earlier misses of its own tile to the
+       same home (two tokens a home on eight tiles), each served within the
+       service time below
+     - 614,400
+   * - ring, both ways
+     - 8 links, at most 32 cycles a link and class
+     - 512
+   * - wait for dispatch
+     - oldest-first dispatch, 15 other entries, 4 walkers
+     - 101,376 (4 W)
+   * - walk
+     - 24 accesses
+     - 25,344 (W)
+   * - one redo of a merged requester
+     - queued behind at most 15 entries, then walked
+     - 126,720 (5 W)
+   * - restarts
+     - at most two broadcasts in the service time, each costing one walk
+       and the epoch wait
+     - 51,712
+   * - answers
+     - at most 272 answers ahead in the MTQ, and the core's 16 cycles
+     - 2,048
+   * - service time (the last five terms)
+     -
+     - 307,200
+   * - longest answer
+     -
+     - 922,112
+
+A request or response lost once is reissued at the next expiry of the miss
+timeout, at most 65,535 cycles later, and is then answered within the same
+922,112 cycles, 987,647 in all, which is still below the shipped bound of
+1,048,624. A walk that sets A or D makes two more accesses for each update,
+and a merged requester is walked again more than once only when the walk of
+another requester of its entry faults before it reaches a translation, or
+when its page tables change while it waits. Neither is covered by these
+figures.
+
+The token term applies once every L1 miss is sent only with a reservation
+at its home slice. Until then a miss can wait at its home's ring stop for a
+free reservation instead, and that wait is not bounded by these figures.
 
 Latency
 ~~~~~~~
@@ -400,8 +516,8 @@ class in the reverse direction.
   cycles, the stop sends its next local flit of the class within 26 cycles,
   however much pass-through traffic it carries.
 * A hop, meaning one link crossed, costs two cycles.
-* Responses and invalidations are always ejected at their destination.
-  Requests wait at ejection only for the slice's admission.
+* Every flit is ejected at its destination on arrival, requests included.
+  A request never waits on the ring for its home slice.
 
 Parity
 ~~~~~~
@@ -413,6 +529,29 @@ Parity is checked as a flit is written into each stop's input buffer. A flit
 with a parity error is dropped, its credit is returned and a corrected error
 is recorded. Lost requests and responses are recovered by the L1's miss
 timeout, and lost invalidation messages by retransmission.
+
+Admission
+~~~~~~~~~
+
+A tile sends a request to a home slice only while it holds fewer requests
+inside that slice than its token cap. With ``E = mtq_entries`` and ``N =
+num_tiles``, the cap is ``T = E / N`` for each other tile's slice and ``L =
+E - (N - 1) * T`` for the tile's own slice (2 and 2 shipped). A request is
+inside from the cycle its home admits it until a response for the same tile,
+L1 port and miss-buffer entry leaves the slice, whatever its generation. A
+miss keeps its token through its reissues, so the requests of all tiles
+inside one slice never number more than ``E``. A build must have
+``mtq_entries`` of at least ``num_tiles``.
+
+At its home, a request that arrives while an earlier generation of the same
+entry is inside is discarded without a record, and the entry is answered by
+that earlier generation. A request that arrives while its tile's cap is
+already reached is discarded and recorded in the ``UNEXPECTED`` record as
+uncorrected, with bit 8 of the information set, bit 7 set for a request from
+the tile itself, and bits 6:0 holding the requester's tile, L1 port and
+entry (``{tile, port, entry}``). This happens only after the requester was
+reset, or after a miss was answered at its retry limit while its request was
+still inside, and the requester recovers through its miss timeout.
 
 Home routing
 ~~~~~~~~~~~~
@@ -626,7 +765,12 @@ A tile can be reset while the rest of the cluster runs.
        nor count its credits, and the ring stalls behind it. Other tiles
        recover lost requests through the miss timeout and lost invalidation
        messages through retransmission. A shootdown in progress completes
-       once the tile is back and acknowledges.
+       once the tile is back and acknowledges. Once out of reset the tile
+       takes requests off the ring at once, also while its epoch is not yet
+       valid, and looks them up when it is. Other tiles keep their tokens
+       for the reset home and reissue to it. The reset tile's own tokens
+       start again, and its requests still inside other slices can make it
+       go over its cap there (see Admission).
    * - AXI
      - The slave port is reset with the tile, and both ends forget every
        outstanding access (see AXI4 master). For ``axi_drain`` cycles after
@@ -670,6 +814,15 @@ Where requests meet
        requests reach it, and each gets its own epoch.
    * - Crossing global invalidates between clusters
      - Both complete. Inbound invalidates never wait on outbound ones.
+   * - A reissue of a miss whose earlier generation is still inside its
+       home
+     - The reissue is discarded at the home without a record, and the
+       earlier generation's response answers the miss.
+   * - The L1I and the L1D of one tile both waiting for the last free token
+       of one home
+     - One of them takes it, in the order of a per-home turn that passes to
+       the other after each take. Neither counts the wait toward its retry
+       limit.
    * - A fence while a walk for a matching context is in flight
      - The walk fills nothing from before the fence. It is restarted from the
        root once the fence's cleaning has completed on its tile.

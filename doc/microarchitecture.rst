@@ -133,6 +133,19 @@ miss-buffer depth.
      - in
      - ``wren_l2_rsp_t``
      - response from ``wren_rni``, always accepted
+   * - ``issue_ok_i``
+     - in
+     - ``logic [num_tiles-1:0]``
+     - per home tile, a miss without a token may take one
+   * - ``tokens_used_o``
+     - out
+     - ``logic [num_tiles-1:0][TokenCountWidth-1:0]``
+     - per home tile, entries holding a token, registered
+   * - ``token_wanted_o``, ``token_taken_o``
+     - out
+     - ``logic [num_tiles-1:0]``
+     - per home tile, an entry waits for a token, and an entry took one in
+       the last cycle, registered
    * - ``clean_valid_i``, ``clean_start_i``, ``clean_i``
      - in
      - ``wren_l1_clean_t``
@@ -214,12 +227,13 @@ Lookups, fills and cleaning:
 * Every entry in use runs its own timeout from allocation until it is
   answered and restarts it only when it expires, through reissues, recalls
   and changes of leader alike (a ``miss_timeout`` of 0 turns the timeout
-  off). Each expiry counts a retry, and reissues the miss when it was sent. A
-  miss that is queued, held in the miss output register or following a
-  leader only counts the retry. The expiry after ``ctrl.miss_retries``
-  retries answers the entry with an access fault and a fatal retry event,
-  one entry a cycle. A request already in the miss output register is still
-  sent, and its fill is ignored.
+  off). The timer stands still while the entry has no admission token and
+  ``issue_ok_i`` is low for its home (see below). Each expiry counts a
+  retry, and reissues the miss when it was sent. A miss that is queued, held
+  in the miss output register or following a leader only counts the retry.
+  The expiry after ``ctrl.miss_retries`` retries answers the entry with an
+  access fault and a fatal retry event, one entry a cycle. A request already
+  in the miss output register is still sent, and its fill is ignored.
 * Followers of an entry that reaches its limit keep their own retries. Those
   whose own limit expires in the same cycle are answered with it and share
   its event. The lowest-numbered of the others takes over the page and is
@@ -255,6 +269,29 @@ Lookups, fills and cleaning:
   fault) pulses ``release_valid_o`` one cycle later with ``fill_i.epoch``. A
   dropped or ignored fill releases nothing.
 
+Admission tokens:
+
+The miss buffer is the tile's ledger of admission tokens. A request is sent
+to its home slice only by an entry that holds a token for that home, so the
+home can always take it on arrival (see Ring interface). Each entry stores
+its home tile (``home_hash`` of the page and VMID, worked out at allocation)
+and a token bit.
+
+* An entry without a token takes one in the cycle it is selected to issue,
+  by the direct path or by arbitration, and only when ``issue_ok_i`` is high
+  for its home. An entry that already holds a token (a reissue) is always
+  eligible. At most one entry takes a token in a cycle, so arbitration offers
+  no entry without a token while the direct path issues.
+* The entry keeps the token through every reissue and gives it back when it
+  is answered, by a fill or at the retry limit. A follower holds no token,
+  and an entry that issues again as its own miss after a fill, or after a
+  recall, takes a new one.
+* An entry whose request still waits in the miss output register keeps its
+  token until the request leaves, and is not allocated again before then,
+  because the home counts that request as inside.
+* ``tokens_used_o`` counts the next state of the token bits, so a token
+  taken in a cycle is counted from the next cycle on.
+
 Ring interface (wren_rni)
 -------------------------
 
@@ -273,6 +310,15 @@ Ring interface (wren_rni)
      - in/out/in
      - ``wren_l2_req_t``
      - L1D misses
+   * - ``itokens_used_i``, ``itoken_wanted_i``, ``itoken_taken_i``,
+       ``dtokens_used_i``, ``dtoken_wanted_i``, ``dtoken_taken_i``
+     - in
+     - per home tile
+     - the token ledgers of the L1I and the L1D
+   * - ``iissue_ok_o``, ``dissue_ok_o``
+     - out
+     - ``logic [num_tiles-1:0]``
+     - per home tile, the L1 may take a token
    * - ``ifill_valid_o``, ``ifill_o``, ``dfill_valid_o``, ``dfill_o``
      - out
      - ``wren_l2_rsp_t``
@@ -281,10 +327,11 @@ Ring interface (wren_rni)
      - out/in/out
      - ``wren_l2_req_t``
      - misses homed on this tile, to ``wren_l2s``
-   * - ``ring_req_valid_o``, ``ring_req_ready_i``, ``ring_req_o``
-     - out/in/out
+   * - ``ring_req_valid_o``, ``ring_req_o``
+     - out
      - ``wren_l2_req_t``
-     - requests ejected from the ring, taken from the input buffer head
+     - requests ejected from the ring at the input buffer head, always
+       accepted
    * - ``slice_rsp_valid_i``, ``slice_rsp_ready_o``, ``slice_rsp_i``
      - in/out/in
      - ``wren_l2_rsp_t``
@@ -332,16 +379,16 @@ Routing and the ring:
   where it is removed.
 * Local injection into a class needs two downstream credits, pass-through
   needs one, so that a class always keeps a free slot on the ring.
-* Responses and invalidations are always ejected. Requests wait at ejection
-  only for ``ring_req_ready_i``.
+* Every class is ejected at its destination as soon as the flit reaches the
+  head of the input buffer. The slice takes every request that it is
+  offered (see Admission tokens).
 * Fills and invalidation messages taken off the ring pass through an ejection
   register, so they reach the L1 or ``wren_sdn`` one cycle after the input
   buffer. A local fill passes from ``slice_rsp_i`` to the L1 without a
   register.
 * ``imiss_ready_o`` and ``dmiss_ready_o`` depend on the miss's home, and
   ``slice_rsp_ready_o`` on the response's requester, but never on their own
-  valid. ``local_req_ready_i`` and ``ring_req_ready_i`` must not depend on
-  the matching valid.
+  valid. ``local_req_ready_i`` must not depend on ``local_req_valid_o``.
 * The sender registers incoming credits, which makes the credit loop five
   cycles and is why the buffer has six slots.
 * Each stop counts the cycles its local flit waits (``wait_q``) and records
@@ -364,6 +411,70 @@ Routing and the ring:
   credit that was in flight across a short reset would otherwise be counted
   by the sender and owed again by the receiver.
 
+Admission tokens:
+
+Each tile holds a fixed number of admission tokens for every home slice, and
+a miss is sent only with one. Every home can then take each request as it
+arrives, and a request never waits on the ring for a busy slice. With
+``E = mtq_entries`` and ``N = num_tiles``, a tile holds ``T = E / N`` tokens
+for each other home and ``L = E - (N - 1) * T`` for its own slice, so the
+requests that can be inside one slice add up to at most ``E``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``E``
+     - ``N``
+     - ``T``
+     - ``L``
+   * - Shipped
+     - 16
+     - 8
+     - 2
+     - 2
+   * - Two-tile testbench
+     - 16
+     - 2
+     - 8
+     - 8
+   * - Layout
+     - 8
+     - 8
+     - 1
+     - 1
+   * - Formal
+     - 2
+     - 2
+     - 1
+     - 1
+
+A build must have ``mtq_entries`` of at least ``num_tiles``, which an
+elaboration assertion checks, so that every home has a token.
+
+The L1I and the L1D share a tile's tokens. For each home, ``wren_rni``
+subtracts both L1s' ``tokens_used`` from the cap (``L`` for the own tile,
+``T`` otherwise, saturating at zero) and offers a token to both L1s while two
+or more are free. The last free token is offered only to the L1 named by a
+per-home turn register, so the two L1s never take it in the same cycle. The
+turn passes to the other L1 when its holder takes a token for that home, or
+when its holder does not want the home and the other does.
+
+Three rules keep the ring free of deadlock:
+
+1. Responses and invalidations are always ejected, because every response
+   has its miss-buffer entry and the shootdown engine always has room for
+   the messages addressed to it.
+2. Requests are always ejected at their home on arrival, into an admission
+   queue that has room for every token of the other tiles, or are dropped
+   there when their requester is over its cap. Nothing in the request class
+   waits on the slice or the MTQ.
+3. Nothing that a walk needs uses the ring.
+
+The ring's own rules (two downstream credits to inject, one to pass through,
+the starvation hold, and the credit recovery at link-ready) are unchanged.
+Tokens are not ring credits, and a link reset leaves them as they are.
+
 L2 slice (wren_l2s) and miss tracker (wren_mtq)
 -----------------------------------------------
 
@@ -381,8 +492,11 @@ slice, except ``wren_l2s_way``, which is instantiated once per way.
    * - Module
      - Contents
    * - ``wren_l2s_input``
-     - the local miss queue, the ring request skid register and the
+     - the local miss queue, the admission queue of ring requests and the
        alternation between local and ring requests
+   * - ``wren_l2s_admit``
+     - one inside bit per requester miss-buffer entry, the per-tile caps and
+       the drop record
    * - ``wren_l2s_clean``
      - the cleaning engine: the command register, the probe set or scan
        counter of the next step, and the count of steps still in the pipeline
@@ -466,11 +580,13 @@ A miss merges into an entry that is queued or walking, for the same 4 KiB
 page, ``stage1``, ``stage2``, ``enables`` and ``needs.virt``, when a free merge
 slot exists (one per entry). A store merges only behind a store walk. A request
 merges behind a walk already dispatched only if its epoch is not newer than the
-tile epoch at dispatch. Without a merge the miss keeps its own entry and is
-dispatched.
+tile epoch at dispatch. An entry that has been queued again for a redo (see
+below) is closed and takes no new merges. Without a merge the miss keeps its
+own entry and is dispatched.
 
 A reissue of a miss that is merged behind an open walk takes over that merge
-slot when it could merge there itself with the same needs. The slot is found
+slot when it could merge there itself with the same needs, also in a closed
+entry. The slot is found
 by the L1 miss it names (``tile``, ``port`` and ``entry`` of the requester,
 any ``gen``), and it takes the reissue's generation and epoch. The reissue
 returns its reservation as a merge does and needs no second slot or walk. The
@@ -480,38 +596,130 @@ latest generation, still gets exactly one answer for the miss.
 On a walk result the entry answers its dispatching requester with the result,
 then each merged requester, one a cycle. The result serves a merged requester
 as it is when the requester has the dispatching requester's needs, or when
-the result is a fault with ``fault_shared`` set, which a walker reports for a
-fault that holds for every access to the page (an invalid or misaligned entry,
-or a bus error on a table read). Otherwise the requester is checked on its own
-access against the result's translation, which is present when the walk
-succeeded or when the walker set ``leaf_valid`` with its fault:
+the result is a fault with ``fault_shared`` set. Otherwise the requester is
+judged on its own access against the result's translation, which is present
+when the walk succeeded or when the walker set ``leaf_valid`` with its fault.
+The checks run in the order of the privileged specification, and the first
+that fails decides:
 
-* A requester that fails the VS-stage check is answered with a page fault.
-* A requester that passes every check is answered with the translation and
-  no fault.
-* A requester that fails the G-stage or D-bit check, or that meets a fault
-  without a translation, is dispatched again from the same entry.
+.. list-table::
+   :header-rows: 1
 
-The entry takes a store among the requesters dispatched again first, and
-the others stay merged behind that walk. Dispatch takes such a redo ahead of
-the round-robin order of first walks, because its requesters have already
-waited for one walk. Every answer from a result carries the walk's start
+   * - Check against the result's translation
+     - Answer to the merged requester
+   * - no translation in the result
+     - dispatched again
+   * - VS-stage (or single-stage) permission fails
+     - page fault
+   * - store, VS-stage D clear, ``vs_adue`` (``adue`` for ``virt`` = 0) clear
+     - page fault
+   * - store, VS-stage D clear, ADUE set
+     - dispatched again
+   * - G-stage permission fails
+     - guest page fault with the result's ``gpa``
+   * - store, G-stage D clear, ``adue`` clear
+     - guest page fault with the result's ``gpa``
+   * - store, G-stage D clear, ``adue`` set
+     - dispatched again
+   * - every check passes
+     - the translation, no fault
+
+A two-stage result that holds a translation carries the final guest-physical
+page in ``gpa`` for the G-stage rows. A requester is dispatched again only
+when its answer depends on a walk that its own access needs and the result
+does not hold: an A or D update, or a translation that the walk never reached.
+
+The entry takes a store among the requesters dispatched again first, because
+a store walk sets D and its result then serves the loads. The others stay
+merged behind that walk. Every answer from a result carries the walk's start
 epoch, so the L1's epoch checks and the no-fill restart of a walk apply to
-each merged requester as to the dispatching one. ``wren_ptw`` leaves
-``fault_shared`` and ``leaf_valid`` clear, so a merged requester with other
-needs behind a faulting walk is dispatched again.
+each merged requester as to the dispatching one.
+
+Dispatch takes queued entries in the order in which they were queued, and a
+redo is queued behind every entry queued before it. An age matrix of 16 by 16
+flops keeps the order, and the oldest queued entry is found in one cycle. A
+queued entry therefore waits only for the other 15 entries of the MTQ, which
+include the up to four entries already walking, four walks at a time. It is
+dispatched within 4 walk times, whatever stream of new misses, reissues and
+redos arrives after it, and its walk ends within 5 walk times of being
+queued. Because a closed entry takes no new requesters and every walk answers
+its dispatching requester, an entry is queued again at most once for each of
+its merged requesters. A merged requester is usually dispatched again at
+most once, because a redo walk for a store sets D and every later check of
+the entry is then decided. It waits for more than one redo only when a redo
+walk faults before it reaches a translation (a VS-stage permission fault of a
+two-stage walk, a leaf with A clear, or a fault in an A/D update) or when the
+page tables change between walks, and then for at most one redo for each
+requester ahead of it in the entry. Finished
+walks are taken for answering round-robin, and an entry answers at most 17
+requesters.
+
+Admission comes ahead of dispatch. A local miss and a ring request each need
+a free reservation at arbitration, and local and ring requests alternate when
+both wait. A request is never refused once it has a reservation, because a
+miss turns its reservation into an entry, so the order of admission is the
+order of arbitration.
 
 Array responses and MTQ answers alternate on ``rsp_o`` when both wait, and
 the choice is held while ``rsp_ready_i`` is low.
 
 A walking entry whose dispatching requester equals ``hold_requester_i``
 while ``hold_valid_i`` is high is marked held until its last answer. Every
-answer of a held entry has ``hold`` set, and a merged requester that is
-dispatched again is not tagged. With the last answer the entry reports the
-number it tagged on ``held_count_o``, which the shootdown engine sends to
-the sequencer. The count's 5 bits (``HoldCountWidth``) cover the
+answer of a held entry has ``hold`` set, to the dispatching requester and to
+each merged requester answered from the result. A merged requester that is
+dispatched again is not tagged, because it is answered by a later walk of
+its own, which counts its own restarts. With the last answer the entry
+reports the number it tagged on ``held_count_o``, which the shootdown engine
+sends to the sequencer. The count's 5 bits (``HoldCountWidth``) cover the
 dispatching requester and every merge slot of one entry. Array responses
 never have ``hold`` set.
+
+``hold_requester_i`` names one walker at a time, the lowest that is held, so
+while two walks of one slice are held only the lower one is tagged. The other
+cannot starve. Its walker keeps ``walk_hold_o`` high until it answers, so
+every acknowledgement of the tile asks for a hold and every broadcast that
+restarts it is followed by a hold in which no broadcast starts. When the
+lower walk answers, ``hold_requester_i`` moves to the other walk while the
+tile's hold is still in force, and the MTQ marks that entry at once, so its
+answers are tagged from then on. A walk is therefore restarted at most once
+per broadcast and is tagged, at the latest, in the hold that follows its
+restart after the lower walk has answered. If a tagged count arrives after the
+sequencer has already ended the hold, the worst outcome is an answer that a
+later broadcast overtakes. The L1 drops it and reissues the miss, and the
+reissue is served by a new walk under the same rules.
+Admission:
+
+* The slice keeps one inside bit for every miss-buffer entry of every tile,
+  its own included (``num_tiles * (l1i_miss_entries + l1d_miss_entries)``,
+  96 in the shipped build). A bit is set when its entry's request is
+  admitted, and cleared when any response for that tile, port and entry
+  leaves ``rsp_o``, whatever its generation.
+* A request whose entry bit is already set is not admitted and makes no
+  record. It is a reissue while an earlier generation is still inside, and
+  the L1 takes that generation's answer as a late fill.
+* A request from a tile whose set bits already number its cap (``T``, or
+  ``L`` for the own tile) is dropped and recorded on ``err_admit_o`` as
+  uncorrected, with info bit 8 set, bit 7 set for a local request, and bits
+  6:0 holding the requester's tile, port and entry. This happens only after
+  a requester reset or a retry-limit answer left an old request inside, and
+  the L1 entry recovers through its timeout. The tile shares the
+  ``UNEXPECTED`` record with the shootdown engine, which wins a cycle in
+  which both report.
+* The per-tile caps are registered from the next state of the bits, so the
+  compare on the arriving request reads flops only.
+* Admitted ring requests enter the admission queue of ``(N - 1) * T``
+  entries (14 shipped), which holds every token of the other tiles and
+  never fills. A request that arrives to an empty queue while the lookup
+  slot is free goes straight to arbitration, so a remote hit takes no extra
+  cycle. Local requests that are admitted enter the two-entry local queue,
+  and the local handshake is the only one with a ready.
+* The heads of both queues are taken only with a free MTQ reservation
+  (``resv_avail_i``) and a valid tile epoch. While the epoch is not valid,
+  after a reset, the admission queue goes on taking ring requests and the
+  slice looks up none of them.
+* Because the admitted requests of all tiles number at most
+  ``mtq_entries``, and a request uses an entry only when it misses, an
+  admitted request always gets its reservation once earlier answers leave.
 
 Local and ring requests alternate when both wait, so that a busy local L1
 cannot starve the ring. A lookup that finds a single-bit error in any valid way
@@ -538,10 +746,10 @@ the only context held in flops.
      - in/out/in
      - ``wren_l2_req_t``
      - local misses
-   * - ``ring_req_valid_i``, ``ring_req_ready_o``, ``ring_req_i``
-     - in/out/in
+   * - ``ring_req_valid_i``, ``ring_req_i``
+     - in
      - ``wren_l2_req_t``
-     - ring requests, ready is registered (free reservations)
+     - ring requests, always accepted
    * - ``rsp_valid_o``, ``rsp_ready_i``, ``rsp_o``
      - out/in/out
      - ``wren_l2_rsp_t``
@@ -574,6 +782,10 @@ the only context held in flops.
      - out
      - ``wren_err_t``
      - SECDED events
+   * - ``err_admit_o``
+     - out
+     - ``wren_err_t``
+     - a request dropped over its tile's cap, registered
 
 .. list-table::
    :header-rows: 1
@@ -615,6 +827,8 @@ Pipeline and rules:
 * A walk result answers the dispatching requester. A merged requester is
   answered from the result when the result decides its own access, and is
   dispatched again otherwise.
+* Queued entries are dispatched oldest first, a redo queued again behind
+  every entry queued before it.
 
 Walkers (wren_ptw)
 ------------------
@@ -702,6 +916,46 @@ restarts, while the window is open bypasses the walk caches and the slice's
 G-stage entries only if its context matches the window's operands by the
 no-fill rule (address ignored). Other walks use the caches, because the
 cleaning cannot have removed an entry that they could hit.
+
+Marks ignore the fence address, so a fence of an unrelated page of the same
+context restarts a walk too. This is bounded rather than narrowed. A walk is
+restarted at most once per broadcast, and after ``walk_restart_limit``
+restarts (4 at reset) its walker raises ``walk_hold_o`` until it answers. Every
+acknowledgement of the tile then asks the sequencer to hold the next broadcast
+until the walk's answers have been taken, so the walk completes in the hold
+after its last restart. ``test-ptw`` runs a stream of address fences for
+another page of the walk's context and checks that the walk restarts exactly
+``walk_restart_limit`` times, that ``walk_hold_o`` rises, and that the walk
+then answers within one walk time.
+
+A walk that faults reports what its fault says about other accesses to the
+same page, so that the MTQ can answer requesters merged behind it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Set for
+   * - ``fault_shared``
+     - a fault that every access to the page meets at the same step: a
+       non-canonical address, an invalid or reserved encoding, a bad non-leaf
+       entry, a misaligned or bad NAPOT leaf, a leaf with A clear and ADUE
+       clear, and a bus error on a table read. The step must be one that
+       every access takes: a VS-stage or single-stage step, the G-stage
+       translation of a VS-stage table, or the final G-stage translation when
+       the VS stage is Bare.
+   * - ``leaf_valid``
+     - a permission or D-bit fault at a leaf whose A bit is set, with the whole
+       translation in ``xlate``: a single-stage leaf, or the final G-stage leaf
+       combined with the VS-stage leaf.
+
+Faults during an A/D update (its G-stage translation, the exclusive pair and
+its bus errors) set neither, because only accesses that need that update
+meet them. A leaf with A clear is never returned, because an access that used
+it would first have to set A. A two-stage walk that faults at the VS-stage
+leaf returns no leaf, because it has not translated the final guest-physical
+address. A two-stage result with a translation carries the final
+guest-physical page in ``gpa``.
 
 A warm single-stage walk with 40-cycle memory keeps a walker busy for at most
 53 cycles: the 40-cycle read and about 13 cycles of dispatch, walk cache

@@ -716,13 +716,10 @@ fields that a message does not use are zero.
 Open points
 -----------
 
-* Only the first requester of a held walk releases the hold. The answers to
-  requesters merged into the same MTQ entry may still lose the race to the
-  next broadcast, and each such requester reissues its miss, which starts a
-  walk of its own that can in turn be held.
 * The home tile keeps one held requester. When walks on several walkers are
-  held at once, the answer of the lowest held walker is tagged, and the
-  others are bounded by the timeout.
+  held at once, the answers of the lowest held walker are tagged first, and
+  the next one is tagged once it answers (see the microarchitecture
+  document, L2 slice and miss tracker). The models have one walker.
 * A slot can give up while the sequencer is reachable. Rule 11 assumes that
   a request is broadcast soon after it reaches the sequencer, but a request
   queued behind a failed broadcast also waits for the catch-up broadcast

@@ -31,25 +31,36 @@ test a modified copy.
      - lookups on every port, merges, fills and their drop rules, parity,
        cleaning during misses, timeouts and retries, followers that outlive a
        leader at the retry limit, fills slower than the timeout while the
-       response register is full, and the response bound with a ring that
-       refuses every miss
+       response register is full, the response bound with a ring that
+       refuses every miss, and six misses to one home sharing one admission
+       token without spending their retries
    * - ``test-rni``
      - ``dv/rni``
      - rings of two and eight stops at full rate, throughput per class,
-       parity drops, a neighbour reset alone, and a full ring that needs the
-       two-credit injection rule
+       parity drops, a neighbour reset alone, a full ring that needs the
+       two-credit injection rule, requests passing a home whose slice takes
+       nothing, and the last admission token of a home offered to one L1 at
+       a time
    * - ``test-l2s``
      - ``dv/l2s``
      - the slice and miss tracker with a walker model: hits, misses, merges,
        fills, SECDED errors, probes, scans and flash clears during traffic,
        epoch holds, reservations, the hold tag on every answer of a held
        walk with its count, merged requesters answered from one walk result
-       (a returned leaf or a shared fault), and a reissue that takes over
-       its merge slot
+       (a returned leaf or a shared fault), a reissue that takes over
+       its merge slot, and the dispatch wait of every miss against the
+       other 15 entries
+       (a returned leaf or a shared fault), a reissue that is not admitted
+       while its earlier generation is inside, every admission token inside
+       at once, and the drop of requests over a tile's cap after a
+       requester reset
    * - ``test-ptw``
      - ``dv/ptw``
      - walks of every page size and fault case against a reference walk,
-       A/D updates with failed exclusive writes, bus errors, no-fill marking
+       A/D updates with failed exclusive writes, bus errors, no-fill marking,
+       other accesses to the page judged against every result as the MTQ
+       judges a merged requester, and address fences for another page of a
+       walk's context up to the restart hold
    * - ``test-pwc``
      - ``dv/pwc``
      - walk cache lookups, fills, parity and invalidation against a model
@@ -85,24 +96,58 @@ each test as a separate function. Run as one process, all the tests were
 inlined into one function of over 100,000 lines, whose compile alone took
 more than 20 minutes.
 
+Each build runs in two steps. Verilator writes the C++ model to
+``build/tb2`` or ``build/tb8`` and exits, and the model's own makefile then
+compiles it with ``TB_BUILD_JOBS`` compiler jobs (4 unless you set it). Every
+generated file is compiled on its own (``--output-groups 0``). Left to itself,
+Verilator joins its output into one compile unit for each build job, so with
+four jobs the eight-tile model (210 files, 2.5 million lines of C++) was
+compiled as two units of about 800,000 lines and two of about 430,000, and
+each of those compiler processes ran for most of the build. Verilating first
+also frees Verilator's own memory (1.6 GB for the eight-tile model) before
+the compiler jobs start. The target
+prints the wall time and the largest process of each step, which
+``/usr/bin/time`` writes to ``verilate.time`` and ``compile.time`` in the
+build folder. The two-tile build is also the coverage model (see Coverage).
+
+The largest generated file bounds the compile step, whatever the number of
+jobs. It holds one test of the eight-tile testbench as a single coroutine of
+about 34,000 lines, because Verilator inlines the testbench's tasks into each
+test and unrolls their loops over the tiles. Compiled alone, this file took
+14 min 41 s and 0.65 GB at the model's optimization level (``-Os``, load
+average about 28) and 1 min 45 s at ``-O0`` (load average about 20). Further
+tests of that size lengthen the eight-tile build directly.
+
 .. list-table::
    :header-rows: 1
 
    * - Build
+     - Compile units and jobs
      - Wall time
      - Largest process
-   * - ``build/tb2/Vtb_top``
-     - 4 min 22 s
-     - 1.1 GB
+     - Load average
    * - ``build/tb8/Vtb_top``
-     - 16 min 40 s
-     - 2.4 GB
+     - joined, 4 jobs
+     - not finished, its compiler processes were ended after 83 min
+     - 2.9 GB
+     - 28 to 44
+   * - ``build/tb2/Vtb_top``, with coverage
+     - one file each, 2 jobs
+     - not finished, verilating took about 20 min, and compiling was stopped
+       after 60 min with 18 of 154 files done
+     - not measured
+     - 30 to 40
 
-Both were measured with ``/usr/bin/time`` on an 8-core machine with 24 GiB
-that was running other builds at the same time (load average 9 to 16), with
-four build jobs each (``TB_BUILD_JOBS``), so on an idle machine they are
-shorter. With four jobs, at most four compiler processes of a build run at
-once.
+These were measured with ``/usr/bin/time -v`` on the make target, on an
+8-core machine with 24 GiB that about eight people were using for builds,
+proofs and layouts at the same time. The compiler processes got a small share
+of the cores (the joined units used about 11 min of processor time in their
+first 71 min), and its free memory fell below 200 MB more than once, so
+neither figure shows what the builds take on a machine of their own. The
+per-file build of the eight-tile testbench was not run. With fewer tests,
+the joined builds had earlier taken 4 min 22 s (two tiles, largest process
+1.1 GB) and 16 min 40 s (eight tiles, 2.4 GB) with four jobs at a load
+average of 9 to 16.
 
 Cluster targets and corner cases
 --------------------------------
@@ -293,12 +338,17 @@ Coverage
 --------
 
 ``make coverage`` measures the line and branch coverage of the RTL and the
-test plan's cover points. It builds the two-tile cluster testbench with
-Verilator's line and user coverage (toggle coverage is off) and runs the
-cluster test list (``TB_TESTS``) on it. It then builds each unit testbench in
-turn with the same options and runs it on its own seeds. The shipped
-configuration of each unit is used, so the small walk cache and the layout
-build of the L2 slice are not part of it. ``verilator_coverage`` merges the
+test plan's cover points. The two-tile cluster testbench of ``make test`` is
+built with Verilator's line and user coverage (toggle coverage is off), so
+``test-top2`` leaves one data file for each cluster test in
+``build/coverage/data/tb2``, with the list of tests that it ran. ``make
+coverage`` reads those files and runs ``test-top2`` first only when the
+two-tile build is newer than its data. It then builds each unit testbench
+with the same options, ``COV_UNIT_JOBS`` at a time (2 unless you set it), and
+runs it on its own seeds. The unit testbenches of ``make test`` are built
+without coverage, because the mutant runs build them again for every mutant.
+The shipped configuration of each unit is used, so the small walk cache and
+the layout build of the L2 slice are not part of it. ``verilator_coverage`` merges the
 data files, and ``dv/coverage/report.py`` prints the coverage of each unit
 under ``rtl/``, the exclusions, the largest uncovered blocks and every cover
 point. The full list of uncovered blocks is written to
@@ -311,9 +361,11 @@ are summed over every instance and every build, so a module that is copied for
 each parameter value (the walkers) counts once. The target fails when the line
 or the branch total is under 90 %, when a cover point is never hit, when an
 exclusion has no reason or matches no point, when a test or seed fails or
-leaves no data file, and when no points can be read. A known failure that
-stops on its failed check leaves no data file, and the target names it and
-goes on without its data.
+leaves no data file, when the two-tile run ran another test list, and when no
+points can be read. A known failure counts with whatever data it leaves. When
+it stops on its failed check it leaves no data file, and the target names it
+and goes on without its data. A test without a verdict did not run, and its
+missing data fails the target, known failure or not.
 
 ``dv/coverage/exclusions.txt`` lists the RTL lines that the shipped build
 cannot reach, each as a file, a line range and a reason. It holds constant
@@ -366,9 +418,10 @@ Every point is counted over both tiles.
 
 The figures below come from the data of one ``make coverage`` run on an
 8-core machine with 24 GiB that was running other builds at the same time
-(load average 14 to 18). The whole target took 24 min 6 s. The two-tile build
-took 8 min 34 s with two build jobs (``COV_BUILD_JOBS``), and its largest
-process used 1.53 GB. The cluster tests ran three at a time (``COV_JOBS``).
+(load average 14 to 18), made while the target still built its own two-tile
+testbench. The whole target took 24 min 6 s. That two-tile build took 8 min
+34 s with two build jobs, and its largest process used 1.53 GB. The cluster
+tests ran three at a time.
 The report of that run stopped on the exclusion of the sequencer's
 ``default`` arm, which had moved to another line, so the report was made
 again from the same data files with ``make coverage-report`` after the
@@ -615,9 +668,11 @@ small. Both data ports of each tile offer misses for either slice, each tile
 offers slice responses for either tile and invalidations to the other tile or
 to every tile, all at any time. The bench marks one flit of each class, the
 first that the choices pick, by setting bit 0 of its epoch, and follows it
-from its injection to its ejection. The slice takes each ring request within
-two cycles, or in a run chosen during reset never takes one, which blocks the
-request class for good. No parity fault is injected.
+from its injection to its ejection. Each home ejects every request on
+arrival, as the slice takes it. The token ledgers of both L1s are free
+inputs within the formal build's cap of one token a home. Each stop's link
+reset comes from the tile reset, as in the tile. No parity fault is
+injected.
 
 Miss tracker harness
 ~~~~~~~~~~~~~~~~~~~~
@@ -907,6 +962,44 @@ these.
    * - Cover: the tracked flit of each class arrives, and a response and an
        invalidation arrive while requests are blocked
      - ring ``cover``
+     - ring
+     - bmc, 22
+     - pass
+     - 821 s
+     - ``OnceAtDestination``
+   * - The tracked flit of each class, requests included, is ejected within
+       16 cycles of its injection (at this depth, for flits injected in the
+       first five cycles)
+     - ring
+     - bmc, 22
+     - pass
+     - 821 s
+     - ``Delivered``
+   * - A stop sends only with a credit, and its credits and the credit in
+       flight to it never exceed the buffer depth
+     - ring
+     - bmc, 22
+     - pass
+     - 821 s
+     - ``CreditNeverNegative``, ``CreditWithinDepth``
+   * - A stop's buffer is never written when full
+     - ring
+     - bmc, 22
+     - pass
+     - 821 s
+     - ``BufferNeverOverflows``
+   * - A home's last admission token is never offered to both L1s
+     - ring
+     - bmc, 22
+     - pass
+     - 821 s
+     - ``LastTokenToOneL1``
+   * - Cover: the tracked flit of each class arrives, and the last token of
+       a home goes to the L1D while both L1s want it
+     - ring
+     - cover, 20
+     - reached
+     - 19 s
      - none
    * - The tracked miss gets one answer for each generation, none before its
        admission and none for a superseded generation, and the answers and
@@ -1037,6 +1130,48 @@ listed proof without the tests, and the logs are in
 
 The proofs take the mutated module alone. A parameter is reduced only where the
 mutated line's loop follows it, so the smaller size still runs the extra pass.
+in a copy of the RTL, never in the design itself. Each row gives the line
+before and after, and the test that must catch it. The lines were drawn with
+``shuf`` by ``dv/mutants/draw.py``, half from control logic, and a unit's
+share was added when its own tests first passed. When a later change moves a
+drawn line, its row follows the line's text to the new line number. A row
+whose line is gone leaves the table, and a new line of the same unit and
+class is drawn in its place with a new number (``draw.py --class``). ``make mutants`` applies each
+row to a copy of the RTL and runs its test. A failing test or assertion, or
+the testbench's cycle watchdog, kills a mutant. A build error or a wall-clock
+time-out does not. A survivor listed in ``dv/mutants/equivalent.tsv`` is
+run through ``dv/mutants/prove.sh``, which asks eqy to prove the mutated unit
+equivalent to the design, and counts as caught only if the proof succeeds.
+``dv/mutants/waived.tsv`` lists the survivors that are waived, with the
+reason. ``dv/mutants/known_survivors.tsv`` lists the survivors that still
+need a test or a finished proof. They are reported but do not fail the run,
+and the README lists them among the known issues.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs every check of a landing on a clean checkout. It installs
+the Debian packages that it needs when they are missing (``make``,
+``python3``, ``g++``, ``perl``, ``time``, ``qemu-system-riscv`` and
+``gcc-riscv64-unknown-elf``), checks that Verilator, slang, Yosys, SymbiYosys
+and eqy are on the path, and then runs seven stages in three lanes side by
+side:
+
+- ``make lint``, ``make test``, ``make coverage`` and ``make xcheck``, in that
+  order, because coverage and the cross-check use the two-tile build and the
+  coverage data of the test stage;
+- ``make formal``;
+- ``make elab``, then ``make mutants``.
+
+A lane goes on after a failed stage, so that every stage reports. Each stage
+writes its log to ``build/ci/<stage>.log``. When a stage ends, its log is
+printed whole, followed by a line with its result and wall time, so the logs
+of stages that run at once never interleave. The run ends with a table of the
+stages' exit codes and wall times, the wall time of the whole run, and the
+sum of the ``N passed, N failed`` lines of every log. A failed stage counts
+as one more failure in that sum, and the run fails if any stage fails.
+
+These limits and shares apply. You can set each of them in the environment.
 
 .. list-table::
    :header-rows: 1
@@ -1110,3 +1245,42 @@ response path would steer only a response in the first cycle after reset, and
 no response can be ready then. The value that ``cmd_fabric_acked_q`` takes when
 a command's response is taken is cleared by the next command before it is read.
 Neither has an equivalence proof.
+   * - Variable
+     - Value in CI
+     - What it bounds
+   * - ``TB_TIMEOUT``
+     - 600 s
+     - each cluster test
+   * - ``PROOF_TIMEOUT``
+     - 900 s
+     - each proof of ``make formal`` and each equivalence proof of a mutant
+   * - ``CI_STAGE_LIMIT``
+     - 6,000 s
+     - each stage, which fails when it runs longer
+   * - ``CI_TEST_JOBS``
+     - 4
+     - targets of ``make test`` that run at once
+   * - ``TB_BUILD_JOBS``
+     - 4
+     - compiler jobs of each cluster testbench build
+   * - ``TB_JOBS``
+     - 3
+     - cluster tests that run at once on each ring size
+   * - ``COV_UNIT_JOBS``
+     - 2
+     - unit coverage builds that run at once
+   * - ``MUTANT_JOBS``
+     - 3
+     - mutants that run at once
+
+A proof that fails, is not decided within its limit or stops on an error
+fails ``make formal``. In ``make mutants``, a mutant whose test runs past its
+limit fails the stage, and so does a survivor whose equivalence proof does
+not finish, unless the mutant is listed in
+``dv/mutants/known_survivors.tsv``.
+
+The run is meant to finish within 90 minutes on an 8-core machine with
+24 GiB. It has not yet been timed as a whole. On the shared 8-core machine,
+``make lint`` took 35 s and ``make elab`` 2 min 21 s (largest process
+0.8 GB) at a load average of 5 to 20. The other stages were not timed there
+in their current form.

@@ -6,10 +6,8 @@ COV_VLT := $(COV_DIR)/testbench.vlt
 COV_EXCLUSIONS := $(COV_DIR)/exclusions.txt
 COV_FLAGS := --coverage-line --coverage-user $(COV_VLT)
 VERILATOR_COVERAGE ?= verilator_coverage
-COV_BUILD_JOBS ?= 2
-COV_JOBS ?= 4
+COV_UNIT_JOBS ?= 2
 COV_MIN ?= 90
-TIME ?= /usr/bin/time
 
 .PHONY: coverage coverage-tb2 coverage-units coverage-report
 
@@ -24,33 +22,35 @@ coverage:
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; \
 	echo "coverage: passed"
 
-# Two-tile cluster testbench, built with coverage and timed
+# Cluster tests on two tiles, whose data test-top2 leaves with the list of tests it ran
 # The testbench lists come from mk/tb.mk, which is read after this file
 .SECONDEXPANSION:
-$(COV_BUILD)/tb2/Vtb_top: $$(TB_FILES) $$(TB_INCLUDES) $$(TB_DIR)/wren_tb_cover.svh $(RTL)/tile.f $$(TB_RTL) $(COV_VLT)
-	@echo "coverage: building the two-tile testbench in $(COV_BUILD)/tb2"
-	@mkdir -p $(COV_BUILD)/tb2
-	$(TIME) -v -o $(COV_BUILD)/tb2/build.time \
-	  $(VERILATOR) $(VSIM_FLAGS) $(COV_FLAGS) +define+WREN_COVER --build-jobs $(COV_BUILD_JOBS) --top-module tb_top \
-	  +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) -GNumTiles=2 --Mdir $(COV_BUILD)/tb2 -o Vtb_top \
-	  > $(COV_BUILD)/tb2/build.log 2>&1 || { tail -n 40 $(COV_BUILD)/tb2/build.log; exit 1; }
-	@echo "coverage: two-tile build took $$(grep 'Elapsed (wall' $(COV_BUILD)/tb2/build.time | awk '{print $$NF}')," \
-	  "largest process $$(awk '/Maximum resident/ {printf "%.2f GB", $$NF / 1048576}' $(COV_BUILD)/tb2/build.time)"
+$(COV_BUILD)/data/tb2/tests.txt: $(BUILD)/tb2/Vtb_top
+	@echo "coverage: no cluster test run on the current two-tile build, so test-top2 runs first"
+	@$(MAKE) --no-print-directory test-top2 || true
+	@test -f $@ || { echo "coverage: FAIL test-top2 left no list of tests"; exit 1; }
 
-coverage-tb2: $(COV_BUILD)/tb2/Vtb_top
-	@rm -rf $(COV_BUILD)/data/tb2 && mkdir -p $(COV_BUILD)/data/tb2
-	@echo "coverage: running $(words $(TB_TESTS)) cluster tests on two tiles"
+# Check each test's data, where a known failure that stopped on its check may have left none
+coverage-tb2: $(COV_BUILD)/data/tb2/tests.txt
+	@echo "coverage: checking the data of $(words $(TB_TESTS)) cluster tests on two tiles"
 	@status=0; \
-	TB_JOBS=$(COV_JOBS) TB_COVERAGE_DIR=$(COV_BUILD)/data/tb2 bash $(TB_DIR)/run_tests.sh \
-	  $(COV_BUILD)/tb2 tb2 "$(SIM_PLUSARGS)" $(TB_KNOWN_FAILURES) $(TB_TESTS) || status=1; \
+	if [ "$$(cat $<)" != "$$(printf '%s\n' $(TB_TESTS))" ]; then \
+	  echo "coverage: FAIL the two-tile run in $(dir $<) ran another test list"; status=1; \
+	fi; \
 	for entry in $(TB_TESTS); do \
 	  name=$${entry%%:*}; seed=1; [[ $$entry == *:* ]] && seed=$${entry#*:}; \
+	  verdict=$$(cat $(BUILD)/tb2/$$name.$$seed.log.verdict 2>/dev/null || echo "no verdict"); \
+	  known=0; \
+	  awk -v e="$$entry" -v n="$$name" '($$1 == e || $$1 == n) && ($$2 == "tb2" || $$2 !~ /^tb/) { f = 1 } \
+	    END { exit !f }' $(TB_KNOWN_FAILURES) && known=1; \
+	  if [ "$$verdict" != pass ] && [ $$known -eq 0 ]; then \
+	    echo "coverage: FAIL $$entry did not pass on two tiles ($$verdict)"; status=1; \
+	  fi; \
 	  if [ ! -s $(COV_BUILD)/data/tb2/$$name.$$seed.dat ]; then \
-	    if awk -v e="$$entry" -v n="$$name" '($$1 == e || $$1 == n) && ($$2 == "tb2" || $$2 !~ /^tb/) { f = 1 } END { exit !f }' \
-	      $(TB_KNOWN_FAILURES); then \
-	      echo "coverage: no coverage data from $$entry, a known failure that stops on its failed check"; \
+	    if [ $$known -eq 1 ] && [ "$$verdict" != pass ] && [ "$$verdict" != "no verdict" ]; then \
+	      echo "coverage: no data from $$entry, a known failure that stopped on its check ($$verdict)"; \
 	    else \
-	      echo "coverage: FAIL no coverage data from $$entry"; status=1; \
+	      echo "coverage: FAIL no coverage data from $$entry ($$verdict)"; status=1; \
 	    fi; \
 	  fi; \
 	done; \
@@ -87,12 +87,11 @@ COV_ARGS_csr = --top-module wren_csr_tb -F $(RTL)/common.f -F $(RTL)/ras.f $(CSR
 COV_SEEDS_csr = $(CSR_SEEDS)
 COV_PLUS_csr = +regs_header=$(CSR_HEADER)
 
+# Build and run the units a few at a time, and go on past a failure to report every unit
 coverage-units:
-	@status=0; \
-	for unit in $(COV_UNITS); do \
-	  $(MAKE) --no-print-directory coverage-unit-$$unit || status=1; \
-	done; \
-	exit $$status
+	@echo "coverage: $(words $(COV_UNITS)) unit testbenches, $(COV_UNIT_JOBS) at a time"
+	@$(MAKE) --no-print-directory -k -j $(COV_UNIT_JOBS) --output-sync=target \
+	  $(addprefix coverage-unit-,$(COV_UNITS))
 
 coverage-unit-%:
 	@echo "coverage: building the $* testbench in $(COV_BUILD)/$*"

@@ -4,13 +4,16 @@ TB_DIR := dv/tb
 TB_FILES := $(addprefix $(TB_DIR)/,wren_tb_pkg.sv wren_tb_ptb_pkg.sv wren_tb_ref_pkg.sv \
   wren_tb_core.sv wren_tb_axi_mem.sv wren_tb_cluster.sv wren_tb_apb.sv wren_tb_tests.sv tb_top.sv)
 TB_RTL := $(shell find $(RTL) -name '*.sv' 2>/dev/null)
-TB_INCLUDES := $(TB_DIR)/wren_tb_corner.svh $(TB_DIR)/wren_tb_xcheck.svh $(TB_DIR)/wren_tb_hold.svh $(TB_DIR)/wren_tb_reach.svh
+TB_INCLUDES := $(TB_DIR)/wren_tb_corner.svh $(TB_DIR)/wren_tb_xcheck.svh $(TB_DIR)/wren_tb_hold.svh $(TB_DIR)/wren_tb_reach.svh \
+  $(TB_DIR)/wren_tb_probe.svh
 TB_KNOWN_FAILURES ?= $(TB_DIR)/known_failures.txt
 
 # Each entry is a test name with an optional seed
 TB_TESTS ?= \
   model_selftest sv39_basic sv48_basic page_sizes faults ad_update ad_exclusive bus_errors \
-  random_sv39:1 random_sv39:2 random_sv48:3 backpressure:4 backpressure:6 fences \
+  random_sv39:1 random_sv39:2 random_sv48:3 fences \
+  backpressure:1 backpressure:2 backpressure:3 backpressure:4 backpressure:5 backpressure:6 \
+  backpressure:7 backpressure:8 backpressure:9 backpressure:10 backpressure:11 backpressure:12 \
   tile_reset:5 sequencer_reset:6 reset_first_cycle \
   latency walk_rate shootdown_time nested_sv39x4 nested_sv48x4 registers inject:11 \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
@@ -22,9 +25,46 @@ TB_TESTS ?= \
   reach_fences reach_ad_errors nested_sv39_sv48x4 nested_sv48_sv39x4 \
   reach_retry_l1i reach_retry_l1d reach_l2_double_sdn reach_l1_parity_block
 
-# Build jobs of each cluster testbench, whose builds are the longest in the
-# test run and peak at about 2.5 GB a compiler process
+# Compiler jobs of each cluster testbench build
 TB_BUILD_JOBS ?= 4
+
+# Compile the testbench at low optimization. The generated files are large, and at
+# Verilator's default of -Os the compile took longer than the tests it builds.
+TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Verilate first and compile after, so that Verilator's own memory is freed before the
+# compiler jobs start. Every generated file is compiled on its own, because Verilator
+# otherwise joins its output into one compile unit per build job, and the eight-tile
+# build then spent most of its time in one compiler process.
+TB_VERILATE_FLAGS = $(filter-out --binary,$(VSIM_FLAGS)) --cc --exe --main --output-groups 0
+
+# The two-tile testbench is also the coverage model, so the cluster tests of make test
+# leave the data that make coverage reads
+TB2_COVERAGE = $(COV_BUILD)/data/tb2
+TB2_FLAGS = $(COV_FLAGS) +define+WREN_COVER
+
+# Verilate and compile one cluster testbench, and report the time and largest process
+# of each step. The compile step calls make by name rather than as a recursive make,
+# so that make -n never starts it.
+# $(1) tile count, $(2) further Verilator options
+define tb_build
+	@echo "tb: verilating the $(1)-tile testbench in $(BUILD)/tb$(1)"
+	@mkdir -p $(BUILD)/tb$(1)
+	@$(TIME) -v -o $(BUILD)/tb$(1)/verilate.time \
+	  $(VERILATOR) $(TB_VERILATE_FLAGS) $(2) --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f \
+	  $(TB_FILES) -GNumTiles=$(1) --Mdir $(BUILD)/tb$(1) -o Vtb_top > $(BUILD)/tb$(1)/build.log 2>&1 || \
+	  { tail -n 40 $(BUILD)/tb$(1)/build.log; exit 1; }
+	@echo "tb: compiling $$(ls $(BUILD)/tb$(1)/*.cpp | wc -l) files of the $(1)-tile testbench," \
+	  "$(TB_BUILD_JOBS) at a time"
+	@$(TIME) -v -o $(BUILD)/tb$(1)/compile.time \
+	  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C $(BUILD)/tb$(1) -f Vtb_top.mk -j $(TB_BUILD_JOBS) $(TB_OPT) \
+	  >> $(BUILD)/tb$(1)/build.log 2>&1 || { tail -n 40 $(BUILD)/tb$(1)/build.log; exit 1; }
+	@for step in verilate compile; do \
+	  echo "tb: $(1)-tile $$step step took" \
+	    "$$(awk '/Elapsed \(wall/ {print $$NF}' $(BUILD)/tb$(1)/$$step.time)," \
+	    "largest process $$(awk '/Maximum resident/ {printf "%.2f GB", $$NF / 1048576}' $(BUILD)/tb$(1)/$$step.time)"; \
+	done
+endef
 
 TESTS += test-top2 test-top8
 
@@ -34,23 +74,21 @@ $(RTL)/tile.f:
 	@echo "tb: $@ is missing, so the testbench cannot be built"
 	@exit 1
 
-$(BUILD)/tb2/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(RTL)/tile.f $(TB_RTL)
-	@echo "tb: building the two-tile testbench in $(BUILD)/tb2"
-	@mkdir -p $(BUILD)/tb2
-	$(VERILATOR) $(VSIM_FLAGS) --build-jobs $(TB_BUILD_JOBS) --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) \
-	  -GNumTiles=2 --Mdir $(BUILD)/tb2 -o Vtb_top > $(BUILD)/tb2/build.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/tb2/build.log; exit 1; }
+$(BUILD)/tb2/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(TB_DIR)/wren_tb_cover.svh $(RTL)/tile.f $(TB_RTL) $(COV_VLT)
+	$(call tb_build,2,$(TB2_FLAGS))
 
 $(BUILD)/tb8/Vtb_top: $(TB_FILES) $(TB_INCLUDES) $(RTL)/tile.f $(TB_RTL)
-	@echo "tb: building the eight-tile testbench in $(BUILD)/tb8"
-	@mkdir -p $(BUILD)/tb8
-	$(VERILATOR) $(VSIM_FLAGS) --build-jobs $(TB_BUILD_JOBS) --top-module tb_top +incdir+$(TB_DIR) -F $(RTL)/tile.f $(TB_FILES) \
-	  -GNumTiles=8 --Mdir $(BUILD)/tb8 -o Vtb_top > $(BUILD)/tb8/build.log 2>&1 || \
-	  { tail -n 40 $(BUILD)/tb8/build.log; exit 1; }
+	$(call tb_build,8,)
 
+# Record the tests run beside their coverage data, whatever their results
 test-top2: $(BUILD)/tb2/Vtb_top
-	@echo "tb: running $(words $(TB_TESTS)) tests on two tiles"
-	bash $(TB_DIR)/run_tests.sh $(BUILD)/tb2 tb2 "$(SIM_PLUSARGS)" $(TB_KNOWN_FAILURES) $(TB_TESTS)
+	@echo "tb: running $(words $(TB_TESTS)) tests on two tiles, coverage data in $(TB2_COVERAGE)"
+	@rm -rf $(TB2_COVERAGE) && mkdir -p $(TB2_COVERAGE)
+	@status=0; \
+	TB_COVERAGE_DIR=$(TB2_COVERAGE) bash $(TB_DIR)/run_tests.sh $(BUILD)/tb2 tb2 "$(SIM_PLUSARGS)" \
+	  $(TB_KNOWN_FAILURES) $(TB_TESTS) || status=$$?; \
+	printf '%s\n' $(TB_TESTS) > $(TB2_COVERAGE)/tests.txt; \
+	exit $$status
 
 test-top8: $(BUILD)/tb8/Vtb_top
 	@echo "tb: running $(words $(TB_TESTS)) tests on eight tiles"

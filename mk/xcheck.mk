@@ -38,6 +38,8 @@ $(XCHECK_BUILD)/xcheck_tables.txt: $(XCHECK_DIR)/xcheck_image.c $(XCHECK_DIR)/xc
 	$(CC) -O2 -Wall -Wextra -Werror -o $(XCHECK_BUILD)/xcheck_image $(XCHECK_DIR)/xcheck_image.c $(XCHECK_DIR)/xcheck_tables.c
 	$(XCHECK_BUILD)/xcheck_image $@
 
+# The two-tile testbench is built with coverage, so its data file is named to keep
+# it out of the working folder
 xcheck: $(XCHECK_BUILD)/xcheck.elf $(XCHECK_BUILD)/xcheck_tables.txt
 	@echo "xcheck: running the program on the virt machine, $(XCHECK_TIMEOUT) s limit"
 	@rm -f $(XCHECK_BUILD)/uart.log $(XCHECK_BUILD)/xcheck_loads.txt
@@ -52,6 +54,7 @@ xcheck: $(XCHECK_BUILD)/xcheck.elf $(XCHECK_BUILD)/xcheck_tables.txt
 	@echo "xcheck: running the cluster test xcheck on two tiles"
 	@$(BUILD)/tb2/Vtb_top +test=xcheck +seed=1 +verilator+seed+1 $(SIM_PLUSARGS) \
 	  +xcheck_image=$(XCHECK_BUILD)/xcheck_tables.txt +xcheck_loads=$(XCHECK_BUILD)/xcheck_loads.txt \
+	  +verilator+coverage+file+$(XCHECK_BUILD)/coverage.dat \
 	  > $(XCHECK_BUILD)/tb2.log 2>&1 || true
 	@grep "xcheck:" $(XCHECK_BUILD)/tb2.log || true
 	@if grep -q '^1 passed, 0 failed$$' $(XCHECK_BUILD)/tb2.log; then \

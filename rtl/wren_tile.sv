@@ -125,6 +125,8 @@ module wren_tile
   wren_inject_t inject;
   wren_inject_t inject_done;
   wren_err_t errors[NumErrSources];
+  wren_err_t sdn_unexpected;
+  wren_err_t admit_unexpected;
   wren_events_t events;
 
   // L1 to ring interface
@@ -139,12 +141,21 @@ module wren_tile
   logic dfill_valid;
   wren_l2_rsp_t dfill;
 
+  // Admission tokens per home tile
+  logic [Cfg.num_tiles-1:0] iissue_ok;
+  logic [Cfg.num_tiles-1:0][TokenCountWidth-1:0] itokens_used;
+  logic [Cfg.num_tiles-1:0] itoken_wanted;
+  logic [Cfg.num_tiles-1:0] itoken_taken;
+  logic [Cfg.num_tiles-1:0] dissue_ok;
+  logic [Cfg.num_tiles-1:0][TokenCountWidth-1:0] dtokens_used;
+  logic [Cfg.num_tiles-1:0] dtoken_wanted;
+  logic [Cfg.num_tiles-1:0] dtoken_taken;
+
   // Ring interface to slice
   logic local_req_valid;
   logic local_req_ready;
   wren_l2_req_t local_req;
   logic ring_req_valid;
-  logic ring_req_ready;
   wren_l2_req_t ring_req;
   logic slice_rsp_valid;
   logic slice_rsp_ready;
@@ -259,6 +270,10 @@ module wren_tile
     .miss_req_o        (imiss),
     .fill_valid_i      (ifill_valid),
     .fill_i            (ifill),
+    .issue_ok_i        (iissue_ok),
+    .tokens_used_o     (itokens_used),
+    .token_wanted_o    (itoken_wanted),
+    .token_taken_o     (itoken_taken),
     .clean_valid_i     (l1i_clean_valid),
     .clean_start_i     (l1_clean_start),
     .clean_i           (l1_clean),
@@ -293,6 +308,10 @@ module wren_tile
     .miss_req_o        (dmiss),
     .fill_valid_i      (dfill_valid),
     .fill_i            (dfill),
+    .issue_ok_i        (dissue_ok),
+    .tokens_used_o     (dtokens_used),
+    .token_wanted_o    (dtoken_wanted),
+    .token_taken_o     (dtoken_taken),
     .clean_valid_i     (l1d_clean_valid),
     .clean_start_i     (l1_clean_start),
     .clean_i           (l1_clean),
@@ -324,6 +343,14 @@ module wren_tile
     .dmiss_valid_i    (dmiss_valid),
     .dmiss_ready_o    (dmiss_ready),
     .dmiss_i          (dmiss),
+    .itokens_used_i   (itokens_used),
+    .itoken_wanted_i  (itoken_wanted),
+    .itoken_taken_i   (itoken_taken),
+    .iissue_ok_o      (iissue_ok),
+    .dtokens_used_i   (dtokens_used),
+    .dtoken_wanted_i  (dtoken_wanted),
+    .dtoken_taken_i   (dtoken_taken),
+    .dissue_ok_o      (dissue_ok),
     .ifill_valid_o    (ifill_valid),
     .ifill_o          (ifill),
     .dfill_valid_o    (dfill_valid),
@@ -332,7 +359,6 @@ module wren_tile
     .local_req_ready_i(local_req_ready),
     .local_req_o      (local_req),
     .ring_req_valid_o (ring_req_valid),
-    .ring_req_ready_i (ring_req_ready),
     .ring_req_o       (ring_req),
     .slice_rsp_valid_i(slice_rsp_valid),
     .slice_rsp_ready_o(slice_rsp_ready),
@@ -369,7 +395,6 @@ module wren_tile
     .local_req_ready_o  (local_req_ready),
     .local_req_i        (local_req),
     .ring_req_valid_i   (ring_req_valid),
-    .ring_req_ready_o   (ring_req_ready),
     .ring_req_i         (ring_req),
     .rsp_valid_o        (slice_rsp_valid),
     .rsp_ready_i        (slice_rsp_ready),
@@ -395,6 +420,7 @@ module wren_tile
     .inject_done_o      ({inject_done.l2_double, inject_done.l2_single}),
     .err_single_o       (errors[ErrL2Single]),
     .err_double_o       (errors[ErrL2Double]),
+    .err_admit_o        (admit_unexpected),
     .resv_take_o        (resv_take),
     .resv_return_o      (resv_return),
     .resv_avail_i       (resv_avail),
@@ -613,10 +639,13 @@ module wren_tile
     .ctrl_i             (ctrl),
     .err_retry_o        (errors[ErrInvRetry]),
     .err_fatal_o        (errors[ErrSdnFatal]),
-    .err_unexpected_o   (errors[ErrUnexpected]),
+    .err_unexpected_o   (sdn_unexpected),
     .shootdown_event_o  (events.shootdown),
     .retransmit_event_o (events.retransmit)
   );
+
+  // Share the unexpected-message record between the shootdown engine and slice admission
+  assign errors[ErrUnexpected] = sdn_unexpected.valid ? sdn_unexpected : admit_unexpected;
 
   // Error records
   wren_ras #(

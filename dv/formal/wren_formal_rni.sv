@@ -13,8 +13,9 @@ module wren_formal_rni
     input logic [1:0]      inv_new_i,
     input logic [1:0]      inv_bcast_i,
     input logic [2:0]      track_i,
-    input logic [1:0]      req_ready_i,
-    input logic            block_req_i
+    input logic [1:0][1:0][1:0] token_used_i,
+    input logic [1:0][1:0][1:0] token_wanted_i,
+    input logic [1:0][1:0][1:0] token_taken_i
 );
 
   logic [2:0] once_at_destination;
@@ -22,8 +23,9 @@ module wren_formal_rni
   logic [1:0][2:0] credit_not_negative;
   logic [1:0][2:0] credit_within_depth;
   logic [1:0][2:0] buffer_not_over;
+  logic [1:0] last_token_once;
   logic [2:0] tracked_delivered;
-  logic blocked;
+  logic last_token_turned;
 
   wren_formal_rni_bench u_bench (
       .clk_i                 (clk_i),
@@ -36,15 +38,17 @@ module wren_formal_rni
       .inv_new_i             (inv_new_i),
       .inv_bcast_i           (inv_bcast_i),
       .track_i               (track_i),
-      .req_ready_i           (req_ready_i),
-      .block_req_i           (block_req_i),
+      .token_used_i          (token_used_i),
+      .token_wanted_i        (token_wanted_i),
+      .token_taken_i         (token_taken_i),
       .once_at_destination_o (once_at_destination),
       .delivered_o           (delivered),
       .credit_not_negative_o (credit_not_negative),
       .credit_within_depth_o (credit_within_depth),
       .buffer_not_over_o     (buffer_not_over),
+      .last_token_once_o     (last_token_once),
       .tracked_delivered_o   (tracked_delivered),
-      .blocked_o             (blocked)
+      .last_token_turned_o   (last_token_turned)
   );
 
   // Hold reset in the first cycle only
@@ -70,6 +74,7 @@ module wren_formal_rni
       CreditNeverNegative : assert (credit_not_negative == '1);
       CreditWithinDepth : assert (credit_within_depth == '1);
       BufferNeverOverflows : assert (buffer_not_over == '1);
+      LastTokenToOneL1 : assert (last_token_once == '1);
     end
   end
 
@@ -79,8 +84,7 @@ module wren_formal_rni
       RequestArrives : cover (tracked_delivered[0]);
       ResponseArrives : cover (tracked_delivered[1]);
       InvalidationArrives : cover (tracked_delivered[2]);
-      ResponseArrivesWhileRequestsBlocked : cover (tracked_delivered[1] && blocked);
-      InvalidationArrivesWhileRequestsBlocked : cover (tracked_delivered[2] && blocked);
+      LastTokenTurnsToData : cover (last_token_turned);
     end
   end
 

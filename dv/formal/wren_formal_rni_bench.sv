@@ -5,7 +5,6 @@ module wren_formal_rni_bench
 #(
     parameter wren_cfg_t FormalCfg = WrenCfgFormal,
     parameter int unsigned RingDepth = 3,
-    parameter int unsigned MaxWait = 2,
     parameter int unsigned DeliveryBound = 16
 ) (
     input  logic                  clk_i,
@@ -19,17 +18,19 @@ module wren_formal_rni_bench
     input  logic [1:0]            inv_new_i,
     input  logic [1:0]            inv_bcast_i,
     input  logic [2:0]            track_i,
-    input  logic [1:0]            req_ready_i,
-    input  logic                  block_req_i,
+    input  logic [1:0][1:0][1:0]  token_used_i,
+    input  logic [1:0][1:0][1:0]  token_wanted_i,
+    input  logic [1:0][1:0][1:0]  token_taken_i,
     // Properties per class (request, response, invalidation), each high when it holds
     output logic [2:0]            once_at_destination_o,
     output logic [2:0]            delivered_o,
     output logic [1:0][2:0]       credit_not_negative_o,
     output logic [1:0][2:0]       credit_within_depth_o,
     output logic [1:0][2:0]       buffer_not_over_o,
+    output logic [1:0]            last_token_once_o,
     // Events for cover statements
     output logic [2:0]            tracked_delivered_o,
-    output logic                  blocked_o
+    output logic                  last_token_turned_o
 );
 
   // Formal build with a shallower ring buffer, which keeps the proof small
@@ -47,17 +48,7 @@ module wren_formal_rni_bench
   localparam int unsigned ClassRsp = 1;
   localparam int unsigned ClassInv = 2;
   localparam int unsigned Depth = Cfg.ring_depth;
-  localparam int unsigned WaitWidth = $clog2(MaxWait + 1);
   localparam int unsigned AgeWidth = $clog2(DeliveryBound + 2);
-  localparam logic [WaitWidth-1:0] WaitLimit = WaitWidth'(MaxWait);
-
-  // Request ejection refused for good when chosen during reset
-  logic block_req_q;
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      block_req_q <= block_req_i;
-    end
-  end
 
   wren_ring_flits_t [NumTiles-1:0] ring_out;
   wren_ring_credits_t [NumTiles-1:0] ring_in_credit;
@@ -74,9 +65,18 @@ module wren_formal_rni_bench
   logic [NumTiles-1:0] inv_ready;
 
   logic [NumTiles-1:0] ring_req_valid;
-  logic [NumTiles-1:0] ring_req_ready;
   wren_l2_req_t [NumTiles-1:0] ring_req;
-  logic [NumTiles-1:0][WaitWidth-1:0] req_wait_q;
+
+  // Tokens of both L1s per home, one token a home in the formal build, so the L1D reports none
+  // while the L1I holds it
+  logic [NumTiles-1:0][NumTiles-1:0][TokenCountWidth-1:0] itokens_used;
+  logic [NumTiles-1:0][NumTiles-1:0][TokenCountWidth-1:0] dtokens_used;
+  logic [NumTiles-1:0][NumTiles-1:0] itoken_wanted;
+  logic [NumTiles-1:0][NumTiles-1:0] dtoken_wanted;
+  logic [NumTiles-1:0][NumTiles-1:0] itoken_taken;
+  logic [NumTiles-1:0][NumTiles-1:0] dtoken_taken;
+  logic [NumTiles-1:0][NumTiles-1:0] iissue_ok;
+  logic [NumTiles-1:0][NumTiles-1:0] dissue_ok;
   logic [NumTiles-1:0] ifill_valid;
   logic [NumTiles-1:0] dfill_valid;
   wren_l2_rsp_t [NumTiles-1:0] ifill;
@@ -164,17 +164,15 @@ module wren_formal_rni_bench
       end
     end
 
-    // The slice takes a ring request within MaxWait cycles unless the run blocks it
-    assign ring_req_ready[tile] = !block_req_q &&
-        (req_ready_i[tile] || (req_wait_q[tile] == WaitLimit));
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        req_wait_q[tile] <= '0;
-      end else begin
-        req_wait_q[tile] <= (ring_req_valid[tile] && !ring_req_ready[tile] &&
-                             (req_wait_q[tile] != WaitLimit)) ? req_wait_q[tile] + 1'b1 : '0;
-      end
+    // Report the L1s' tokens as the environment chooses, within the one-token cap
+    for (genvar home = 0; home < NumTiles; home++) begin : gen_home
+      assign itokens_used[tile][home] = TokenCountWidth'(token_used_i[tile][home][PortI]);
+      assign dtokens_used[tile][home] = TokenCountWidth'(token_used_i[tile][home][PortD] &&
+                                                         !token_used_i[tile][home][PortI]);
+      assign itoken_wanted[tile][home] = token_wanted_i[tile][home][PortI];
+      assign dtoken_wanted[tile][home] = token_wanted_i[tile][home][PortD];
+      assign itoken_taken[tile][home] = token_taken_i[tile][home][PortI];
+      assign dtoken_taken[tile][home] = token_taken_i[tile][home][PortD];
     end
 
     wren_rni #(
@@ -190,6 +188,14 @@ module wren_formal_rni_bench
         .dmiss_valid_i    (miss_valid_q[tile][PortD]),
         .dmiss_ready_o    (miss_ready[tile][PortD]),
         .dmiss_i          (miss_q[tile][PortD]),
+        .itokens_used_i   (itokens_used[tile]),
+        .itoken_wanted_i  (itoken_wanted[tile]),
+        .itoken_taken_i   (itoken_taken[tile]),
+        .iissue_ok_o      (iissue_ok[tile]),
+        .dtokens_used_i   (dtokens_used[tile]),
+        .dtoken_wanted_i  (dtoken_wanted[tile]),
+        .dtoken_taken_i   (dtoken_taken[tile]),
+        .dissue_ok_o      (dissue_ok[tile]),
         .ifill_valid_o    (ifill_valid[tile]),
         .ifill_o          (ifill[tile]),
         .dfill_valid_o    (dfill_valid[tile]),
@@ -198,7 +204,6 @@ module wren_formal_rni_bench
         .local_req_ready_i(1'b1),
         .local_req_o      (),
         .ring_req_valid_o (ring_req_valid[tile]),
-        .ring_req_ready_i (ring_req_ready[tile]),
         .ring_req_o       (ring_req[tile]),
         .slice_rsp_valid_i(rsp_valid_q[tile]),
         .slice_rsp_ready_o(rsp_ready[tile]),
@@ -246,8 +251,7 @@ module wren_formal_rni_bench
         inject[ClassInv] = 1'b1;
         dst_next[ClassInv] = inv_q[tile].dst[0];
       end
-      eject_at[ClassReq][tile] = ring_req_valid[tile] && ring_req_ready[tile] &&
-          ring_req[tile].epoch[0];
+      eject_at[ClassReq][tile] = ring_req_valid[tile] && ring_req[tile].epoch[0];
       eject_at[ClassRsp][tile] = (ifill_valid[tile] && ifill[tile].epoch[0]) ||
           (dfill_valid[tile] && dfill[tile].epoch[0]);
       eject_at[ClassInv][tile] = inv_rx_valid[tile] && inv_rx[tile].epoch[0];
@@ -293,9 +297,8 @@ module wren_formal_rni_bench
         (injected_q[class_index] && (ejected_q[class_index] == '0) &&
          (eject_at[class_index] == (2'b01 << dst_q[class_index])));
 
-    // Delivered within the bound, a blocked request class excepted
-    assign delivered_o[class_index] = (32'(age_q[class_index]) <= DeliveryBound) ||
-        ((class_index == ClassReq) && block_req_q);
+    // Delivered within the bound, requests included, since a home ejects every request
+    assign delivered_o[class_index] = 32'(age_q[class_index]) <= DeliveryBound;
 
     assign tracked_delivered_o[class_index] = eject_at[class_index] != '0;
   end
@@ -325,6 +328,12 @@ module wren_formal_rni_bench
         !gen_tile[tile].u_rni.u_inv_stop.push || gen_tile[tile].u_rni.u_inv_stop.push_ready;
   end
 
-  assign blocked_o = block_req_q;
+  // Offer a home's last token to one L1 only
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_token
+    assign last_token_once_o[tile] = (iissue_ok[tile] & dissue_ok[tile]) == '0;
+  end
+
+  assign last_token_turned_o = itoken_wanted[0][1] && dtoken_wanted[0][1] && dissue_ok[0][1] &&
+      (itokens_used[0][1] == '0) && (dtokens_used[0][1] == '0);
 
 endmodule

@@ -7,7 +7,6 @@ module wren_formal_rni_tb
     parameter int unsigned DeliveryBound = 16
 );
 
-  localparam int unsigned ClassReq = 0;
   localparam int unsigned Depth = 3;
 
   logic clk = 1'b0;
@@ -23,8 +22,9 @@ module wren_formal_rni_tb
   logic [1:0] inv_new;
   logic [1:0] inv_bcast;
   logic [2:0] track;
-  logic [1:0] req_ready;
-  logic block_req;
+  logic [1:0][1:0][1:0] token_used;
+  logic [1:0][1:0][1:0] token_wanted;
+  logic [1:0][1:0][1:0] token_taken;
   logic [2:0] tracked_delivered;
 
   wren_formal_rni_bench #(
@@ -40,15 +40,17 @@ module wren_formal_rni_tb
       .inv_new_i            (inv_new),
       .inv_bcast_i          (inv_bcast),
       .track_i              (track),
-      .req_ready_i          (req_ready),
-      .block_req_i          (block_req),
+      .token_used_i         (token_used),
+      .token_wanted_i       (token_wanted),
+      .token_taken_i        (token_taken),
       .once_at_destination_o(),
       .delivered_o          (),
       .credit_not_negative_o(),
       .credit_within_depth_o(),
       .buffer_not_over_o    (),
+      .last_token_once_o    (),
       .tracked_delivered_o  (tracked_delivered),
-      .blocked_o            ()
+      .last_token_turned_o  ()
   );
 
   always #5 clk = !clk;
@@ -63,10 +65,11 @@ module wren_formal_rni_tb
       rsp_remote[tile] = $urandom_range(1);
       inv_new[tile] = $urandom_range(1);
       inv_bcast[tile] = $urandom_range(1);
-      req_ready[tile] = $urandom_range(1);
     end
+    token_used = 8'($urandom);
+    token_wanted = 8'($urandom);
+    token_taken = 8'($urandom);
     track = 3'($urandom);
-    block_req = ($urandom_range(3) == 0);
   end
 
   // Reset every 500 cycles, so that each run tracks a new flit of each class
@@ -94,11 +97,15 @@ module wren_formal_rni_tb
 
     Delivered :
     assert property (@(posedge clk) disable iff (!rst_n)
-      u_bench.inject[class_index] && !((class_index == ClassReq) && u_bench.block_req_q) |->
+      u_bench.inject[class_index] |->
       ##[1:DeliveryBound] (u_bench.eject_at[class_index] != '0));
   end
 
   for (genvar tile = 0; tile < 2; tile++) begin : gen_tile
+    LastTokenToOneL1 :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (u_bench.iissue_ok[tile] & u_bench.dissue_ok[tile]) == '0);
+
     CreditNeverNegative :
     assert property (@(posedge clk) disable iff (!rst_n)
       (u_bench.gen_tile[tile].u_rni.u_req_stop.send |->

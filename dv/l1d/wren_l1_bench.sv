@@ -19,6 +19,8 @@ module wren_l1_bench
   localparam longint WatchdogCycles = 400000;
   localparam int unsigned MaxErrorsShown = 40;
   localparam int unsigned TileId = 5;
+  localparam int unsigned Homes = Cfg.num_tiles;
+  localparam int unsigned TileBits = $clog2(Cfg.num_tiles);
 
   // Contexts of the model
   localparam int NumCtx = 6;
@@ -121,6 +123,10 @@ module wren_l1_bench
   wren_err_t err_retry;
   logic [Ports-1:0] lookup_event;
   logic [Ports-1:0] miss_event;
+  logic [Homes-1:0] issue_ok;
+  logic [Homes-1:0][TokenCountWidth-1:0] tokens_used;
+  logic [Homes-1:0] token_wanted;
+  logic [Homes-1:0] token_taken;
 
   // Model state
   ctx_t ctxs[NumCtx];
@@ -172,6 +178,11 @@ module wren_l1_bench
   longint lag_until = Never;
   logic [EpochWidth-1:0] lag_epoch;
   bit traffic_on = 1'b0;
+  int unsigned token_cap = Cfg.l1d_miss_entries;
+  int token_home = -1;
+  int token_inflight = 0;
+  int token_inflight_max = 0;
+  logic [VpnWidth-1:0] fill_vpn;
 
   // Driver state
   logic [Ports-1:0] drive_valid;
@@ -209,6 +220,10 @@ module wren_l1_bench
         .miss_req_o        (miss_req),
         .fill_valid_i      (fill_valid),
         .fill_i            (fill),
+        .issue_ok_i        (issue_ok),
+        .tokens_used_o     (tokens_used),
+        .token_wanted_o    (token_wanted),
+        .token_taken_o     (token_taken),
         .clean_valid_i     (clean_valid),
         .clean_start_i     (clean_start),
         .clean_i           (clean),
@@ -240,6 +255,10 @@ module wren_l1_bench
         .miss_req_o        (miss_req),
         .fill_valid_i      (fill_valid),
         .fill_i            (fill),
+        .issue_ok_i        (issue_ok),
+        .tokens_used_o     (tokens_used),
+        .token_wanted_o    (token_wanted),
+        .token_taken_o     (token_taken),
         .clean_valid_i     (clean_valid),
         .clean_start_i     (clean_start),
         .clean_i           (clean),
@@ -254,6 +273,29 @@ module wren_l1_bench
         .lookup_event_o    (lookup_event[0]),
         .miss_event_o      (miss_event[0])
     );
+  end
+
+  // Stand in for the ring interface, which offers a home's tokens up to its cap
+  always_comb begin
+    for (int h = 0; h < Homes; h++) issue_ok[h] = 32'(tokens_used[h]) < token_cap;
+  end
+
+  // Count the requests of the watched home between their miss and their fill
+  always @(posedge clk) begin
+    if (rst_n && (token_home >= 0)) begin
+      if (sample_miss && (home_hash(sample_miss_data.vpn, '0, TileBits) == TileWidth'(token_home)))
+      begin
+        token_inflight++;
+      end
+      if (sample_fill && (home_hash(fill_vpn, '0, TileBits) == TileWidth'(token_home))) begin
+        token_inflight--;
+      end
+      if (token_inflight > token_inflight_max) token_inflight_max = token_inflight;
+      if (32'(tokens_used[token_home]) > token_cap) begin
+        fail($sformatf("home %0d holds %0d tokens over its cap of %0d", token_home,
+                       tokens_used[token_home], token_cap));
+      end
+    end
   end
 
   // Reference model
@@ -775,6 +817,7 @@ module wren_l1_bench
             if (!walks[w].lose) begin
               fill_valid = 1'b1;
               fill = walks[w].rsp;
+              fill_vpn = walks[w].req.vpn;
             end
             if ($urandom_range(999) < duplicate_permille) begin
               walks[w].deliver_at = cycle + longint'($urandom_range(60, 10));
@@ -1691,6 +1734,56 @@ module wren_l1_bench
     finish_test("late_fill", start_errors);
   endtask
 
+  // Misses to one home wait for its single token without spending their retries
+  task automatic test_tokens();
+    int start_errors;
+    int r;
+    int found;
+    int retries_before;
+    int faults_before;
+    logic [VpnWidth-1:0] pages[6];
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    r = find_region(HostSv39, regions[5].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    token_home = int'(home_hash(regions[r].base, '0, TileBits));
+    found = 0;
+    for (int k = 0; (k < 512) && (found < 6); k++) begin
+      if (home_hash(regions[r].base + VpnWidth'(k), '0, TileBits) == TileWidth'(token_home)) begin
+        pages[found] = regions[r].base + VpnWidth'(k);
+        found++;
+      end
+    end
+    $display("test tokens: 6 misses to home %0d with one token, each answered in %0d cycles",
+             token_home, Timeout * 3 / 4);
+
+    // Answer each miss well inside the timeout, but all six together take longer than the
+    // retry limit allows one miss
+    token_cap = 1;
+    read_latency_min = Timeout * 3 / 4;
+    read_latency_max = 0;
+    deliver_latency_max = 0;
+    token_inflight = 0;
+    token_inflight_max = 0;
+    retries_before = retry_events;
+    faults_before = access_faults;
+    for (int i = 0; i < 6; i++) send(i % Ports, HostSv39, pages[i], access, PrivS);
+    settle(Timeout * 12);
+    $display("tokens: at most %0d misses of the home in flight, %0d retry events, %0d access faults",
+             token_inflight_max, retry_events - retries_before, access_faults - faults_before);
+    if (token_inflight_max != 1) fail($sformatf("%0d misses in flight with one token", token_inflight_max));
+    if (retry_events != retries_before) fail("the wait for a token counted toward the retry limit");
+    if (access_faults != faults_before) fail("a miss waiting for its token ended in an access fault");
+    if (tokens_used[token_home] != '0) fail("tokens still held after every miss was answered");
+    token_cap = Cfg.l1d_miss_entries;
+    token_home = -1;
+    read_latency_min = 0;
+    read_latency_max = 4;
+    deliver_latency_max = 4;
+    finish_test("tokens", start_errors);
+  endtask
+
   // A ring that never takes a miss still gets every lookup answered within the bound
   task automatic test_ring_refuses();
     int start_errors;
@@ -1988,6 +2081,7 @@ module wren_l1_bench
     if (DataSide) test_follower_own_miss();
     test_late_fill();
     test_ring_refuses();
+    test_tokens();
     parity_events = 0;
     injections = 0;
     test_parity();

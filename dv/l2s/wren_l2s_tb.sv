@@ -18,6 +18,8 @@ module wren_l2s_tb;
   localparam int unsigned MergeLoads = (Cfg.mtq_entries >= 3) ? 4 : Cfg.mtq_entries + 1;
   localparam int unsigned MissBits = TileWidth + 1 + MissIndexWidth;
   localparam int unsigned Misses = 1 << MissBits;
+  localparam int unsigned RemoteCap = Cfg.mtq_entries / Cfg.num_tiles;
+  localparam int unsigned LocalCap = Cfg.mtq_entries - (Cfg.num_tiles - 1) * RemoteCap;
   localparam logic [AsidWidth-1:0] AsidA = 16'd1;
   localparam logic [AsidWidth-1:0] AsidB = 16'd2;
   localparam logic [VmidWidth-1:0] GuestVmid = 14'd5;
@@ -66,7 +68,6 @@ module wren_l2s_tb;
   logic local_req_ready;
   wren_l2_req_t local_req;
   logic ring_req_valid;
-  logic ring_req_ready;
   wren_l2_req_t ring_req;
   logic rsp_valid;
   logic rsp_ready;
@@ -91,6 +92,7 @@ module wren_l2s_tb;
   logic [1:0] inject_done;
   wren_err_t err_single;
   wren_err_t err_double;
+  wren_err_t err_admit;
 
   // Private interface
   logic resv_take;
@@ -110,6 +112,7 @@ module wren_l2s_tb;
   wren_l2_rsp_t answer;
 
   // Walker ports
+  logic merge_event;
   logic walk_valid;
   logic walk_ready;
   wren_walk_req_t walk;
@@ -145,6 +148,8 @@ module wren_l2s_tb;
   int responses;
   int err_single_count;
   int err_double_count;
+  int err_admit_count;
+  wren_err_t last_admit_err;
   int inject_done_count[2];
   int next_requester;
   longint last_local_handshake;
@@ -179,7 +184,6 @@ module wren_l2s_tb;
       .local_req_ready_o  (local_req_ready),
       .local_req_i        (local_req),
       .ring_req_valid_i   (ring_req_valid),
-      .ring_req_ready_o   (ring_req_ready),
       .ring_req_i         (ring_req),
       .rsp_valid_o        (rsp_valid),
       .rsp_ready_i        (rsp_ready),
@@ -205,6 +209,7 @@ module wren_l2s_tb;
       .inject_done_o      (inject_done),
       .err_single_o       (err_single),
       .err_double_o       (err_double),
+      .err_admit_o        (err_admit),
       .resv_take_o        (resv_take),
       .resv_return_o      (resv_return),
       .resv_avail_i       (resv_avail),
@@ -254,7 +259,7 @@ module wren_l2s_tb;
       .held_valid_o    (held_valid),
       .held_count_o    (held_count),
       .held_epoch_o    (held_epoch),
-      .merge_event_o   ()
+      .merge_event_o   (merge_event)
   );
 
   // Clock and watchdog
@@ -278,6 +283,34 @@ module wren_l2s_tb;
   end
 
   assign epoch = EpochWidth'(tile_epoch);
+
+  // Count the walks dispatched between a miss taking its own entry and its dispatch. With
+  // oldest-first dispatch only the other entries of the MTQ can go ahead of it.
+  int unsigned dispatches = 0;
+  int unsigned dispatch_wait_max = 0;
+  int unsigned queued_at[wren_requester_t];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      queued_at.delete();
+    end else begin
+      if (walk_valid && walk_ready) begin
+        if (queued_at.exists(walk.req.requester)) begin
+          int unsigned waited;
+          waited = dispatches - queued_at[walk.req.requester];
+          if (waited > dispatch_wait_max) dispatch_wait_max = waited;
+          check(waited <= Cfg.mtq_entries - 1, $sformatf(
+                "miss dispatched after %0d other walks, more than the other %0d entries", waited,
+                Cfg.mtq_entries - 1));
+          queued_at.delete(walk.req.requester);
+        end
+        dispatches++;
+      end
+      if (outcome_valid && !outcome_hold && !outcome_hit && !merge_event) begin
+        queued_at[outcome.req.requester] = dispatches;
+      end
+    end
+  end
 
   // Print progress at once
   function automatic void progress(string msg);
@@ -438,7 +471,7 @@ module wren_l2s_tb;
           end
         end
         FaultPage: legal |= !s1_ok;
-        FaultGuest: legal |= s1_ok && !s2_ok;
+        FaultGuest: legal |= s1_ok && !s2_ok && (response.gpa == GpaWidth'({req.vpn, 12'h0}));
         default: legal |= 0;
       endcase
     end
@@ -476,9 +509,45 @@ module wren_l2s_tb;
     return 0;
   endfunction
 
+  // Whether an identifier names an L1 miss entry that may send now, from another tile on the
+  // ring or from this tile locally, with its tile under its admission cap
+  function automatic bit requester_free(int id, int ring);
+    wren_requester_t requester;
+    int entries;
+    int held;
+    requester = to_requester(id);
+    entries = (requester.port == PortI) ? Cfg.l1i_miss_entries : Cfg.l1d_miss_entries;
+    if ((ring != 0) ? ((requester.tile == '0) || (32'(requester.tile) >= Cfg.num_tiles)) :
+        (requester.tile != '0)) begin
+      return 0;
+    end
+    if (32'(requester.entry) >= entries || miss_outstanding(id)) return 0;
+    held = 0;
+    foreach (pending[key]) begin
+      if (pending[key].req.requester.tile == requester.tile) held++;
+    end
+    return held < ((ring != 0) ? RemoteCap : LocalCap);
+  endfunction
+
+  // Find the next identifier that may send, -1 when every one of the port is busy
+  function automatic int peek_requester(int ring);
+    for (int n = 0; n < 1024; n++) begin
+      if (requester_free((next_requester + n) % 1024, ring)) return (next_requester + n) % 1024;
+    end
+    return -1;
+  endfunction
+
+  // Wait until a requester of the port may send
+  task automatic wait_requester(int ring);
+    for (int i = 0; (i < DrainLimit) && (peek_requester(ring) < 0); i++) begin
+      @(posedge clk);
+    end
+    check(peek_requester(ring) >= 0, "a requester became free to send");
+  endtask
+
   // Make a request for a page of a region
   function automatic wren_l2_req_t make_req(int region, int offset, wren_access_e access,
-                                            int req_epoch);
+                                            int req_epoch, int ring);
     wren_l2_req_t req;
     int ctx;
     int id;
@@ -489,12 +558,13 @@ module wren_l2s_tb;
       $display("%0d passed, %0d failed", passed, failed + 1);
       $fatal(1, "no requester identifier left");
     end
-    do begin
-      id = next_requester;
-      next_requester = (next_requester + 1) % 1024;
-    end while (miss_outstanding(
-        id
-    ));
+    id = peek_requester(ring);
+    if (id < 0) begin
+      $display("FAIL no requester free to send");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "no requester identifier left");
+    end
+    next_requester = (id + 1) % 1024;
     req.requester = to_requester(id);
     req.epoch = EpochWidth'(req_epoch);
     req.vpn = regions[region].base + VpnWidth'(offset % regions[region].span);
@@ -503,6 +573,9 @@ module wren_l2s_tb;
     req.needs.virt = ctx_virt(ctx);
     req.needs.sum = !directed && $urandom_range(1, 0);
     req.needs.vs_sum = !directed && $urandom_range(1, 0);
+    // The walker model sets A and D, as walks do with ADUE set
+    req.enables.adue = 1'b1;
+    req.enables.vs_adue = 1'b1;
     req.stage1.mode = ModeSv39;
     req.stage1.asid = ctx_asid(ctx);
     req.stage1.root = PpnWidth'(ctx + 1);
@@ -516,7 +589,8 @@ module wren_l2s_tb;
 
   // Send one request into a port
   task automatic send(int region, int offset, wren_access_e access, int ring, int req_epoch);
-    send_req(make_req(region, offset, access, req_epoch), region, ring);
+    wait_requester(ring);
+    send_req(make_req(region, offset, access, req_epoch, ring), region, ring);
   endtask
 
   task automatic send_req(wren_l2_req_t req, int region, int ring);
@@ -560,7 +634,7 @@ module wren_l2s_tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       ring_req_valid <= 1'b0;
-    end else if (!ring_req_valid || ring_req_ready) begin
+    end else begin
       if ((ring_queue.size() > 0) && ($urandom_range(99) < request_rate)) begin
         ring_req_valid <= 1'b1;
         ring_req <= ring_queue.pop_front();
@@ -664,11 +738,19 @@ module wren_l2s_tb;
       result.xlate = model_xlate(region, version, req.vpn, dirty[region]);
     end
 
+    // Give the final guest-physical page with every combined leaf
+    if (req.needs.virt && (result.fault == FaultNone)) begin
+      result.gpa = GpaWidth'({req.vpn, 12'h0});
+    end
+
     // Return the leaf with a permission fault, as a walker may
     leaf_pick = $urandom_range(99);
     if ((result.fault != FaultNone) && !result.fault_shared && (leaf_pick < leaf_rate)) begin
       result.leaf_valid = 1'b1;
       result.xlate = model_xlate(region, version, req.vpn, dirty[region]);
+      if (req.needs.virt) begin
+        result.gpa = GpaWidth'({req.vpn, 12'h0});
+      end
     end
     walk_rsp <= result;
     walk_rsp_valid <= 1'b1;
@@ -711,6 +793,8 @@ module wren_l2s_tb;
       end
       err_single_count += int'(err_single.valid);
       err_double_count += int'(err_double.valid);
+      err_admit_count += int'(err_admit.valid);
+      if (err_admit.valid) last_admit_err = err_admit;
       inject_done_count[0] += int'(inject_done[0]);
       inject_done_count[1] += int'(inject_done[1]);
       if (glookup_rsp_valid) begin
@@ -915,9 +999,10 @@ module wren_l2s_tb;
     make_writable(region, 1);
     walks_before = total_walks;
 
-    // One merge slot per entry, so small builds merge fewer
+    // One merge slot per entry, so small builds merge fewer. Every load after the first comes
+    // over the ring, because the local admission cap may be one.
     for (int i = 0; i < MergeLoads; i++) begin
-      send(region, 0, AccLoad, i % 2, tile_epoch);
+      send(region, 0, AccLoad, (i == 0) ? 0 : 1, tile_epoch);
     end
     drain("merge");
     check(total_walks == walks_before + 1, $sformatf(
@@ -935,12 +1020,14 @@ module wren_l2s_tb;
     tagged_responses = 0;
     held_reports = 0;
     expect_tags = 1'b1;
-    hold_requester <= to_requester(next_requester);
+    hold_requester <= to_requester(peek_requester(0));
     hold_valid <= 1'b1;
     @(posedge clk);
-    // Local requests only, so that the first one sent dispatches the walk
-    for (int i = 0; i < MergeLoads; i++) begin
-      send(region, 0, AccLoad, 0, tile_epoch);
+    // Send the first load alone, so that it dispatches the walk
+    send(region, 0, AccLoad, 0, tile_epoch);
+    repeat (4) @(posedge clk);
+    for (int i = 1; i < MergeLoads; i++) begin
+      send(region, 0, AccLoad, 1, tile_epoch);
     end
     drain("merge behind a held walk");
     hold_valid <= 1'b0;
@@ -1008,7 +1095,8 @@ module wren_l2s_tb;
     drain("copy on write");
     check(total_walks == walks_before + 2, "load behind a faulting store walk is walked again");
 
-    // An execute behind a load walk is checked on its own G-stage permission
+    // An execute behind a load walk is checked on its own G-stage permission, and the guest
+    // page fault is answered from the load walk's leaf
     region = small_region(2, 6);
     make_writable(region, 1);
     history[region][$].x = 1'b1;
@@ -1018,7 +1106,8 @@ module wren_l2s_tb;
     repeat (12) @(posedge clk);
     send(region, 0, AccExec, 1, tile_epoch);
     drain("execute behind a load walk");
-    check(total_walks == walks_before + 2, "execute denied at the G stage is walked again");
+    check(total_walks == walks_before + 1,
+          "execute denied at the G stage is answered from the load walk");
   endtask
 
   // Merged requesters are answered from one walk result: from the leaf that a walk for other
@@ -1033,6 +1122,7 @@ module wren_l2s_tb;
     int user_id;
     int old_id;
     int new_id;
+    int admit_before;
     bit exec_ok;
     bit user_ok;
     wren_l2_req_t req;
@@ -1067,7 +1157,8 @@ module wren_l2s_tb;
     repeat (12) @(posedge clk);
     send(region, 0, AccExec, 1, tile_epoch);
     exec_id = last_sent_id;
-    req = make_req(region, 0, AccLoad, tile_epoch);
+    wait_requester(1);
+    req = make_req(region, 0, AccLoad, tile_epoch, 1);
     req.needs.priv = PrivU;
     send_req(req, region, 1);
     user_id = last_sent_id;
@@ -1084,10 +1175,12 @@ module wren_l2s_tb;
           "user load answered with the shared page fault");
     make_writable(region, 0);
 
-    // Reissue: the next generation of a merged miss replaces it, one answer and one walk
+    // Reissue: the next generation of a merged miss is not admitted while the earlier one is
+    // inside, so the earlier one is answered once, with one walk and no error record
     region = small_region(0, 12);
     make_writable(region, 1);
     walks_before = total_walks;
+    admit_before = err_admit_count;
     send(region, 0, AccLoad, 0, tile_epoch);
     repeat (12) @(posedge clk);
     send(region, 0, AccLoad, 1, tile_epoch);
@@ -1098,41 +1191,96 @@ module wren_l2s_tb;
     new_id = from_requester(req.requester);
     answered_at.delete(new_id);
     answered_at.delete(old_id);
-    pending.delete(old_id);
-    send_req(req, region, 1);
+    ring_queue.push_back(req);
     drain("reissue of a merged miss");
     check(total_walks == walks_before + 1, $sformatf(
           "a merged miss and its reissue took %0d walks, expected 1", total_walks - walks_before));
-    check(answered_at.exists(new_id), "reissue answered");
-    check(!answered_at.exists(old_id), "earlier generation not answered");
+    check(answered_at.exists(old_id), "earlier generation answered");
+    check(!answered_at.exists(new_id), "reissue not admitted while the earlier one is inside");
+    check(err_admit_count == admit_before, "a reissue of an entry inside makes no error record");
     leaf_rate = 0;
   endtask
 
-  // Three lookups with one free entry are all answered
+  // Every admitted miss finds an entry, with every token of the slice inside
   task automatic test_reservation();
     int walks_before;
-    progress("test: reservations with one free entry");
+    progress("test: reservations with every token inside");
     set_knobs(100, 100, 100, 100, 4, 8);
     flash_all();
     walker_stalled = 1'b1;
     walks_before   = total_walks;
     for (int i = 0; i < Cfg.mtq_entries - 1; i++) begin
-      send(small_region(i % 2, 5 + i / 2), 0, AccLoad, i % 2, tile_epoch);
+      send(small_region(i % 2, 5 + i / 2), 0, AccLoad, (i < LocalCap) ? 0 : 1, tile_epoch);
     end
     repeat (60) @(posedge clk);
-    check(pending.size() == Cfg.mtq_entries - 1, "fifteen misses wait on the walker");
+    check(pending.size() == Cfg.mtq_entries - 1, "all misses but one wait on the walker");
     check(resv_avail, "one reservation left");
-    send(small_region(0, 13), 0, AccLoad, 0, tile_epoch);
-    send(small_region(1, 13), 0, AccLoad, 1, tile_epoch);
-    send(small_region(0, 5), 0, AccStore, 0, tile_epoch);
+    send(small_region(0, 13), 0, AccLoad, 1, tile_epoch);
     repeat (60) @(posedge clk);
-    check(pending.size() == Cfg.mtq_entries + 2, "three more misses wait, none answered early");
+    check(pending.size() == Cfg.mtq_entries, "every token inside, none answered early");
     check(!resv_avail, "no reservation left");
+    check((peek_requester(0) < 0) && (peek_requester(1) < 0), "no requester has a token left");
     walker_stalled = 1'b0;
     drain("reservation");
-    // The store may find the page filled by then, so it need not walk
-    check(total_walks >= walks_before + Cfg.mtq_entries + 1, $sformatf(
-          "eighteen misses took %0d walks, expected at least 17", total_walks - walks_before));
+    check(total_walks >= walks_before + Cfg.mtq_entries, $sformatf(
+          "%0d misses took %0d walks, expected at least %0d", Cfg.mtq_entries,
+          total_walks - walks_before, Cfg.mtq_entries));
+  endtask
+
+  // A requester that reset sends new misses while its old ones are still inside, and those over
+  // its cap are dropped with a record and never answered
+  task automatic test_over_cap();
+    wren_l2_req_t req;
+    wren_requester_t dropped;
+    int region;
+    int admit_before;
+    int first_id;
+    progress("test: over-cap drop after a requester reset");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    flash_all();
+    walker_stalled = 1'b1;
+    admit_before = err_admit_count;
+
+    // Fill tile 1's cap with its first data-side entries
+    for (int e = 0; e < RemoteCap; e++) begin
+      region = small_region(2, 7 + e);
+      wait_requester(1);
+      req = make_req(region, 0, AccLoad, tile_epoch, 1);
+      req.requester = '{tile: 3'd1, port: PortD, entry: MissIndexWidth'(e), gen: '0};
+      if (e == 0) first_id = from_requester(req.requester);
+      send_req(req, region, 1);
+    end
+    repeat (20) @(posedge clk);
+
+    // Send the next entries as a reset tile would, with nothing of its own outstanding
+    for (int e = RemoteCap; e < 2 * RemoteCap; e++) begin
+      region = small_region(2, 7 + e);
+      wait_requester(1);
+      req = make_req(region, 0, AccLoad, tile_epoch, 1);
+      req.requester = '{tile: 3'd1, port: PortD, entry: MissIndexWidth'(e), gen: '0};
+      dropped = req.requester;
+      ring_queue.push_back(req);
+    end
+    repeat (20) @(posedge clk);
+    check(err_admit_count == admit_before + RemoteCap, $sformatf(
+          "%0d drop records for %0d misses over the cap", err_admit_count - admit_before, RemoteCap));
+    check((last_admit_err.severity == SevUncorrected) &&
+          (last_admit_err.info[MissIndexWidth+TileWidth:0] ==
+           {dropped.tile, dropped.port, dropped.entry}), "drop record names the requester entry");
+
+    // The old misses are answered, and the tile is admitted again afterwards
+    walker_stalled = 1'b0;
+    drain("misses inside before the reset");
+    check(answered_at.exists(first_id), "miss from before the reset answered");
+    region = small_region(2, 7 + 2 * RemoteCap);
+    wait_requester(1);
+    req = make_req(region, 0, AccLoad, tile_epoch, 1);
+    req.requester = '{tile: 3'd1, port: PortD, entry: MissIndexWidth'(RemoteCap), gen: 3'd1};
+    first_id = from_requester(req.requester);
+    send_req(req, region, 1);
+    drain("miss after the drops");
+    check(answered_at.exists(first_id), "tile admitted again once its old misses left");
+    check(err_admit_count == admit_before + RemoteCap, "no drop once under the cap");
   endtask
 
   // Reads during cleaning carry the old epoch, newer requests wait for the epoch
@@ -1304,7 +1452,7 @@ module wren_l2s_tb;
     drain("random traffic");
   endtask
 
-  // Requests wait while the epoch is not valid
+  // Requests wait while the epoch is not valid, the ring's in the admission queue
   task automatic test_epoch_invalid();
     int region;
     progress("test: no requests before the epoch is valid");
@@ -1315,7 +1463,9 @@ module wren_l2s_tb;
     send(region, 0, AccLoad, 1, tile_epoch);
     repeat (20) @(posedge clk);
     check(pending.size() == 2, "no request taken while the epoch is not valid");
-    check(!local_req_ready && !ring_req_ready, "readies low while the epoch is not valid");
+    check(!local_req_ready, "local ready low while the epoch is not valid");
+    check((ring_queue.size() == 0) && (u_l2s.u_input.admit_count == 1),
+          "ring request admitted into the queue while the epoch is not valid");
     epoch_valid <= 1'b1;
     drain("epoch valid");
   endtask
@@ -1362,6 +1512,7 @@ module wren_l2s_tb;
     test_store_dirty();
     test_shared_result();
     test_reservation();
+    test_over_cap();
     test_epoch_clean();
     test_secded();
     test_glookup();
@@ -1372,8 +1523,12 @@ module wren_l2s_tb;
     test_random(3000, 1'b0);
     test_random(1500, 1'b1);
 
+    check(err_admit_count == RemoteCap, $sformatf(
+          "%0d admission drops in the whole run, expected only the test's %0d", err_admit_count,
+          RemoteCap));
     $display("wren_l2s_tb: %0d responses, %0d walks, %0d single and %0d double errors", responses,
              total_walks, err_single_count, err_double_count);
+    $display("wren_l2s_tb: longest dispatch wait %0d other walks", dispatch_wait_max);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "wren_l2s_tb failed");

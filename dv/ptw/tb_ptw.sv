@@ -1389,6 +1389,56 @@ module tb_ptw;
   // ------------------------------------------------------------------
   int unsigned nofill_results = 0;
   int unsigned stale_results = 0;
+  int unsigned shared_results = 0;
+  int unsigned leaf_results = 0;
+  int unsigned other_needs_checked = 0;
+
+  // Judge another access to the page from this result, as the MTQ judges a requester merged
+  // behind the walk, and compare with the reference walk of that access
+  task automatic check_other_needs(walk_t w, wren_needs_t other);
+    ref_t ro;
+    wren_check_t chk;
+    context_t c;
+    bit store;
+    bit s1_adue;
+    string why;
+    c = contexts[w.ci];
+    ro = ref_walk(-1, w.ci, w.req.req.vpn, other);
+    store = other.access == AccStore;
+    s1_adue = c.adue;
+    chk = perm_check(walk_rsp.xlate, other);
+    why = "";
+    if (walk_rsp.fault != FaultNone && walk_rsp.fault_shared) begin
+      if (ro.fault != walk_rsp.fault || (ro.fault == FaultGuest && (ro.gpa != walk_rsp.gpa
+          || ro.implicit_access != walk_rsp.implicit_access))) begin
+        why = "shared fault";
+      end
+    end else if (!chk.s1_ok) begin
+      if (ro.fault != FaultPage) why = "VS-stage check fails";
+    end else if (store && !walk_rsp.xlate.s1_bare && !walk_rsp.xlate.s1.d) begin
+      if (!s1_adue && ro.fault != FaultPage) why = "VS-stage D clear without ADUE";
+    end else if (!chk.s2_ok) begin
+      if (ro.fault != FaultGuest || ro.gpa != walk_rsp.gpa || ro.implicit_access)
+        why = "G-stage check fails";
+    end else if (!chk.dirty_ok) begin
+      if (!c.g_adue && (ro.fault != FaultGuest || ro.gpa != walk_rsp.gpa || ro.implicit_access))
+        why = "G-stage D clear without ADUE";
+    end else begin
+      if (ro.fault != FaultNone || ro.update || !xlate_matches(walk_rsp.xlate, ro, store, !store))
+        why = "every check passes";
+    end
+    other_needs_checked++;
+    if (why != "") begin
+      fail($sformatf("walk %0d ctx %0d vpn %h, %s: access %0d priv %0d wants fault %0d update %0d",
+                     walk_rsp.entry, w.ci, w.req.req.vpn, why, other.access, other.priv, ro.fault,
+                     ro.update));
+      $display("  dispatched access %0d priv %0d, fault %0d shared %0d leaf %0d gpa %h want %h",
+               w.req.req.needs.access, w.req.req.needs.priv, walk_rsp.fault,
+               walk_rsp.fault_shared, walk_rsp.leaf_valid, walk_rsp.gpa, ro.gpa);
+      $display("  got  %p", walk_rsp.xlate);
+      $display("  want %p", ro.xlate);
+    end
+  endtask
   bit expect_restart_epoch = 0;
 
   task automatic check_walk_result();
@@ -1426,6 +1476,22 @@ module tb_ptw;
         ok = (walk_rsp.fault == r.fault) && (walk_rsp.implicit_access == r.implicit_access) &&
             (r.fault != FaultNone || xlate_matches(walk_rsp.xlate, r, store, 0)) &&
             (r.fault != FaultGuest || walk_rsp.gpa == r.gpa);
+        // Check the shared-fault and leaf marks against other accesses to the page, while the
+        // tables are as the walk read them
+        if (ok && !walk_rsp.nofill && walk_rsp.epoch == epoch
+            && !change_pending) begin
+          if (walk_rsp.fault_shared) shared_results++;
+          if (walk_rsp.leaf_valid) leaf_results++;
+          if (walk_rsp.fault_shared || walk_rsp.leaf_valid || walk_rsp.fault == FaultNone) begin
+            for (int k = 0; k < 6; k++) begin
+              wren_needs_t other;
+              other = random_needs();
+              other.virt = w.req.req.needs.virt;
+              check_other_needs(w, other);
+            end
+          end
+        end
+        if (walk_rsp.fault_shared && walk_rsp.leaf_valid) fail("walk result both shared and leaf");
         if (!ok && (walk_rsp.nofill || walk_rsp.epoch != epoch)) begin
           for (int s = 0; s < snapshots.size(); s++) begin
             ref_t rs;
@@ -2143,6 +2209,64 @@ module tb_ptw;
     finish_test("restart limit raises walk_hold", start_errors);
   endtask
 
+  // Fences of other pages of the walk's context restart it only up to the hold, and once the
+  // sequencer holds the next broadcast the walk answers within one walk time
+  task automatic test_unrelated_fences();
+    int unsigned start_errors;
+    int marks;
+    longint unsigned hold_cycle;
+    longint unsigned walk_bound;
+    wren_inv_op_t op;
+    walk_t w;
+    wren_needs_t n;
+    start_errors = errors;
+    setup_contexts(1);
+    void'(map_page(0, 38'h44, 0, 0, 44'h779, 10'h0c3, 2'd0, 0));
+    void'(map_page(0, 38'h9_0044, 0, 0, 44'h77a, 10'h0c3, 2'd0, 0));
+    n = '0;
+    n.access = AccLoad;
+    n.priv = PrivS;
+    w.ci = 0;
+    w.req = make_req(0, 38'h44, n);
+    op = context_op(0);
+    op.use_addr = 1'b1;
+    op.vpn = 38'h9_0044;
+    lat_min = 20;
+    lat_max = 30;
+    // Bound one Sv39 walk from the root: three reads at the longest latency and the steps
+    // around them
+    walk_bound = 3 * (lat_max + 32);
+    pending.push_back(w);
+    marks = 0;
+    while (marks < 40 && !walk_hold) begin
+      do @(posedge clk); while (!(mem_req_valid && mem_req_ready) && !walk_hold);
+      if (walk_hold) break;
+      repeat (2) @(posedge clk);
+      if (walk_hold) break;
+      shootdown(op, 0);
+      marks++;
+      repeat (2) @(posedge clk);
+    end
+    $display("[%0d] unrelated fences: walk_hold after %0d fences, limit %0d", cycle, marks,
+             ctrl.walk_restart_limit);
+    if (!walk_hold) fail("walk_hold never rose under unrelated fences");
+    if (marks != ctrl.walk_restart_limit) fail("unrelated fences restarted the walk past the limit");
+    hold_cycle = cycle;
+    while (busy_any()) begin
+      if (cycle - hold_cycle > walk_bound) begin
+        fail($sformatf("held walk still busy %0d cycles after the hold", cycle - hold_cycle));
+        break;
+      end
+      @(posedge clk);
+    end
+    $display("[%0d] unrelated fences: walk answered %0d cycles after the hold, bound %0d", cycle,
+             cycle - hold_cycle, walk_bound);
+    lat_min = 2;
+    lat_max = 60;
+    wait_idle(2000);
+    finish_test("unrelated fences restart a walk only up to the hold", start_errors);
+  endtask
+
   // A marked walk restarts only once the tile epoch has reached the marking epoch
   task automatic test_restart_after_epoch();
     int unsigned start_errors;
@@ -2352,6 +2476,7 @@ module tb_ptw;
     test_random("random walks, walk cache disabled", 400, 1, 0);
     ctrl.pwc_enable = 1'b1;
     test_restart_hold();
+    test_unrelated_fences();
     test_restart_after_epoch();
     test_reset();
 
@@ -2373,6 +2498,12 @@ module tb_ptw;
              split_sizes, implicit_faults);
     $display("tb_ptw: %0d G-stage lookups, %0d hits, %0d G-stage fills", glookups, glookup_hits,
              gfills_seen);
+    $display("tb_ptw: %0d faults marked shared, %0d with their leaf, %0d other accesses judged",
+             shared_results, leaf_results, other_needs_checked);
+    if (shared_results == 0 || leaf_results == 0) begin
+      $display("FAIL: no shared fault or no fault with its leaf was seen");
+      failed++;
+    end
     if (event_errors != 0) begin
       $display("FAIL: %0d counter event mismatches", event_errors);
       failed++;

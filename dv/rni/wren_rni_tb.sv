@@ -55,7 +55,6 @@ module wren_rni_tb
   logic local_req_ready[Tiles];
   wren_l2_req_t local_req[Tiles];
   logic ring_req_valid[Tiles];
-  logic ring_req_ready[Tiles];
   wren_l2_req_t ring_req[Tiles];
   logic slice_rsp_valid[Tiles];
   logic slice_rsp_ready[Tiles];
@@ -74,6 +73,16 @@ module wren_rni_tb
   logic [2:0] inject[Tiles];
   logic [2:0] inject_done[Tiles];
   wren_err_t err[Tiles][NumClasses];
+
+  // Admission tokens of the stand-in L1s
+  logic [Tiles-1:0][TokenCountWidth-1:0] itokens_used[Tiles];
+  logic [Tiles-1:0] itoken_wanted[Tiles];
+  logic [Tiles-1:0] itoken_taken[Tiles];
+  logic [Tiles-1:0] iissue_ok[Tiles];
+  logic [Tiles-1:0][TokenCountWidth-1:0] dtokens_used[Tiles];
+  logic [Tiles-1:0] dtoken_wanted[Tiles];
+  logic [Tiles-1:0] dtoken_taken[Tiles];
+  logic [Tiles-1:0] dissue_ok[Tiles];
 
   // Credit state of every stop
   logic [CountWidth-1:0] mon_count[Tiles][NumClasses];
@@ -103,6 +112,14 @@ module wren_rni_tb
         .dmiss_valid_i    (dmiss_valid[t]),
         .dmiss_ready_o    (dmiss_ready[t]),
         .dmiss_i          (dmiss[t]),
+        .itokens_used_i   (itokens_used[t]),
+        .itoken_wanted_i  (itoken_wanted[t]),
+        .itoken_taken_i   (itoken_taken[t]),
+        .iissue_ok_o      (iissue_ok[t]),
+        .dtokens_used_i   (dtokens_used[t]),
+        .dtoken_wanted_i  (dtoken_wanted[t]),
+        .dtoken_taken_i   (dtoken_taken[t]),
+        .dissue_ok_o      (dissue_ok[t]),
         .ifill_valid_o    (ifill_valid[t]),
         .ifill_o          (ifill[t]),
         .dfill_valid_o    (dfill_valid[t]),
@@ -111,7 +128,6 @@ module wren_rni_tb
         .local_req_ready_i(local_req_ready[t]),
         .local_req_o      (local_req[t]),
         .ring_req_valid_o (ring_req_valid[t]),
-        .ring_req_ready_i (ring_req_ready[t]),
         .ring_req_o       (ring_req[t]),
         .slice_rsp_valid_i(slice_rsp_valid[t]),
         .slice_rsp_ready_o(slice_rsp_ready[t]),

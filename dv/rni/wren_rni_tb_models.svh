@@ -15,8 +15,6 @@
   logic [Tiles-1:0] gen_tiles;
   int unsigned bcast_percent;
   int unsigned local_ready_percent;
-  int unsigned ring_ready_percent;
-  int unsigned ring_ready_period;
   int unsigned answer_delay_max;
   logic slice_answers;
   int unsigned corrupt_percent;
@@ -147,7 +145,7 @@
           deliver_req(t, local_req[t], 1'b1);
           queue_answer(t, local_req[t]);
         end
-        if (ring_req_valid[t] && ring_req_ready[t]) begin
+        if (ring_req_valid[t]) begin
           deliver_req(t, ring_req[t], 1'b0);
           queue_answer(t, ring_req[t]);
         end
@@ -232,7 +230,6 @@
         answer_due[t].delete();
         inject[t] <= '0;
         local_req_ready[t] <= 1'b1;
-        ring_req_ready[t] <= 1'b1;
         imiss_valid[t] <= 1'b0;
         dmiss_valid[t] <= 1'b0;
         slice_rsp_valid[t] <= 1'b0;
@@ -268,8 +265,6 @@
 
         // Slice admission and answers
         local_req_ready[t] <= $urandom_range(99) < local_ready_percent;
-        ring_req_ready[t]  <= (ring_ready_period != 0) ? (cycle % ring_ready_period == 0) :
-            ($urandom_range(99) < ring_ready_percent);
         if (may_issue(t, SourceRsp, 1'b0)) begin
           queue_synthetic(t);
         end

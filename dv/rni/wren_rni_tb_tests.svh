@@ -11,8 +11,6 @@
     target_tile = -1;
     bcast_percent = 0;
     local_ready_percent = 100;
-    ring_ready_percent = 100;
-    ring_ready_period = 0;
     answer_delay_max = 0;
     slice_answers = 1'b0;
     corrupt_percent = 0;
@@ -59,8 +57,6 @@
     corrupt_percent = 0;
     inject_percent = 0;
     local_ready_percent = 100;
-    ring_ready_percent = 100;
-    ring_ready_period = 0;
     waited = 0;
     while ((outstanding() != 0 || !models_idle()) && waited < bound) begin
       @(negedge clk);
@@ -182,7 +178,6 @@
     slice_answers = 1'b1;
     answer_delay_max = 6;
     local_ready_percent = 50;
-    ring_ready_percent = 50;
     repeat (cycles) @(negedge clk);
     drain(DrainCycles);
     finish_test("full_rate");
@@ -256,7 +251,6 @@
     slice_answers = 1'b1;
     answer_delay_max = 4;
     local_ready_percent = 70;
-    ring_ready_percent = 70;
     corrupt_percent = 3;
     inject_percent = 20;
     repeat (cycles) @(negedge clk);
@@ -279,7 +273,6 @@
     slice_answers = 1'b1;
     answer_delay_max = 4;
     local_ready_percent = 60;
-    ring_ready_percent = 60;
     repeat (cycles) @(negedge clk);
     reset_tile(victim, 3);
     repeat (cycles) @(negedge clk);
@@ -384,7 +377,7 @@
     int unsigned sent;
     int unsigned short_cycles;
     victim = 1;
-    $display("test starvation: tiles %0d to 0 stream requests through tile %0d to tile 2",
+    $display("test starvation: tiles %0d to 0 stream requests through tile %0d to tile 3",
              Tiles - 2, victim);
     quiet();
     reset_all(1'b0);
@@ -392,11 +385,12 @@
     gen_tiles[Tiles-2] = 1'b1;
     gen_tiles[Tiles-1] = 1'b1;
     gen_tiles[0] = 1'b1;
-    target_tile = 2;
-    ring_ready_period = 2;
+    gen_tiles[2] = 1'b1;
+    target_tile = 3;
     gen_percent = '{100, 0, 0, 0};
 
-    // Fill the downstream buffer with pass-through, so the stop holds one credit at most
+    // Fill the downstream buffer with pass-through, so the stop holds one credit at most. Every
+    // home ejects on arrival, so tile 2 injects too and passes the stream on at half rate.
     repeat (100) @(negedge clk);
     short_cycles = 0;
     repeat (100) begin
@@ -432,6 +426,100 @@
     end
     drain(DrainCycles);
     finish_test("starvation");
+  endtask
+
+  // A home whose slice takes nothing still ejects every request on arrival
+  task automatic test_busy_home(int unsigned cycles);
+    int unsigned busy;
+    int unsigned beyond;
+    busy = 2;
+    beyond = 3;
+    $display("test busy_home: tile %0d takes no local miss while tile 0 streams to tiles %0d and %0d",
+             busy, busy, beyond);
+    quiet();
+    reset_all(1'b0);
+    gen_tiles = '0;
+    gen_tiles[0] = 1'b1;
+    local_ready_percent = 0;
+    watch_tile = beyond;
+    hops = '{busy, beyond, 0, 0};
+    limit = '{200, 200, 0, 0};
+    gen_percent = '{100, 100, 0, 0};
+    repeat (cycles) @(negedge clk);
+    $display("  tile %0d: %0d requests ejected, longest %0d cycles from tile 0", beyond,
+             watch_count[ClassReq], watch_latency_max[ClassReq]);
+    if (watch_count[ClassReq] == 0 ||
+        watch_latency_max[ClassReq] > 2 * beyond + 2 * Depth) begin
+      report($sformatf("requests for tile %0d waited behind the busy home", beyond));
+    end
+    drain(DrainCycles);
+    watch_tile = Tiles;
+    finish_test("busy_home");
+  endtask
+
+  // Set the token counts that both stand-in L1s of tile 0 report for one home
+  task automatic drive_tokens(int unsigned home, int unsigned used_i, int unsigned used_d,
+                              logic want_i, logic want_d, logic taken_i, logic taken_d);
+    @(negedge clk);
+    itokens_used[0][home] = TokenCountWidth'(used_i);
+    dtokens_used[0][home] = TokenCountWidth'(used_d);
+    itoken_wanted[0][home] = want_i;
+    dtoken_wanted[0][home] = want_d;
+    itoken_taken[0][home] = taken_i;
+    dtoken_taken[0][home] = taken_d;
+  endtask
+
+  function automatic void expect_offer(string step, int unsigned home, logic want_i, logic want_d);
+    if (iissue_ok[0][home] !== want_i || dissue_ok[0][home] !== want_d) begin
+      report($sformatf("%s: home %0d offers L1I %0b and L1D %0b, expected %0b and %0b", step, home,
+                       iissue_ok[0][home], dissue_ok[0][home], want_i, want_d));
+    end
+  endfunction
+
+  // The last token of a home goes to one L1 at a time and alternates when both want it
+  task automatic test_last_token();
+    int unsigned remote_cap;
+    int unsigned local_cap;
+    remote_cap = Cfg.mtq_entries / Tiles;
+    local_cap = Cfg.mtq_entries - (Tiles - 1) * remote_cap;
+    $display("test last_token: %0d tokens a remote home, %0d for the own slice", remote_cap,
+             local_cap);
+    quiet();
+    reset_all(1'b0);
+    for (int home = 0; home < 2; home++) begin
+      int unsigned cap;
+      cap = (home == 0) ? local_cap : remote_cap;
+
+      // Offer every free token to both while two or more are free
+      drive_tokens(home, 0, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+      @(negedge clk);
+      expect_offer("all free", home, 1'b1, cap >= 2);
+
+      // Offer the last token to the turn holder alone, and hand the turn over at its take
+      drive_tokens(home, cap - 1, 0, 1'b1, 1'b1, 1'b0, 1'b0);
+      @(negedge clk);
+      expect_offer("last free, turn with L1I", home, 1'b1, 1'b0);
+      drive_tokens(home, cap, 0, 1'b1, 1'b1, 1'b1, 1'b0);
+      drive_tokens(home, cap, 0, 1'b1, 1'b1, 1'b0, 1'b0);
+      expect_offer("none free", home, 1'b0, 1'b0);
+      drive_tokens(home, cap - 1, 0, 1'b1, 1'b1, 1'b0, 1'b0);
+      @(negedge clk);
+      expect_offer("returned, turn with L1D", home, 1'b0, 1'b1);
+      drive_tokens(home, cap - 1, 1, 1'b1, 1'b1, 1'b0, 1'b1);
+      drive_tokens(home, cap - 1, 1, 1'b1, 1'b1, 1'b0, 1'b0);
+      drive_tokens(home, cap - 1, 0, 1'b1, 1'b1, 1'b0, 1'b0);
+      @(negedge clk);
+      expect_offer("returned, turn back with L1I", home, 1'b1, 1'b0);
+
+      // Pass the turn to the only L1 that wants the home
+      drive_tokens(home, cap - 1, 0, 1'b0, 1'b1, 1'b0, 1'b0);
+      @(negedge clk);
+      @(negedge clk);
+      expect_offer("turn passed to the L1D that wants it", home, 1'b0, 1'b1);
+      drive_tokens(home, 0, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+    end
+    drive_tokens(0, 0, 0, 1'b0, 1'b0, 1'b0, 1'b0);
+    finish_test("last_token");
   endtask
 
   // Ring outputs of a stop that is reset between clock edges
@@ -499,7 +587,6 @@
     slice_answers = 1'b1;
     answer_delay_max = 4;
     local_ready_percent = 60;
-    ring_ready_percent = 60;
     repeat (cycles) @(negedge clk);
     reset_between_edges(victim, 3, 4);
     repeat (cycles) @(negedge clk);
@@ -523,6 +610,12 @@
     quiet();
     for (int t = 0; t < Tiles; t++) begin
       link_flip[t] = '0;
+      itokens_used[t] = '0;
+      itoken_wanted[t] = '0;
+      itoken_taken[t] = '0;
+      dtokens_used[t] = '0;
+      dtoken_wanted[t] = '0;
+      dtoken_taken[t] = '0;
       for (int s = 0; s < NumSources; s++) begin
         issued[t][s] = 0;
       end
@@ -545,7 +638,9 @@
     test_neighbor_reset(800);
     test_reset_between_edges(600);
     test_latency();
+    test_last_token();
     if (Tiles > 2) begin
+      test_busy_home(1500);
       test_fairness(1000);
       test_starvation(2000);
     end

@@ -17,6 +17,9 @@ module tb_top
   localparam wren_cfg_t Cfg = ring_cfg();
   localparam int unsigned ResponseBound = (Cfg.miss_retries + 1) * Cfg.miss_timeout + 64;
 
+  // Cycles within which each core port takes a response, from the cycle its valid rises
+  localparam int unsigned ResponseTakeCycles = 16;
+
   logic clk;
   logic [NumTiles-1:0] rst_n;
 
@@ -152,6 +155,24 @@ module tb_top
       end
     end
 
+    // Follow the sender's credits of each class at its ports, which are zero while either end is not ready
+    always @(posedge clk) begin
+      bit sent [3];
+      bit returned [3];
+      sent = '{ring_flits[Up].req_valid, ring_flits[Up].rsp_valid, ring_flits[Up].inv_valid};
+      returned = '{ring_credits_up[t].req, ring_credits_up[t].rsp, ring_credits_up[t].inv};
+      for (int c = 0; c < 3; c++) begin
+        if (!link_ready[t] || !link_ready[Up]) begin
+          link_credits[t][c] = 0;
+        end else begin
+          if (link_credits[t][c] == 0) link_dry[t][c]++;
+          if (sent[c] || link_credits[t][c] == 0) link_full[t][c]++;
+          if (sent[c] && link_credits[t][c] == 0) link_overdrawn[t][c]++;
+          link_credits[t][c] = link_credits[t][c] + int'(returned[c]) - ((link_credits[t][c] > 0) ? int'(sent[c]) : 0);
+        end
+      end
+    end
+
     // Count the slice requests for the watched page that reach this tile over the ring
     always @(posedge clk) begin
       if (watch_on && ring_flits[Up].req_valid && int'(ring_flits[Up].req.dst) == t &&
@@ -192,7 +213,9 @@ module tb_top
           else if (credit_wait[c] > 0) credit_wait[c] <= credit_wait[c] - 1;
         end
       end
+      if (drop_inv) progress_check_off($sformatf("an invalidation flit was lost on the link into tile %0d", t));
       if (inv_dropped_now) begin
+        progress_check_off($sformatf("invalidation flits are dropped at tile %0d", t));
         inv_dropped[t]++;
         note($sformatf("ring: dropped %s from tile %0d to tile %0d", ring_flits[Up].inv.msg.name(),
                        ring_flits[Up].inv.src, t));
@@ -288,7 +311,8 @@ module tb_top
 
     wren_tb_core #(
       .Tile(t),
-      .ResponseBound(ResponseBound)
+      .ResponseBound(ResponseBound),
+      .ResponseTakeCycles(ResponseTakeCycles)
     ) u_core (
       .clk_i(clk),
       .rst_ni(rst_n[t]),

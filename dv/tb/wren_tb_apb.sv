@@ -65,6 +65,11 @@ module wren_tb_apb
     transfer(1'b0, addr, '0, data, slverr);
   endtask
 
+  // Return MISS_CTRL to its reset value with the tile
+  always @(posedge clk_i) begin
+    if (!rst_ni) miss_ctrl[Tile] = miss_ctrl_reset;
+  end
+
   // Serve queued operations
   initial begin
     forever begin
@@ -74,6 +79,12 @@ module wren_tb_apb
         apb_result_t result;
         if (op.write) apb_write(op.addr, op.wdata, result.slverr);
         else apb_read(op.addr, result.rdata, result.slverr);
+
+        // Follow the miss retry limit, and note an armed fault
+        if (op.write && !result.slverr && op.addr == 12'h040) miss_ctrl[Tile] = op.wdata & 32'h000f_ffff;
+        if (op.write && op.addr == 12'h088 && op.wdata[7:0] != 0) begin
+          progress_check_off($sformatf("fault injection armed on tile %0d", Tile));
+        end
         apb_results[Tile].push_back(result);
       end
     end

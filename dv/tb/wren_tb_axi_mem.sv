@@ -29,6 +29,10 @@ module wren_tb_axi_mem
   // Allow the tile's own count of the drain interval to differ by two cycles
   localparam int unsigned DrainSlack = 2;
 
+  // Answer an access ahead of the random draws this many cycles before mem_latency_bound. Eight IDs are
+  // answered one a cycle on each channel, and the tile may hold each answer off for one cycle.
+  localparam int unsigned LatencyMargin = 20;
+
   typedef struct {
     logic [AxiIdWidth-1:0] id;
     longint unsigned addr;
@@ -36,6 +40,7 @@ module wren_tb_axi_mem
     longint unsigned accepted;
     longint unsigned due;
     logic [63:0] early_data;
+    bit late;
   } access_t;
 
   typedef struct {
@@ -43,6 +48,7 @@ module wren_tb_axi_mem
     wren_axi_resp_e resp;
     longint unsigned accepted;
     longint unsigned due;
+    bit late;
   } bresp_t;
 
   access_t reads[$];
@@ -103,13 +109,51 @@ module wren_tb_axi_mem
     end
   endfunction
 
+  // Latest cycle at which an access accepted in a cycle is answered
+  function automatic longint unsigned deadline(longint unsigned accepted);
+    return accepted + longint'(mem_latency_bound) - longint'(LatencyMargin);
+  endfunction
+
+  function automatic longint unsigned due_by(longint unsigned due, longint unsigned accepted);
+    return (due < deadline(accepted)) ? due : deadline(accepted);
+  endfunction
+
+  // Fail an access still unanswered past mem_latency_bound, once. A read that the test withholds is exempt.
+  function automatic void check_age();
+    foreach (reads[i]) begin
+      if (!reads[i].late && !read_held(reads[i].addr) && cycle - reads[i].accepted > mem_latency_bound) begin
+        reads[i].late = 1'b1;
+        fail($sformatf("tile %0d AXI read %h accepted %0d still unanswered after %0d cycles, past the bound of %0d",
+                       Tile, reads[i].addr, reads[i].accepted, cycle - reads[i].accepted, mem_latency_bound),
+             "AXI latency bound");
+      end
+    end
+    foreach (aw_queue[i]) begin
+      if (!aw_queue[i].late && cycle - aw_queue[i].accepted > mem_latency_bound) begin
+        aw_queue[i].late = 1'b1;
+        fail($sformatf("tile %0d AXI write %h accepted %0d still without its data after %0d cycles, past the bound of %0d",
+                       Tile, aw_queue[i].addr, aw_queue[i].accepted, cycle - aw_queue[i].accepted, mem_latency_bound),
+             "AXI latency bound");
+      end
+    end
+    foreach (b_queue[i]) begin
+      if (!b_queue[i].late && cycle - b_queue[i].accepted > mem_latency_bound) begin
+        b_queue[i].late = 1'b1;
+        fail($sformatf("tile %0d AXI write accepted %0d still unanswered after %0d cycles, past the bound of %0d",
+                       Tile, b_queue[i].accepted, cycle - b_queue[i].accepted, mem_latency_bound),
+             "AXI latency bound");
+      end
+    end
+  endfunction
+
   // Perform one write when its address and data have both arrived
   function automatic void do_write(access_t aw, wren_axi_w_t w);
     bresp_t b;
     wren_axi_resp_e err = mem.err_of(aw.addr, 1'b1);
     b.id = aw.id;
     b.accepted = aw.accepted;
-    b.due = cycle + pick(wr_lat_min[Tile], wr_lat_max[Tile]);
+    b.due = due_by(cycle + pick(wr_lat_min[Tile], wr_lat_max[Tile]), aw.accepted);
+    b.late = 1'b0;
     if (w.strb != 8'hff || !w.last) fail($sformatf("tile %0d AXI write to %h with strobe %h last %0d", Tile, aw.addr, w.strb, w.last));
     if (err != RespOkay) begin
       b.resp = err;
@@ -204,8 +248,9 @@ module wren_tb_axi_mem
       rd.addr = longint'(axi_ar_i.addr);
       rd.lock = axi_ar_i.lock;
       rd.accepted = cycle;
-      rd.due = cycle + pick(rd_lat_min[Tile], rd_lat_max[Tile]);
+      rd.due = due_by(cycle + pick(rd_lat_min[Tile], rd_lat_max[Tile]), cycle);
       rd.early_data = mem.read(rd.addr);
+      rd.late = 1'b0;
       id_busy[rd.id] = 1'b1;
       reads.push_back(rd);
       read_taken(Tile, rd.addr);
@@ -218,10 +263,6 @@ module wren_tb_axi_mem
 
     // Retire the read data beat
     if (axi_r_valid_o && axi_r_ready_i) begin
-      if (cycle - r_current.accepted > mem_latency_bound) begin
-        fail($sformatf("tile %0d AXI read %h answered after %0d cycles, past the bound of %0d",
-                       Tile, r_current.addr, cycle - r_current.accepted, mem_latency_bound));
-      end
       id_busy[r_current.id] = 1'b0;
       r_valid <= 1'b0;
       r_wait = 0;
@@ -230,12 +271,19 @@ module wren_tb_axi_mem
       if (r_wait == 2) fail($sformatf("tile %0d AXI R held off for more than one cycle", Tile));
     end
 
-    // Present the next due read
-    if (!(axi_r_valid_o && !axi_r_ready_i) && !chance(r_stall_pct[Tile])) begin
+    // Present the next due read, the oldest first and without a stall once one nears its deadline
+    if (!(axi_r_valid_o && !axi_r_ready_i)) begin
       automatic int found = -1;
+      automatic int urgent = -1;
       foreach (reads[i]) begin
-        if (found < 0 && reads[i].due <= cycle && !read_held(reads[i].addr)) found = i;
+        if (!read_held(reads[i].addr)) begin
+          if (found < 0 && reads[i].due <= cycle) found = i;
+          if (deadline(reads[i].accepted) <= cycle &&
+              (urgent < 0 || reads[i].accepted < reads[urgent].accepted)) urgent = i;
+        end
       end
+      if (urgent >= 0) found = urgent;
+      else if (chance(r_stall_pct[Tile])) found = -1;
       if (found >= 0) begin
         wren_axi_r_t beat;
         wren_axi_resp_e err;
@@ -268,6 +316,13 @@ module wren_tb_axi_mem
         end
         axi_r_o <= beat;
         r_valid <= 1'b1;
+
+        // Check the latency as the answer is presented, in the next cycle
+        if (cycle + 1 - r_current.accepted > mem_latency_bound) begin
+          fail($sformatf("tile %0d AXI read %h accepted %0d answered after %0d cycles, past the bound of %0d",
+                         Tile, r_current.addr, r_current.accepted, cycle + 1 - r_current.accepted, mem_latency_bound),
+               "AXI latency bound");
+        end
       end
     end
 
@@ -281,6 +336,7 @@ module wren_tb_axi_mem
       wr.accepted = cycle;
       wr.due = 0;
       wr.early_data = '0;
+      wr.late = 1'b0;
       id_busy[wr.id] = 1'b1;
       aw_queue.push_back(wr);
       aw_count[Tile]++;
@@ -301,10 +357,6 @@ module wren_tb_axi_mem
 
     // Retire the write response
     if (axi_b_valid_o && axi_b_ready_i) begin
-      if (cycle - b_current.accepted > mem_latency_bound) begin
-        fail($sformatf("tile %0d AXI write answered after %0d cycles, past the bound of %0d",
-                       Tile, cycle - b_current.accepted, mem_latency_bound));
-      end
       id_busy[b_current.id] = 1'b0;
       b_valid <= 1'b0;
       b_wait = 0;
@@ -321,12 +373,18 @@ module wren_tb_axi_mem
       beat.resp = b_current.resp;
       axi_b_o <= beat;
       b_valid <= 1'b1;
+      if (cycle + 1 - b_current.accepted > mem_latency_bound) begin
+        fail($sformatf("tile %0d AXI write accepted %0d answered after %0d cycles, past the bound of %0d",
+                       Tile, b_current.accepted, cycle + 1 - b_current.accepted, mem_latency_bound),
+             "AXI latency bound");
+      end
     end
 
-    // Draw channel backpressure
+    // Draw channel backpressure, and take the data of a write address that nears its deadline
     ar_ready <= chance(ar_ready_pct[Tile]);
     aw_ready <= chance(aw_ready_pct[Tile]);
-    w_ready <= chance(w_ready_pct[Tile]);
+    w_ready <= chance(w_ready_pct[Tile]) || (aw_queue.size() > 0 && deadline(aw_queue[0].accepted) <= cycle + LatencyMargin);
+    check_age();
     count_open();
   endtask
 

@@ -6,7 +6,8 @@ module wren_tb_core
   import wren_tb_ref_pkg::*;
 #(
   parameter int unsigned Tile = 0,
-  parameter int unsigned ResponseBound = 16448
+  parameter int unsigned ResponseBound = 16448,
+  parameter int unsigned ResponseTakeCycles = 16
 ) (
   input  logic                    clk_i,
   input  logic                    rst_ni,
@@ -71,6 +72,9 @@ module wren_tb_core
   int unsigned next_tag [NumPorts];
   bit held_valid [NumPorts];
   wren_lookup_rsp_t held_rsp [NumPorts];
+  int unsigned rsp_wait [NumPorts];
+  int unsigned fence_rsp_wait;
+  int unsigned cmd_rsp_wait;
   int unsigned up_count;
 
   // Reset, and the two cycles the tile takes to leave it
@@ -97,11 +101,14 @@ module wren_tb_core
     cmd_rsp_ready_o = 1'b0;
     fence_req_o = '0;
     cmd_req_o = '0;
+    fence_rsp_wait = 0;
+    cmd_rsp_wait = 0;
     for (int p = 0; p < NumPorts; p++) begin
       req_data[p] = '0;
       gap_left[p] = 0;
       next_tag[p] = 0;
       held_valid[p] = 1'b0;
+      rsp_wait[p] = 0;
       for (int t = 0; t < NumTags; t++) begin
         busy[p][t] = 1'b0;
         late_reported[p][t] = 1'b0;
@@ -238,7 +245,14 @@ module wren_tb_core
         end
       end
 
-      rsp_ready[p] <= chance(rsp_ready_pct[Tile][p]);
+      // Take every response within ResponseTakeCycles cycles of its valid
+      if (rsp_valid[p] && !rsp_ready[p] && rst_ni) rsp_wait[p]++;
+      else rsp_wait[p] = 0;
+      if (rsp_wait[p] >= ResponseTakeCycles) begin
+        fail($sformatf("tile %0d port %s response waited %0d cycles, but the core takes it within %0d", Tile,
+                       port_name(p), rsp_wait[p] + 1, ResponseTakeCycles), "core response ready");
+      end
+      rsp_ready[p] <= chance(rsp_ready_pct[Tile][p]) || rsp_wait[p] + 1 >= ResponseTakeCycles;
     end
   end
 
@@ -255,6 +269,8 @@ module wren_tb_core
       cmd_busy[Tile] = 1'b0;
       fence_valid_o <= 1'b0;
       cmd_valid_o <= 1'b0;
+      fence_rsp_wait = 0;
+      cmd_rsp_wait = 0;
     end else begin
 
       // Send the next fence
@@ -286,7 +302,9 @@ module wren_tb_core
           progress();
         end
       end
-      fence_rsp_ready_o <= chance(fence_rsp_ready_pct[Tile]);
+      if (fence_rsp_valid_i && !fence_rsp_ready_o) fence_rsp_wait++;
+      else fence_rsp_wait = 0;
+      fence_rsp_ready_o <= chance(fence_rsp_ready_pct[Tile]) || fence_rsp_wait + 1 >= ResponseTakeCycles;
 
       // Send the next command
       if (cmd_valid_o && cmd_ready_i) begin
@@ -325,7 +343,9 @@ module wren_tb_core
           progress();
         end
       end
-      cmd_rsp_ready_o <= chance(fence_rsp_ready_pct[Tile]);
+      if (cmd_rsp_valid_i && !cmd_rsp_ready_o) cmd_rsp_wait++;
+      else cmd_rsp_wait = 0;
+      cmd_rsp_ready_o <= chance(fence_rsp_ready_pct[Tile]) || cmd_rsp_wait + 1 >= ResponseTakeCycles;
     end
   end
 

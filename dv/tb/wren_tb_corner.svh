@@ -22,69 +22,56 @@
   // Taps indexed by the receiving tile and the class (request, response, invalidation)
   bit ring_tap_on = 1'b0;
   inv_flit_t inv_trace[$];
-  int ring_held[MaxTiles][3];
-  int ring_held_at_drop[MaxTiles][3];
-  longint unsigned busy_at_drop[MaxTiles][3];
-  longint unsigned held_sum_at_drop[MaxTiles][3];
-  longint unsigned ring_held_sum[MaxTiles][3];
-  longint unsigned ring_full_cycles[MaxTiles][3];
-  longint unsigned ring_saturated_cycles[MaxTiles][3];
-  longint unsigned full_at_drop[MaxTiles][3];
-  longint unsigned saturated_at_drop[MaxTiles][3];
-  longint unsigned ring_tap_cycles;
 
-  // Count the input slots of each class in use at every stop, from the flits and credits on its
-  // upstream link. A slot is held from the cycle its flit is sent until its credit reaches the sender.
+  // Link counts at the loss and when the lost flit crosses its link again
+  longint unsigned busy_at_drop[MaxTiles][3];
+  longint unsigned full_at_loss[MaxTiles][3];
+  longint unsigned dry_at_loss[MaxTiles][3];
+  longint unsigned full_at_repeat[MaxTiles][3];
+  longint unsigned dry_at_repeat[MaxTiles][3];
+  longint unsigned busy_at_repeat[MaxTiles][3];
+  longint unsigned repeat_cycle;
+
+  // Trace the invalidation flits on every link, and take the link counts at the loss and at its repeat
   task automatic ring_tap();
     bit drop_taken = 1'b0;
-    ring_tap_cycles = 0;
+    bit repeat_taken = 1'b0;
+    wren_inv_msg_t lost_inv;
+    repeat_cycle = 0;
     inv_trace.delete();
-    for (int t = 0; t < NumTiles; t++) begin
-      for (int c = 0; c < 3; c++) begin
-        ring_held[t][c] = 0;
-        ring_held_at_drop[t][c] = 0;
-        ring_held_sum[t][c] = 0;
-        ring_full_cycles[t][c] = 0;
-        ring_saturated_cycles[t][c] = 0;
-      end
-    end
     while (ring_tap_on) begin
       @(posedge clk_i);
       for (int t = 0; t < NumTiles; t++) begin
         int up = (t + NumTiles - 1) % NumTiles;
         wren_ring_flits_t flits = tb_top.ring_flits[up];
-        wren_ring_credits_t credits = tb_top.ring_credits_up[t];
-        bit sent[3];
-        bit returned[3];
-        sent = '{flits.req_valid, flits.rsp_valid, flits.inv_valid};
-        returned = '{credits.req, credits.rsp, credits.inv};
-        for (int c = 0; c < 3; c++) begin
-          ring_held[t][c] += int'(sent[c]) - int'(returned[c]);
-
-          // Clamp at zero, since a credit can return for a flit sent before the tap started
-          if (ring_held[t][c] < 0) ring_held[t][c] = 0;
-          ring_held_sum[t][c] += longint'(ring_held[t][c]);
-          if (ring_held[t][c] >= int'(Cfg.ring_depth) - 1) ring_full_cycles[t][c]++;
-
-          // Count a cycle with a flit sent or no room to inject one as saturated
-          if (sent[c] || ring_held[t][c] >= int'(Cfg.ring_depth) - 1) ring_saturated_cycles[t][c]++;
-        end
         if (flits.inv_valid) begin
           inv_flit_t seen;
           seen.cycle = cycle;
           seen.tile = t;
           seen.inv = flits.inv;
           inv_trace.push_back(seen);
+
+          // Take the link counts as the lost flit is sent again on its link
+          if (drop_taken && !repeat_taken && t == inv_drop_tile && inv_repeats(lost_inv, flits.inv)) begin
+            repeat_taken = 1'b1;
+            repeat_cycle = cycle;
+            full_at_repeat = link_full;
+            dry_at_repeat = link_dry;
+            busy_at_repeat = link_busy;
+          end
         end
       end
-      ring_tap_cycles++;
       if (inv_drop_cycle != 0 && !drop_taken) begin
         drop_taken = 1'b1;
-        ring_held_at_drop = ring_held;
-        held_sum_at_drop = ring_held_sum;
         busy_at_drop = link_busy;
-        full_at_drop = ring_full_cycles;
-        saturated_at_drop = ring_saturated_cycles;
+        full_at_loss = link_full;
+        dry_at_loss = link_dry;
+        foreach (inv_trace[i]) begin
+          if (inv_trace[i].cycle == inv_drop_cycle && inv_trace[i].tile == inv_drop_tile &&
+              inv_trace[i].inv.msg == inv_drop_msg) begin
+            lost_inv = inv_trace[i].inv;
+          end
+        end
       end
     end
   endtask
@@ -265,7 +252,9 @@
     end
     step(500);
     for (int t = 0; t < NumTiles; t++) start_reads[t] = range_reads[t];
+    probe_start();
     step(int'(window));
+    probe_report();
     for (int t = 0; t < NumTiles; t++) begin
       longint unsigned walks = range_reads[t] - start_reads[t];
       real per_walk = (walks == 0) ? 1.0e9 : real'(window) / real'(walks);
@@ -1018,12 +1007,38 @@
     drop_queued();
   endfunction
 
+  // Pages of the load homed away from each tile, and the switch of the load
+  int remote_pages[MaxTiles][$];
+  bit ring_load_on;
+
+  // Keep every lookup port missing in its L1 on remote homes, and every originator and inbound slot busy.
+  // The fences name pages outside the load, so the L2 slices stay warm and the lookups hit there.
+  task automatic feed_ring_load(wren_tb_space load);
+    while (ring_load_on) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          while (lookup_q[t][p].size() < 32) begin
+            int index = remote_pages[t][$urandom % remote_pages[t].size()];
+            lookup(t, p, make_req(load.addr_in(index), (p == PortInst) ? AccExec : AccLoad, PrivS, load.ctx()));
+          end
+        end
+        if (fence_q[t].size() < 2) fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, fence_va(), 1'b0, '0, '0));
+        if (cmd_q[t].size() < 2) cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, fence_va(), 1'b0, '0, '0));
+        if (cluster_in_q[t].size() < 2) cluster_in_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, fence_va(), 1'b0, '0, '0));
+      end
+      step(8);
+    end
+  endtask
+
+  function automatic logic [63:0] fence_va();
+    return 64'h7000_0000 + (64'($urandom % 4096) << 12);
+  endfunction
+
   task automatic test_corner_inv_drop();
     wren_tb_space load = new(TbSv39, 16'h1e1);
     wren_tb_space sp = new(TbSv39, 16'h1e2);
     int unsigned pages = 512 * NumTiles;
     int origin = NumTiles - 1;
-    int unsigned queued = 48;
     wren_inv_msg_e kinds [4] = '{InvRequest, InvBroadcast, InvAck, InvDone};
     string kind_names [4] = '{"request", "broadcast", "acknowledgement", "done"};
     string class_names [3] = '{"request", "response", "invalidation"};
@@ -1048,6 +1063,12 @@
       void'(load.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteX | PteA | PteD,
                      2'd0));
     end
+    for (int t = 0; t < NumTiles; t++) begin
+      remote_pages[t].delete();
+      for (int i = 0; i < pages; i++) begin
+        if (home_of(load.page_va[i], '0) != t) remote_pages[t].push_back(i);
+      end
+    end
     for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteA | PteD, 2'd0));
     wait_drain();
     note($sformatf("filling every L2 slice with %0d pages", pages));
@@ -1059,12 +1080,6 @@
     foreach (kinds[k]) begin
       longint unsigned retransmits_before = 0;
       longint unsigned retransmits_after = 0;
-      longint unsigned busy_start [MaxTiles][3];
-      longint unsigned held_start [MaxTiles][3];
-      longint unsigned full_start [MaxTiles][3];
-      longint unsigned saturated_start [MaxTiles][3];
-      longint unsigned retransmits_loaded = 0;
-      longint unsigned start;
       longint unsigned waited;
       int unsigned done_before = fences_done;
       int lost;
@@ -1085,54 +1100,13 @@
                      loss_link[k], credit_gap[0], credit_gap[1], credit_gap[2]));
       for (int c = 0; c < 3; c++) ring_credit_gap[loss_link[k]][c] = credit_gap[c];
 
-      // Fill the request and response classes with remote L2 hits from every port
-      for (int t = 0; t < NumTiles; t++) begin
-        for (int p = 0; p < NumPorts; p++) begin
-          for (int n = 0; n < 3000; n++) begin
-            int index = $urandom % pages;
-            while (home_of(load.page_va[index], '0) == t) index = $urandom % pages;
-            lookup(t, p, make_req(load.addr_in(index), (p == PortInst) ? AccExec : AccLoad, PrivS, load.ctx()));
-          end
-        end
-      end
-
-      // Fill the invalidation class with global invalidates, inbound invalidates and local fences from every tile
-      for (int t = 0; t < NumTiles; t++) begin
-        for (int n = 0; n < queued; n++) begin
-          cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
-          cluster_in_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
-          fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, load.page_va[$urandom % pages], 1'b0, '0, '0));
-        end
-      end
+      // Load every port and shootdown slot until the lost flit is sent again
+      note("every core misses on remote homes, every tile fences, commands and takes inbound invalidates");
+      ring_load_on = 1'b1;
+      fork
+        feed_ring_load(load);
+      join_none
       step(400);
-      for (int t = 0; t < NumTiles; t++) begin
-        for (int c = 0; c < 3; c++) begin
-          busy_start[t][c] = link_busy[t][c];
-          held_start[t][c] = ring_held_sum[t][c];
-          full_start[t][c] = ring_full_cycles[t][c];
-          saturated_start[t][c] = ring_saturated_cycles[t][c];
-        end
-      end
-      start = cycle;
-      step(300);
-      for (int t = 0; t < NumTiles; t++) begin
-        longint unsigned span = cycle - start;
-        for (int c = 0; c < 3; c++) begin
-          note($sformatf("link into tile %0d, %s class: %.0f%% of %0d cycles busy, %.1f of %0d slots in use on average, at most one credit left %.0f%% of cycles, saturated %.0f%%",
-                         t, class_names[c], 100.0 * real'(link_busy[t][c] - busy_start[t][c]) / real'(span),
-                         span, real'(ring_held_sum[t][c] - held_start[t][c]) / real'(span), Cfg.ring_depth,
-                         100.0 * real'(ring_full_cycles[t][c] - full_start[t][c]) / real'(span),
-                         100.0 * real'(ring_saturated_cycles[t][c] - saturated_start[t][c]) / real'(span)));
-        end
-      end
-
-      // Count the retransmissions that the load alone caused
-      for (int t = 0; t < NumTiles; t++) begin
-        longint unsigned value;
-        read_counter(t, 16, value);
-        retransmits_loaded += value;
-      end
-      note($sformatf("%0d retransmissions under the load before the loss", retransmits_loaded - retransmits_before));
 
       // Move a page and invalidate it globally with one flit of the chosen type lost
       ptb.who = "store";
@@ -1162,62 +1136,59 @@
       end else if (lost < 0) begin
         fail($sformatf("the lost invalidation %s at cycle %0d is missing from the ring trace", kind_names[k],
                        inv_drop_cycle));
-      end else begin
+      end else if (repeat_at < 0) begin
         note($sformatf("lost on the link into tile %0d at cycle %0d: %s", inv_drop_tile, inv_drop_cycle,
                        inv_text(inv_trace[lost].inv)));
-        note($sformatf("slots in use on the link into tile %0d at the loss: request %0d, response %0d, invalidation %0d of %0d",
-                       inv_drop_tile, ring_held_at_drop[inv_drop_tile][0], ring_held_at_drop[inv_drop_tile][1],
-                       ring_held_at_drop[inv_drop_tile][2], Cfg.ring_depth));
+        fail($sformatf("the lost %s was not sent again on the link into tile %0d within %0d cycles",
+                       inv_text(inv_trace[lost].inv), inv_drop_tile, bound));
+      end else begin
+        longint unsigned delay = inv_trace[repeat_at].cycle - inv_drop_cycle;
+        longint unsigned span = repeat_cycle - inv_drop_cycle;
+        note($sformatf("lost on the link into tile %0d at cycle %0d: %s", inv_drop_tile, inv_drop_cycle,
+                       inv_text(inv_trace[lost].inv)));
+        note($sformatf("sent again at cycle %0d, %0d cycles after the loss: %s", inv_trace[repeat_at].cycle, delay,
+                       inv_text(inv_trace[repeat_at].inv)));
 
-        // Load of each class on the link of the loss, from the start of the measurement to the loss.
-        // A class counts as full in a cycle in which a flit of it crosses the link, or in which the sender
-        // holds at most one credit and so cannot inject. The sequencer runs one broadcast at a time, which
-        // bounds the invalidation flits that the ports can put on the link.
-        for (int c = 0; c < 3; c++) begin
-          longint unsigned span = inv_drop_cycle - start;
-          real busy = real'(busy_at_drop[inv_drop_tile][c] - busy_start[inv_drop_tile][c]) / real'(span);
-          real exhausted = real'(full_at_drop[inv_drop_tile][c] - full_start[inv_drop_tile][c]) / real'(span);
-          real saturated = real'(saturated_at_drop[inv_drop_tile][c] - saturated_start[inv_drop_tile][c]) /
-                           real'(span);
-          real capacity = (credit_gap[c] > 1) ? 1.0 / real'(credit_gap[c]) : 1.0;
-          target($sformatf("%s class load at the lost %s", class_names[c], kind_names[k]),
-                 "ring full, a flit on the link of the loss or at most one credit left in at least 75% of the cycles before it",
-                 $sformatf("%.0f%% of %0d cycles full (%.0f%% busy, %.0f%% of the credit rate, %.0f%% at most one credit left), %.1f of %0d slots in use on average",
-                           100.0 * saturated, span, 100.0 * busy, 100.0 * busy / capacity, 100.0 * exhausted,
-                           real'(held_sum_at_drop[inv_drop_tile][c] - held_start[inv_drop_tile][c]) / real'(span),
-                           Cfg.ring_depth), saturated >= 0.75);
-        end
-        if (repeat_at < 0) begin
-          fail($sformatf("the lost %s was not sent again on the link into tile %0d within %0d cycles",
-                         inv_text(inv_trace[lost].inv), inv_drop_tile, bound));
-        end else begin
-          longint unsigned delay = inv_trace[repeat_at].cycle - inv_drop_cycle;
-          note($sformatf("sent again at cycle %0d, %0d cycles after the loss: %s", inv_trace[repeat_at].cycle, delay,
-                         inv_text(inv_trace[repeat_at].inv)));
-
-          // Report the load of each class on the link while the loss was recovered
+        // Load of every link and class from the loss to the repeat. A class counts as full in a cycle in which
+        // its sender sends a flit on the link or holds no credit. The invalidation class carries what the
+        // shootdown slots and the sequencer allow, so it is reported without a target.
+        for (int t = 0; t < NumTiles; t++) begin
           for (int c = 0; c < 3; c++) begin
-            longint unsigned span = cycle - inv_drop_cycle;
-            note($sformatf("%s class on the link into tile %0d during the recovery: %.0f%% of %0d cycles full, %.0f%% busy",
-                           class_names[c], inv_drop_tile,
-                           100.0 * real'(ring_saturated_cycles[inv_drop_tile][c] - saturated_at_drop[inv_drop_tile][c]) /
-                           real'(span), span,
-                           100.0 * real'(link_busy[inv_drop_tile][c] - busy_at_drop[inv_drop_tile][c]) / real'(span)));
+            real full = real'(full_at_repeat[t][c] - full_at_loss[t][c]) / real'(span);
+            real dry = real'(dry_at_repeat[t][c] - dry_at_loss[t][c]) / real'(span);
+            real busy = real'(busy_at_repeat[t][c] - busy_at_drop[t][c]) / real'(span);
+            string measured = $sformatf("%.0f%% of %0d cycles full (%.0f%% a flit sent, %.0f%% no credit)",
+                                        100.0 * full, span, 100.0 * busy, 100.0 * dry);
+            if (c == 2) begin
+              note($sformatf("link into tile %0d, invalidation class during the recovery of the lost %s: %s", t,
+                             kind_names[k], measured));
+            end else begin
+              target($sformatf("link into tile %0d, %s class during the recovery of the lost %s", t, class_names[c],
+                               kind_names[k]),
+                     "a flit sent or no credit in at least 75% of the cycles from the loss to the repeat",
+                     measured, full >= 0.75);
+            end
+            if (link_overdrawn[t][c] != 0) begin
+              note($sformatf("link into tile %0d, %s class: %0d flits sent while the sender's ports showed no credit",
+                             t, class_names[c], link_overdrawn[t][c]));
+            end
           end
+        end
 
-          // The sequencer repeats a broadcast after one timeout, a slot its request after retries + 2
-          if (delay > repeat_limit[k]) begin
-            fail($sformatf("the lost %s was sent again %0d cycles after the loss, expected within %0d (%s)",
-                           inv_text(inv_trace[lost].inv), delay, repeat_limit[k],
-                           (k == 1 || k == 2) ? "one shootdown timeout" : "retries + 2 shootdown timeouts"),
-                 "invalidation retransmission time");
-          end else begin
-            pass_check();
-          end
+        // The sequencer repeats a broadcast after one timeout, a slot its request after retries + 2
+        if (delay > repeat_limit[k]) begin
+          fail($sformatf("the lost %s was sent again %0d cycles after the loss, expected within %0d (%s)",
+                         inv_text(inv_trace[lost].inv), delay, repeat_limit[k],
+                         (k == 1 || k == 2) ? "one shootdown timeout" : "retries + 2 shootdown timeouts"),
+               "invalidation retransmission time");
+        end else begin
+          pass_check();
         end
       end
 
       // Stop the load, restore the link and let every issued invalidate complete
+      ring_load_on = 1'b0;
+      step(16);
       for (int c = 0; c < 3; c++) ring_credit_gap[loss_link[k]][c] = 0;
       drop_invalidates();
       wait_idle("traffic after the lost flit");

@@ -57,6 +57,7 @@ package wren_tb_pkg;
   int unsigned kind_count[string];
 
   function automatic void fail(string msg, string kind = "");
+    /*verilator no_inline_task*/
     string key = (kind == "") ? msg : kind;
     checks_failed++;
     if (!kind_count.exists(key)) kind_count[key] = 0;
@@ -139,6 +140,26 @@ package wren_tb_pkg;
   int unsigned mem_latency_bound;
   int unsigned axi_drain;
 
+  // MISS_CTRL of each tile as last written, and its reset value
+  logic [31:0] miss_ctrl[MaxTiles];
+  logic [31:0] miss_ctrl_reset;
+
+  // Forward progress check, on unless the test loses a message, injects an error or resets a tile
+  bit progress_check;
+
+  function automatic void progress_check_off(string why);
+    if (progress_check) note($sformatf("forward progress check off: %s", why));
+    progress_check = 1'b0;
+  endfunction
+
+  // Cycles from acceptance to the access fault at a tile's miss retry limit, all ones when the timeout is off
+  function automatic longint unsigned miss_limit(int tile);
+    longint unsigned timeout = longint'(miss_ctrl[tile][15:0]);
+    longint unsigned retries = longint'(miss_ctrl[tile][19:16]);
+    if (timeout == 0) return 64'hffff_ffff_ffff_ffff;
+    return (retries + 1) * timeout;
+  endfunction
+
   // Cluster port controls
   int unsigned cl_ack_delay[MaxTiles];
   int unsigned cl_out_ready_pct[MaxTiles];
@@ -200,6 +221,13 @@ package wren_tb_pkg;
   logic [EpochWidth-1:0] inv_seen_epoch[MaxTiles][8];
   longint unsigned link_busy[MaxTiles][3];
 
+  // Credits of the sender of each link as its ports show them, by receiving tile and class, with the cycles
+  // in which it held none, the cycles in which it sent a flit or held none, and flits sent without a credit
+  int unsigned link_credits[MaxTiles][3];
+  longint unsigned link_dry[MaxTiles][3];
+  longint unsigned link_full[MaxTiles][3];
+  longint unsigned link_overdrawn[MaxTiles][3];
+
   // Cycles between two credits returned on the link into each tile, by class, or 0 for no limit
   int unsigned ring_credit_gap[MaxTiles][3];
 
@@ -248,7 +276,9 @@ package wren_tb_pkg;
     rd_hold_on = 1'b0;
     rd_hold_seen = 0;
     watch_on = 1'b0;
+    progress_check = 1'b1;
     for (int t = 0; t < MaxTiles; t++) begin
+      miss_ctrl[t] = miss_ctrl_reset;
       for (int p = 0; p < NumPorts; p++) begin
         lookup_q[t][p].delete();
         done_log[t][p].delete();
@@ -301,7 +331,13 @@ package wren_tb_pkg;
         inv_seen_cycle[t][m] = 0;
         inv_seen_epoch[t][m] = '0;
       end
-      for (int c = 0; c < 3; c++) link_busy[t][c] = 0;
+      for (int c = 0; c < 3; c++) begin
+        link_busy[t][c] = 0;
+        link_credits[t][c] = 0;
+        link_dry[t][c] = 0;
+        link_full[t][c] = 0;
+        link_overdrawn[t][c] = 0;
+      end
       for (int c = 0; c < 3; c++) ring_credit_gap[t][c] = 0;
     end
     recovery_flush_cycle = 0;

@@ -765,17 +765,38 @@ package wren_tb_ref_pkg;
         if (ad_missing) ad_note = 1'b1;
       end
 
-      // Accept the access fault of a miss that reached its tile's retry limit
+      // Accept the access fault of a miss that reached its tile's retry limit where the test expects it
       if (rsp.fault == FaultAccess && retry_limit.exists(tile) && till - accepted >= retry_limit[tile]) begin
         retry_faults++;
         pass_check();
         return 1'b1;
       end
-      mismatches++;
       foreach (legal[i]) begin
         if (i < 8) set_text = {set_text, " ", legal[i].text()};
       end
       if (legal.size() > 8) set_text = {set_text, $sformatf(" and %0d more", legal.size() - 8)};
+
+      // Check forward progress on an access fault at the retry limit, which is legal only after a loss
+      if (rsp.fault == FaultAccess && till - accepted >= miss_limit(tile)) begin
+        bit mapped = 1'b0;
+        foreach (legal[i]) if (legal[i].fault == FaultNone) mapped = 1'b1;
+        if (!progress_check || mem.err_regions.size() != 0 || mem.nomon_regions.size() != 0) begin
+          retry_faults++;
+          note($sformatf("tile %0d port %s va %h answered with an access fault at the miss retry limit after %0d cycles, after a loss, error or reset",
+                         tile, port_name(port), req.vaddr, till - accepted));
+          pass_check();
+          return 1'b1;
+        end
+        if (mapped) begin
+          mismatches++;
+          fail($sformatf("forward progress: %0d tiles, tile %0d port %s accepted %0d va %h %s, a mapped page, answered at cycle %0d with an access fault at the miss retry limit of %0d cycles, expected {%s } seen %s, request %s",
+                         num_tiles, tile, port_name(port), accepted, req.vaddr, access_name(req.access), till,
+                         miss_limit(tile), set_text, rsp_text(rsp), req_text(req)),
+               "forward progress");
+          return 1'b0;
+        end
+      end
+      mismatches++;
       seen_text = rsp_text(rsp);
       if (ad_note) seen_text = {seen_text, " (translation returned before its A/D update reached memory)"};
       fail($sformatf("tile %0d port %s accepted %0d request %s expected {%s } seen %s",

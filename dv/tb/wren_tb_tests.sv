@@ -55,6 +55,7 @@ module wren_tb_tests
   endtask
 
   function automatic void report_pending();
+    /*verilator no_inline_task*/
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
         if (lookup_q[t][p].size() > 0 || outstanding[t][p] > 0) begin
@@ -259,6 +260,7 @@ module wren_tb_tests
 
   // Print a measured target beside its requirement
   function automatic void target(string name, string requirement, string measured, bit met);
+    /*verilator no_inline_task*/
     $display("[%0d] TARGET %s: requirement %s, measured %s: %s", cycle, name, requirement, measured,
              met ? "PASS" : "FAIL");
     if (!met) targets_failed++;
@@ -266,6 +268,7 @@ module wren_tb_tests
 
   // Close the run with its counts
   function automatic void finish();
+    /*verilator no_inline_task*/
     bit passed;
     note($sformatf("lookups: %0d accepted, %0d answered, %0d dropped by reset; %0d responses checked",
                    lookups_accepted, lookups_answered, lookups_dropped, model.checked));
@@ -2181,10 +2184,42 @@ module wren_tb_tests
     end
   endtask
 
+  // Turn the progress check off at the first reset after power-on
+  bit powered_up = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (rst_no == '1) powered_up <= 1'b1;
+    else if (powered_up) progress_check_off("a tile was reset");
+  end
+
+  // Fail a test without losses, errors or resets in which a miss reached its retry limit
+  task automatic check_retry_records();
+    if (!progress_check || mem.err_regions.size() != 0 || mem.nomon_regions.size() != 0) return;
+    note("reading the miss retry records of every tile");
+    for (int t = 0; t < NumTiles; t++) begin
+      logic [31:0] status;
+      logic [31:0] info;
+      read_reg(t, 12'h080, status);
+      for (int record = RecordMissRetryI; record <= RecordMissRetryD; record++) begin
+        if (status[record]) begin
+          logic [31:0] record_status;
+          read_reg(t, 12'(12'h100 + 8 * record), record_status);
+          read_reg(t, 12'(12'h104 + 8 * record), info);
+          fail($sformatf("forward progress: tile %0d record %0d (%s) holds %0d misses that reached the retry limit, first information %h",
+                         t, record, (record == RecordMissRetryI) ? "MISS_RETRY_I" : "MISS_RETRY_D",
+                         record_status[31:16], info), "miss retry record");
+        end else begin
+          pass_check();
+        end
+      end
+    end
+  endtask
+
   `include "wren_tb_xcheck.svh"
   `include "wren_tb_corner.svh"
   `include "wren_tb_hold.svh"
   `include "wren_tb_reach.svh"
+  `include "wren_tb_probe.svh"
 
   // Select and run the test
 
@@ -2208,6 +2243,7 @@ module wren_tb_tests
     churn_on = 1'b0;
     mem_latency_bound = Cfg.mem_latency_bound;
     axi_drain = Cfg.axi_drain;
+    miss_ctrl_reset = (32'(Cfg.miss_retries) << 16) | 32'(Cfg.miss_timeout);
     watchdog_limit = 400000;
     set_defaults();
     mem = new();
@@ -2287,6 +2323,7 @@ module wren_tb_tests
     endcase
     wait_idle("the end of the test");
     step(100);
+    check_retry_records();
     finish();
   end
 

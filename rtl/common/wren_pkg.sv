@@ -24,6 +24,7 @@ package wren_pkg;
   localparam int unsigned HoldCountWidth = 5;
   localparam int unsigned CoreTagWidth = 8;
   localparam int unsigned MissIndexWidth = 3;
+  localparam int unsigned TokenCountWidth = MissIndexWidth + 1;
   localparam int unsigned MtqIndexWidth = 4;
   localparam int unsigned WalkerIndexWidth = 2;
   localparam int unsigned L2WayWidth = 2;
@@ -80,8 +81,8 @@ package wren_pkg;
     ring_depth: 6,
     seq_queue_depth: 16,
     axi_ids: 8,
-    miss_timeout: 4096,
-    miss_retries: 3,
+    miss_timeout: 65535,
+    miss_retries: 15,
     sdn_timeout: 1024,
     sdn_retries: 4,
     walk_restart_limit: 4,
@@ -98,7 +99,7 @@ package wren_pkg;
     l1d_miss_entries: 4,
     l2_ways: 4,
     l2_sets: 64,
-    mtq_entries: 4,
+    mtq_entries: 8,
     walkers: 2,
     pwc_s_entries: 8,
     pwc_g_entries: 8,

@@ -4,9 +4,7 @@ module wren_l1_miss
   import wren_pkg::*;
   import wren_l1_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */  // sizes arrive through NumPorts and Entries
     parameter wren_cfg_t Cfg = WrenCfgDefault,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type lookup_rsp_t = wren_lookup_rsp_t,
     parameter type l2_req_t = wren_l2_req_t,
     parameter type l2_rsp_t = wren_l2_rsp_t,
@@ -47,6 +45,12 @@ module wren_l1_miss
     input logic    fill_valid_i,
     input l2_rsp_t fill_i,
 
+    // Admission tokens per home tile
+    input  logic [Cfg.num_tiles-1:0]                      issue_ok_i,
+    output logic [Cfg.num_tiles-1:0][TokenCountWidth-1:0] tokens_used_o,
+    output logic [Cfg.num_tiles-1:0]                      token_wanted_o,
+    output logic [Cfg.num_tiles-1:0]                      token_taken_o,
+
     // Cleaning
     input logic      clean_valid_i,
     input l1_clean_t clean_i,
@@ -70,6 +74,7 @@ module wren_l1_miss
   localparam int unsigned CountWidth = $clog2(Entries + 1);
   localparam int unsigned InfoVpnLsb = 8;
   localparam int unsigned InfoVpnWidth = ErrInfoWidth - InfoVpnLsb;
+  localparam int unsigned TileBits = $clog2(Cfg.num_tiles);
 
   typedef enum logic [2:0] {
     MissFree   = 3'd0,
@@ -111,6 +116,16 @@ module wren_l1_miss
   wren_l1_answer_t [Entries-1:0] answer_q;
   wren_l1_answer_t [Entries-1:0] answer_d;
 
+  // Admission tokens
+  logic [Entries-1:0][TileWidth-1:0] home_q;
+  logic [Entries-1:0][TileWidth-1:0] home_d;
+  logic [Entries-1:0] token_q;
+  logic [Entries-1:0] token_d;
+  logic [Entries-1:0] token_take;
+  logic [Entries-1:0] token_want;
+  logic [NumPorts-1:0][TileWidth-1:0] alloc_home;
+  logic [NumPorts-1:0] alloc_ok;
+
   // Cleaning marks
   logic [Entries-1:0] mark;
   logic [Entries-1:0] inv_now_valid;
@@ -138,6 +153,7 @@ module wren_l1_miss
   wren_l1_answer_t [NumPorts-1:0] join_result;
 
   // Timeouts
+  logic [Entries-1:0] timing;
   logic [Entries-1:0] expire;
   logic [Entries-1:0] at_limit;
   logic [Entries-1:0] limit_pick;
@@ -161,7 +177,9 @@ module wren_l1_miss
   logic issue_load;
   logic issue_sent;
   logic out_valid_q;
+  logic out_valid_d;
   logic [IndexWidth-1:0] out_index_q;
+  logic [IndexWidth-1:0] out_index_d;
   l2_req_t out_req_q;
   l2_req_t grant_req;
 
@@ -326,13 +344,15 @@ module wren_l1_miss
     end
   end
 
-  // Time out every waiting miss, a zero timeout disables it. The timeout runs from allocation
-  // and is restarted only when it expires, so queueing for the ring and reissues for other
-  // reasons spend the same retries and the response bound holds from acceptance. Only a miss
+  // Time out every waiting miss, a zero timeout disables it. The timeout stands still while a
+  // miss waits for a token that its home does not offer, because that wait is bounded by the
+  // answers of the token holders ahead of it. It is restarted only when it expires, so
+  // queueing for the ring and reissues for other reasons spend the same retries. Only a miss
   // that was sent is reissued, the others count the retry and keep waiting.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      expire[i] = waiting(state_q[i]) && !fill_for[i] && !fill_group[i] &&
+      timing[i] = waiting(state_q[i]) && (token_q[i] || issue_ok_i[home_q[i]]);
+      expire[i] = timing[i] && !fill_for[i] && !fill_group[i] &&
           (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
       at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
       retry[i] = expire[i] && !at_limit[i];
@@ -356,10 +376,12 @@ module wren_l1_miss
   assign successor = lowest(orphan & ~at_limit);
   assign successor_index = encode(successor);
 
-  // Arbitrate misses for the output register
+  // Arbitrate misses for the output register. A miss without a token competes only when its
+  // home has one to give and the direct issue takes none in the same cycle.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      issue_request[i] = state_q[i] == MissIssue;
+      issue_request[i] = (state_q[i] == MissIssue) &&
+          (token_q[i] || (issue_ok_i[home_q[i]] && !direct_valid));
     end
   end
 
@@ -398,14 +420,25 @@ module wren_l1_miss
     end
   end
 
-  // Issue the first new miss straight from the lookup stage. Only a miss whose page matched
-  // nothing a cycle earlier goes direct, so its valid comes from flops alone and it can
-  // never have a leader to follow.
+  // Find the home of each new miss
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      alloc_home[p] = home_hash(
+          alloc_i[p].vpn, alloc_i[p].needs.virt ? alloc_i[p].stage2.vmid : '0, TileBits
+      );
+      alloc_ok[p] = issue_ok_i[alloc_home[p]];
+    end
+  end
+
+  // Issue the first new miss straight from the lookup stage when its home has a token. Only a
+  // miss whose page matched nothing a cycle earlier goes direct, so its valid comes from
+  // flops alone and it can never have a leader to follow.
   always_comb begin
     logic earlier;
     earlier = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
-      direct_port[p] = alloc_valid_i[p] && !earlier && !probe_match_q[p] && !out_valid_q;
+      direct_port[p] = alloc_valid_i[p] && !earlier && !probe_match_q[p] && !out_valid_q &&
+          alloc_ok[p];
       earlier |= alloc_valid_i[p];
     end
   end
@@ -512,6 +545,10 @@ module wren_l1_miss
     for (int i = 0; i < Entries; i++) begin
       free[i] = state_q[i] == MissFree;
     end
+
+    // Keep an entry whose request still waits in the output register, because it keeps its
+    // token until the request leaves
+    if (out_valid_q) free[out_index_q] = 1'b0;
     remaining = free;
     for (int p = 0; p < NumPorts; p++) begin
       slot[p] = lowest(remaining);
@@ -564,6 +601,7 @@ module wren_l1_miss
     req_d = req_q;
     req_write = '0;
     answer_d = answer_q;
+    home_d = home_q;
 
     for (int i = 0; i < Entries; i++) begin
       // Record the latest matching invalidation
@@ -572,8 +610,8 @@ module wren_l1_miss
         inv_d[i] = clean_i.epoch;
       end
 
-      // Count cycles while waiting, and restart at every expiry
-      if (waiting(state_q[i]) && (timer_q[i] != '1)) begin
+      // Count cycles while waiting, except for a token, and restart at every expiry
+      if (timing[i] && (timer_q[i] != '1)) begin
         timer_d[i] = timer_q[i] + 1'b1;
       end
       if (retry[i]) begin
@@ -606,6 +644,7 @@ module wren_l1_miss
               alloc_epoch_d[i] = epoch_i;
               req_d[i] = alloc_i[p];
               req_write[i] = 1'b1;
+              home_d[i] = alloc_home[p];
             end
           end
         end
@@ -698,22 +737,67 @@ module wren_l1_miss
   end
 
   // Load the miss output register
+  always_comb begin
+    out_valid_d = out_valid_q;
+    out_index_d = out_index_q;
+    if (direct_hold) begin
+      out_valid_d = 1'b1;
+      out_index_d = direct_index;
+    end else if (issue_load) begin
+      out_valid_d = 1'b1;
+      out_index_d = grant_index;
+    end else if (issue_sent) begin
+      out_valid_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_index_q <= '0;
     end else begin
-      if (direct_hold) begin
-        out_valid_q <= 1'b1;
-        out_index_q <= direct_index;
-      end else if (issue_load) begin
-        out_valid_q <= 1'b1;
-        out_index_q <= grant_index;
-      end else if (issue_sent) begin
-        out_valid_q <= 1'b0;
-      end
+      out_valid_q <= out_valid_d;
+      out_index_q <= out_index_d;
     end
   end
+
+  // Take a token when a miss without one is selected to issue, and keep it through reissues
+  // until the miss is answered. A request that is still in the output register keeps the
+  // token of its entry until it leaves, because the home counts it as inside.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      token_take[i] = !token_q[i] && ((direct_valid && direct_slot[i]) ||
+          (issue_load && issue_grant[i]));
+      token_d[i] = token_take[i] || (token_q[i] && (joinable(state_d[i]) ||
+          (out_valid_d && (out_index_d == IndexWidth'(i)))));
+      token_want[i] = (state_d[i] == MissIssue) && !token_d[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_q <= '0;
+      home_q  <= '0;
+    end else begin
+      token_q <= token_d;
+      home_q  <= home_d;
+    end
+  end
+
+  wren_l1_ledger #(
+      .Cfg    (Cfg),
+      .Entries(Entries)
+  ) u_ledger (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .token_i       (token_d),
+      .want_i        (token_want),
+      .take_i        (token_take),
+      .home_i        (home_d),
+      .tokens_used_o (tokens_used_o),
+      .token_wanted_o(token_wanted_o),
+      .token_taken_o (token_taken_o)
+  );
 
   always_ff @(posedge clk_i) begin
     if (direct_hold) begin
@@ -793,6 +877,16 @@ module wren_l1_miss
 
   AllocFits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_count <= free_count);
+
+  SentWithToken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(miss_valid_o && miss_ready_i) || (out_valid_q ? token_q[out_index_q] : direct_valid));
+
+  for (genvar i = 0; i < Entries; i++) begin : g_token_check
+    TokenOnlyWhenOffered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !token_take[i] || issue_ok_i[home_d[i]]);
+  end
 
   for (genvar i = 0; i < Entries; i++) begin : g_out_check
     OutHoldsEntry :

@@ -28,6 +28,12 @@ module wren_l1i
     input  logic    fill_valid_i,
     input  l2_rsp_t fill_i,
 
+    // Admission tokens per home tile
+    input  logic [Cfg.num_tiles-1:0]                      issue_ok_i,
+    output logic [Cfg.num_tiles-1:0][TokenCountWidth-1:0] tokens_used_o,
+    output logic [Cfg.num_tiles-1:0]                      token_wanted_o,
+    output logic [Cfg.num_tiles-1:0]                      token_taken_o,
+
     // Cleaning window
     input logic      clean_valid_i,
     input logic      clean_start_i,
@@ -77,6 +83,10 @@ module wren_l1i
       .miss_req_o        (miss_req_o),
       .fill_valid_i      (fill_valid_i),
       .fill_i            (fill_i),
+      .issue_ok_i        (issue_ok_i),
+      .tokens_used_o     (tokens_used_o),
+      .token_wanted_o    (token_wanted_o),
+      .token_taken_o     (token_taken_o),
       .clean_valid_i     (clean_valid_i),
       .clean_start_i     (clean_start_i),
       .clean_i           (clean_i),

@@ -20,10 +20,9 @@ module wren_l2s
     output logic local_req_ready_o,
     input  req_t local_req_i,
 
-    // Ring requests
-    input  logic ring_req_valid_i,
-    output logic ring_req_ready_o,
-    input  req_t ring_req_i,
+    // Ring requests, always accepted
+    input logic ring_req_valid_i,
+    input req_t ring_req_i,
 
     // Responses
     output logic rsp_valid_o,
@@ -60,6 +59,7 @@ module wren_l2s
     output logic      [1:0] inject_done_o,
     output wren_err_t       err_single_o,
     output wren_err_t       err_double_o,
+    output wren_err_t       err_admit_o,
 
     // Reservations
     output logic resv_take_o,
@@ -225,11 +225,9 @@ module wren_l2s
   logic hit_event_q;
   logic outcome_miss_victim;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the slice needs neither the tile position nor most controls
-  logic [TileWidth-1:0] unused_tile_id;
+  /* verilator lint_off UNUSEDSIGNAL */  // the slice needs few of the controls
   wren_ctrl_t unused_ctrl;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_tile_id = tile_id_i;
   assign unused_ctrl = ctrl_i;
 
   /* verilator lint_off UNUSEDSIGNAL */  // queue occupancy is not needed, the handshakes suffice
@@ -241,20 +239,22 @@ module wren_l2s
       .Cfg  (Cfg),
       .req_t(req_t)
   ) u_input (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .local_req_valid_i(local_req_valid_i),
-      .local_req_ready_o(local_req_ready_o),
-      .local_req_i      (local_req_i),
-      .ring_req_valid_i (ring_req_valid_i),
-      .ring_req_ready_o (ring_req_ready_o),
-      .ring_req_i       (ring_req_i),
-      .epoch_valid_i    (epoch_valid_i),
-      .resv_avail_i     (resv_avail_i),
-      .free_i           (lookup_free),
-      .local_take_o     (local_take),
-      .ring_take_o      (ring_take),
-      .head_o           (lookup_head)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_id_i         (tile_id_i),
+      .local_req_valid_i (local_req_valid_i),
+      .local_req_ready_o (local_req_ready_o),
+      .local_req_i       (local_req_i),
+      .ring_req_valid_i  (ring_req_valid_i),
+      .ring_req_i        (ring_req_i),
+      .answer_valid_i    (rsp_valid_o && rsp_ready_i),
+      .answer_requester_i(rsp_o.requester),
+      .epoch_valid_i     (epoch_valid_i),
+      .err_admit_o       (err_admit_o),
+      .free_i            (lookup_free),
+      .local_take_o      (local_take),
+      .ring_take_o       (ring_take),
+      .head_o            (lookup_head)
   );
 
   // Run probes, scans and flash clears

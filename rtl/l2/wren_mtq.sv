@@ -99,6 +99,8 @@ module wren_mtq
   logic [Entries-1:0] head_pending_d;
   logic [Entries-1:0] held_q;
   logic [Entries-1:0] held_d;
+  logic [Entries-1:0] closed_q;
+  logic [Entries-1:0] closed_d;
 
   // Merge slots
   logic [Slots-1:0] slot_valid_q;
@@ -119,6 +121,7 @@ module wren_mtq
   logic [MtqIndexWidth-1:0] alloc_entry;
   logic alloc_found;
   logic [MtqIndexWidth-1:0] outcome_entry;
+  logic [Entries-1:0] joinable;
   logic [Entries-1:0] merge_match;
   logic merge_found;
   logic [MtqIndexWidth-1:0] merge_entry;
@@ -137,22 +140,22 @@ module wren_mtq
   logic replay_load;
   logic replay_valid_q;
 
-  // Dispatch register
+  // Dispatch register and queue order
   logic [Entries-1:0] queued;
-  logic [Entries-1:0] queued_grant;
+  logic [Entries-1:0] oldest;
   logic queued_found;
   logic [MtqIndexWidth-1:0] queued_entry;
   logic walk_load;
   logic walk_valid_q;
-  logic [Entries-1:0] redo_q;
-  logic [Entries-1:0] redo_d;
-  logic [Entries-1:0] queued_redo;
-  logic redo_found;
+  logic [Entries-1:0][Entries-1:0] older_q;
+  logic [Entries-1:0][Entries-1:0] older_d;
+  logic enter_new;
 
   // Answer engine
   logic active_q;
   logic [MtqIndexWidth-1:0] active_entry_q;
   logic [Entries-1:0] answering;
+  logic [Entries-1:0] answering_grant;
   logic answering_found;
   logic [MtqIndexWidth-1:0] answering_entry;
   logic [Slots-1:0] active_pending;
@@ -174,6 +177,8 @@ module wren_mtq
   logic step_shared;
   logic step_leaf;
   wren_check_t step_check;
+  logic step_store;
+  logic step_s1_adue;
   logic [Slots-1:0] remaining_slots;
   logic finish;
   logic [Slots-1:0] redo_slots;
@@ -252,9 +257,10 @@ module wren_mtq
     assign epoch_ok = (state_q[i] == StateQueued) || !epoch_newer(
         outcome_i.req.epoch, dispatch_epoch_q[i]
     );
-    assign merge_match[i] = walk_open && access_ok && epoch_ok && same_walk(
+    assign joinable[i] = walk_open && access_ok && epoch_ok && same_walk(
         outcome_i.req, req_q[i]
     );
+    assign merge_match[i] = joinable[i] && !closed_q[i];
   end
 
   assign merge_entry = first_index(merge_match);
@@ -263,9 +269,10 @@ module wren_mtq
   assign merge_found = (merge_match != '0) && free_slot_found;
 
   // Find a reissue whose earlier generation waits merged behind an open walk. It takes over
-  // that slot, because a second slot or walk for the same miss only adds load.
+  // that slot, also in a closed entry, because a second slot or walk for the same miss only
+  // adds load.
   for (genvar s = 0; s < Slots; s++) begin : gen_reissue
-    assign reissue_match[s] = slot_valid_q[s] && merge_match[slot_q[s].owner] && same_miss(
+    assign reissue_match[s] = slot_valid_q[s] && joinable[slot_q[s].owner] && same_miss(
         slot_q[s].requester, outcome_i.req.requester
     ) && (slot_q[s].needs == outcome_i.req.needs);
   end
@@ -302,29 +309,37 @@ module wren_mtq
     assign answering[i] = state_q[i] == StateAnswer;
   end
 
-  // Dispatch round-robin, so that refilled low entries cannot starve a high one past the L1
-  // miss timeout. Every reissue of a starved miss would merge behind it again.
-  wren_rr_arb #(
-      .NumReq(Entries)
-  ) u_dispatch_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(queued),
-      .grant_o  (queued_grant),
-      .advance_i(walk_load && !redo_found)
-  );
+  // Dispatch in queue order, a redo behind the entries queued before it. Every queued entry
+  // then waits only for the other entries, four walks at a time, however many misses and redos
+  // arrive after it.
+  for (genvar i = 0; i < Entries; i++) begin : gen_oldest
+    logic [Entries-1:0] ahead;
+    for (genvar j = 0; j < Entries; j++) begin : gen_ahead
+      assign ahead[j] = (i != j) && queued[j] && older_q[j][i];
+    end
+    assign oldest[i] = queued[i] && (ahead == '0);
+  end
 
-  // Dispatch a redo first. Its requesters have already waited for one walk.
-  assign queued_redo = queued & redo_q;
-  assign redo_found = queued_redo != '0;
   assign queued_found = queued != '0;
-  assign queued_entry = redo_found ? first_index(queued_redo) : first_index(queued_grant);
+  assign queued_entry = first_index(oldest);
   assign walk_load = (!walk_valid_q || walk_ready_i) && queued_found;
   assign walk_valid_o = walk_valid_q;
 
+  // Take finished walks round-robin, so that a busy low entry cannot hold back the answers of
+  // a high one
+  wren_rr_arb #(
+      .NumReq(Entries)
+  ) u_answer_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(answering),
+      .grant_o  (answering_grant),
+      .advance_i(!active_q)
+  );
+
   // Answer one requester of the active entry a cycle
   assign answering_found = answering != '0;
-  assign answering_entry = first_index(answering);
+  assign answering_entry = first_index(answering_grant);
   assign active_result = result_q[active_entry_q];
   assign active_req = req_q[active_entry_q];
 
@@ -355,6 +370,10 @@ module wren_mtq
     end
   end
 
+  // A lookup outcome that queues its own walk
+  assign enter_new = outcome_valid_i && !outcome_hold_i && !outcome_hit_i && !reissue_found &&
+      !merge_found;
+
   // Count merges
   assign merge_event_o = outcome_valid_i && !outcome_hold_i && !outcome_hit_i &&
       (reissue_found || merge_found);
@@ -364,7 +383,11 @@ module wren_mtq
   assign step_shared = (step_needs == active_req.needs) ||
       ((active_result.fault != FaultNone) && active_result.fault_shared);
   assign step_leaf = (active_result.fault == FaultNone) || active_result.leaf_valid;
+  assign step_store = step_needs.access == AccStore;
+  assign step_s1_adue = step_needs.virt ? active_req.enables.vs_adue : active_req.enables.adue;
 
+  // Judge in the order of the privileged specification: the VS-stage leaf with its D bit,
+  // then the final G-stage leaf with its D bit. Only a D bit that the walker may set needs a walk.
   always_comb begin
     step_redo = 1'b0;
     answer_d = '0;
@@ -376,18 +399,24 @@ module wren_mtq
     answer_d.implicit_access = active_result.implicit_access;
     answer_d.xlate = active_result.xlate;
     if (!step_head && !step_shared) begin
+      answer_d.gpa = '0;
+      answer_d.implicit_access = 1'b0;
       if (!step_leaf) begin
         step_redo = 1'b1;
       end else if (!step_check.s1_ok) begin
         answer_d.fault = FaultPage;
-        answer_d.gpa = '0;
-        answer_d.implicit_access = 1'b0;
-      end else if (!step_check.s2_ok || !step_check.dirty_ok) begin
-        step_redo = 1'b1;
+      end else if (step_store && !active_result.xlate.s1_bare && !active_result.xlate.s1.d) begin
+        answer_d.fault = FaultPage;
+        step_redo = step_s1_adue;
+      end else if (!step_check.s2_ok) begin
+        answer_d.fault = FaultGuest;
+        answer_d.gpa = active_result.gpa;
+      end else if (!step_check.dirty_ok) begin
+        answer_d.fault = FaultGuest;
+        answer_d.gpa = active_result.gpa;
+        step_redo = active_req.enables.adue;
       end else begin
         answer_d.fault = FaultNone;
-        answer_d.gpa = '0;
-        answer_d.implicit_access = 1'b0;
       end
     end
     answer_d.hold = step_tag;
@@ -422,14 +451,29 @@ module wren_mtq
     victim_way_d = victim_way_q;
     dispatch_epoch_d = dispatch_epoch_q;
     result_d = result_q;
-    redo_d = redo_q;
     head_pending_d = head_pending_q;
     held_d = held_q;
+    closed_d = closed_q;
     slot_valid_d = slot_valid_q;
     slot_pending_d = slot_pending_q;
     slot_redo_d = slot_redo_q;
     slot_d = slot_q;
     free_d = free_q;
+
+    // Queue a promoted redo, then a new miss, behind every entry queued so far
+    older_d = older_q;
+    if (promote) begin
+      for (int j = 0; j < Entries; j++) begin
+        older_d[j][active_entry_q] = 1'b1;
+        older_d[active_entry_q][j] = 1'b0;
+      end
+    end
+    if (enter_new) begin
+      for (int j = 0; j < Entries; j++) begin
+        older_d[j][outcome_entry] = 1'b1;
+        older_d[outcome_entry][j] = 1'b0;
+      end
+    end
 
     // Mark the entry whose walk holds the sequencer
     for (int i = 0; i < Entries; i++) begin
@@ -480,7 +524,7 @@ module wren_mtq
         req_d[active_entry_q].needs = slot_q[promote_slot].needs;
         victim_valid_d[active_entry_q] = 1'b0;
         state_d[active_entry_q] = StateQueued;
-        redo_d[active_entry_q] = 1'b1;
+        closed_d[active_entry_q] = 1'b1;
         slot_valid_d[promote_slot] = 1'b0;
         for (int s = 0; s < Slots; s++) begin
           if (redo_slots[s]) begin
@@ -502,7 +546,6 @@ module wren_mtq
     if (walk_load) begin
       state_d[queued_entry] = StateWalk;
       dispatch_epoch_d[queued_entry] = epoch_i;
-      redo_d[queued_entry] = 1'b0;
     end
 
     // Resolve a lookup outcome
@@ -534,6 +577,7 @@ module wren_mtq
         end
       end else begin
         state_d[outcome_entry] = StateQueued;
+        closed_d[outcome_entry] = 1'b0;
         req_d[outcome_entry] = outcome_i.req;
         victim_valid_d[outcome_entry] = outcome_i.victim_valid;
         victim_way_d[outcome_entry] = outcome_i.victim_way;
@@ -549,7 +593,8 @@ module wren_mtq
       end
       head_pending_q <= '0;
       held_q <= '0;
-      redo_q <= '0;
+      closed_q <= '0;
+      older_q <= '0;
       victim_valid_q <= '0;
       slot_valid_q <= '0;
       slot_pending_q <= '0;
@@ -560,7 +605,8 @@ module wren_mtq
       state_q <= state_d;
       head_pending_q <= head_pending_d;
       held_q <= held_d;
-      redo_q <= redo_d;
+      closed_q <= closed_d;
+      older_q <= older_d;
       victim_valid_q <= victim_valid_d;
       slot_valid_q <= slot_valid_d;
       slot_pending_q <= slot_pending_d;
@@ -705,11 +751,16 @@ module wren_mtq
     !$past(replay_valid_o && !replay_ready_i) ||
     (replay_valid_o && (replay_req_o == $past(replay_req_o))));
 
-  for (genvar i = 0; i < Entries; i++) begin : gen_held_check
-    RedoOnlyWhileQueued :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      redo_q[i] |-> (state_q[i] == StateQueued));
+  OneOldestQueued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (queued == '0) || $onehot(oldest));
 
+  NoNewMergeIntoClosedEntry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(outcome_valid_i && !outcome_hold_i && !outcome_hit_i && !reissue_found && merge_found)
+    || !closed_q[merge_entry]);
+
+  for (genvar i = 0; i < Entries; i++) begin : gen_held_check
     HeldOnlyWhileWalking :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       held_q[i] |-> (state_q[i] == StateWalk) || (state_q[i] == StateAnswer));

@@ -36,6 +36,7 @@ module wren_ptw_check
   logic misaligned;
   logic perm_bad;
   logic needs_update;
+  logic leaf_bad;
   wren_size_e level_size;
   wren_perm_t perm;
   wren_xlate_t probe;
@@ -110,6 +111,7 @@ module wren_ptw_check
   assign allowed = perm_check(probe, req_q.needs);
   assign perm_bad = !(allowed.s1_ok && allowed.s2_ok);
   assign needs_update = !pte[PteAccessedBit] || (store && !pte[PteDirtyBit]);
+  assign leaf_bad = napot_bad || misaligned || (!pte[PteAccessedBit] && !req_q.adue);
 
   // Build the result
   always_comb begin
@@ -124,6 +126,12 @@ module wren_ptw_check
     rsp_d.update_pte[PteDirtyBit] = pte[PteDirtyBit] || store;
 
     rsp_d.size = napot ? Size64K : level_size;
+
+    // Mark faults that every access meets, and leaves that hold for some access. A leaf with
+    // A clear is never given out, because the access that would use it must set A first.
+    rsp_d.fault_shared = encoding_bad || (leaf ? leaf_bad : nonleaf_bad);
+    rsp_d.leaf_valid = leaf && !encoding_bad && !napot_bad && !misaligned
+                    && pte[PteAccessedBit];
 
     if (encoding_bad) begin
       rsp_d.outcome = CheckFault;
@@ -171,6 +179,14 @@ module wren_ptw_check
   ) || (rsp_o.walker == $past(
       req_i.walker, 2
   )));
+
+  SharedOnlyForFault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(rsp_valid_o && rsp_o.fault_shared) || (rsp_o.outcome == CheckFault));
+
+  LeafNeverShared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(rsp_valid_o && rsp_o.leaf_valid && rsp_o.fault_shared));
 
   SizeFromLevel :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -73,6 +73,8 @@ package wren_ptw_pkg;
     logic [1:0] pbmt;
     wren_perm_t perm;
     logic [PteWidth-1:0] update_pte;
+    logic fault_shared;
+    logic leaf_valid;
   } wren_check_rsp_t;
 
   // Top level of a walk in the given mode

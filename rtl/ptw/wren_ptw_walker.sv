@@ -104,6 +104,8 @@ module wren_ptw_walker
   logic implicit_q;
   wren_xlate_t xlate_q;
   logic leaf_q;
+  logic fault_shared_q;
+  logic leaf_valid_q;
 
   // Start and restart bookkeeping
   logic [EpochWidth-1:0] epoch_q;
@@ -196,7 +198,9 @@ module wren_ptw_walker
       .fault_o            (fault_q),
       .implicit_o         (implicit_q),
       .xlate_o            (xlate_q),
-      .leaf_o             (leaf_q)
+      .leaf_o             (leaf_q),
+      .fault_shared_o     (fault_shared_q),
+      .leaf_valid_o       (leaf_valid_q)
   );
 
   assign busy_o = state_q != StateIdle;
@@ -320,6 +324,8 @@ module wren_ptw_walker
       .guest_perm_i      (guest_perm_q),
       .guest_pbmt_i      (guest_pbmt_q),
       .fault_i           (fault_q),
+      .fault_shared_i    (fault_shared_q),
+      .leaf_valid_i      (leaf_valid_q),
       .implicit_i        (implicit_q),
       .xlate_i           (xlate_q),
       .check_rsp_i       (check_rsp_i),

@@ -78,7 +78,9 @@ module wren_ptw_walker_control
     output wren_fault_e                       fault_o,
     output logic                              implicit_o,
     output wren_xlate_t                       xlate_o,
-    output logic                              leaf_o
+    output logic                              leaf_o,
+    output logic                              fault_shared_o,
+    output logic                              leaf_valid_o
 );
 
   localparam logic [WalkerIndexWidth-1:0] WalkerId = WalkerIndexWidth'(Index);
@@ -128,6 +130,10 @@ module wren_ptw_walker_control
   wren_xlate_t xlate_d;
   logic leaf_q;
   logic leaf_d;
+  logic fault_shared_q;
+  logic fault_shared_d;
+  logic leaf_valid_q;
+  logic leaf_valid_d;
   logic load_req;
 
   // Step events
@@ -147,6 +153,8 @@ module wren_ptw_walker_control
   logic mem_error;
   logic write_done;
   logic [PpnWidth-1:0] final_gppn;
+  logic common_step;
+  wren_guest_purpose_e launch_purpose;
 
   // Decode the walk context
   assign vs_bare = req_q.req.stage1.mode == ModeBare;
@@ -156,6 +164,11 @@ module wren_ptw_walker_control
   assign mem_error = mem_rsp_i.resp inside {RespSlvErr, RespDecErr};
   assign write_done = mem_rsp_here && (mem_rsp_i.resp == RespExOkay);
   assign final_gppn = page_ppn(xlate_q.ppn, PpnWidth'(req_q.req.vpn), xlate_q.vs_size);
+
+  // Steps that every access to the page takes. The final G-stage translation is taken only by
+  // accesses that pass the VS-stage leaf, and an A/D update only by those that need it.
+  assign common_step = !exclusive_q && ((stage_q == PwcStageS) || (purpose_i == GuestTable)
+                                     || ((purpose_i == GuestFinal) && vs_bare));
 
   // Step the walk
   always_comb begin
@@ -174,6 +187,8 @@ module wren_ptw_walker_control
     implicit_d = implicit_q;
     xlate_d = xlate_q;
     leaf_d = leaf_q;
+    fault_shared_d = fault_shared_q;
+    leaf_valid_d = leaf_valid_q;
     load_req = 1'b0;
     guest_begin = 1'b0;
     guest_launch = 1'b0;
@@ -199,6 +214,8 @@ module wren_ptw_walker_control
           implicit_d = 1'b0;
           xlate_d = '0;
           leaf_d = 1'b0;
+          fault_shared_d = 1'b0;
+          leaf_valid_d = 1'b0;
           if (new_two_stage_i && new_bare_i) begin
             after_d = AfterRestart;
             state_d = StateRead;
@@ -209,6 +226,7 @@ module wren_ptw_walker_control
             state_d = StateAnswer;
           end else if (!new_canonical_i) begin
             fault_d = FaultPage;
+            fault_shared_d = 1'b1;
             state_d = StateAnswer;
           end else if (start_bypass_i) begin
             after_d = new_two_stage_i ? AfterRestart : AfterAnswer;
@@ -291,6 +309,7 @@ module wren_ptw_walker_control
             state_d = exclusive_q ? StateRelease : StateRead;
           end else if (mem_error) begin
             fault_d = FaultAccess;
+            fault_shared_d = common_step;
             after_d = AfterAnswer;
             state_d = exclusive_q ? StateRelease : StateAnswer;
           end else if (exclusive_q && (mem_rsp_i.resp != RespExOkay)) begin
@@ -323,6 +342,12 @@ module wren_ptw_walker_control
               CheckFault: begin
                 fault_d = FaultGuest;
                 implicit_d = purpose_i != GuestFinal;
+                fault_shared_d = common_step && check_rsp_i.fault_shared;
+                // Keep the combined leaf for accesses that the G-stage leaf allows
+                if ((purpose_i == GuestFinal) && check_rsp_i.leaf_valid) begin
+                  xlate_d = guest_final_i;
+                  leaf_valid_d = 1'b1;
+                end
                 after_d = AfterAnswer;
                 state_d = exclusive_q ? StateRelease : StateAnswer;
               end
@@ -363,6 +388,18 @@ module wren_ptw_walker_control
               end
               CheckFault: begin
                 fault_d = FaultPage;
+                fault_shared_d = common_step && check_rsp_i.fault_shared;
+                // Keep a single-stage leaf for accesses that it allows
+                if (!two_stage_q && check_rsp_i.leaf_valid) begin
+                  xlate_d.ppn = check_rsp_i.ppn;
+                  xlate_d.size = check_rsp_i.size;
+                  xlate_d.vs_size = check_rsp_i.size;
+                  xlate_d.pbmt = check_rsp_i.pbmt;
+                  xlate_d.global_map = global_q || check_rsp_i.global_map;
+                  xlate_d.s1 = check_rsp_i.perm;
+                  xlate_d.s2_bare = 1'b1;
+                  leaf_valid_d = 1'b1;
+                end
                 after_d = AfterAnswer;
                 state_d = exclusive_q ? StateRelease : StateAnswer;
               end
@@ -529,6 +566,8 @@ module wren_ptw_walker_control
       global_d = 1'b0;
       exclusive_d = 1'b0;
       leaf_d = 1'b0;
+      fault_shared_d = 1'b0;
+      leaf_valid_d = 1'b0;
       xlate_d = '0;
       if (state_q == StateIdle) begin
         level_d = top_level(start_req_i.req.stage1.mode);
@@ -548,11 +587,14 @@ module wren_ptw_walker_control
     end
 
     // Start a G-stage translation of a guest-physical address
+    launch_purpose = guest_begin ? begin_purpose : purpose_i;
     if (guest_launch) begin
       stage_d = PwcStageG;
       if (!gppn_fits(guest_begin ? begin_ppn : guest_ppn_i, stage2.mode)) begin
         fault_d = FaultGuest;
-        implicit_d = (guest_begin ? begin_purpose : purpose_i) != GuestFinal;
+        implicit_d = launch_purpose != GuestFinal;
+        fault_shared_d = !exclusive_q && ((launch_purpose == GuestTable)
+                                        || ((launch_purpose == GuestFinal) && vs_bare_start()));
         state_d = StateAnswer;
       end else if (root_only_d || !ctrl_i.l2_enable) begin
         state_d = ctrl_i.pwc_enable && !root_only_d ? StatePwcLookup : StateRead;
@@ -582,6 +624,8 @@ module wren_ptw_walker_control
       exclusive_q <= 1'b0;
       leaf_q <= 1'b0;
       fault_q <= FaultNone;
+      fault_shared_q <= 1'b0;
+      leaf_valid_q <= 1'b0;
     end else begin
       state_q <= state_d;
       after_q <= after_d;
@@ -591,6 +635,8 @@ module wren_ptw_walker_control
       exclusive_q <= exclusive_d;
       leaf_q <= leaf_d;
       fault_q <= fault_d;
+      fault_shared_q <= fault_shared_d;
+      leaf_valid_q <= leaf_valid_d;
     end
   end
 
@@ -621,6 +667,8 @@ module wren_ptw_walker_control
   assign implicit_o = implicit_q;
   assign xlate_o = xlate_q;
   assign leaf_o = leaf_q;
+  assign fault_shared_o = fault_shared_q;
+  assign leaf_valid_o = leaf_valid_q;
 
   // Drive the step events
   assign restart_o = restart;
@@ -667,6 +715,10 @@ module wren_ptw_walker_control
   ExclusiveOnlyAroundUpdate :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(state_q inside {StateWrite, StateWriteWait, StateRelease}) || exclusive_q);
+
+  SharedAndLeafOnlyWithFault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(fault_shared_q || leaf_valid_q) || (fault_q != FaultNone));
 
   GuestStageOnlyInNestedWalks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

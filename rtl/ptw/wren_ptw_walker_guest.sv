@@ -123,7 +123,8 @@ module wren_ptw_walker_guest
       perm_d = glookup_rsp_i.xlate.s2;
       pbmt_d = glookup_rsp_i.xlate.pbmt;
     end
-    if (take_check && !(check_rsp_i.outcome inside {CheckNext, CheckFault})) begin
+    if (take_check && ((check_rsp_i.outcome inside {CheckLeaf, CheckUpdate})
+                       || ((check_rsp_i.outcome == CheckFault) && check_rsp_i.leaf_valid))) begin
       base_d = check_rsp_i.ppn;
       size_d = check_rsp_i.size;
       perm_d = check_rsp_i.perm;

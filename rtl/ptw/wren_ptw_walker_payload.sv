@@ -42,6 +42,8 @@ module wren_ptw_walker_payload
     input wren_perm_t guest_perm_i,
     input logic [1:0] guest_pbmt_i,
     input wren_fault_e fault_i,
+    input logic fault_shared_i,
+    input logic leaf_valid_i,
     input logic implicit_i,
     input wren_xlate_t xlate_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the next table and its G bit
@@ -176,10 +178,17 @@ module wren_ptw_walker_payload
     finish_rsp_o.nofill = nofill_i;
     finish_rsp_o.fault = fault_i;
     finish_rsp_o.implicit_access = implicit_i;
-    if (fault_i == FaultGuest) begin
+    // Give the final guest-physical page with a combined leaf too, for a merged requester that
+    // the G-stage leaf does not allow
+    if ((fault_i == FaultGuest) || (!xlate_i.s2_bare && ((fault_i == FaultNone) || leaf_valid_i)))
+    begin
       finish_rsp_o.gpa = GpaWidth'({guest_ppn_i, PageOffsetWidth'(guest_offset_i)});
     end
-    if (fault_i == FaultNone) begin
+    if (fault_i != FaultNone) begin
+      finish_rsp_o.fault_shared = fault_shared_i;
+      finish_rsp_o.leaf_valid = leaf_valid_i;
+    end
+    if ((fault_i == FaultNone) || leaf_valid_i) begin
       finish_rsp_o.xlate = xlate_i;
     end
 

@@ -27,6 +27,16 @@ module wren_rni
     output logic    dmiss_ready_o,
     input  l2_req_t dmiss_i,
 
+    // Admission tokens of each L1, per home tile
+    input  logic [Cfg.num_tiles-1:0][TokenCountWidth-1:0] itokens_used_i,
+    input  logic [Cfg.num_tiles-1:0]                      itoken_wanted_i,
+    input  logic [Cfg.num_tiles-1:0]                      itoken_taken_i,
+    output logic [Cfg.num_tiles-1:0]                      iissue_ok_o,
+    input  logic [Cfg.num_tiles-1:0][TokenCountWidth-1:0] dtokens_used_i,
+    input  logic [Cfg.num_tiles-1:0]                      dtoken_wanted_i,
+    input  logic [Cfg.num_tiles-1:0]                      dtoken_taken_i,
+    output logic [Cfg.num_tiles-1:0]                      dissue_ok_o,
+
     // L1 fills
     output logic    ifill_valid_o,
     output l2_rsp_t ifill_o,
@@ -38,7 +48,6 @@ module wren_rni
     input  logic    local_req_ready_i,
     output l2_req_t local_req_o,
     output logic    ring_req_valid_o,
-    input  logic    ring_req_ready_i,
     output l2_req_t ring_req_o,
     input  logic    slice_rsp_valid_i,
     output logic    slice_rsp_ready_o,
@@ -69,6 +78,9 @@ module wren_rni
 );
 
   localparam int unsigned TileBits = $clog2(Cfg.num_tiles);
+  localparam int unsigned RemoteCap = Cfg.mtq_entries / Cfg.num_tiles;
+  localparam int unsigned LocalCap = Cfg.mtq_entries - (Cfg.num_tiles - 1) * RemoteCap;
+  localparam int unsigned UsedWidth = TokenCountWidth + 1;
 
   // Class bits of inject_i and inject_done_o, in wren_inject_t order
   localparam int unsigned ClassReq = 2;
@@ -100,6 +112,10 @@ module wren_rni
   logic                             dmiss_ring_ok;
   logic                             imiss_take;
   logic                             dmiss_take;
+
+  wren_port_e [ Cfg.num_tiles-1:0] token_turn_q;
+  logic       [ Cfg.num_tiles-1:0][UsedWidth-1:0] tokens_used;
+  logic       [ Cfg.num_tiles-1:0][UsedWidth-1:0] tokens_free;
 
   logic                             req_in_eject;
   logic       [RingReqParWidth-1:0] req_in_mismatch;
@@ -139,8 +155,8 @@ module wren_rni
   logic                             inv_rx_valid_q;
   inv_msg_t                         inv_rx_q;
 
-  /* verilator lint_off UNUSED */  // eject_o of the request class equals the transfer
-  logic                             unused_req_eject;
+  /* verilator lint_off UNUSED */  // the always-accepted request class uses eject_o alone
+  logic                             unused_req_eject_valid;
   /* verilator lint_on UNUSED */
   /* verilator lint_off UNUSED */  // always-accepted classes use eject_o alone
   logic                             unused_rsp_eject_valid;
@@ -192,6 +208,38 @@ module wren_rni
   assign dmiss_for_local = dmiss_valid_i && dmiss_local;
   assign imiss_for_ring = imiss_valid_i && !imiss_local;
   assign dmiss_for_ring = dmiss_valid_i && !dmiss_local;
+
+  // Share each home's tokens between the L1s. The last free token goes only to the L1 that
+  // holds the turn, so the two never take it in one cycle.
+  always_comb begin
+    for (int h = 0; h < Cfg.num_tiles; h++) begin
+      int unsigned cap;
+      cap = (TileWidth'(h) == tile_id_i) ? LocalCap : RemoteCap;
+      tokens_used[h] = UsedWidth'(itokens_used_i[h]) + UsedWidth'(dtokens_used_i[h]);
+      tokens_free[h] = (32'(tokens_used[h]) >= cap) ? '0 : UsedWidth'(cap) - tokens_used[h];
+      iissue_ok_o[h] = (tokens_free[h] >= UsedWidth'(2)) ||
+          ((tokens_free[h] == UsedWidth'(1)) && (token_turn_q[h] == PortI));
+      dissue_ok_o[h] = (tokens_free[h] >= UsedWidth'(2)) ||
+          ((tokens_free[h] == UsedWidth'(1)) && (token_turn_q[h] == PortD));
+    end
+  end
+
+  // Pass the turn when its holder takes a token, or when only the other L1 wants one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int h = 0; h < Cfg.num_tiles; h++) token_turn_q[h] <= PortI;
+    end else begin
+      for (int h = 0; h < Cfg.num_tiles; h++) begin
+        if (token_turn_q[h] == PortI) begin
+          if (itoken_taken_i[h] || (!itoken_wanted_i[h] && dtoken_wanted_i[h])) begin
+            token_turn_q[h] <= PortD;
+          end
+        end else if (dtoken_taken_i[h] || (!dtoken_wanted_i[h] && itoken_wanted_i[h])) begin
+          token_turn_q[h] <= PortI;
+        end
+      end
+    end
+  end
 
   // Pick the local miss, locked until the slice takes it
   always_comb begin
@@ -276,9 +324,9 @@ module wren_rni
       .out_parity_o   (ring_out_o.req_parity),
       .out_credit_i   (ring_out_credit_i.req),
       .down_ready_i   (down_link_ready_i),
-      .eject_valid_o  (ring_req_valid_o),
-      .eject_ready_i  (ring_req_ready_i),
-      .eject_o        (unused_req_eject),
+      .eject_valid_o  (unused_req_eject_valid),
+      .eject_ready_i  (1'b1),
+      .eject_o        (ring_req_valid_o),
       .head_o         (req_head),
       .inject_valid_i (req_inject_valid),
       .inject_ready_o (req_inject_ready),
@@ -289,7 +337,7 @@ module wren_rni
       .err_o          (err_req_o)
   );
 
-  // Present ring requests from the buffer head
+  // Eject every request at its home on arrival, from the buffer head
   assign ring_req_o = req_head.req;
 
   // Steer slice responses by requester
@@ -431,6 +479,8 @@ module wren_rni
     else $error("wren_rni: num_tiles out of range");
     assert ((1 << TileBits) == Cfg.num_tiles)
     else $error("wren_rni: num_tiles must be a power of two");
+    assert (Cfg.mtq_entries >= Cfg.num_tiles)
+    else $error("wren_rni: mtq_entries must be at least num_tiles, so that every home has a token");
   end
 
   TileInRange :
@@ -462,12 +512,15 @@ module wren_rni
       local_req_o.vpn, local_req_o.needs.virt ? local_req_o.stage2.vmid : '0, TileBits
   ) == tile_id_i);
 
-  RingReqHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      rst_ni && ring_req_valid_o && !ring_req_ready_i
-  ) || (ring_req_valid_o && ring_req_o == $past(
-      ring_req_o
-  )));
+  for (genvar h = 0; h < Cfg.num_tiles; h++) begin : g_token_check
+    TokensWithinCap :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(tokens_used[h]) <= ((TileWidth'(h) == tile_id_i) ? LocalCap : RemoteCap));
+
+    LastTokenToOne :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(iissue_ok_o[h] && dissue_ok_o[h]) || (tokens_free[h] >= UsedWidth'(2)));
+  end
 
   SliceRspHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(

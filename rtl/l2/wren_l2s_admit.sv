@@ -1,0 +1,163 @@
+// L2 slice admission
+
+module wren_l2s_admit
+  import wren_pkg::*;
+#(
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    parameter type requester_t = wren_requester_t
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also disables assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic [TileWidth-1:0] tile_id_i,
+
+    // Requests ejected from the ring
+    input  logic       ring_valid_i,
+    input  requester_t ring_requester_i,
+    output logic       ring_admit_o,
+
+    // Local misses taken by the local queue
+    input  logic       local_valid_i,
+    input  requester_t local_requester_i,
+    output logic       local_admit_o,
+
+    // Answers leaving the slice
+    input logic       answer_valid_i,
+    input requester_t answer_requester_i,
+
+    // Over-cap drops
+    output wren_err_t err_o
+);
+
+  localparam int unsigned Tiles = Cfg.num_tiles;
+  localparam int unsigned IMisses = Cfg.l1i_miss_entries;
+  localparam int unsigned Misses = Cfg.l1i_miss_entries + Cfg.l1d_miss_entries;
+  localparam int unsigned Bits = Tiles * Misses;
+  localparam int unsigned BitIndexWidth = $clog2(Bits);
+  localparam int unsigned MissCountWidth = $clog2(Misses + 1);
+  localparam int unsigned RemoteCap = Cfg.mtq_entries / Cfg.num_tiles;
+  localparam int unsigned LocalCap = Cfg.mtq_entries - (Cfg.num_tiles - 1) * RemoteCap;
+  localparam int unsigned InfoMarker = 8;
+  localparam int unsigned InfoLocal = 7;
+
+  logic [Bits-1:0] inside_q;
+  logic [Bits-1:0] inside_d;
+  logic [Tiles-1:0] full_q;
+  logic [Tiles-1:0] full_d;
+
+  logic [BitIndexWidth-1:0] ring_bit;
+  logic [BitIndexWidth-1:0] local_bit;
+  logic [BitIndexWidth-1:0] answer_bit;
+  logic ring_inside;
+  logic local_inside;
+  logic ring_full;
+  logic local_full;
+  logic ring_drop;
+  logic local_drop;
+
+  // Bit of one L1 miss entry, instruction entries first within a tile
+  /* verilator lint_off UNUSEDSIGNAL */  // every generation of an entry shares its bit
+  function automatic logic [BitIndexWidth-1:0] bit_of(requester_t requester);
+    int unsigned offset;
+    offset = (requester.port == PortI) ? 32'(requester.entry) : IMisses + 32'(requester.entry);
+    return BitIndexWidth'(32'(requester.tile) * Misses + offset);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Look up the arriving requesters
+  assign ring_bit = bit_of(ring_requester_i);
+  assign local_bit = bit_of(local_requester_i);
+  assign answer_bit = bit_of(answer_requester_i);
+
+  assign ring_inside = inside_q[ring_bit];
+  assign local_inside = inside_q[local_bit];
+  assign ring_full = full_q[ring_requester_i.tile];
+  assign local_full = full_q[local_requester_i.tile];
+
+  // Admit a request whose entry is not inside and whose tile is under its cap. A request whose
+  // entry is still inside is an earlier generation's reissue, and the L1 takes that answer.
+  assign ring_admit_o = ring_valid_i && !ring_inside && !ring_full;
+  assign local_admit_o = local_valid_i && !local_inside && !local_full;
+  assign ring_drop = ring_valid_i && !ring_inside && ring_full;
+  assign local_drop = local_valid_i && !local_inside && local_full;
+
+  // Clear at an answer, set at an admission
+  always_comb begin
+    inside_d = inside_q;
+    if (answer_valid_i) inside_d[answer_bit] = 1'b0;
+    if (ring_admit_o) inside_d[ring_bit] = 1'b1;
+    if (local_admit_o) inside_d[local_bit] = 1'b1;
+  end
+
+  // Mark each tile at its cap for the next cycle
+  always_comb begin
+    for (int t = 0; t < Tiles; t++) begin
+      logic [MissCountWidth-1:0] count;
+      int unsigned cap;
+      count = '0;
+      for (int m = 0; m < Misses; m++) begin
+        count += MissCountWidth'(inside_d[t*Misses+m]);
+      end
+      cap = (TileWidth'(t) == tile_id_i) ? LocalCap : RemoteCap;
+      full_d[t] = 32'(count) >= cap;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inside_q <= '0;
+      full_q   <= '0;
+    end else begin
+      inside_q <= inside_d;
+      full_q   <= full_d;
+    end
+  end
+
+  // Record a drop, the ring's first when both drop
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o.valid <= ring_drop || local_drop;
+      err_o.severity <= SevUncorrected;
+      err_o.info <= '0;
+      err_o.info[InfoMarker] <= 1'b1;
+      err_o.info[InfoLocal] <= !ring_drop;
+      err_o.info[MissIndexWidth+TileWidth:0] <= ring_drop ?
+          {ring_requester_i.tile, ring_requester_i.port, ring_requester_i.entry} :
+          {local_requester_i.tile, local_requester_i.port, local_requester_i.entry};
+    end
+  end
+
+  // Assertions
+  // verilog_format: off
+  initial begin
+    assert (Cfg.mtq_entries >= Cfg.num_tiles)
+    else $error("wren_l2s_admit: mtq_entries must be at least num_tiles");
+    assert (Cfg.l1i_miss_entries <= (1 << MissIndexWidth) && Cfg.l1d_miss_entries <= (1 << MissIndexWidth))
+    else $error("wren_l2s_admit: miss buffer deeper than the requester entry field");
+  end
+
+  RingRequesterInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !ring_valid_i || (32'(ring_requester_i.tile) < Tiles && 32'(ring_bit) < Bits));
+
+  RingRequesterRemote :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !ring_valid_i || ring_requester_i.tile != tile_id_i);
+
+  LocalRequesterOwn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !local_valid_i || local_requester_i.tile == tile_id_i);
+
+  AnswerRequesterInRange :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !answer_valid_i || (32'(answer_requester_i.tile) < Tiles && 32'(answer_bit) < Bits));
+
+  InsideWithinCaps :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $countones(inside_q) <= Cfg.mtq_entries);
+  // verilog_format: on
+
+endmodule

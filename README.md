@@ -130,17 +130,16 @@ The cluster tests that fail are listed with their reasons in
 `dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
 without failing it.
 
-- Under random backpressure on every port, some lookups of valid pages end
-  in an access fault at the miss retry limit (`backpressure` seed 4 on eight
+- Under random backpressure on every port, a lookup of a valid page ended in
+  an access fault at the miss retry limit (`backpressure` seed 4 on eight
   tiles in the suite; seeds 1 and 8 on eight tiles also failed in a sweep).
-  Two tiles pass seeds 4 and 6. A lookup that merged behind a walk of the
-  same page which faulted for another requester's needs is walked again, and
-  under this load walks outlast the miss timeout and their late answers are
-  dropped. The MTQ now dispatches such a redo ahead of first walks and lets a
-  reissue take over its earlier generation's place, and it can answer merged
-  requesters from one walk result, but the walker does not yet return the
-  faulting leaf or mark a fault that holds for every access, so that path is
-  not used. The lookup is still answered within the response bound.
+  The walker now returns the faulting leaf and marks faults that every
+  access meets, the MTQ answers merged requesters from one walk result and
+  dispatches oldest first, and the shipped miss timeout and retry limit lie
+  above the longest answer under legal load given in the interface
+  specification. Two tiles pass `backpressure` seeds 1 to 12. The
+  eight-tile entry stays in the known failures until it has been run on
+  this design.
 - Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
   16.6 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
   mean slice at about 15.3. Two attempts did not meet it. The walkers are
