@@ -57,7 +57,6 @@ package wren_tb_pkg;
   int unsigned kind_count[string];
 
   function automatic void fail(string msg, string kind = "");
-    /*verilator no_inline_task*/
     string key = (kind == "") ? msg : kind;
     checks_failed++;
     if (!kind_count.exists(key)) kind_count[key] = 0;

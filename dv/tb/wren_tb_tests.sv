@@ -55,7 +55,6 @@ module wren_tb_tests
   endtask
 
   function automatic void report_pending();
-    /*verilator no_inline_task*/
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) begin
         if (lookup_q[t][p].size() > 0 || outstanding[t][p] > 0) begin
@@ -260,7 +259,6 @@ module wren_tb_tests
 
   // Print a measured target beside its requirement
   function automatic void target(string name, string requirement, string measured, bit met);
-    /*verilator no_inline_task*/
     $display("[%0d] TARGET %s: requirement %s, measured %s: %s", cycle, name, requirement, measured,
              met ? "PASS" : "FAIL");
     if (!met) targets_failed++;
@@ -268,7 +266,6 @@ module wren_tb_tests
 
   // Close the run with its counts
   function automatic void finish();
-    /*verilator no_inline_task*/
     bit passed;
     note($sformatf("lookups: %0d accepted, %0d answered, %0d dropped by reset; %0d responses checked",
                    lookups_accepted, lookups_answered, lookups_dropped, model.checked));
