@@ -216,60 +216,32 @@ while the store's own entry has D clear and ADUE is clear.
 Response bound
 ~~~~~~~~~~~~~~
 
-Every accepted request is answered within ``(miss_retries + 1) *
-miss_timeout + 64`` cycles from the cycle it was accepted, using the values
-of the miss timeout and retry registers. The miss timeout of an L1 miss runs
-from acceptance, while the miss waits for the ring to take it, waits for its
-response or waits behind another miss to the same page, and restarts only
-when it expires. Each expiry counts a retry. A miss that was sent is then
-reissued, and a miss that the ring has not taken yet goes on waiting. The
-expiry after ``miss_retries`` retries answers the request with an access
-fault and a fatal error record. A request that waits behind another miss to
-the same page keeps its own timeout and retries. When that miss reaches its
-limit, the requests behind it that have not reached their own are sent again
-as one miss, so a request is answered with this access fault only at its own
-last expiry. A lost response, a tile held in reset and a ring that keeps
-refusing misses therefore all end within the bound. A response that arrives
-after its miss was reissued still answers it. With the
-shipped reset values the bound is 1,048,624 cycles, and a miss timeout of 0
-turns it off.
 A miss is sent to its home slice only with one of the tile's admission
-tokens for that home (see Ring, Admission). A miss runs its miss timeout from
+tokens for that home (see Ring, Admission). Its miss timeout runs from
 acceptance until it is answered, through the wait for the ring, the wait for
 its response, the wait behind another miss to the same page and every
-reissue, and stops it only while it waits for a token that its home has none
-left to offer. The timeout restarts only when it expires, and each expiry
-counts a retry. A miss that was sent is then reissued, and a miss that the
-ring has not taken yet goes on waiting. The expiry after ``miss_retries``
-retries answers the request with an access fault and a fatal error record. A
-request that waits behind another miss to the same page keeps its own timeout
-and retries. When that miss reaches its limit, the requests behind it that
-have not reached their own are sent again as one miss, so a request is
-answered with this access fault only at its own last expiry. A miss whose
-timeout runs is therefore answered within ``B = (miss_retries + 1) *
-miss_timeout + 64`` cycles of acceptance, using the values of the miss
-timeout and retry registers. A response that arrives after its miss was
-reissued still answers it.
+reissue. It stands still only while the miss waits for a token that its home
+has none left to offer. The timeout restarts only when it expires, and each
+expiry counts a retry. A miss that was sent is then reissued, and a miss that
+the ring has not taken yet goes on waiting. The expiry after
+``miss_retries`` retries answers the request with an access fault and a fatal
+error record. A request that waits behind another miss to the same page keeps
+its own timeout and retries. When that miss reaches its limit, the requests
+behind it that have not reached their own are sent again as one miss, so a
+request is answered with this access fault only at its own last expiry. A
+response that arrives after its miss was reissued still answers it.
 
-The wait for a token does not count toward the retry limit. It ends when one
-of the tile's misses that hold a token for the same home is answered, and the
-L1I and L1D take turns at the last free token, so every accepted request is
+A miss whose timeout runs is therefore answered within ``B = (miss_retries +
+1) * miss_timeout + 64`` cycles of taking its token, using the values of the
+miss timeout and retry registers. The wait for a token ends when one of the
+tile's misses that hold a token for the same home is answered, and the L1I
+and L1D take turns at the last free token, so every accepted request is
 answered within ``ceil((l1i_miss_entries + l1d_miss_entries) / C) * B``
-cycles, where ``C`` is the smaller of the two token caps. With the shipped
-values (``C`` = 2, ``B`` = 16,448) the bound is 98,688 cycles. A miss
-timeout of 0 turns it off. A lost request or response, a home tile held in
-reset and a ring that keeps refusing misses all end within the bound.
-
-The legal load is the load under which no miss reaches its retry limit. A
-home slice holds at most ``mtq_entries`` requests, and four walkers serve
-them, so a miss waits for at most four walks, its own included. A walk makes
-at most 36 memory accesses (the 24 reads of a nested Sv48 over Sv48x4 walk,
-and the exclusive pairs of A/D updates) and spends about 13 cycles of its own
-around each. With every memory access answered within 80 cycles, a miss is
-answered within about 4 x 36 x 93 + 200 = 13,592 cycles of taking its
-token, under the 16,384 cycles (``(miss_retries + 1) * miss_timeout``) at
-which it would fail. Above that latency, or under a stream of fences that
-restarts walks, a miss can be answered with an access fault.
+cycles of acceptance, where ``C`` is the smaller of the two token caps. With
+the shipped values (``C`` = 2, ``B`` = 1,048,624) this response bound is
+6,291,744 cycles. A lost request or response, a home tile held in reset and a
+ring that keeps refusing misses all end within it. A miss timeout of 0 turns
+the timeout and the bound off.
 
 Longest answer under legal load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -337,18 +309,15 @@ is counted from the end of the one above it.
      -
      - 922,112
 
-A request or response lost once is reissued at the next expiry of the miss
-timeout, at most 65,535 cycles later, and is then answered within the same
-922,112 cycles, 987,647 in all, which is still below the shipped bound of
-1,048,624. A walk that sets A or D makes two more accesses for each update,
+The miss timeout stands still during the wait for a token, so only the last
+six terms, 307,712 cycles, count toward the retry limit of 1,048,560 cycles
+(``(miss_retries + 1) * miss_timeout``). A request or response lost once is
+reissued at the next expiry of the miss timeout, at most 65,535 cycles later,
+and is then answered within the same 307,712 cycles, 373,247 in all. A walk that sets A or D makes two more accesses for each update,
 and a merged requester is walked again more than once only when the walk of
 another requester of its entry faults before it reaches a translation, or
 when its page tables change while it waits. Neither is covered by these
 figures.
-
-The token term applies once every L1 miss is sent only with a reservation
-at its home slice. Until then a miss can wait at its home's ring stop for a
-free reservation instead, and that wait is not bounded by these figures.
 
 Latency
 ~~~~~~~

@@ -48,9 +48,8 @@ test a modified copy.
        epoch holds, reservations, the hold tag on every answer of a held
        walk with its count, merged requesters answered from one walk result
        (a returned leaf or a shared fault), a reissue that takes over
-       its merge slot, and the dispatch wait of every miss against the
-       other 15 entries
-       (a returned leaf or a shared fault), a reissue that is not admitted
+       its merge slot, the dispatch wait of every miss against the
+       other 15 entries, a reissue that is not admitted
        while its earlier generation is inside, every admission token inside
        at once, and the drop of requests over a tile's cap after a
        requester reset
