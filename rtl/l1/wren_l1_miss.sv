@@ -58,9 +58,7 @@ module wren_l1_miss
     // Tile-wide
     input logic       [EpochWidth-1:0] epoch_i,
     input logic       [ TileWidth-1:0] tile_id_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the miss timeout and retry limit apply here
     input wren_ctrl_t                  ctrl_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Starvation hold release
     output logic                  release_valid_o,
@@ -76,45 +74,23 @@ module wren_l1_miss
   localparam int unsigned InfoVpnWidth = ErrInfoWidth - InfoVpnLsb;
   localparam int unsigned TileBits = $clog2(Cfg.num_tiles);
 
-  typedef enum logic [2:0] {
-    MissFree   = 3'd0,
-    MissIssue  = 3'd1,
-    MissOut    = 3'd2,
-    MissWait   = 3'd3,
-    MissFollow = 3'd4,
-    MissAnswer = 3'd5
-  } miss_state_e;
-
   // Entry state
-  miss_state_e [Entries-1:0] state_q;
-  miss_state_e [Entries-1:0] state_d;
+  wren_l1_state_e [Entries-1:0] state_q;
+  wren_l1_state_e [Entries-1:0] state_d;
   logic [Entries-1:0][PortWidth-1:0] port_q;
-  logic [Entries-1:0][PortWidth-1:0] port_d;
-  logic [Entries-1:0][IndexWidth-1:0] leader_q;
-  logic [Entries-1:0][IndexWidth-1:0] leader_d;
   logic [Entries-1:0][GenWidth-1:0] gen_q;
-  logic [Entries-1:0][GenWidth-1:0] gen_d;
   logic [Entries-1:0][EpochWidth-1:0] issue_q;
-  logic [Entries-1:0][EpochWidth-1:0] issue_d;
-  logic [Entries-1:0] inv_valid_q;
-  logic [Entries-1:0] inv_valid_d;
-  logic [Entries-1:0][EpochWidth-1:0] inv_q;
-  logic [Entries-1:0][EpochWidth-1:0] inv_d;
-  logic [Entries-1:0][TimeoutWidth-1:0] timer_q;
-  logic [Entries-1:0][TimeoutWidth-1:0] timer_d;
-  logic [Entries-1:0][RetryWidth-1:0] retries_q;
-  logic [Entries-1:0][RetryWidth-1:0] retries_d;
-  logic [Entries-1:0][GenWidth-1:0] first_gen_q;
-  logic [Entries-1:0][GenWidth-1:0] first_gen_d;
-  logic [Entries-1:0][GenWidth-1:0] span_q;
-  logic [Entries-1:0][GenWidth-1:0] span_d;
-  logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_q;
-  logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_d;
   wren_l1_miss_t [Entries-1:0] req_q;
-  wren_l1_miss_t [Entries-1:0] req_d;
-  logic [Entries-1:0] req_write;
   wren_l1_answer_t [Entries-1:0] answer_q;
-  wren_l1_answer_t [Entries-1:0] answer_d;
+
+  // Fill and retry outcome
+  logic [Entries-1:0] fill_for;
+  logic [Entries-1:0] fill_accept;
+  logic [NumPorts-1:0] fill_join;
+  wren_l1_miss_t leader_req;
+  logic [Entries-1:0] at_limit;
+  logic [Entries-1:0] limit_pick;
+  logic [IndexWidth-1:0] limit_index;
 
   // Admission tokens
   logic [Entries-1:0][TileWidth-1:0] home_q;
@@ -125,50 +101,6 @@ module wren_l1_miss
   logic [Entries-1:0] token_want;
   logic [NumPorts-1:0][TileWidth-1:0] alloc_home;
   logic [NumPorts-1:0] alloc_ok;
-
-  // Cleaning marks
-  logic [Entries-1:0] mark;
-  logic [Entries-1:0] inv_now_valid;
-  logic [Entries-1:0][EpochWidth-1:0] inv_now;
-  logic [Entries-1:0][EpochWidth-1:0] reissue_epoch;
-  logic [NumPorts-1:0] alloc_mark;
-
-  // Fill checks
-  logic fill_ours;
-  logic [MissIndexWidth-1:0] fill_index;
-  logic [Entries-1:0] fill_current;
-  logic [Entries-1:0] fill_late;
-  logic [Entries-1:0] fill_for;
-  logic [Entries-1:0] epoch_ok;
-  logic [Entries-1:0] fill_accept;
-  logic [Entries-1:0] fill_drop;
-  logic [Entries-1:0] fill_group;
-  logic [Entries-1:0] fill_answers;
-  logic [Entries-1:0] fill_own;
-  wren_l1_answer_t [Entries-1:0] fill_result;
-  wren_needs_t leader_needs;
-  wren_l1_miss_t leader_req;
-  logic [NumPorts-1:0] fill_join;
-  logic [NumPorts-1:0] join_answers;
-  wren_l1_answer_t [NumPorts-1:0] join_result;
-
-  // Timeouts
-  logic [Entries-1:0] timing;
-  logic [Entries-1:0] expire;
-  logic [Entries-1:0] at_limit;
-  logic [Entries-1:0] limit_pick;
-  logic [Entries-1:0] limit_group;
-  logic [Entries-1:0] retry;
-  logic [Entries-1:0] reissue;
-  logic [IndexWidth-1:0] limit_index;
-  logic [Entries-1:0] orphan;
-  logic [Entries-1:0] successor;
-  logic [IndexWidth-1:0] successor_index;
-
-  // Leadership
-  logic [Entries-1:0] restart;
-  logic [Entries-1:0] lead_start;
-  logic [Entries-1:0] lead_stop;
 
   // Issue
   logic [Entries-1:0] issue_request;
@@ -197,7 +129,6 @@ module wren_l1_miss
   logic [NumPorts-1:0][Entries-1:0] pending;
   logic [NumPorts-1:0][Entries-1:0] answer_pick;
   logic [Entries-1:0] taken;
-  logic [Entries-1:0] recall;
 
   // Allocation
   logic [Entries-1:0] free;
@@ -225,156 +156,6 @@ module wren_l1_miss
     end
     return index;
   endfunction
-
-  // Leader states that a new miss may join
-  function automatic logic joinable(miss_state_e state);
-    return (state == MissIssue) || (state == MissOut) || (state == MissWait);
-  endfunction
-
-  // States that wait for an answer and run the timeout
-  function automatic logic waiting(miss_state_e state);
-    return joinable(state) || (state == MissFollow);
-  endfunction
-
-  // Mark entries matched by the cleaning window. A reissue carries the latest matching
-  // invalidation as its epoch, so the slice holds it until its own cleaning is done.
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      mark[i] = clean_valid_i && (state_q[i] != MissFree) && clean_miss_hit(req_q[i], clean_i.op);
-      inv_now_valid[i] = mark[i] || inv_valid_q[i];
-      inv_now[i] = mark[i] ? clean_i.epoch : inv_q[i];
-      reissue_epoch[i] = (inv_now_valid[i] && epoch_newer(inv_now[i], issue_q[i])) ? inv_now[i] :
-          issue_q[i];
-    end
-    for (int p = 0; p < NumPorts; p++) begin
-      alloc_mark[p] = clean_valid_i && clean_miss_hit(alloc_i[p], clean_i.op);
-    end
-  end
-
-  // Check the fill against its entry. The answer to a request of the same allocation that a
-  // timeout abandoned is still taken while the reissue is on its way, because a slice slower
-  // than the timeout would otherwise never answer in time. It must have been issued no earlier
-  // than the allocation and read after the latest matching invalidation. Other generations
-  // are ignored without a reissue, and so is a late answer that fails its epoch checks. Late
-  // answers are given up once the generations of one allocation could wrap.
-  assign fill_index = fill_i.requester.entry;
-  assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
-      && (fill_i.requester.port == Port);
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      logic [GenWidth-1:0] age;
-      logic issue_ok;
-      age = fill_i.requester.gen - first_gen_q[i];
-      fill_current[i] = fill_ours && (fill_index == MissIndexWidth'(i))
-          && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
-      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && joinable(state_q[i]) &&
-          (span_q[i] != '1) && (age < span_q[i]);
-      fill_for[i] = fill_current[i] || fill_late[i];
-      issue_ok = fill_late[i] ? !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch) &&
-          !epoch_newer(fill_i.issue_epoch, issue_q[i]) : (fill_i.issue_epoch == issue_q[i]);
-      epoch_ok[i] = issue_ok && !epoch_newer(fill_i.issue_epoch, fill_i.epoch) &&
-          !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
-    end
-  end
-
-  assign fill_accept = fill_for & epoch_ok;
-  assign fill_drop   = fill_current & ~epoch_ok;
-
-  // Select the accepted leader's request
-  always_comb begin
-    leader_req = '0;
-    for (int i = 0; i < Entries; i++) begin
-      leader_req |= {$bits(wren_l1_miss_t) {fill_accept[i]}} & req_q[i];
-    end
-    leader_needs = leader_req.needs;
-  end
-
-  // Answer of a fill for one merged request, and whether it answers that request
-  /* verilator lint_off UNUSEDSIGNAL */  // reads only the fields it checks
-  function automatic wren_l1_answer_t fill_answer(l2_rsp_t fill, wren_l1_miss_t miss, logic leader,
-                                                  wren_needs_t needs_of_leader,
-                                                  output logic answers);
-    wren_check_t check;
-    wren_l1_answer_t result;
-    check = perm_check(fill.xlate, miss.needs);
-    result = '0;
-    result.size = Size4K;
-    if (fill.fault != FaultNone) begin
-      answers = leader || (miss.needs == needs_of_leader);
-      result.fault = fill.fault;
-      // Keep the faulting PTE's address of an implicit access whole
-      if (fill.fault == FaultGuest) begin
-        result.addr = fill.implicit_access ? fill.gpa :
-            {fill.gpa[GpaWidth-1:PageOffsetWidth], miss.offset};
-        result.implicit_access = fill.implicit_access;
-      end
-    end else if (!check.s1_ok) begin
-      answers = 1'b1;
-      result.fault = FaultPage;
-    end else begin
-      answers = check.s2_ok && check.dirty_ok;
-      result.addr = GpaWidth'(page_ppn(fill.xlate.ppn, fill.xlate.size, miss.vpn));
-      result.size = fill.xlate.size;
-      result.pbmt = fill.xlate.pbmt;
-    end
-    return result;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Check every merged request on its own access
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      fill_group[i] = fill_accept[i] || ((fill_accept != '0) && (state_q[i] == MissFollow)
-          && (leader_q[i] == IndexWidth'(fill_index)));
-      fill_result[i] = fill_answer(fill_i, req_q[i], fill_accept[i], leader_needs, fill_answers[i]);
-      fill_own[i] = fill_group[i] && !fill_answers[i];
-    end
-  end
-
-  // Let a miss that allocates in the cycle its leader is filled take the same fill, because
-  // it can no longer follow and would walk the page again
-  always_comb begin
-    for (int p = 0; p < NumPorts; p++) begin
-      fill_join[p] = 1'b0;
-      for (int i = 0; i < Entries; i++) begin
-        if (fill_accept[i] && same_page(req_q[i], alloc_i[p])) fill_join[p] = 1'b1;
-      end
-      join_result[p] = fill_answer(fill_i, alloc_i[p], 1'b0, leader_needs, join_answers[p]);
-    end
-  end
-
-  // Time out every waiting miss, a zero timeout disables it. The timeout stands still while a
-  // miss waits for a token that its home does not offer, because that wait is bounded by the
-  // answers of the token holders ahead of it. It is restarted only when it expires, so
-  // queueing for the ring and reissues for other reasons spend the same retries. Only a miss
-  // that was sent is reissued, the others count the retry and keep waiting.
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      timing[i] = waiting(state_q[i]) && (token_q[i] || issue_ok_i[home_q[i]]);
-      expire[i] = timing[i] && !fill_for[i] && !fill_group[i] &&
-          (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
-      at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
-      retry[i] = expire[i] && !at_limit[i];
-      reissue[i] = retry[i] && (state_q[i] == MissWait);
-    end
-  end
-
-  // Give up on one miss a cycle, so each gets its own error event
-  assign limit_pick  = lowest(at_limit);
-  assign limit_index = encode(limit_pick);
-
-  // Fail the followers whose own limit expires with their leader's. The others keep their
-  // own retries, so the lowest of them takes over the page and the rest follow it.
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      orphan[i] = (limit_pick != '0) && (state_q[i] == MissFollow) && (leader_q[i] == limit_index);
-      limit_group[i] = limit_pick[i] || (orphan[i] && at_limit[i]);
-    end
-  end
-
-  assign successor = lowest(orphan & ~at_limit);
-  assign successor_index = encode(successor);
 
   // Arbitrate misses for the output register. A miss without a token competes only when its
   // home has one to give and the direct issue takes none in the same cycle.
@@ -522,22 +303,6 @@ module wren_l1_miss
     end
   end
 
-  // Send a waiting translation through the walk again when a fence matches it
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      recall[i] = (state_q[i] == MissAnswer) && mark[i] && !taken[i]
-          && (answer_q[i].fault == FaultNone);
-    end
-  end
-
-  // Collect every reason to issue an entry again. A leader that reissues keeps leading, while
-  // a follower or an answered entry starts leading its page.
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      restart[i] = (waiting(state_q[i]) &&
-                    (fill_own[i] || fill_drop[i] || reissue[i] || successor[i])) || recall[i];
-    end
-  end
 
   // Find free entries and leaders to join
   always_comb begin
@@ -584,157 +349,56 @@ module wren_l1_miss
 
   assign space_o = free_count >= alloc_count + CountWidth'(NumPorts);
 
-  // Next state of every entry
-  always_comb begin
-    state_d = state_q;
-    port_d = port_q;
-    leader_d = leader_q;
-    gen_d = gen_q;
-    issue_d = issue_q;
-    inv_valid_d = inv_valid_q;
-    inv_d = inv_q;
-    timer_d = timer_q;
-    retries_d = retries_q;
-    first_gen_d = first_gen_q;
-    span_d = span_q;
-    alloc_epoch_d = alloc_epoch_q;
-    req_d = req_q;
-    req_write = '0;
-    answer_d = answer_q;
-    home_d = home_q;
-
-    for (int i = 0; i < Entries; i++) begin
-      // Record the latest matching invalidation
-      if (mark[i]) begin
-        inv_valid_d[i] = 1'b1;
-        inv_d[i] = clean_i.epoch;
-      end
-
-      // Count cycles while waiting, except for a token, and restart at every expiry
-      if (timing[i] && (timer_q[i] != '1)) begin
-        timer_d[i] = timer_q[i] + 1'b1;
-      end
-      if (retry[i]) begin
-        timer_d[i]   = '0;
-        retries_d[i] = retries_q[i] + 1'b1;
-      end
-
-      unique case (state_q[i])
-        MissFree: begin
-          for (int p = 0; p < NumPorts; p++) begin
-            if (alloc_valid_i[p] && slot[p][i]) begin
-              if (direct_port[p]) begin
-                state_d[i] = miss_ready_i ? MissWait : MissOut;
-              end else if (fill_join[p] && join_answers[p]) begin
-                state_d[i]  = MissAnswer;
-                answer_d[i] = join_result[p];
-              end else begin
-                state_d[i] = follows[p] ? MissFollow : MissIssue;
-              end
-              port_d[i] = PortWidth'(p);
-              leader_d[i] = follows[p] ? follow_index[p] : IndexWidth'(i);
-              gen_d[i] = gen_q[i] + 1'b1;
-              issue_d[i] = epoch_i;
-              inv_valid_d[i] = alloc_mark[p];
-              inv_d[i] = clean_i.epoch;
-              timer_d[i] = '0;
-              retries_d[i] = '0;
-              first_gen_d[i] = gen_q[i] + 1'b1;
-              span_d[i] = '0;
-              alloc_epoch_d[i] = epoch_i;
-              req_d[i] = alloc_i[p];
-              req_write[i] = 1'b1;
-              home_d[i] = alloc_home[p];
-            end
-          end
-        end
-        MissIssue, MissOut, MissWait, MissFollow: begin
-          // Move the request through the output register
-          if ((state_q[i] == MissIssue) && issue_load && issue_grant[i]) begin
-            state_d[i] = MissOut;
-          end
-          if ((state_q[i] == MissOut) && issue_sent && (out_index_q == IndexWidth'(i))) begin
-            state_d[i] = MissWait;
-          end
-
-          // Settle the miss. A late answer can arrive while its reissue still waits for the
-          // output register, which then sends a request nobody waits for.
-          if (fill_group[i] && !fill_own[i]) begin
-            state_d[i]  = MissAnswer;
-            answer_d[i] = fill_result[i];
-          end else if (limit_group[i]) begin
-            state_d[i] = MissAnswer;
-            answer_d[i] = '0;
-            answer_d[i].fault = FaultAccess;
-            answer_d[i].size = Size4K;
-          end else if (orphan[i] && !restart[i]) begin
-            leader_d[i] = successor_index;
-          end
-        end
-        MissAnswer: begin
-          if (taken[i]) begin
-            state_d[i] = MissFree;
-          end
-        end
-        default: begin
-          state_d[i] = MissFree;
-        end
-      endcase
-
-      // Queue the entry for issue with the next generation. This is the only way into
-      // MissIssue apart from allocation.
-      if (restart[i]) begin
-        state_d[i] = MissIssue;
-        leader_d[i] = IndexWidth'(i);
-        gen_d[i] = gen_q[i] + 1'b1;
-        issue_d[i] = reissue_epoch[i];
-        span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
-      end
-    end
-  end
-
-  // Track where entries start and stop leading a page
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      lead_start[i] = !joinable(state_q[i]) && joinable(state_d[i]);
-      lead_stop[i]  = joinable(state_q[i]) && !joinable(state_d[i]);
-    end
-  end
-
-  // Update control state
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q <= {Entries{MissFree}};
-      port_q <= '0;
-      leader_q <= '0;
-      gen_q <= '0;
-      inv_valid_q <= '0;
-      timer_q <= '0;
-      retries_q <= '0;
-      span_q <= '0;
-    end else begin
-      state_q <= state_d;
-      port_q <= port_d;
-      leader_q <= leader_d;
-      gen_q <= gen_d;
-      inv_valid_q <= inv_valid_d;
-      timer_q <= timer_d;
-      retries_q <= retries_d;
-      span_q <= span_d;
-    end
-  end
-
-  // Update entry data
-  always_ff @(posedge clk_i) begin
-    issue_q <= issue_d;
-    first_gen_q <= first_gen_d;
-    alloc_epoch_q <= alloc_epoch_d;
-    inv_q <= inv_d;
-    answer_q <= answer_d;
-    for (int i = 0; i < Entries; i++) begin
-      if (req_write[i]) req_q[i] <= req_d[i];
-    end
-  end
+  // Entry state, fill checks and timeouts
+  wren_l1_miss_entries #(
+      .Cfg       (Cfg),
+      .l2_rsp_t  (l2_rsp_t),
+      .l1_clean_t(l1_clean_t),
+      .NumPorts  (NumPorts),
+      .Entries   (Entries),
+      .Port      (Port)
+  ) u_entries (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_valid_i (alloc_valid_i),
+      .alloc_i       (alloc_i),
+      .slot_i        (slot),
+      .direct_i      (direct_port),
+      .follows_i     (follows),
+      .follow_index_i(follow_index),
+      .alloc_home_i  (alloc_home),
+      .miss_ready_i  (miss_ready_i),
+      .issue_load_i  (issue_load),
+      .issue_grant_i (issue_grant),
+      .issue_sent_i  (issue_sent),
+      .out_index_i   (out_index_q),
+      .token_i       (token_q),
+      .issue_ok_i    (issue_ok_i),
+      .taken_i       (taken),
+      .fill_valid_i  (fill_valid_i),
+      .fill_i        (fill_i),
+      .clean_valid_i (clean_valid_i),
+      .clean_i       (clean_i),
+      .epoch_i       (epoch_i),
+      .tile_id_i     (tile_id_i),
+      .ctrl_i        (ctrl_i),
+      .state_o       (state_q),
+      .state_next_o  (state_d),
+      .port_o        (port_q),
+      .gen_o         (gen_q),
+      .issue_epoch_o (issue_q),
+      .req_o         (req_q),
+      .answer_o      (answer_q),
+      .home_o        (home_q),
+      .home_next_o   (home_d),
+      .fill_for_o    (fill_for),
+      .fill_accept_o (fill_accept),
+      .fill_join_o   (fill_join),
+      .leader_req_o  (leader_req),
+      .at_limit_o    (at_limit),
+      .limit_pick_o  (limit_pick),
+      .limit_index_o (limit_index)
+  );
 
   // Load the miss output register
   always_comb begin
@@ -777,10 +441,8 @@ module wren_l1_miss
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_q <= '0;
-      home_q  <= '0;
     end else begin
       token_q <= token_d;
-      home_q  <= home_d;
     end
   end
 
@@ -898,30 +560,5 @@ module wren_l1_miss
     TakeOnlyOffered :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !answer_take_i[p] || answer_valid_o[p]);
   end
-
-  for (genvar i = 0; i < Entries; i++) begin : g_entry_check
-    FollowerHasLeader :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q[i] != MissFollow) || joinable(
-        state_q[leader_q[i]]
-    ));
-
-    OneFillGroupOrLimit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_group[i] && limit_group[i]));
-
-    FollowerFailsOnOwnLimit :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(limit_group[i] && (state_q[i] == MissFollow)) || at_limit[i]);
-
-    LeaderStartsAtIssue :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !lead_start[i] || (state_d[i] == MissIssue) || (state_q[i] == MissFree));
-
-    LeaderStopsAnswered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !lead_stop[i] || (state_d[i] == MissAnswer));
-  end
-
-  OneSuccessor :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(successor));
 
 endmodule

@@ -47,6 +47,16 @@ package wren_l1_pkg;
     logic implicit_access;
   } wren_l1_answer_t;
 
+  // Miss-buffer entry state
+  typedef enum logic [2:0] {
+    MissFree   = 3'd0,
+    MissIssue  = 3'd1,
+    MissOut    = 3'd2,
+    MissWait   = 3'd3,
+    MissFollow = 3'd4,
+    MissAnswer = 3'd5
+  } wren_l1_state_e;
+
   /* verilator lint_off UNUSEDSIGNAL */  // helpers read only the fields they compare
 
   // Index width of a table, at least one bit
@@ -162,5 +172,15 @@ package wren_l1_pkg;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Leader states that a new miss may join
+  function automatic logic joinable(wren_l1_state_e state);
+    return (state == MissIssue) || (state == MissOut) || (state == MissWait);
+  endfunction
+
+  // States that wait for an answer and run the timeout
+  function automatic logic waiting(wren_l1_state_e state);
+    return joinable(state) || (state == MissFollow);
+  endfunction
 
 endpackage

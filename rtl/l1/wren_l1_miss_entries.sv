@@ -1,0 +1,530 @@
+// L1 miss entries
+
+module wren_l1_miss_entries
+  import wren_pkg::*;
+  import wren_l1_pkg::*;
+#(
+    parameter wren_cfg_t Cfg = WrenCfgDefault,
+    parameter type l2_rsp_t = wren_l2_rsp_t,
+    parameter type l1_clean_t = wren_l1_clean_t,
+    parameter int unsigned NumPorts = 1,
+    parameter int unsigned Entries = 4,
+    parameter wren_port_e Port = PortI,
+    localparam int unsigned PortWidth = index_width(NumPorts),
+    localparam int unsigned IndexWidth = index_width(Entries)
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // also disables assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // Allocation
+    input logic          [NumPorts-1:0]                 alloc_valid_i,
+    input wren_l1_miss_t [NumPorts-1:0]                 alloc_i,
+    input logic          [NumPorts-1:0][   Entries-1:0] slot_i,
+    input logic          [NumPorts-1:0]                 direct_i,
+    input logic          [NumPorts-1:0]                 follows_i,
+    input logic          [NumPorts-1:0][IndexWidth-1:0] follow_index_i,
+    input logic          [NumPorts-1:0][ TileWidth-1:0] alloc_home_i,
+
+    // Miss output register
+    input logic                  miss_ready_i,
+    input logic                  issue_load_i,
+    input logic [   Entries-1:0] issue_grant_i,
+    input logic                  issue_sent_i,
+    input logic [IndexWidth-1:0] out_index_i,
+
+    // Admission tokens
+    input logic [      Entries-1:0] token_i,
+    input logic [Cfg.num_tiles-1:0] issue_ok_i,
+
+    // Answers taken by the ports
+    input logic [Entries-1:0] taken_i,
+
+    // Fill port
+    input logic    fill_valid_i,
+    input l2_rsp_t fill_i,
+
+    // Cleaning
+    input logic      clean_valid_i,
+    input l1_clean_t clean_i,
+
+    // Tile-wide
+    input logic       [EpochWidth-1:0] epoch_i,
+    input logic       [ TileWidth-1:0] tile_id_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the miss timeout and retry limit apply here
+    input wren_ctrl_t                  ctrl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Entry state
+    output wren_l1_state_e  [Entries-1:0]                 state_o,
+    output wren_l1_state_e  [Entries-1:0]                 state_next_o,
+    output logic            [Entries-1:0][ PortWidth-1:0] port_o,
+    output logic            [Entries-1:0][  GenWidth-1:0] gen_o,
+    output logic            [Entries-1:0][EpochWidth-1:0] issue_epoch_o,
+    output wren_l1_miss_t   [Entries-1:0]                 req_o,
+    output wren_l1_answer_t [Entries-1:0]                 answer_o,
+    output logic            [Entries-1:0][ TileWidth-1:0] home_o,
+    output logic            [Entries-1:0][ TileWidth-1:0] home_next_o,
+
+    // Fill outcome
+    output logic          [ Entries-1:0] fill_for_o,
+    output logic          [ Entries-1:0] fill_accept_o,
+    output logic          [NumPorts-1:0] fill_join_o,
+    output wren_l1_miss_t                leader_req_o,
+
+    // Retry limit
+    output logic [   Entries-1:0] at_limit_o,
+    output logic [   Entries-1:0] limit_pick_o,
+    output logic [IndexWidth-1:0] limit_index_o
+);
+
+  // Entry state
+  wren_l1_state_e [Entries-1:0] state_q;
+  wren_l1_state_e [Entries-1:0] state_d;
+  logic [Entries-1:0][PortWidth-1:0] port_q;
+  logic [Entries-1:0][PortWidth-1:0] port_d;
+  logic [Entries-1:0][IndexWidth-1:0] leader_q;
+  logic [Entries-1:0][IndexWidth-1:0] leader_d;
+  logic [Entries-1:0][GenWidth-1:0] gen_q;
+  logic [Entries-1:0][GenWidth-1:0] gen_d;
+  logic [Entries-1:0][EpochWidth-1:0] issue_q;
+  logic [Entries-1:0][EpochWidth-1:0] issue_d;
+  logic [Entries-1:0] inv_valid_q;
+  logic [Entries-1:0] inv_valid_d;
+  logic [Entries-1:0][EpochWidth-1:0] inv_q;
+  logic [Entries-1:0][EpochWidth-1:0] inv_d;
+  logic [Entries-1:0][TimeoutWidth-1:0] timer_q;
+  logic [Entries-1:0][TimeoutWidth-1:0] timer_d;
+  logic [Entries-1:0][RetryWidth-1:0] retries_q;
+  logic [Entries-1:0][RetryWidth-1:0] retries_d;
+  logic [Entries-1:0][GenWidth-1:0] first_gen_q;
+  logic [Entries-1:0][GenWidth-1:0] first_gen_d;
+  logic [Entries-1:0][GenWidth-1:0] span_q;
+  logic [Entries-1:0][GenWidth-1:0] span_d;
+  logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_q;
+  logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_d;
+  wren_l1_miss_t [Entries-1:0] req_q;
+  wren_l1_miss_t [Entries-1:0] req_d;
+  logic [Entries-1:0] req_write;
+  wren_l1_answer_t [Entries-1:0] answer_q;
+  wren_l1_answer_t [Entries-1:0] answer_d;
+  logic [Entries-1:0][TileWidth-1:0] home_q;
+  logic [Entries-1:0][TileWidth-1:0] home_d;
+
+  // Cleaning marks
+  logic [Entries-1:0] mark;
+  logic [Entries-1:0] inv_now_valid;
+  logic [Entries-1:0][EpochWidth-1:0] inv_now;
+  logic [Entries-1:0][EpochWidth-1:0] reissue_epoch;
+  logic [NumPorts-1:0] alloc_mark;
+
+  // Fill checks
+  logic fill_ours;
+  logic [MissIndexWidth-1:0] fill_index;
+  logic [Entries-1:0] fill_current;
+  logic [Entries-1:0] fill_late;
+  logic [Entries-1:0] fill_for;
+  logic [Entries-1:0] epoch_ok;
+  logic [Entries-1:0] fill_accept;
+  logic [Entries-1:0] fill_drop;
+  logic [Entries-1:0] fill_group;
+  logic [Entries-1:0] fill_answers;
+  logic [Entries-1:0] fill_own;
+  wren_l1_answer_t [Entries-1:0] fill_result;
+  wren_needs_t leader_needs;
+  wren_l1_miss_t leader_req;
+  logic [NumPorts-1:0] fill_join;
+  logic [NumPorts-1:0] join_answers;
+  wren_l1_answer_t [NumPorts-1:0] join_result;
+
+  // Timeouts
+  logic [Entries-1:0] timing;
+  logic [Entries-1:0] expire;
+  logic [Entries-1:0] at_limit;
+  logic [Entries-1:0] limit_pick;
+  logic [Entries-1:0] limit_group;
+  logic [Entries-1:0] retry;
+  logic [Entries-1:0] reissue;
+  logic [IndexWidth-1:0] limit_index;
+  logic [Entries-1:0] orphan;
+  logic [Entries-1:0] successor;
+  logic [IndexWidth-1:0] successor_index;
+
+  // Leadership
+  logic [Entries-1:0] restart;
+  logic [Entries-1:0] lead_start;
+  logic [Entries-1:0] lead_stop;
+  logic [Entries-1:0] recall;
+
+  // Lowest set bit of a vector, one-hot
+  function automatic logic [Entries-1:0] lowest(logic [Entries-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic logic [IndexWidth-1:0] encode(logic [Entries-1:0] onehot);
+    logic [IndexWidth-1:0] index;
+    index = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (onehot[e]) index |= IndexWidth'(e);
+    end
+    return index;
+  endfunction
+
+  // Mark entries matched by the cleaning window. A reissue carries the latest matching
+  // invalidation as its epoch, so the slice holds it until its own cleaning is done.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      mark[i] = clean_valid_i && (state_q[i] != MissFree) && clean_miss_hit(req_q[i], clean_i.op);
+      inv_now_valid[i] = mark[i] || inv_valid_q[i];
+      inv_now[i] = mark[i] ? clean_i.epoch : inv_q[i];
+      reissue_epoch[i] = (inv_now_valid[i] && epoch_newer(inv_now[i], issue_q[i])) ? inv_now[i] :
+          issue_q[i];
+    end
+    for (int p = 0; p < NumPorts; p++) begin
+      alloc_mark[p] = clean_valid_i && clean_miss_hit(alloc_i[p], clean_i.op);
+    end
+  end
+
+  // Check the fill against its entry. The answer to a request of the same allocation that a
+  // timeout abandoned is still taken while the reissue is on its way, because a slice slower
+  // than the timeout would otherwise never answer in time. It must have been issued no earlier
+  // than the allocation and read after the latest matching invalidation. Other generations
+  // are ignored without a reissue, and so is a late answer that fails its epoch checks. Late
+  // answers are given up once the generations of one allocation could wrap.
+  assign fill_index = fill_i.requester.entry;
+  assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
+      && (fill_i.requester.port == Port);
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic [GenWidth-1:0] age;
+      logic issue_ok;
+      age = fill_i.requester.gen - first_gen_q[i];
+      fill_current[i] = fill_ours && (fill_index == MissIndexWidth'(i))
+          && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
+      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && joinable(state_q[i]) &&
+          (span_q[i] != '1) && (age < span_q[i]);
+      fill_for[i] = fill_current[i] || fill_late[i];
+      issue_ok = fill_late[i] ? !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch) &&
+          !epoch_newer(fill_i.issue_epoch, issue_q[i]) : (fill_i.issue_epoch == issue_q[i]);
+      epoch_ok[i] = issue_ok && !epoch_newer(fill_i.issue_epoch, fill_i.epoch) &&
+          !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
+    end
+  end
+
+  assign fill_accept = fill_for & epoch_ok;
+  assign fill_drop   = fill_current & ~epoch_ok;
+
+  // Select the accepted leader's request
+  always_comb begin
+    leader_req = '0;
+    for (int i = 0; i < Entries; i++) begin
+      leader_req |= {$bits(wren_l1_miss_t) {fill_accept[i]}} & req_q[i];
+    end
+    leader_needs = leader_req.needs;
+  end
+
+  // Answer of a fill for one merged request, and whether it answers that request
+  /* verilator lint_off UNUSEDSIGNAL */  // reads only the fields it checks
+  function automatic wren_l1_answer_t fill_answer(l2_rsp_t fill, wren_l1_miss_t miss, logic leader,
+                                                  wren_needs_t needs_of_leader,
+                                                  output logic answers);
+    wren_check_t check;
+    wren_l1_answer_t result;
+    check = perm_check(fill.xlate, miss.needs);
+    result = '0;
+    result.size = Size4K;
+    if (fill.fault != FaultNone) begin
+      answers = leader || (miss.needs == needs_of_leader);
+      result.fault = fill.fault;
+      // Keep the faulting PTE's address of an implicit access whole
+      if (fill.fault == FaultGuest) begin
+        result.addr = fill.implicit_access ? fill.gpa :
+            {fill.gpa[GpaWidth-1:PageOffsetWidth], miss.offset};
+        result.implicit_access = fill.implicit_access;
+      end
+    end else if (!check.s1_ok) begin
+      answers = 1'b1;
+      result.fault = FaultPage;
+    end else begin
+      answers = check.s2_ok && check.dirty_ok;
+      result.addr = GpaWidth'(page_ppn(fill.xlate.ppn, fill.xlate.size, miss.vpn));
+      result.size = fill.xlate.size;
+      result.pbmt = fill.xlate.pbmt;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Check every merged request on its own access
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      fill_group[i] = fill_accept[i] || ((fill_accept != '0) && (state_q[i] == MissFollow)
+          && (leader_q[i] == IndexWidth'(fill_index)));
+      fill_result[i] = fill_answer(fill_i, req_q[i], fill_accept[i], leader_needs, fill_answers[i]);
+      fill_own[i] = fill_group[i] && !fill_answers[i];
+    end
+  end
+
+  // Let a miss that allocates in the cycle its leader is filled take the same fill, because
+  // it can no longer follow and would walk the page again
+  always_comb begin
+    for (int p = 0; p < NumPorts; p++) begin
+      fill_join[p] = 1'b0;
+      for (int i = 0; i < Entries; i++) begin
+        if (fill_accept[i] && same_page(req_q[i], alloc_i[p])) fill_join[p] = 1'b1;
+      end
+      join_result[p] = fill_answer(fill_i, alloc_i[p], 1'b0, leader_needs, join_answers[p]);
+    end
+  end
+
+  // Time out every waiting miss, a zero timeout disables it. The timeout stands still while a
+  // miss waits for a token that its home does not offer, because that wait is bounded by the
+  // answers of the token holders ahead of it. It is restarted only when it expires, so
+  // queueing for the ring and reissues for other reasons spend the same retries. Only a miss
+  // that was sent is reissued, the others count the retry and keep waiting.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      timing[i] = waiting(state_q[i]) && (token_i[i] || issue_ok_i[home_q[i]]);
+      expire[i] = timing[i] && !fill_for[i] && !fill_group[i] &&
+          (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
+      at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
+      retry[i] = expire[i] && !at_limit[i];
+      reissue[i] = retry[i] && (state_q[i] == MissWait);
+    end
+  end
+
+  // Give up on one miss a cycle, so each gets its own error event
+  assign limit_pick  = lowest(at_limit);
+  assign limit_index = encode(limit_pick);
+
+  // Fail the followers whose own limit expires with their leader's. The others keep their
+  // own retries, so the lowest of them takes over the page and the rest follow it.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      orphan[i] = (limit_pick != '0) && (state_q[i] == MissFollow) && (leader_q[i] == limit_index);
+      limit_group[i] = limit_pick[i] || (orphan[i] && at_limit[i]);
+    end
+  end
+
+  assign successor = lowest(orphan & ~at_limit);
+  assign successor_index = encode(successor);
+
+  // Send a waiting translation through the walk again when a fence matches it
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      recall[i] = (state_q[i] == MissAnswer) && mark[i] && !taken_i[i]
+          && (answer_q[i].fault == FaultNone);
+    end
+  end
+
+  // Collect every reason to issue an entry again. A leader that reissues keeps leading, while
+  // a follower or an answered entry starts leading its page.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      restart[i] = (waiting(state_q[i]) &&
+                    (fill_own[i] || fill_drop[i] || reissue[i] || successor[i])) || recall[i];
+    end
+  end
+
+  // Next state of every entry
+  always_comb begin
+    state_d = state_q;
+    port_d = port_q;
+    leader_d = leader_q;
+    gen_d = gen_q;
+    issue_d = issue_q;
+    inv_valid_d = inv_valid_q;
+    inv_d = inv_q;
+    timer_d = timer_q;
+    retries_d = retries_q;
+    first_gen_d = first_gen_q;
+    span_d = span_q;
+    alloc_epoch_d = alloc_epoch_q;
+    req_d = req_q;
+    req_write = '0;
+    answer_d = answer_q;
+    home_d = home_q;
+
+    for (int i = 0; i < Entries; i++) begin
+      // Record the latest matching invalidation
+      if (mark[i]) begin
+        inv_valid_d[i] = 1'b1;
+        inv_d[i] = clean_i.epoch;
+      end
+
+      // Count cycles while waiting, except for a token, and restart at every expiry
+      if (timing[i] && (timer_q[i] != '1)) begin
+        timer_d[i] = timer_q[i] + 1'b1;
+      end
+      if (retry[i]) begin
+        timer_d[i]   = '0;
+        retries_d[i] = retries_q[i] + 1'b1;
+      end
+
+      unique case (state_q[i])
+        MissFree: begin
+          for (int p = 0; p < NumPorts; p++) begin
+            if (alloc_valid_i[p] && slot_i[p][i]) begin
+              if (direct_i[p]) begin
+                state_d[i] = miss_ready_i ? MissWait : MissOut;
+              end else if (fill_join[p] && join_answers[p]) begin
+                state_d[i]  = MissAnswer;
+                answer_d[i] = join_result[p];
+              end else begin
+                state_d[i] = follows_i[p] ? MissFollow : MissIssue;
+              end
+              port_d[i] = PortWidth'(p);
+              leader_d[i] = follows_i[p] ? follow_index_i[p] : IndexWidth'(i);
+              gen_d[i] = gen_q[i] + 1'b1;
+              issue_d[i] = epoch_i;
+              inv_valid_d[i] = alloc_mark[p];
+              inv_d[i] = clean_i.epoch;
+              timer_d[i] = '0;
+              retries_d[i] = '0;
+              first_gen_d[i] = gen_q[i] + 1'b1;
+              span_d[i] = '0;
+              alloc_epoch_d[i] = epoch_i;
+              req_d[i] = alloc_i[p];
+              req_write[i] = 1'b1;
+              home_d[i] = alloc_home_i[p];
+            end
+          end
+        end
+        MissIssue, MissOut, MissWait, MissFollow: begin
+          // Move the request through the output register
+          if ((state_q[i] == MissIssue) && issue_load_i && issue_grant_i[i]) begin
+            state_d[i] = MissOut;
+          end
+          if ((state_q[i] == MissOut) && issue_sent_i && (out_index_i == IndexWidth'(i))) begin
+            state_d[i] = MissWait;
+          end
+
+          // Settle the miss. A late answer can arrive while its reissue still waits for the
+          // output register, which then sends a request nobody waits for.
+          if (fill_group[i] && !fill_own[i]) begin
+            state_d[i]  = MissAnswer;
+            answer_d[i] = fill_result[i];
+          end else if (limit_group[i]) begin
+            state_d[i] = MissAnswer;
+            answer_d[i] = '0;
+            answer_d[i].fault = FaultAccess;
+            answer_d[i].size = Size4K;
+          end else if (orphan[i] && !restart[i]) begin
+            leader_d[i] = successor_index;
+          end
+        end
+        MissAnswer: begin
+          if (taken_i[i]) begin
+            state_d[i] = MissFree;
+          end
+        end
+        default: begin
+          state_d[i] = MissFree;
+        end
+      endcase
+
+      // Queue the entry for issue with the next generation. This is the only way into
+      // MissIssue apart from allocation.
+      if (restart[i]) begin
+        state_d[i] = MissIssue;
+        leader_d[i] = IndexWidth'(i);
+        gen_d[i] = gen_q[i] + 1'b1;
+        issue_d[i] = reissue_epoch[i];
+        span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
+      end
+    end
+  end
+
+  // Track where entries start and stop leading a page
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      lead_start[i] = !joinable(state_q[i]) && joinable(state_d[i]);
+      lead_stop[i]  = joinable(state_q[i]) && !joinable(state_d[i]);
+    end
+  end
+
+  // Update control state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {Entries{MissFree}};
+      port_q <= '0;
+      leader_q <= '0;
+      gen_q <= '0;
+      inv_valid_q <= '0;
+      timer_q <= '0;
+      retries_q <= '0;
+      span_q <= '0;
+      home_q <= '0;
+    end else begin
+      state_q <= state_d;
+      port_q <= port_d;
+      leader_q <= leader_d;
+      gen_q <= gen_d;
+      inv_valid_q <= inv_valid_d;
+      timer_q <= timer_d;
+      retries_q <= retries_d;
+      span_q <= span_d;
+      home_q <= home_d;
+    end
+  end
+
+  // Update entry data
+  always_ff @(posedge clk_i) begin
+    issue_q <= issue_d;
+    first_gen_q <= first_gen_d;
+    alloc_epoch_q <= alloc_epoch_d;
+    inv_q <= inv_d;
+    answer_q <= answer_d;
+    for (int i = 0; i < Entries; i++) begin
+      if (req_write[i]) req_q[i] <= req_d[i];
+    end
+  end
+
+  // Drive the outputs
+  assign state_o = state_q;
+  assign state_next_o = state_d;
+  assign port_o = port_q;
+  assign gen_o = gen_q;
+  assign issue_epoch_o = issue_q;
+  assign req_o = req_q;
+  assign answer_o = answer_q;
+  assign home_o = home_q;
+  assign home_next_o = home_d;
+  assign fill_for_o = fill_for;
+  assign fill_accept_o = fill_accept;
+  assign fill_join_o = fill_join;
+  assign leader_req_o = leader_req;
+  assign at_limit_o = at_limit;
+  assign limit_pick_o = limit_pick;
+  assign limit_index_o = limit_index;
+
+  // Assertions
+  for (genvar i = 0; i < Entries; i++) begin : g_entry_check
+    FollowerHasLeader :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) (state_q[i] != MissFollow) || joinable(
+        state_q[leader_q[i]]
+    ));
+
+    OneFillGroupOrLimit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_group[i] && limit_group[i]));
+
+    FollowerFailsOnOwnLimit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(limit_group[i] && (state_q[i] == MissFollow)) || at_limit[i]);
+
+    LeaderStartsAtIssue :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lead_start[i] || (state_d[i] == MissIssue) || (state_q[i] == MissFree));
+
+    LeaderStopsAnswered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lead_stop[i] || (state_d[i] == MissAnswer));
+  end
+
+  OneSuccessor :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(successor));
+
+endmodule
