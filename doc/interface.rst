@@ -550,8 +550,10 @@ already reached is discarded and recorded in the ``UNEXPECTED`` record as
 uncorrected, with bit 8 of the information set, bit 7 set for a request from
 the tile itself, and bits 6:0 holding the requester's tile, L1 port and
 entry (``{tile, port, entry}``). This happens only after the requester was
-reset, or after a miss was answered at its retry limit while its request was
-still inside, and the requester recovers through its miss timeout.
+reset, after a miss was answered at its retry limit while its request was
+still inside, or when a request sent for a miss that was already answered
+stays inside for longer than the miss timeout. The requester recovers
+through its miss timeout.
 
 Home routing
 ~~~~~~~~~~~~

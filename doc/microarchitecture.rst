@@ -227,13 +227,16 @@ Lookups, fills and cleaning:
 * Every entry in use runs its own timeout from allocation until it is
   answered and restarts it only when it expires, through reissues, recalls
   and changes of leader alike (a ``miss_timeout`` of 0 turns the timeout
-  off). The timer stands still while the entry has no admission token and
-  ``issue_ok_i`` is low for its home (see below). Each expiry counts a
-  retry, and reissues the miss when it was sent. A miss that is queued, held
-  in the miss output register or following a leader only counts the retry.
-  The expiry after ``ctrl.miss_retries`` retries answers the entry with an
-  access fault and a fatal retry event, one entry a cycle. A request already
-  in the miss output register is still sent, and its fill is ignored.
+  off). The timer stands still only while the entry is queued for issue
+  (``MissIssue``) without an admission token and ``issue_ok_i`` is low for
+  its home (see below). A follower holds no token and keeps its timer
+  running, because its leader may hold the home's last one. Each expiry
+  counts a retry, and reissues the miss when it was sent. A miss that is
+  queued, held in the miss output register or following a leader only
+  counts the retry. The expiry after ``ctrl.miss_retries`` retries answers
+  the entry with an access fault and a fatal retry event, one entry a
+  cycle. A request already in the miss output register is still sent, and
+  its fill is ignored (see Admission tokens for the token it holds).
 * Followers of an entry that reaches its limit keep their own retries. Those
   whose own limit expires in the same cycle are answered with it and share
   its event. The lowest-numbered of the others takes over the page and is
@@ -289,6 +292,13 @@ and a token bit.
 * An entry whose request still waits in the miss output register keeps its
   token until the request leaves, and is not allocated again before then,
   because the home counts that request as inside.
+* An answered entry that may still have a request inside its home keeps
+  its token and is not allocated again. This is the case when a request
+  leaves the miss output register after the entry was answered, or when a
+  fill of an earlier generation answers the entry after a later generation
+  was sent. The hold ends with the next fill for the entry, whatever its
+  generation, or ``miss_timeout`` cycles after it starts, and raises no
+  retry event. With a ``miss_timeout`` of 0 only the fill ends it.
 * ``tokens_used_o`` counts the next state of the token bits, so a token
   taken in a cycle is counted from the next cycle on.
 

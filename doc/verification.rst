@@ -32,8 +32,10 @@ test a modified copy.
        cleaning during misses, timeouts and retries, followers that outlive a
        leader at the retry limit, fills slower than the timeout while the
        response register is full, the response bound with a ring that
-       refuses every miss, and six misses to one home sharing one admission
-       token without spending their retries
+       refuses every miss, six misses to one home sharing one admission
+       token without spending their retries, a follower that times out
+       while its leader holds the home's only token, and the token kept by
+       a reissue sent after a late fill answered its miss
    * - ``test-rni``
      - ``dv/rni``
      - rings of two and eight stops at full rate, throughput per class,

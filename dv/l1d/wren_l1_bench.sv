@@ -1784,6 +1784,120 @@ module wren_l1_bench
     finish_test("tokens", start_errors);
   endtask
 
+  // A follower runs its own timeout while its leader holds the home's only token
+  task automatic test_follower_token();
+    int start_errors;
+    int from;
+    int r;
+    logic [VpnWidth-1:0] page;
+    answer_seen_t found[$];
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    $display("test follower_token: a follower behind the holder of its home's only token");
+    r = find_region(HostSv39, regions[4].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    settle(400);
+
+    // Lose every miss of the page, and add a follower after the leader's first expiry
+    page = regions[r].base;
+    lossy[page] = 1'b1;
+    token_cap = 1;
+    from = answer_log.size();
+    send(0, HostSv39, page, access, PrivS);
+    wait_accepted(50);
+    step(Timeout + 20);
+    send(Ports - 1, HostSv39, page, access, PrivS);
+    settle((2 * Retries + 4) * Timeout + 200);
+    answers_of(from, page, found);
+    $display("follower_token: %0d answers", found.size());
+    foreach (found[k]) begin
+      $display("follower_token: lookup %0d answered after %0d cycles", k,
+               found[k].answered - found[k].accepted);
+    end
+    if (found.size() != 2) fail($sformatf("%0d answers for two lookups", found.size()));
+    foreach (found[k]) check_limit_answer($sformatf("lookup %0d of a lost page", k), found[k]);
+    lossy.delete();
+    token_cap = Cfg.l1d_miss_entries;
+    finish_test("follower_token", start_errors);
+  endtask
+
+  // A reissue sent after a late fill answered its miss keeps the home's token until its own fill
+  task automatic test_orphan_token();
+    int start_errors;
+    int r;
+    int found;
+    longint mark;
+    logic [VpnWidth-1:0] pages[2];
+    wren_access_e access;
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    r = find_region(HostSv39, regions[5].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    settle(400);
+    token_home = int'(home_hash(regions[r].base, '0, TileBits));
+    found = 0;
+    for (int k = 0; (k < 512) && (found < 2); k++) begin
+      if (home_hash(regions[r].base + VpnWidth'(k), '0, TileBits) == TileWidth'(token_home)) begin
+        pages[found] = regions[r].base + VpnWidth'(k);
+        found++;
+      end
+    end
+    $display("test orphan_token: a reissue sent after its answer, home %0d with one token",
+             token_home);
+
+    // Answer the first miss after its timeout while the ring holds its reissue
+    token_cap = 1;
+    token_inflight = 0;
+    token_inflight_max = 0;
+    read_latency_min = Timeout + 20;
+    read_latency_max = 0;
+    deliver_latency_max = 0;
+    mark = cycle;
+    send(0, HostSv39, pages[0], access, PrivS);
+    for (int i = 0; (i < 100) && (misses_since(mark, pages[0]) == 0); i++) step(1);
+    miss_ready_percent = 0;
+    for (int i = 0; (i < 4 * Timeout) && (outstanding.size() != 0); i++) step(1);
+    if (outstanding.size() != 0) fail("late fill did not answer the first miss");
+
+    // Flush the array, since both pages may lie in one cached translation
+    fence(
+        '{
+            kind: FenceSfenceVma,
+            use_addr: 1'b0,
+            use_id: 1'b0,
+            full: 1'b1,
+            vpn: '0,
+            asid: '0,
+            vmid: '0
+        },
+        1);
+
+    // Let the reissue go and miss on a second page of the same home
+    read_latency_min = 40;
+    miss_ready_percent = 100;
+    send(0, HostSv39, pages[1], access, PrivS);
+    settle(Timeout * 6);
+    foreach (miss_log[m]) begin
+      if (miss_log[m].cycle > mark) begin
+        $display("orphan_token: cycle %0d miss of page 0x%0h, entry %0d, generation %0d",
+                 miss_log[m].cycle - mark, miss_log[m].req.vpn, miss_log[m].req.requester.entry,
+                 miss_log[m].req.requester.gen);
+      end
+    end
+    $display("orphan_token: at most %0d requests of the home in flight", token_inflight_max);
+    if (token_inflight_max != 1) begin
+      fail($sformatf("%0d requests of the home in flight with one token", token_inflight_max));
+    end
+    if (tokens_used[token_home] != '0) fail("tokens still held after every miss was answered");
+    token_cap = Cfg.l1d_miss_entries;
+    token_home = -1;
+    read_latency_min = 0;
+    read_latency_max = 4;
+    deliver_latency_max = 4;
+    finish_test("orphan_token", start_errors);
+  endtask
+
   // A ring that never takes a miss still gets every lookup answered within the bound
   task automatic test_ring_refuses();
     int start_errors;
@@ -2082,6 +2196,8 @@ module wren_l1_bench
     test_late_fill();
     test_ring_refuses();
     test_tokens();
+    test_follower_token();
+    test_orphan_token();
     parity_events = 0;
     injections = 0;
     test_parity();

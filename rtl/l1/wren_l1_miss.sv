@@ -101,6 +101,8 @@ module wren_l1_miss
   logic [Entries-1:0] token_want;
   logic [NumPorts-1:0][TileWidth-1:0] alloc_home;
   logic [NumPorts-1:0] alloc_ok;
+  logic [Entries-1:0] drain_q;
+  logic [Entries-1:0] drain_d;
 
   // Issue
   logic [Entries-1:0] issue_request;
@@ -204,9 +206,8 @@ module wren_l1_miss
   // Find the home of each new miss
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      alloc_home[p] = home_hash(
-          alloc_i[p].vpn, alloc_i[p].needs.virt ? alloc_i[p].stage2.vmid : '0, TileBits
-      );
+      alloc_home[p] =
+          home_hash(alloc_i[p].vpn, alloc_i[p].needs.virt ? alloc_i[p].stage2.vmid : '0, TileBits);
       alloc_ok[p] = issue_ok_i[alloc_home[p]];
     end
   end
@@ -303,7 +304,6 @@ module wren_l1_miss
     end
   end
 
-
   // Find free entries and leaders to join
   always_comb begin
     logic [Entries-1:0] remaining;
@@ -311,9 +311,10 @@ module wren_l1_miss
       free[i] = state_q[i] == MissFree;
     end
 
-    // Keep an entry whose request still waits in the output register, because it keeps its
-    // token until the request leaves
+    // Keep an entry whose request still waits in the output register or may be inside its
+    // home, because it keeps its token until then
     if (out_valid_q) free[out_index_q] = 1'b0;
+    free &= ~drain_q;
     remaining = free;
     for (int p = 0; p < NumPorts; p++) begin
       slot[p] = lowest(remaining);
@@ -397,7 +398,9 @@ module wren_l1_miss
       .leader_req_o  (leader_req),
       .at_limit_o    (at_limit),
       .limit_pick_o  (limit_pick),
-      .limit_index_o (limit_index)
+      .limit_index_o (limit_index),
+      .drain_o       (drain_q),
+      .drain_next_o  (drain_d)
   );
 
   // Load the miss output register
@@ -427,13 +430,15 @@ module wren_l1_miss
 
   // Take a token when a miss without one is selected to issue, and keep it through reissues
   // until the miss is answered. A request that is still in the output register keeps the
-  // token of its entry until it leaves, because the home counts it as inside.
+  // token of its entry until it leaves, and an answered entry keeps it while a request of it
+  // may be inside the home, because the home counts that request against the tile's cap.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       token_take[i] = !token_q[i] && ((direct_valid && direct_slot[i]) ||
           (issue_load && issue_grant[i]));
-      token_d[i] = token_take[i] || (token_q[i] && (joinable(state_d[i]) ||
-          (out_valid_d && (out_index_d == IndexWidth'(i)))));
+      token_d[i] = token_take[i] ||
+          (token_q[i] && (joinable(state_d[i]) || drain_d[i] ||
+                          (out_valid_d && (out_index_d == IndexWidth'(i)))));
       token_want[i] = (state_d[i] == MissIssue) && !token_d[i];
     end
   end
@@ -548,6 +553,9 @@ module wren_l1_miss
     TokenOnlyWhenOffered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !token_take[i] || issue_ok_i[home_d[i]]);
+
+    DrainKeepsToken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !drain_q[i] || token_q[i]);
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_out_check

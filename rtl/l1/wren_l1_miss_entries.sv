@@ -76,7 +76,11 @@ module wren_l1_miss_entries
     // Retry limit
     output logic [   Entries-1:0] at_limit_o,
     output logic [   Entries-1:0] limit_pick_o,
-    output logic [IndexWidth-1:0] limit_index_o
+    output logic [IndexWidth-1:0] limit_index_o,
+
+    // Answered entries whose request may be inside the home
+    output logic [Entries-1:0] drain_o,
+    output logic [Entries-1:0] drain_next_o
 );
 
   // Entry state
@@ -156,6 +160,12 @@ module wren_l1_miss_entries
   logic [Entries-1:0] lead_start;
   logic [Entries-1:0] lead_stop;
   logic [Entries-1:0] recall;
+
+  // Requests left at the home
+  logic [Entries-1:0] drain_q;
+  logic [Entries-1:0] drain_d;
+  logic [Entries-1:0] drain_start;
+  logic [Entries-1:0] drain_end;
 
   // Lowest set bit of a vector, one-hot
   function automatic logic [Entries-1:0] lowest(logic [Entries-1:0] bits);
@@ -280,14 +290,17 @@ module wren_l1_miss_entries
     end
   end
 
-  // Time out every waiting miss, a zero timeout disables it. The timeout stands still while a
-  // miss waits for a token that its home does not offer, because that wait is bounded by the
-  // answers of the token holders ahead of it. It is restarted only when it expires, so
-  // queueing for the ring and reissues for other reasons spend the same retries. Only a miss
-  // that was sent is reissued, the others count the retry and keep waiting.
+  // Time out every waiting miss, a zero timeout disables it. The timeout stands still only
+  // while a queued miss without a token waits for its home to offer one, because that wait is
+  // bounded by the answers of the token holders ahead of it. A follower holds no token and
+  // keeps timing, since its leader may hold the home's last one. The timeout is restarted
+  // only when it expires, so queueing for the ring and reissues for other reasons spend the
+  // same retries. Only a miss that was sent is reissued, the others count the retry and keep
+  // waiting.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      timing[i] = waiting(state_q[i]) && (token_i[i] || issue_ok_i[home_q[i]]);
+      timing[i] = waiting(state_q[i]) &&
+          ((state_q[i] != MissIssue) || token_i[i] || issue_ok_i[home_q[i]]);
       expire[i] = timing[i] && !fill_for[i] && !fill_group[i] &&
           (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
       at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
@@ -329,6 +342,23 @@ module wren_l1_miss_entries
     end
   end
 
+  // Find answered entries that may still have a request inside the home, which counts it
+  // until its response leaves. That is a request sent from the output register after the
+  // answer, or a generation sent before a late fill of an earlier one. Every generation
+  // between the two was sent, because an entry only moves on from a sent one. The hold ends
+  // at the entry's next fill, or one timeout later if that fill is lost.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      logic [GenWidth-1:0] ahead;
+      ahead = gen_q[i] - fill_i.requester.gen;
+      drain_start[i] = (issue_sent_i && (out_index_i == IndexWidth'(i))) ||
+          (fill_accept[i] && (ahead != '0) &&
+           ((state_q[i] == MissWait) || (ahead != GenWidth'(1))));
+      drain_end[i] = (fill_ours && (fill_index == MissIndexWidth'(i))) ||
+          ((ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout));
+    end
+  end
+
   // Next state of every entry
   always_comb begin
     state_d = state_q;
@@ -356,7 +386,7 @@ module wren_l1_miss_entries
       end
 
       // Count cycles while waiting, except for a token, and restart at every expiry
-      if (timing[i] && (timer_q[i] != '1)) begin
+      if ((timing[i] || drain_q[i]) && (timer_q[i] != '1)) begin
         timer_d[i] = timer_q[i] + 1'b1;
       end
       if (retry[i]) begin
@@ -435,6 +465,18 @@ module wren_l1_miss_entries
         issue_d[i] = reissue_epoch[i];
         span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
       end
+
+      // Time the hold on an answered entry from its start
+      if (drain_start[i] && !joinable(state_d[i])) begin
+        timer_d[i] = '0;
+      end
+    end
+  end
+
+  // Hold only while the entry waits for nothing else
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      drain_d[i] = !joinable(state_d[i]) && (drain_start[i] || (drain_q[i] && !drain_end[i]));
     end
   end
 
@@ -454,6 +496,7 @@ module wren_l1_miss_entries
       leader_q <= '0;
       gen_q <= '0;
       inv_valid_q <= '0;
+      drain_q <= '0;
       timer_q <= '0;
       retries_q <= '0;
       span_q <= '0;
@@ -464,6 +507,7 @@ module wren_l1_miss_entries
       leader_q <= leader_d;
       gen_q <= gen_d;
       inv_valid_q <= inv_valid_d;
+      drain_q <= drain_d;
       timer_q <= timer_d;
       retries_q <= retries_d;
       span_q <= span_d;
@@ -500,6 +544,8 @@ module wren_l1_miss_entries
   assign at_limit_o = at_limit;
   assign limit_pick_o = limit_pick;
   assign limit_index_o = limit_index;
+  assign drain_o = drain_q;
+  assign drain_next_o = drain_d;
 
   // Assertions
   for (genvar i = 0; i < Entries; i++) begin : g_entry_check
@@ -518,6 +564,9 @@ module wren_l1_miss_entries
     LeaderStartsAtIssue :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !lead_start[i] || (state_d[i] == MissIssue) || (state_q[i] == MissFree));
+
+    DrainOnlyAnswered :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !drain_q[i] || !joinable(state_q[i]));
 
     LeaderStopsAnswered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
