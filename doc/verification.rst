@@ -133,10 +133,9 @@ tests of that size lengthen the eight-tile build directly.
      - 28 to 44
    * - ``build/tb2/Vtb_top``, with coverage
      - one file each, 2 jobs
-     - not finished, verilating took about 20 min, and compiling was stopped
-       after 60 min with 18 of 154 files done
-     - not measured
-     - 30 to 40
+     - 10 min 47 s (1 min 22 s verilating, 9 min 25 s compiling 156 files)
+     - 0.69 GB
+     - 4 to 22
 
 These were measured with ``/usr/bin/time -v`` on the make target, on an
 8-core machine with 24 GiB that about eight people were using for builds,
@@ -144,7 +143,9 @@ proofs and layouts at the same time. The compiler processes got a small share
 of the cores (the joined units used about 11 min of processor time in their
 first 71 min), and its free memory fell below 200 MB more than once, so
 neither figure shows what the builds take on a machine of their own. The
-per-file build of the eight-tile testbench was not run. With fewer tests,
+two-tile row comes from a later run on the same machine, whose load rose from
+4 to 22 during the build. The per-file build of the eight-tile testbench was
+not run. With fewer tests,
 the joined builds had earlier taken 4 min 22 s (two tiles, largest process
 1.1 GB) and 16 min 40 s (eight tiles, 2.4 GB) with four jobs at a load
 average of 9 to 16.
@@ -342,8 +343,9 @@ test plan's cover points. The two-tile cluster testbench of ``make test`` is
 built with Verilator's line and user coverage (toggle coverage is off), so
 ``test-top2`` leaves one data file for each cluster test in
 ``build/coverage/data/tb2``, with the list of tests that it ran. ``make
-coverage`` reads those files and runs ``test-top2`` first only when the
-two-tile build is newer than its data. It then builds each unit testbench
+coverage`` reads those files and builds no cluster testbench of its own. When
+that list is missing or older than the two-tile build, it runs ``test-top2``
+first. It then builds each unit testbench
 with the same options, ``COV_UNIT_JOBS`` at a time (2 unless you set it), and
 runs it on its own seeds. The unit testbenches of ``make test`` are built
 without coverage, because the mutant runs build them again for every mutant.
@@ -365,7 +367,9 @@ leaves no data file, when the two-tile run ran another test list, and when no
 points can be read. A known failure counts with whatever data it leaves. When
 it stops on its failed check it leaves no data file, and the target names it
 and goes on without its data. A test without a verdict did not run, and its
-missing data fails the target, known failure or not.
+missing data fails the target, known failure or not. The report gives the
+number of cluster tests whose data it read and names the others. You can run
+``make coverage-report`` to report again from the data files in place.
 
 ``dv/coverage/exclusions.txt`` lists the RTL lines that the shipped build
 cannot reach, each as a file, a line range and a reason. It holds constant
@@ -416,16 +420,15 @@ Every point is counted over both tiles.
      - an invalidation retransmission while a ring class of the tile has no
        credit
 
-The figures below come from the data of one ``make coverage`` run on an
-8-core machine with 24 GiB that was running other builds at the same time
-(load average 14 to 18), made while the target still built its own two-tile
-testbench. The whole target took 24 min 6 s. That two-tile build took 8 min
-34 s with two build jobs, and its largest process used 1.53 GB. The cluster
-tests ran three at a time.
-The report of that run stopped on the exclusion of the sequencer's
-``default`` arm, which had moved to another line, so the report was made
-again from the same data files with ``make coverage-report`` after the
-exclusion was given the new line.
+The figures below come from one run of ``make test-top2`` followed by
+``make coverage``, on an 8-core machine with 24 GiB that was running other
+builds at the same time (load average 20 to 23). The two-tile build took
+10 min 47 s with two build jobs, as given under the cluster testbench above.
+``test-top2`` then ran the 73 cluster tests two at a time in 8 min 17 s.
+``make coverage`` read their data without building or running the cluster
+testbench again, built and ran the unit testbenches one at a time
+(``COV_UNIT_JOBS=1``), and passed after 32 min 56 s. Its largest process used
+0.60 GB.
 
 .. list-table::
    :header-rows: 1
@@ -437,42 +440,45 @@ exclusion was given the new line.
      - 38 of 38 (100 %)
      - 50 of 50 (100 %)
    * - ``common``
-     - 13 of 13 (100 %)
-     - 24 of 24 (100 %)
+     - 14 of 14 (100 %)
+     - 26 of 26 (100 %)
    * - ``l1``
-     - 361 of 363 (99.4 %)
-     - 130 of 132 (98.5 %)
+     - 390 of 390 (100 %)
+     - 137 of 138 (99.3 %)
    * - ``l2``
-     - 300 of 300 (100 %)
-     - 147 of 148 (99.3 %)
+     - 324 of 332 (97.6 %)
+     - 168 of 170 (98.8 %)
    * - ``ptw``
-     - 367 of 375 (97.9 %)
-     - 219 of 224 (97.8 %)
+     - 377 of 386 (97.7 %)
+     - 225 of 232 (97.0 %)
    * - ``pwc``
-     - 112 of 116 (96.6 %)
-     - 40 of 40 (100 %)
+     - 122 of 126 (96.8 %)
+     - 42 of 42 (100 %)
    * - ``ras``
      - 166 of 166 (100 %)
      - 53 of 54 (98.1 %)
    * - ``rni``
-     - 52 of 52 (100 %)
-     - 62 of 62 (100 %)
+     - 64 of 64 (100 %)
+     - 72 of 72 (100 %)
    * - ``sdn``
      - 223 of 223 (100 %)
-     - 192 of 200 (96.0 %)
+     - 194 of 200 (97.0 %)
+   * - ``wren_tile``
+     - no line points
+     - 2 of 2 (100 %)
    * - Total
-     - 1632 of 1646 (99.1 %)
-     - 917 of 934 (98.2 %)
+     - 1718 of 1739 (98.8 %)
+     - 969 of 986 (98.3 %)
 
 All 88 cover points were hit. The retry limit records of both L1s come from
 ``reach_retry_l1i`` and ``reach_retry_l1d``, and the L2 double-bit error
-during a shootdown from ``reach_l2_double_sdn``. In that run the target
-still failed, because ``corner_inv_drop``, a known failure, stopped on its
-failed check and left no coverage data file. The target now names such a test
-and goes on, and it has not been run again since, nor with the two L1
-exclusions below.
+during a shootdown from ``reach_l2_double_sdn``. The figures are without
+the data of ``corner_inv_drop``, a known failure that stopped on its failed
+check and left no coverage data file, which the report names. Every other
+cluster test and every unit seed passed and left its data.
 
-The 31 points left uncovered are listed in ``build/coverage/uncovered.txt``.
+The 38 points left uncovered, in 22 blocks, are listed in
+``build/coverage/uncovered.txt``.
 Among them is the L1's multiple-match branch (``wren_l1_array``), which
 needs two valid entries of one L1 that match the same lookup. An install
 removes every older entry that overlaps the new one, so the overlaps that
@@ -1282,5 +1288,7 @@ not finish, unless the mutant is listed in
 The run is meant to finish within 90 minutes on an 8-core machine with
 24 GiB. It has not yet been timed as a whole. On the shared 8-core machine,
 ``make lint`` took 35 s and ``make elab`` 2 min 21 s (largest process
-0.8 GB) at a load average of 5 to 20. The other stages were not timed there
-in their current form.
+0.8 GB) at a load average of 5 to 20. ``make coverage`` took 32 min 56 s after
+``make test-top2``, with one unit build at a time where CI runs two, at a load
+average of 20 to 23. The other stages were not timed there in their current
+form.

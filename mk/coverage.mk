@@ -22,9 +22,8 @@ coverage:
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; \
 	echo "coverage: passed"
 
-# Cluster tests on two tiles, whose data test-top2 leaves with the list of tests it ran
-# The testbench lists come from mk/tb.mk, which is read after this file
-.SECONDEXPANSION:
+# Cluster tests on two tiles, whose data test-top2 leaves with the list of tests it ran.
+# Run them here only when that list is missing or older than the two-tile build.
 $(COV_BUILD)/data/tb2/tests.txt: $(BUILD)/tb2/Vtb_top
 	@echo "coverage: no cluster test run on the current two-tile build, so test-top2 runs first"
 	@$(MAKE) --no-print-directory test-top2 || true
@@ -117,8 +116,8 @@ coverage-report:
 	@dats=$$(find $(COV_BUILD)/data -name '*.dat' 2>/dev/null | sort); \
 	if [ -z "$$dats" ]; then echo "coverage: FAIL no coverage data in $(COV_BUILD)/data"; exit 1; fi; \
 	echo "coverage: merging $$(echo $$dats | wc -w) data files"; \
-	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$dats > $(COV_BUILD)/merge.log
-
-	python3 $(COV_DIR)/report.py --dat $(COV_BUILD)/merged.dat \
+	$(VERILATOR_COVERAGE) --write $(COV_BUILD)/merged.dat $$dats > $(COV_BUILD)/merge.log 2>&1 || \
+	  { tail -n 20 $(COV_BUILD)/merge.log; echo "coverage: FAIL verilator_coverage could not merge the data"; exit 1; }
+	@python3 $(COV_DIR)/report.py --dat $(COV_BUILD)/merged.dat \
 	  --exclusions $(COV_EXCLUSIONS) --rtl $(RTL) --min $(COV_MIN) --holes $(COV_BUILD)/uncovered.txt \
-	  | tee $(COV_BUILD)/report.txt
+	  --tests $(COV_BUILD)/data/tb2/tests.txt | tee $(COV_BUILD)/report.txt

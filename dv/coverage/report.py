@@ -13,9 +13,28 @@ parser.add_argument("--exclusions", required=True)
 parser.add_argument("--rtl", required=True, help="RTL tree, whose .f lists name the files")
 parser.add_argument("--min", type=float, required=True, help="lowest total percentage")
 parser.add_argument("--holes", required=True, help="file for the full list of uncovered blocks")
+parser.add_argument("--tests", required=True, help="list of the cluster tests beside their data")
 args = parser.parse_args()
 
 failures = []
+
+# Name the cluster tests whose data is missing, which make coverage has already judged
+tests = Path(args.tests)
+if tests.exists():
+    entries = tests.read_text().split()
+    lacking = []
+    for entry in entries:
+        name, _, seed = entry.partition(":")
+        if not (tests.parent / f"{name}.{seed or 1}.dat").exists():
+            lacking.append(entry)
+    print(f"coverage: data of {len(entries) - len(lacking)} of {len(entries)} cluster tests"
+          f" in {tests.parent}")
+    if lacking:
+        print(f"coverage: without the data of {', '.join(lacking)}")
+    if not entries:
+        failures.append(f"{tests} names no test")
+else:
+    failures.append(f"{tests} is missing, so no cluster test data was read")
 
 
 def percent(hit, total):
@@ -113,7 +132,7 @@ for name in sorted(units):
     if lt + bt == 0:
         print(f"  {name:<9} no line or branch points")
         continue
-    low = " below" if percent(lh, lt) < args.min or percent(bh, bt) < args.min else ""
+    low = " below" if (lt and percent(lh, lt) < args.min) or (bt and percent(bh, bt) < args.min) else ""
     print(f"  {name:<9} {lh:>5}/{lt:<5} {percent(lh, lt):5.1f}% {bh:>5}/{bt:<5} {percent(bh, bt):5.1f}%{low}")
 
 line_hit = sum(unit[0] for unit in units.values())

@@ -86,7 +86,7 @@ the unit testbenches and the cluster testbench on two and on eight tiles
 under Verilator with assertions on and random initial state, and `elab` has
 Yosys read the whole tile and fail on any latch, combinational loop, undriven
 or multiply driven net. `.ci/run` runs the same command on a clean checkout,
-then `make xcheck` and `make mutants`.
+with `make coverage`, `make xcheck`, `make formal` and `make mutants`.
 
 `make xcheck` checks Sv39 and Sv48 translations of every page size against an
 instruction-set simulator. The requirements name Spike, which no package
@@ -98,12 +98,13 @@ by `gcc-riscv64-unknown-elf`, and installs both when they are missing.
 miss tracker at a small size with SymbiYosys, two proofs at a time, and runs the
 same properties as concurrent SVA under Verilator. It fails on any proof that
 does not end in a pass, a time-out included. `make coverage` measures
-line, branch and cover-point coverage of the cluster and unit testbenches
-(about 25 minutes). `make synth` synthesizes
-and times the full tile on ASAP7, and `make synth-unit UNIT=<module>` one
-unit. These run outside CI. The Verilator, slang, Yosys, SymbiYosys and
-OpenROAD tools are those of the machine image; `.ci/run` checks that the ones
-it uses are present.
+line, branch and cover-point coverage from the data that `make test-top2`
+leaves and from the unit testbenches, which it builds again with coverage
+(about 33 minutes after `make test-top2`). `make synth` synthesizes and times
+the full tile on ASAP7, and `make synth-unit UNIT=<module>` one unit. The
+protocol models and synthesis run outside CI. The Verilator, slang, Yosys,
+SymbiYosys and OpenROAD tools are those of the machine image; `.ci/run` checks
+that the ones it uses are present.
 
 ## Measured results
 
@@ -122,7 +123,7 @@ it uses are present.
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`), every unit met | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); five units not laid out, and `wren_pwc` not again since its ports were registered | `make pnr-unit` |
-| Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.8% of lines, 98.3% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
 
 ## Known issues
 
@@ -157,9 +158,11 @@ without failing it.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
-- `make coverage` failed in its last run only because the known failure
-  `corner_inv_drop` left no data file. The target now goes on without such a
-  test's data, and has not been run again since.
+- Coverage is measured without the data of `corner_inv_drop`. A cluster
+  test that fails stops on its check before Verilator writes its coverage
+  data, so the known failure leaves none, and `make coverage` names it and
+  goes on. The target passed in its last run, which took 33 minutes after
+  `make test-top2`.
 - `make formal` has not passed as a whole. It now also proves a fence from
   tile 1 with its status, a failed shootdown ending with the failed status and
   a fatal record naming the silent tile, and the cleaning of both tiles before
