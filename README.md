@@ -54,14 +54,19 @@ testbench runs every test on two tiles and on eight.
   with 6-flit input buffers, parity checked at the buffer write, link-ready
   credit recovery, injection only with two downstream credits and a
   starvation hold that bounds the wait of a local flit, and ring outputs that
-  change only at a clock edge, also at reset.
+  change only at a clock edge, also at reset. A miss enters the ring only
+  with an admission token for its home slice, so every request is taken at
+  its home on arrival and a busy slice never blocks the ring.
 - L2 slice and miss tracker (`wren_l2s`, `wren_mtq`): 4 ways by 256 sets on
   single-port RAMs with SECDED correction and write-back, probes, scans and
-  flash clears, 16 miss entries with reservations, merge and epoch hold.
+  flash clears, an admission queue with a per-tile cap, 16 miss entries with
+  merge, oldest-first dispatch and epoch hold, and every merged requester
+  answered from one walk result.
 - Walkers and walk caches (`wren_ptw`, `wren_pwc`): four concurrent walkers,
   Sv39, Sv48, Sv39x4 and Sv48x4 with nested walks, Svnapot, Svpbmt, hardware
   A/D update by exclusive pairs, no-fill marking with restart after the
-  marking epoch and the starvation hold, 64 + 64 parity-protected non-leaf
+  marking epoch and the starvation hold, a faulting walk's leaf and a mark
+  for faults that every access meets, 64 + 64 parity-protected non-leaf
   entries that keep the global bit.
 - Shootdown engine (`wren_sdn`): fence, command and cluster ports with a
   failed status in both directions, originator and inbound slots with a
