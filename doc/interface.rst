@@ -638,7 +638,9 @@ operands) so that the missing tiles resynchronize. The timeout counts from
 the cycle in which a broadcast is accepted onto the ring. An originating tile
 repeats its request when the sequencer does not answer, and after the retry
 limit completes it with ``StatusFailed`` and records a fatal error naming
-tile 0. After its own reset the sequencer sends an epoch query, and then a
+tile 0. Its wait starts again whenever a new broadcast reaches the tile, a
+bounded number of times, so a request queued behind other shootdowns is
+neither repeated nor given up while the sequencer is working. After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the
 newest one reported, so that it is newer than any epoch that a tile which
 did not answer, or tile 0 before its reset, may have used. A tile cleans the

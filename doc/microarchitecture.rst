@@ -1191,12 +1191,18 @@ acknowledged in the next cycle without cleaning.
 
 The sequencer's timer is held at zero while one of its flits waits in its
 output register or in the tile's ring output register, so it counts from
-the cycle the last broadcast or repeat went onto the ring. Each slot counts
-the repeats of its request, and after ``sdn_retries`` repeats and a further
-``sdn_retries + 2`` timeout periods it gives up: the fence or command
-completes with ``StatusFailed``, an inbound invalidate is acknowledged with
+the cycle the last broadcast or repeat went onto the ring. Each slot waits
+for its done for a window of ``2 × (sdn_retries + 2)`` timeout periods. The
+window starts again each time the tile takes the first copy of a broadcast
+(``heard_i``), up to ``4 × num_tiles + 2`` times for each send, so a request
+queued behind other broadcasts, failed ones and their catch-ups included,
+neither repeats nor gives up while the sequencer works through them. When
+the window runs out the request is repeated, and after ``sdn_retries``
+repeats the slot gives up: the fence or command completes with
+``StatusFailed``, an inbound invalidate is acknowledged with
 ``cluster_in_ack_failed_o`` high, and ``err_fatal_o`` names tile 0 in bit 0
-of its information.
+of its information. A sync keeps its own window of ``sdn_retries + 2``
+periods, which nothing restarts.
 
 A release from an L1 is loaded into a release register and leaves through
 the ring output as an ``InvRelease`` to tile 0, or inside the tile on tile

@@ -308,7 +308,8 @@ check cannot be stated at the ports of a harness.
      - ``BufferNeverOverflows``, ``CreditNeverNegative``,
        ``CreditWithinDepth`` (ring), ``AnswerHeld`` (miss tracker)
      - The shootdown output registers replace an unsent message by design
-       (rule 2), so they have no overflow to check.
+       (rule 2), so they have no overflow to check. The response registers
+       of the slice model belong to the L2 slice, which is in no harness.
    * - No message reaches a receiver that does not take it
      - ``NoUnexpectedMessage`` (shootdown)
      -
@@ -320,6 +321,29 @@ check cannot be stated at the ports of a harness.
      - none
      - The L1 fill check and the walker are in no harness, and the shootdown
        harness takes the hold, the releases and the counts as free inputs.
+   * - A slot gives up only when the sequencer cannot be reached, and a
+       request that its slot has answered is not broadcast afterwards (rule
+       11, which the models cannot check because they count no time)
+     - ``NoBroadcastAfterAnswer`` (shootdown), ``GiveUpOnlyWhenUnreachable``
+       (shootdown twin)
+     - A slot's window is 54 cycles or more in the harness, longer than any
+       depth, so the proofs see neither a repeat nor a give-up, and only the
+       twin checks the rule.
+   * - The sequencer's balance of counted and released answers stays within
+       the number of tiles
+     - none
+     - The shootdown harness takes the counts and releases as free inputs,
+       which may break the bound at will. The bound holds because of the
+       home slice and the L1s, which are in no harness.
+   * - A miss entry has one request outstanding
+     - none
+     - This is a rule of the L1, which is in no harness. The miss tracker
+       harness assumes it: its L1 model issues a miss entry's next
+       generation only after the previous one is answered or taken over.
+   * - The model's own limits (the count of responses left behind, the
+       broadcast budget)
+     - none
+     - They bound the state of the model and check nothing of the protocol.
    * - No state is stuck with work outstanding, and an idle state is always
        reachable
      - ``BroadcastProgress``, ``AnswerWithinBound``, ``FailedDoneDelivered``
@@ -631,19 +655,37 @@ fields that a message does not use are zero.
     information). The hold is lost in a reset of the sequencer.
 
 11. **Request numbers and timeouts.** Each slot counts its requests in a
-    4-bit number. A request is repeated with the same number when
-    ``sdn_retries + 2`` periods of ``sdn_timeout`` cycles pass without its
-    done, which is longer than the sequencer needs to finish or fail the
-    broadcast, so a slow shootdown is not broadcast twice. A done completes a
-    slot only if its slot, number and sync flag match, and every other done
-    is dropped. When ``sdn_retries`` repeats have gone out and a further
-    ``sdn_retries + 2`` periods pass without the done, the slot gives up. Its
-    fence, command or inbound invalidate completes with ``StatusFailed``, and
-    the tile raises a fatal event whose bitmap names tile 0, the sequencer,
-    with the tile epoch in the top 16 bits. A done that arrives later carries
-    an old number and is dropped. Because the sequencer fails a broadcast
-    within ``sdn_retries + 1`` periods, a slot gives up only when the
-    sequencer cannot be reached. A sync never gives up.
+    4-bit number. A request waits for its done for a window of
+    ``2 × (sdn_retries + 2)`` periods of ``sdn_timeout`` cycles. The window
+    starts when the request is sent, and starts again whenever the tile takes
+    the first copy of a broadcast (``bcast`` set), at most
+    ``4 × num_tiles + 2`` times for each send. That is the number of
+    broadcasts that can start between a request leaving its tile and its own
+    broadcast: the one in progress, the catch-up after it, every other queue
+    entry once with its catch-up (the queue is served round-robin), and the
+    request's own. A working sequencer starts a broadcast at least once in
+    ``sdn_retries + 2`` periods (a broadcast that uses every retry, then a
+    hold), and the window is twice that to allow for the cycles in which its
+    flits wait for the ring, which its timer does not count. So while a
+    request is queued or being broadcast, its window does not run out. When
+    the window runs out, the request is repeated with the same number. A
+    done completes a slot only if its slot, number and sync flag match, and
+    every other done is dropped.
+
+    When ``sdn_retries`` repeats have gone out and the window runs out once
+    more, the slot gives up. Its fence, command or inbound invalidate
+    completes with ``StatusFailed``, and the tile raises a fatal event whose
+    bitmap names tile 0, the sequencer, with the tile epoch in the top 16
+    bits. A done that arrives later carries an old number and is dropped. A
+    slot therefore gives up only when its requests do not reach the
+    sequencer or its dones do not come back, and a request that the slot has
+    answered is not broadcast afterwards unless a message was lost. A tile
+    that hears the sequencer's broadcasts but cannot reach it gives up after
+    at most ``(sdn_retries + 1) × (4 × num_tiles + 3)`` windows.
+
+    A sync keeps a window of ``sdn_retries + 2`` periods that nothing
+    restarts, because it never gives up and each repeat takes a new number
+    (rule 12).
 
 12. **Sync after a reset.** A tile other than 0 leaves reset with its epoch
     not valid and sends a sync on its originator slot with the next number.
@@ -720,21 +762,6 @@ Open points
   held at once, the answers of the lowest held walker are tagged first, and
   the next one is tagged once it answers (see the microarchitecture
   document, L2 slice and miss tracker). The models have one walker.
-* A slot can give up while the sequencer is reachable. Rule 11 assumes that
-  a request is broadcast soon after it reaches the sequencer, but a request
-  queued behind a failed broadcast also waits for the catch-up broadcast
-  that follows it. Each fails after ``sdn_retries + 1`` periods, so the
-  request's own broadcast ends ``3 × (sdn_retries + 1)`` periods after it
-  was queued at the earliest, and its slot gives up after
-  ``2 × (sdn_retries + 2)`` periods. That is sooner for every retry limit
-  above 1, and at the limit of 1 that the proof bench uses, the cycles that
-  each broadcast spends on the ring make it sooner too. The request then ends with ``StatusFailed``, as
-  it should, but its fatal record names tile 0 instead of the tile that did
-  not answer, and its broadcast is still sent after its answer. The proof
-  bench's timeout of 8 cycles is short next to its broadcasts, so there a
-  queue of ordinary broadcasts has the same effect. The shootdown twin checks
-  rule 11 as ``GiveUpOnlyWhenUnreachable``, which fails, and
-  ``dv/formal/known_failures.txt`` lists it.
 * The interface specification describes the epoch query as one flit that
   circulates and collects the highest epoch. ``wren_rni`` forwards broadcast
   flits unchanged, so ``wren_sdn`` sends the query as a broadcast and each

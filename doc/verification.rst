@@ -542,7 +542,9 @@ within two cycles. Fences, global invalidates and inbound invalidates arrive
 at any time on both tiles, with the kind, both use flags, address bit 12 and
 ASID bit 0 free and every other operand bit zero. The walk hold, the release
 and the count of each tile are free. The control port sets a shootdown
-timeout of 8 cycles and one retry.
+timeout of 6 cycles and one retry. The timeout is shorter than a broadcast's
+round trip whenever a handshake is slow, so the proofs see early timeouts,
+repeats that cross acknowledgements, and failures, at a small depth.
 
 The bench follows every request from its acceptance to its answer. At each
 tile it follows the latest cleaning that started after the acceptance and
@@ -574,89 +576,87 @@ acknowledgement only from a tile that holds the broadcast's epoch, ends a
 broadcast that has not failed only after every tile holds its epoch, and ends
 every broadcast within 24 cycles, not counting the cycles in which its flit
 waits for the ring. A repeated broadcast is acknowledged again but never
-cleaned a second time, and no tile raises an unexpected-message error. Every
-request is answered within ``2 × (retries + 2) × (timeout + 1) + 4`` cycles of
-its acceptance, which is when its slot gives up at the latest, plus the wait
-for the response to be taken (``AnswerWithinBound``).
+cleaned a second time, and no tile raises an unexpected-message error. The
+sequencer never starts a broadcast of a request that its slot has already
+answered or given up, unless a flit was lost or the slot's tile fell silent
+(``NoBroadcastAfterAnswer``). Every request is answered within
+``(retries + 1) × (4 × 2 + 3) × 2 × (retries + 2) × (timeout + 1) + 4``
+cycles of its acceptance (``AnswerWithinBound``, 928 cycles). That is when
+its slot gives up at the latest under the protocol's rule on request numbers
+and timeouts: every send waits for at most 11 windows of
+``2 × (retries + 2)`` periods, and the last one ends with the give-up. The 4
+cycles are the wait for the response to be taken. The twin alone checks that
+a slot gives up only when its tile is silent (``GiveUpOnlyWhenUnreachable``),
+because a window is longer than every depth.
 
 The tasks differ in what they leave free and where they start:
 
 * ``safety`` checks every property from reset with every choice free.
-* ``answer`` and ``cover`` allow fences on tile 0 only, with no command,
-  inbound invalidate, hold, release or count, so that a fence's answer fits
-  within the depth.
-* ``recovery`` checks that a repeated recovery flush is never cleaned a second
-  time. It covers the case in which a tile's acknowledgement of the flush
-  reaches the sequencer just after its timer has expired, or is dropped, so
-  that the flush is repeated to a tile that has already cleaned it. Such a
-  tile holds the flush's epoch and acknowledges the repeat without cleaning.
-* ``remote`` and ``remote_cover`` prove fences on tile 1. ``silent`` and
-  ``silent_cover`` prove fences on tile 0 while tile 1 may fall silent at any
-  time, after which every flit that it sends is lost and no other flit is.
-  These four tasks use a prompt bench (``Prompt``), in which every handshake
-  is answered in the cycle it is offered and only fences are issued, and a
-  timeout of 10 cycles. They start from the state that the bench reaches 33
-  cycles after reset with every choice at zero: the proof script simulates
-  those cycles with Yosys and takes their final state as the initial state.
-  In that state the sequencer has queried both tiles, cleaned its recovery
-  flush and completed tile 1's sync, and tile 1 accepts fences. With a
-  timeout of 8, tile 1's first sync times out before its done arrives, which
-  adds a second sync and 12 cycles to the boot.
+* ``recovery`` checks from reset that a repeated recovery flush is never
+  cleaned a second time. It covers the case in which a tile's acknowledgement
+  of the flush reaches the sequencer just after its timer has expired, or is
+  dropped, so that the flush is repeated to a tile that has already cleaned
+  it. Such a tile holds the flush's epoch and acknowledges the repeat without
+  cleaning.
+* ``answer`` proves fences on tile 0 with one flit that may be lost,
+  ``remote`` fences on tile 1 with one flit that may be lost, and ``silent``
+  fences on tile 0 while tile 1 may fall silent at any time, after which every
+  flit that it sends is lost and no other flit is. ``remote_cover`` and
+  ``silent_cover`` reach the answers of these tasks. The five tasks use a
+  prompt bench (``Prompt``), in which every handshake is answered in the cycle
+  it is offered and only fences are issued.
+* ``cover`` reaches a fence answered with ``StatusOk``, a dropped flit and a
+  retransmission, with every handshake free and fences on tile 0 only.
 
-The free tasks explore every trace from reset, and the four prompt tasks
-explore every trace from one reachable state after the boot, which reaches
-further into the protocol at the same cost. A trace that needs a choice
-during the boot, or a slow handshake after it, is seen only by the free
-tasks to their depth.
+Every task but ``safety`` and ``recovery`` starts from the state that the
+bench reaches 42 cycles after reset with prompt handshakes and no request,
+loss or hold. The proof script simulates those cycles with Yosys and takes
+their final state as the initial state. In that state the sequencer has
+queried both tiles and cleaned its recovery flush, tile 1 has completed its
+sync (its second, because the first times out before its done arrives), and
+every register of the ring is empty. ``safety`` explores every trace of the
+boot itself, with every handshake free, and the other tasks reach further
+into the protocol at the same cost. A trace that needs a slow handshake after
+the boot is seen only by ``safety``, to its depth, and by ``cover``.
 
 Depths
 ~~~~~~
 
 The longest protocol sequence that a depth must cover at two tiles is a
-fence whose broadcast is lost once: the request reaches the sequencer, the
-broadcast is sent and lost, the timeout expires, the broadcast is repeated,
-the tile cleans and acknowledges, the done returns and the fence is answered.
-With the bench's timeouts, the fence's answer comes in these cycles.
+broadcast with one retransmission and the done: the request reaches the
+sequencer, the broadcast is sent, the timeout expires and the broadcast is
+repeated, and then either the tile cleans and acknowledges and the done ends
+the fence with ``StatusOk``, or the second timeout fails the broadcast and the
+done ends it with ``StatusFailed``. The failed case is the longer, because it
+waits for two timeouts. The covers reach a fence of tile 1 with a
+retransmission, and one whose broadcast was lost, at the same step as a
+fence with neither. The cover tasks reach these answers at the steps
+given, counted from the boot state, which shows that the depth covers each.
 
 .. list-table::
    :header-rows: 1
 
    * - Sequence
-     - Bench
-     - Answer
+     - Step
      - Depth
-   * - Fence on tile 0 from reset, no loss (sequencer query, recovery flush
-       and the fence's broadcast)
-     - free, timeout 8
-     - cycle 35
-     - 35 (``answer``), 36 (``cover``)
-   * - Fence on tile 1 after the boot, no loss
-     - prompt, timeout 10
-     - step 21
-     - 36 (``remote``)
-   * - Fence on tile 1 after the boot, acknowledgement lost and broadcast
-       repeated
-     - prompt, timeout 10
-     - step 30
-     - 36
-   * - Fence on tile 1 after the boot, broadcast lost and repeated
-     - prompt, timeout 10
-     - step 35
-     - 36
-   * - Fence on tile 0 after the boot, tile 1 silent: broadcast, repeat,
-       failure, fatal record in step 30, done and answer with
+   * - Fence on tile 1, answered with ``StatusOk``, with a retransmission,
+       and with a broadcast of the sequencer lost
+     - 22 (``remote_cover``)
+     - 26 (``remote``)
+   * - Fence on tile 0 with tile 1 silent: broadcast, repeat, failure and the
+       sequencer's fatal record (step 22), done and answer with
        ``StatusFailed``
-     - prompt, timeout 10
-     - step 33
-     - 36 (``silent``)
+     - 25 (``silent_cover``)
+     - 26 (``silent``, ``answer``)
 
-The steps of the prompt tasks count from the boot state. The cover tasks reach
-each of these answers at the step given, which shows that the depth covers
-the sequence. The ``safety`` task (depth 30) ends before the first answer of
-a fence, so it checks the boot, the recovery flush, tile 1's sync and the
-requests that the sequencer takes meanwhile. ``AnswerWithinBound`` (58 cycles
-in the free tasks and 70 in the prompt tasks) is longer than every depth, so
-no bounded proof sees a request reach the bound, and only the twin checks it.
+The ``answer`` task runs the bench of ``silent`` with a loss in place of the
+silence, so the same sequence at tile 0 ends by step 25 too. The ``safety``
+task (depth 24) ends before tile 1's sync completes, so it checks the boot,
+the recovery flush, the first sync and the fences of tile 0 that the
+sequencer takes meanwhile, with every handshake free. The ``cover`` task
+(depth 20) and ``recovery`` (depth 30) cover their own statements, as listed
+below. ``AnswerWithinBound`` is longer than every depth, so no bounded proof
+sees a request reach the bound, and only the twin checks it.
 
 Ring harness
 ~~~~~~~~~~~~

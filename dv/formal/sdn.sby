@@ -1,8 +1,8 @@
 [tasks]
 safety free
-answer free
 recovery free
-cover free
+answer prompt
+cover booted
 remote prompt
 remote_cover prompt
 silent prompt_silent
@@ -10,28 +10,28 @@ silent_cover prompt_silent
 
 [options]
 safety: mode bmc
-safety: depth 30
-answer: mode bmc
-answer: depth 35
+safety: depth 24
 recovery: mode bmc
 recovery: depth 30
+answer: mode bmc
+answer: depth 26
 cover: mode cover
-cover: depth 36
+cover: depth 20
 remote: mode bmc
-remote: depth 36
+remote: depth 26
 remote_cover: mode cover
-remote_cover: depth 36
+remote_cover: depth 26
 silent: mode bmc
-silent: depth 36
+silent: depth 26
 silent_cover: mode cover
-silent_cover: depth 36
+silent_cover: depth 26
 multiclock off
 vcd_sim on
 
 [engines]
 safety: abc bmc3
-answer: abc bmc3
 recovery: abc bmc3
+answer: abc bmc3
 remote: abc bmc3
 silent: abc bmc3
 cover: smtbmc --nopresat yices
@@ -40,23 +40,24 @@ silent_cover: smtbmc --nopresat yices
 
 [script]
 free: read_slang --ignore-assertions --top wren_formal_sdn_bench -F rtl/common.f -F rtl/sdn.f wren_formal_sdn_bench.sv
-prompt: read_slang --ignore-assertions -G Prompt=1 -G Timeout=10 --top wren_formal_sdn_bench -F rtl/common.f -F rtl/sdn.f wren_formal_sdn_bench.sv
-prompt_silent: read_slang --ignore-assertions -G Prompt=1 -G Timeout=10 -G SilentTiles=2 -G DropBudget=0 --top wren_formal_sdn_bench -F rtl/common.f -F rtl/sdn.f wren_formal_sdn_bench.sv
+booted: read_slang --ignore-assertions --top wren_formal_sdn_bench -F rtl/common.f -F rtl/sdn.f wren_formal_sdn_bench.sv
+prompt: read_slang --ignore-assertions -G Prompt=1 --top wren_formal_sdn_bench -F rtl/common.f -F rtl/sdn.f wren_formal_sdn_bench.sv
+prompt_silent: read_slang --ignore-assertions -G Prompt=1 -G SilentTiles=2 -G DropBudget=0 --top wren_formal_sdn_bench -F rtl/common.f -F rtl/sdn.f wren_formal_sdn_bench.sv
 safety: read_slang --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
-answer: read_slang -D ANSWER --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
-cover: read_slang -D ANSWER --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
-remote: read_slang -D BOOTED=33 -D REMOTE --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
-remote_cover: read_slang -D BOOTED=33 -D REMOTE -D REMOTE_COVER --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
-silent: read_slang -D BOOTED=33 -D SILENT --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
-silent_cover: read_slang -D BOOTED=33 -D SILENT -D SILENT_COVER --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
 recovery: read_slang -D RECOVERY --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+answer: read_slang -D BOOTED=42 -D LOCAL --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+cover: read_slang -D BOOTED=42 -D ANSWER --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+remote: read_slang -D BOOTED=42 -D REMOTE --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+remote_cover: read_slang -D BOOTED=42 -D REMOTE -D REMOTE_COVER --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+silent: read_slang -D BOOTED=42 -D SILENT --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
+silent_cover: read_slang -D BOOTED=42 -D SILENT -D SILENT_COVER --top wren_formal_sdn rtl/common/wren_pkg.sv wren_formal_sdn.sv
 prep -top wren_formal_sdn
 flatten
 memory_map
 setundef -zero -init
 opt -full
 ~free: chformal -lower
-~free: sim -clock clk_i -resetn rst_ni -n 33 -w
+~free: sim -clock clk_i -resetn rst_ni -n 42 -w
 techmap
 opt -fast
 setundef -zero

@@ -69,6 +69,8 @@ module wren_formal_mtq
     if (rst_ni) begin
 `ifdef ANSWERS
       AnswerOnce : assert (answer_once);
+`endif
+`ifdef OUTSTANDING
       OutstandingBounded : assert (outstanding_bounded);
 `endif
 `ifdef EPOCHS

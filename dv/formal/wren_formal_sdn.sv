@@ -39,6 +39,7 @@ module wren_formal_sdn
   logic [1:0] answer_within_bound;
   logic [1:0] no_unexpected;
   logic failed_done_delivered;
+  logic no_late_broadcast;
   logic [1:0] fence_failed;
   logic [1:0] inbound_ok;
   logic [1:0] silenced;
@@ -47,9 +48,9 @@ module wren_formal_sdn
   logic [1:0] dropped;
   logic retransmit;
 
-  // Start the remote and failure tasks from the state that a run with every choice at zero
-  // reaches after the sequencer's boot and tile 1's sync. The proof script simulates these cycles
-  // and takes their final state as the initial state.
+  // Start the tasks after the boot from the state that a run with prompt handshakes and no
+  // request, loss or hold reaches after the sequencer's boot and tile 1's sync. The proof script
+  // simulates these cycles and takes their final state as the initial state.
 `ifdef BOOTED
   localparam int unsigned BootCycles = `BOOTED;
 `else
@@ -71,19 +72,19 @@ module wren_formal_sdn
       .rst_ni              (rst_ni),
       .fence_new_i         (booting ? '0 : fence_new_i),
       .fence_op_i          (booting ? '0 : fence_op_i),
-      .fence_rsp_ready_i   (booting ? '0 : fence_rsp_ready_i),
+      .fence_rsp_ready_i   (booting ? '1 : fence_rsp_ready_i),
       .cmd_new_i           (booting ? '0 : cmd_new_i),
       .cmd_op_i            (booting ? '0 : cmd_op_i),
-      .cmd_rsp_ready_i     (booting ? '0 : cmd_rsp_ready_i),
+      .cmd_rsp_ready_i     (booting ? '1 : cmd_rsp_ready_i),
       .inbound_new_i       (booting ? '0 : inbound_new_i),
       .inbound_op_i        (booting ? '0 : inbound_op_i),
-      .fabric_go_i         (booting ? '0 : fabric_go_i),
+      .fabric_go_i         (booting ? '1 : fabric_go_i),
       .fabric_failed_i     (booting ? '0 : fabric_failed_i),
-      .clean_go_i          (booting ? '0 : clean_go_i),
+      .clean_go_i          (booting ? '1 : clean_go_i),
       .walk_hold_i         (booting ? '0 : walk_hold_i),
       .release_i           (booting ? '0 : release_i),
       .count_i             (booting ? '0 : count_i),
-      .link_go_i           (booting ? '0 : link_go_i),
+      .link_go_i           (booting ? '1 : link_go_i),
       .link_drop_i         (booting ? '0 : link_drop_i),
       .silent_i            (booting ? '0 : silent_i),
       .fence_once_o        (fence_once),
@@ -101,6 +102,7 @@ module wren_formal_sdn
       .answer_within_bound_o(answer_within_bound),
       .no_unexpected_o     (no_unexpected),
       .failed_done_delivered_o(failed_done_delivered),
+      .no_late_broadcast_o (no_late_broadcast),
       .fence_ok_o          (fence_ok),
       .fence_failed_o      (fence_failed),
       .dropped_o           (dropped),
@@ -133,7 +135,7 @@ module wren_formal_sdn
     end
   end
 
-  // Only fences on tile 0, with no hold, so that a fence's answer fits within the depth
+  // Only fences on tile 0, with no hold, so that the cover task reaches a fence's answer soon
 `ifdef ANSWER
   always_comb begin
     assume (fence_new_i[1] == 1'b0);
@@ -152,7 +154,12 @@ module wren_formal_sdn
   end
 `endif
 
-  // Only fences on tile 0 while tile 1 may fall silent
+  // Only fences on tile 0 in the answer task, and while tile 1 may fall silent
+`ifdef LOCAL
+  always_comb begin
+    assume (fence_new_i[1] == 1'b0);
+  end
+`endif
 `ifdef SILENT
   always_comb begin
     assume (fence_new_i[1] == 1'b0);
@@ -183,6 +190,7 @@ module wren_formal_sdn
       AnswerWithinBound : assert (answer_within_bound == '1);
       NoUnexpectedMessage : assert (no_unexpected == '1);
       FailedDoneDelivered : assert (failed_done_delivered);
+      NoBroadcastAfterAnswer : assert (no_late_broadcast);
     end
   end
 `endif

@@ -4,12 +4,13 @@ module wren_formal_sdn_bench
   import wren_pkg::*;
 #(
     parameter wren_cfg_t Cfg = WrenCfgFormal,
-    parameter int unsigned Timeout = 8,
+    parameter int unsigned Timeout = 6,
     parameter int unsigned Retries = 1,
     parameter int unsigned DropBudget = 1,
     parameter int unsigned MaxWait = 2,
     parameter int unsigned BroadcastBound = 24,
-    parameter int unsigned AnswerBound = 2 * (Retries + 2) * (Timeout + 1) + 4,
+    parameter int unsigned AnswerBound =
+        (Retries + 1) * (4 * Cfg.num_tiles + 3) * 2 * (Retries + 2) * (Timeout + 1) + 4,
     parameter int unsigned FailedDoneBound = 24,
     parameter bit Prompt = 1'b0,
     parameter logic [1:0] SilentTiles = 2'b00
@@ -50,6 +51,7 @@ module wren_formal_sdn_bench
     output logic            [           1:0] answer_within_bound_o,
     output logic            [           1:0] no_unexpected_o,
     output logic                             failed_done_delivered_o,
+    output logic                             no_late_broadcast_o,
     // Events for cover statements
     output logic            [           1:0] fence_ok_o,
     output logic            [           1:0] fence_failed_o,
@@ -944,6 +946,68 @@ module wren_formal_sdn_bench
 
   assign failed_done_delivered_o = !failed_wait_q || (32'(failed_age_q) <= FailedDoneBound) ||
       (drops_q != '0);
+
+  // A request that its slot has answered, or given up, is never broadcast afterwards, unless a
+  // flit was lost or its tile fell silent. A number that the slot waits on again is new.
+  typedef struct packed {
+    logic [ReqNumWidth-1:0] reqnum;
+    logic global_inv;
+    logic sync;
+    wren_inv_op_t op;
+  } seq_entry_t;
+
+  logic seq_start;
+  logic [$clog2(2*NumTiles)-1:0] seq_grant;
+  seq_entry_t seq_entry;
+  logic [NumTiles-1:0][NumSlots-1:0] slot_ends;
+  logic [NumTiles-1:0][NumSlots-1:0] slot_waiting;
+  logic [NumTiles-1:0][NumSlots-1:0][ReqNumWidth-1:0] slot_reqnum;
+  logic [NumTiles-1:0][NumSlots-1:0] answered_q;
+  logic [NumTiles-1:0][NumSlots-1:0][ReqNumWidth-1:0] answered_num_q;
+
+  assign seq_start = gen_tile[0].u_sdn.u_seq.start;
+  assign seq_grant = gen_tile[0].u_sdn.u_seq.grant_index;
+  assign seq_entry = gen_tile[0].u_sdn.u_seq.queue_q[seq_grant];
+  assign slot_ends[0] = {done_match_inbound[0] && inbound_waiting[0],
+                         done_match_orig[0] && orig_waiting[0]} |
+      {give_up_inbound[0], give_up_orig[0]};
+  assign slot_ends[1] = {done_match_inbound[1] && inbound_waiting[1],
+                         done_match_orig[1] && orig_waiting[1]} |
+      {give_up_inbound[1], give_up_orig[1]};
+  assign slot_waiting[0] = {inbound_waiting[0], orig_waiting[0]};
+  assign slot_waiting[1] = {inbound_waiting[1], orig_waiting[1]};
+  assign slot_reqnum[0] = gen_tile[0].u_sdn.u_slots.reqnum_q;
+  assign slot_reqnum[1] = gen_tile[1].u_sdn.u_slots.reqnum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answered_q <= '0;
+      answered_num_q <= '0;
+    end else begin
+      for (int tile = 0; tile < NumTiles; tile++) begin
+        for (int slot = 0; slot < NumSlots; slot++) begin
+          if (slot_ends[tile][slot]) begin
+            answered_q[tile][slot] <= 1'b1;
+            answered_num_q[tile][slot] <= slot_reqnum[tile][slot];
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    no_late_broadcast_o = 1'b1;
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      for (int slot = 0; slot < NumSlots; slot++) begin
+        if (seq_start && !seq_entry.sync && (32'(seq_grant) == 2 * tile + slot) &&
+            answered_q[tile][slot] && (seq_entry.reqnum == answered_num_q[tile][slot]) &&
+            !(slot_waiting[tile][slot] && (slot_reqnum[tile][slot] == seq_entry.reqnum)) &&
+            (drops_q == '0) && !silent_q[tile]) begin
+          no_late_broadcast_o = 1'b0;
+        end
+      end
+    end
+  end
 
   assign dropped_o = link_drop;
   assign retransmit_o = retransmit != '0;

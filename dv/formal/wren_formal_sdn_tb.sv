@@ -4,9 +4,15 @@ module wren_formal_sdn_tb
   import wren_pkg::*;
 #(
     parameter int unsigned Cycles = 20000,
-    parameter int unsigned BroadcastBound = 24,
-    parameter int unsigned AnswerBound = 63
+    parameter int unsigned BroadcastBound = 24
 );
+
+  // Bench timing, and the latest answer that it allows: every send of a request restarts its
+  // window of 2 x (Retries + 2) periods at most 4 x 2 + 2 times
+  localparam int unsigned Timeout = 6;
+  localparam int unsigned Retries = 1;
+  localparam int unsigned AnswerBound = (Retries + 1) * (4 * 2 + 3) * 2 * (Retries + 2) *
+      (Timeout + 1) + 4;
 
   localparam logic [2:0] SeqCollect = 3'd3;
   localparam logic [2:0] SeqRetx = 3'd4;
@@ -53,6 +59,8 @@ module wren_formal_sdn_tb
   logic [1:0] dropped;
 
   wren_formal_sdn_bench #(
+      .Timeout       (Timeout),
+      .Retries       (Retries),
       .BroadcastBound(BroadcastBound),
       .AnswerBound   (AnswerBound),
       .SilentTiles   (2'b10)
@@ -91,6 +99,7 @@ module wren_formal_sdn_tb
       .answer_within_bound_o(),
       .no_unexpected_o      (),
       .failed_done_delivered_o(),
+      .no_late_broadcast_o  (),
       .fence_ok_o           (fence_ok),
       .fence_failed_o       (fence_failed),
       .dropped_o            (dropped),
@@ -263,6 +272,9 @@ module wren_formal_sdn_tb
     !(u_bench.give_up_orig[0] || u_bench.give_up_inbound[0]) and
     (u_bench.give_up_orig[1] || u_bench.give_up_inbound[1] |-> u_bench.silent_q[1]))
   else reachable_give_ups++;
+
+  NoBroadcastAfterAnswer :
+  assert property (@(posedge clk) disable iff (!rst_n) u_bench.no_late_broadcast_o);
 
   FatalNamesMissing :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -1309,6 +1309,10 @@ module wren_sdn_tb
               fatal_missing_at[tile],
               NumTiles'(value)
               ));
+      end else if (word == "nofatal") begin
+        void'($sscanf(line, "%s %d", word, tile));
+        check(fatal_seen[tile] == 0, $sformatf("tile %0d raised %0d fatal records, expected none",
+              tile, fatal_seen[tile]));
       end else if (word == "expect") begin
         void'($sscanf(line, "%s %s %d %s", word, msg_name, tile, status_name));
         kind  = msg_name == "fence" ? KindFence : msg_name == "command" ? KindCmd : KindInbound;

@@ -237,6 +237,7 @@ module wren_sdn
       .cluster_in_ack_failed_o (cluster_in_ack_failed_o),
       .done_valid_i            (done_valid),
       .done_i                  (done_msg),
+      .heard_i                 (bcast_valid && bcast_msg.bcast),
       .req_valid_o             (req_valid),
       .req_ready_i             (req_ready),
       .req_o                   (req_msg),

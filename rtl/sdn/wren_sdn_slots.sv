@@ -3,9 +3,7 @@
 module wren_sdn_slots
   import wren_pkg::*;
 #(
-    /* verilator lint_off UNUSEDPARAM */  // the slots need no sizes
     parameter wren_cfg_t Cfg = WrenCfgDefault,
-    /* verilator lint_on UNUSEDPARAM */
     parameter type fence_req_t = wren_fence_req_t,
     parameter type fence_rsp_t = wren_fence_rsp_t,
     parameter type inv_msg_t = wren_inv_msg_t
@@ -45,6 +43,8 @@ module wren_sdn_slots
     output logic                       cluster_in_ack_failed_o,
     // Dones from the sequencer, always accepted
     input  logic                       done_valid_i,
+    // First copy of a broadcast taken by this tile, which shows that the sequencer is working
+    input  logic                       heard_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a done is matched on its slot, number and sync
     input  inv_msg_t                   done_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -66,6 +66,12 @@ module wren_sdn_slots
   localparam int unsigned Originator = 0;
   localparam int unsigned Inbound = 1;
 
+  // Broadcasts that may start between a request leaving and its own broadcast: one in progress,
+  // a catch-up after it, the other queue entries each with a catch-up, and the request's own
+  localparam int unsigned HeardLimit = 4 * Cfg.num_tiles + 2;
+  localparam int unsigned HeardWidth = $clog2(HeardLimit + 1);
+  localparam int unsigned PeriodWidth = RetryWidth + 2;
+
   typedef enum logic [1:0] {
     SlotIdle = 2'd0,
     SlotWait = 2'd1,
@@ -75,9 +81,13 @@ module wren_sdn_slots
   slot_state_e [NumSlots-1:0] state_q;
   logic [NumSlots-1:0][ReqNumWidth-1:0] reqnum_q;
   logic [NumSlots-1:0][TimeoutWidth-1:0] timer_q;
-  logic [NumSlots-1:0][RetryWidth:0] periods_q;
+  logic [NumSlots-1:0][PeriodWidth-1:0] periods_q;
   logic [NumSlots-1:0][RetryWidth-1:0] repeats_q;
+  logic [NumSlots-1:0][HeardWidth-1:0] heard_q;
   logic [NumSlots-1:0] period_end;
+  logic [NumSlots-1:0] restart;
+  logic [PeriodWidth-1:0] sync_periods;
+  logic [PeriodWidth-1:0] wait_periods;
   logic [NumSlots-1:0] req_valid_q;
   inv_msg_t [NumSlots-1:0] req_q;
   logic synced_q;
@@ -148,15 +158,25 @@ module wren_sdn_slots
   assign cmd_ready_o = orig_free && !cmd_busy_q;
   assign cluster_in_ready_o = synced_q && (state_q[Inbound] == SlotIdle) && !cluster_in_ack_q;
 
+  // Count the periods of each window before its last one
+  assign sync_periods = PeriodWidth'(ctrl_i.sdn_retries) + PeriodWidth'(1);
+  assign wait_periods = (PeriodWidth'(ctrl_i.sdn_retries) << 1) + PeriodWidth'(3);
+
   // Match dones against each slot's outstanding number
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_match
     assign done_match[slot] = done_valid_i && (done_i.msg == InvDone) &&
         (done_i.slot == wren_slot_e'(slot)) && (done_i.reqnum == reqnum_q[slot]) &&
         (((state_q[slot] == SlotWait) && !done_i.sync && synced_q) ||
          ((state_q[slot] == SlotSync) && done_i.sync));
+
+    // Restart a waiting slot's window at each broadcast that starts, a bounded number of times
+    // per send. A request queued behind failed broadcasts and their catch-ups then neither
+    // repeats nor gives up while the sequencer works through them.
+    assign restart[slot] = heard_i && (state_q[slot] == SlotWait) &&
+        (32'(heard_q[slot]) < HeardLimit);
     assign period_end[slot] = (state_q[slot] != SlotIdle) && (timer_q[slot] >= ctrl_i.sdn_timeout);
-    assign timeout[slot] = period_end[slot] &&
-        (periods_q[slot] >= {1'b0, ctrl_i.sdn_retries} + (RetryWidth + 1)'(1));
+    assign timeout[slot] = period_end[slot] && !restart[slot] &&
+        (periods_q[slot] >= ((state_q[slot] == SlotSync) ? sync_periods : wait_periods));
     assign give_up[slot] = timeout[slot] && (state_q[slot] == SlotWait) &&
         (repeats_q[slot] >= ctrl_i.sdn_retries);
   end
@@ -174,6 +194,7 @@ module wren_sdn_slots
       timer_q <= '0;
       periods_q <= '0;
       repeats_q <= '0;
+      heard_q <= '0;
       req_valid_q <= '0;
       req_q <= '0;
       synced_q <= 1'b0;
@@ -201,8 +222,13 @@ module wren_sdn_slots
           req_valid_q[slot] <= 1'b0;
         end
         // Count timeout periods, so that a request repeats only after its broadcast could have
-        // failed at the sequencer, which avoids a second broadcast of a slow shootdown
-        if (state_q[slot] != SlotIdle) begin
+        // failed at the sequencer and a hold could have ended, which avoids a second broadcast
+        // of a slow shootdown
+        if (restart[slot]) begin
+          timer_q[slot]   <= '0;
+          periods_q[slot] <= '0;
+          heard_q[slot]   <= heard_q[slot] + 1'b1;
+        end else if (state_q[slot] != SlotIdle) begin
           timer_q[slot] <= period_end[slot] ? '0 : timer_q[slot] + 1'b1;
           if (timeout[slot]) begin
             periods_q[slot] <= '0;
@@ -212,15 +238,16 @@ module wren_sdn_slots
         end else begin
           periods_q[slot] <= '0;
         end
+
         // Repeat a request on timeout with the same number, and give up after the retry limit,
-        // which only happens when the sequencer cannot be reached, since it fails a broadcast
-        // earlier
+        // which only happens when the sequencer cannot be reached or cannot hear this tile
         if (give_up[slot]) begin
           state_q[slot] <= SlotIdle;
           req_valid_q[slot] <= 1'b0;
         end else if (timeout[slot] && (state_q[slot] == SlotWait)) begin
           req_valid_q[slot] <= 1'b1;
-          repeats_q[slot]   <= repeats_q[slot] + 1'b1;
+          repeats_q[slot] <= repeats_q[slot] + 1'b1;
+          heard_q[slot] <= '0;
         end
         // Withdraw a repeat still waiting when the done arrives, which saves a broadcast
         if (done_match[slot] && (state_q[slot] == SlotWait)) begin
@@ -251,6 +278,7 @@ module wren_sdn_slots
         timer_q[Originator] <= '0;
         periods_q[Originator] <= '0;
         repeats_q[Originator] <= '0;
+        heard_q[Originator] <= '0;
         req_valid_q[Originator] <= 1'b1;
         orig_is_cmd_q <= take_cmd;
         req_q[Originator] <= request_msg(
@@ -273,6 +301,7 @@ module wren_sdn_slots
         timer_q[Inbound] <= '0;
         periods_q[Inbound] <= '0;
         repeats_q[Inbound] <= '0;
+        heard_q[Inbound] <= '0;
         req_valid_q[Inbound] <= 1'b1;
         req_q[Inbound] <= request_msg(
             tile_id_i, SlotInbound, reqnum_q[Inbound] + 1'b1, 1'b1, 1'b0, to_op(cluster_in_i)
@@ -427,6 +456,10 @@ module wren_sdn_slots
   InboundFailedOnlyWithAck :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cluster_in_ack_failed_o |-> cluster_in_ack_o);
+
+  HeardWithinLimit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (32'(heard_q[Originator]) <= HeardLimit) && (32'(heard_q[Inbound]) <= HeardLimit));
 
   SlotStateKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -171,14 +171,6 @@ without failing it.
   than every proof depth, so only the Verilator twin checks it. The miss
   tracker's progress bound holds only without stalls and with at most two
   later misses.
-- The shootdown twin finds that an originator slot gives up while the
-  sequencer is reachable: with tile 1 silent, one failed broadcast and its
-  catch-up outlast a slot's 2 x (`sdn_retries` + 2) timeouts, so a fence
-  queued behind them on tile 0 ends with a fatal record naming tile 0, and its
-  broadcast is still sent after its answer (`GiveUpOnlyWhenUnreachable`,
-  listed in `dv/formal/known_failures.txt`). The fence is answered with the
-  failed status, so no lookup sees a wrong translation, but the record names
-  the wrong tile.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
