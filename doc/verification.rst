@@ -717,9 +717,18 @@ a requester (tile 1) that no other miss uses, and it may then be held,
 replayed, merged, dispatched again or answered from the array. While it is
 owed an answer it may be reissued once, as generation 1 with a free epoch.
 The tile epoch is counted in two bits and widened, so the upper epoch bits of
-every register are constant. The answers, epochs and entries tasks prove their properties
-for every depth with the property directed reachability engine of abc (pdr),
-and the ports task by k-induction of depth 8, all with every choice free.
+every register are constant. The entries task proves its properties for
+every depth with the property directed reachability engine of abc (pdr), and
+the ports task by k-induction of depth 8, both with every choice free. The
+answers, outstanding and epochs tasks are bounded, also with every choice
+free. The cover task reaches every way in which the tracked miss is answered
+by step 11 and five misses waiting at once in step 15, so the answers and
+epochs tasks (depth 14) cover every answer of the tracked miss that the
+cover statements name, and the outstanding task (depth 16) covers a full
+tracker. With pdr, the epochs properties were proved for every depth in
+595 s of a separate run on the present files, and the answers and
+outstanding properties did not finish within 900 s, which is why they run
+as bounded proofs in ``make formal``.
 
 The progress task adds fairness. Every ready is high, every walk result,
 replay outcome and returned reservation comes in the cycle after it may

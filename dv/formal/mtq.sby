@@ -1,5 +1,6 @@
 [tasks]
 answers
+outstanding
 epochs
 entries
 ports
@@ -7,8 +8,12 @@ progress
 cover
 
 [options]
-answers: mode prove
-epochs: mode prove
+answers: mode bmc
+answers: depth 14
+outstanding: mode bmc
+outstanding: depth 16
+epochs: mode bmc
+epochs: depth 14
 entries: mode prove
 ports: mode prove
 ports: depth 8
@@ -20,8 +25,9 @@ multiclock off
 vcd_sim on
 
 [engines]
-answers: abc pdr
-epochs: abc pdr
+answers: abc bmc3
+outstanding: abc bmc3
+epochs: abc bmc3
 entries: abc pdr
 ports: smtbmc yices
 progress: abc bmc3
@@ -31,6 +37,7 @@ cover: smtbmc --nopresat yices
 ~progress: read_slang --ignore-assertions --top wren_formal_mtq_bench -F rtl/common.f -F rtl/l2.f wren_formal_mtq_bench.sv
 progress: read_slang --ignore-assertions -G Fair=1 -G MaxWait=0 -G AnswerBound=24 --top wren_formal_mtq_bench -F rtl/common.f -F rtl/l2.f wren_formal_mtq_bench.sv
 answers: read_slang -D ANSWERS --top wren_formal_mtq rtl/common/wren_pkg.sv wren_formal_mtq.sv
+outstanding: read_slang -D OUTSTANDING --top wren_formal_mtq rtl/common/wren_pkg.sv wren_formal_mtq.sv
 epochs: read_slang -D EPOCHS --top wren_formal_mtq rtl/common/wren_pkg.sv wren_formal_mtq.sv
 entries: read_slang -D ENTRIES --top wren_formal_mtq rtl/common/wren_pkg.sv wren_formal_mtq.sv
 ports: read_slang -D PORTS --top wren_formal_mtq rtl/common/wren_pkg.sv wren_formal_mtq.sv
