@@ -326,7 +326,7 @@ check cannot be stated at the ports of a harness.
        11, which the models cannot check because they count no time)
      - ``NoBroadcastAfterAnswer`` (shootdown), ``GiveUpOnlyWhenUnreachable``
        (shootdown twin)
-     - A slot's window is 54 cycles or more in the harness, longer than any
+     - A slot's window is 42 cycles in the harness, longer than any
        depth, so the proofs see neither a repeat nor a give-up, and only the
        twin checks the rule.
    * - The sequencer's balance of counted and released answers stays within

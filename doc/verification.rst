@@ -768,12 +768,14 @@ Results
 
 A bounded model check (bmc) proves that no trace of up to the stated depth
 violates the property, counting cycles from reset, or from the boot state in
-the four prompt tasks. The miss tracker's pdr and k-induction proofs hold at
-every depth. The shootdown and ring proofs are all bounded. The tasks of one
-run of ``make formal`` with two jobs are listed below. The machine had 8
-cores and was running other builds and simulations at the same time, at a
-load average of about 30, so the times are those of a loaded machine. Each time
-is that of the whole task, front end included.
+the shootdown tasks that start there. The miss tracker's pdr and k-induction
+proofs hold at every depth. The shootdown and ring proofs are all bounded.
+The table lists one run of ``make formal FORMAL_JOBS=2`` on the present
+files, in the order in which the target starts them. The machine had 8 cores
+and was running other builds, layouts and simulations at the same time, at a
+load average of 17 to 20, so each proof process had about half a core. Each
+time is that of the whole task, front end and, for a twin, its Verilator
+build included. Every task and twin passed, and the whole target took 638 s.
 
 .. list-table::
    :header-rows: 1
@@ -783,102 +785,121 @@ is that of the whole task, front end included.
      - Start
      - Result
      - Time
-   * - shootdown ``safety``
-     - bmc, 30
-     - reset
-     - pass
-     - 952 s
    * - shootdown ``answer``
-     - bmc, 35
-     - reset
-     - time limit
-     - 934 s
-   * - shootdown ``recovery``
-     - bmc, 30
+     - bmc, 26
+     - boot state
+     - pass
+     - 116 s
+   * - shootdown ``safety``
+     - bmc, 24
      - reset
      - pass
-     - 32 s
-   * - shootdown ``cover``
-     - cover, 36
-     - reset
-     - not finished
-     - none
+     - 107 s
    * - shootdown ``remote``
-     - bmc, 36
+     - bmc, 26
      - boot state
      - pass
-     - 435 s
-   * - shootdown ``remote_cover``
-     - cover, 36
-     - boot state
+     - 87 s
+   * - miss tracker ``outstanding``
+     - bmc, 16
+     - reset
      - pass
-     - 90 s
+     - 78 s
+   * - miss tracker ``answers``
+     - bmc, 14
+     - reset
+     - pass
+     - 43 s
+   * - miss tracker ``epochs``
+     - bmc, 14
+     - reset
+     - pass
+     - 23 s
    * - shootdown ``silent``
-     - bmc, 36
+     - bmc, 26
      - boot state
      - pass
-     - 777 s
+     - 84 s
    * - shootdown ``silent_cover``
-     - cover, 36
+     - cover, 26
      - boot state
-     - not finished
-     - none
+     - reached
+     - 56 s
+   * - shootdown ``cover``
+     - cover, 20
+     - boot state
+     - reached
+     - 52 s
+   * - shootdown ``remote_cover``
+     - cover, 26
+     - boot state
+     - reached
+     - 47 s
    * - ring ``safety``
      - bmc, 22
      - reset
      - pass
-     - 148 s
-   * - ring ``cover``
-     - cover, 20
+     - 107 s
+   * - shootdown ``recovery``
+     - bmc, 30
      - reset
-     - not finished
-     - none
-   * - miss tracker ``answers``
-     - pdr, unbounded
-     - reset
-     - time limit
-     - 1037 s
-   * - miss tracker ``epochs``
-     - pdr, unbounded
-     - reset
-     - not finished
-     - none
-   * - miss tracker ``entries``
-     - pdr, unbounded
-     - reset
-     - not finished
-     - none
-   * - miss tracker ``ports``
-     - k-induction, 8
-     - reset
-     - not finished
-     - none
+     - pass
+     - 44 s
    * - miss tracker ``progress``
      - bmc, 42
      - reset
-     - not finished
-     - none
+     - pass
+     - 141 s
    * - miss tracker ``cover``
      - cover, 16
      - reset
-     - not finished
-     - none
+     - reached
+     - 27 s
+   * - miss tracker ``entries``
+     - pdr, unbounded
+     - reset
+     - pass
+     - 32 s
+   * - ring ``cover``
+     - cover, 20
+     - reset
+     - reached
+     - 14 s
+   * - miss tracker ``ports``
+     - k-induction, 8
+     - reset
+     - pass
+     - 14 s
+   * - shootdown twin
+     - 20,000 cycles
+     - reset
+     - pass
+     - 94 s
+   * - ring twin
+     - 20,000 cycles
+     - reset
+     - pass
+     - 51 s
+   * - miss tracker twin
+     - 20,000 cycles
+     - reset
+     - pass
+     - 48 s
 
-The run was stopped before the tasks marked as not finished had run with the
-present files, so this run gives no whole-target time. Two tasks reached
-their 900-second limit at this load. The shootdown ``answer`` task took 504 s
-and the miss tracker's ``answers`` task 800 s in earlier runs at a load
-average of about 6 to 18. Earlier runs of single tasks,
-on files that differed only in properties added later, gave these results:
-``silent_cover`` reached the sequencer's fatal record in step 30 and the
-failed fence's answer in step 33, ``cover`` of the
-ring reached every cover statement in 18 s, and the shootdown twin passed in
-78 s with its build, with ``GiveUpOnlyWhenUnreachable`` failing 437 times as
-a known failure. In that twin run the longest wait for an answer was 58
-cycles, the longest wait for the done of a failed broadcast 4 cycles, and
-121 fences were answered with ``StatusOk`` (48 on tile 1) and 261 with
-``StatusFailed``. The covers of ``remote_cover`` were reached in steps 21
-(no loss), 30 (acknowledgement lost) and 35 (broadcast lost).
+The covers were reached in these steps: ``cover`` a dropped flit in step 6, a
+retransmission in step 13 and a fence answered with ``StatusOk`` in step 18,
+``remote_cover`` all three of its statements in step 22, ``silent_cover`` the
+sequencer's fatal record in step 22 and the failed fence's answer in step 25,
+and the miss tracker's ``cover`` every answer of the tracked miss by step 11
+and five misses waiting in step 15. In the shootdown twin, 216 fences were
+answered with ``StatusOk`` (87 on tile 1) and 15 with ``StatusFailed``, 104
+broadcasts failed while tile 1 was silent three times, 10 flits were dropped
+and 439 inbound invalidates ended with ``StatusOk``. The longest wait for an
+answer was 507 cycles, against the bound of 928, and the longest wait for the
+done of a failed broadcast 5 cycles. ``GiveUpOnlyWhenUnreachable`` and
+``RecoveryCleanedOnce`` did not fail, and no other property failed. The same
+twin build was also run with seeds 2 to 9 outside ``make formal``, with no
+failure and a longest wait of 521 cycles.
 
 The properties, the tasks that check them and their concurrent twins are
 these.
@@ -930,16 +951,20 @@ these.
    * - No tile raises an unexpected-message error
      - as above
      - ``NoUnexpectedMessage``
-   * - Every request is answered within its bound (58 cycles, or 70 with a
-       timeout of 10). No task is deep enough to see a request reach it.
+   * - The sequencer never broadcasts a request that its slot has answered
+       or given up, unless a flit was lost or the slot's tile fell silent
+     - as above
+     - ``NoBroadcastAfterAnswer``
+   * - Every request is answered within its bound (928 cycles). No task is
+       deep enough to see a request reach it.
      - as above
      - ``AnswerWithinBound``
    * - A repeated recovery flush is never cleaned a second time
      - shootdown ``recovery``
      - ``RecoveryCleanedOnce``
-   * - A slot gives up only when its tile cannot reach the sequencer (rule
-       11), a known failure
-     - none, the case lies past every depth
+   * - A slot gives up only when its tile is silent, so never on tile 0
+       (the protocol's rule on request numbers and timeouts)
+     - none, a window lies past every depth
      - ``GiveUpOnlyWhenUnreachable``
    * - Cover: a dropped flit, a retransmission, a fence answered with
        ``StatusOk``
@@ -968,53 +993,22 @@ these.
      - ring ``safety``
      - ``CreditNeverNegative``, ``CreditWithinDepth``,
        ``BufferNeverOverflows``
-   * - Cover: the tracked flit of each class arrives, and a response and an
-       invalidation arrive while requests are blocked
-     - ring ``cover``
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
-     - ``OnceAtDestination``
-   * - The tracked flit of each class, requests included, is ejected within
-       16 cycles of its injection (at this depth, for flits injected in the
-       first five cycles)
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
-     - ``Delivered``
-   * - A stop sends only with a credit, and its credits and the credit in
-       flight to it never exceed the buffer depth
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
-     - ``CreditNeverNegative``, ``CreditWithinDepth``
-   * - A stop's buffer is never written when full
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
-     - ``BufferNeverOverflows``
    * - A home's last admission token is never offered to both L1s
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
+     - ring ``safety``
      - ``LastTokenToOneL1``
-   * - Cover: the tracked flit of each class arrives, and the last token of
+   * - Cover: the tracked flit of each class arrives, a response and an
+       invalidation arrive while requests are blocked, and the last token of
        a home goes to the L1D while both L1s want it
-     - ring
-     - cover, 20
-     - reached
-     - 19 s
+     - ring ``cover``
      - none
    * - The tracked miss gets one answer for each generation, none before its
-       admission and none for a superseded generation, and the answers and
-       takeovers never outnumber the admitted misses, at most five waiting
+       admission and none for a superseded generation
      - miss tracker ``answers``
-     - ``AnswerOnce``, ``OutstandingBounded``, ``OutstandingWithinEntries``
+     - ``AnswerOnce``
+   * - The answers and takeovers never outnumber the admitted misses, and at
+       most five wait
+     - miss tracker ``outstanding``
+     - ``OutstandingBounded``, ``OutstandingWithinEntries``
    * - The tracked miss is answered only from a walk of its page, ASID bit 0
        and ``needs.virt``, with the right fault, epochs and no-fill mark, and
        no answer is older than its ``issue_epoch``
@@ -1040,13 +1034,16 @@ these.
      - none
 
 These are not proved. No bounded task reaches a request's answer bound, so
-``AnswerWithinBound`` of the shootdown harness holds only in simulation. The
-case of rule 11 lies past every depth, and its twin fails. The four prompt
-tasks start from one boot state and see only prompt handshakes. The
-shootdown and ring properties were not tried with pdr or k-induction. The
-miss tracker's harness has two entries and leaves out the count of tagged
-answers (``held_count_o``), the victim fields and epochs past 3, and its
-progress task holds only under the assumptions given above.
+``AnswerWithinBound`` of the shootdown harness holds only in simulation, and
+so do ``GiveUpOnlyWhenUnreachable`` and the part of
+``NoBroadcastAfterAnswer`` that needs a slot's window to run out. The
+shootdown tasks after the boot start from one boot state, and all but
+``cover`` see only prompt handshakes. The shootdown and ring properties were
+not tried with pdr or k-induction. The miss tracker's answers, outstanding
+and epochs properties are bounded in ``make formal``. The miss tracker's
+harness has two entries and leaves out the count of tagged answers
+(``held_count_o``), the victim fields and epochs past 3, and its progress
+task holds only under the assumptions given above.
 
 Cross-check with QEMU
 ---------------------

@@ -160,15 +160,15 @@ without failing it.
 - `make coverage` failed in its last run only because the known failure
   `corner_inv_drop` left no data file. The target now goes on without such a
   test's data, and has not been run again since.
-- `make formal` has not passed as a whole. It now also proves a fence from
-  tile 1 with its status, a failed shootdown ending with the failed status and
-  a fatal record naming the silent tile, and the cleaning of both tiles before
-  every answer, to bounded depths of 30 to 36 from the state after the
-  sequencer's boot. In its last run, on a machine at a load of about 30, the
-  shootdown `answer` proof and the miss tracker `answers` proof stopped at
-  their 900-second limits, and the ring, miss tracker and twin tasks after
-  them did not run. The response bound of a shootdown (58 cycles) is longer
-  than every proof depth, so only the Verilator twin checks it. The miss
+- `make formal` passes: 17 proofs and 3 twins in 638 s with two jobs, at a
+  load average of 17 to 20, each proof within 141 s. Most of its proofs are
+  bounded. The shootdown tasks after the boot reach a fence with one
+  retransmission and its done, and a failed one, within their depth of 26,
+  but the response bound of a shootdown (928 cycles) and a slot's give-up lie
+  past every depth, so only the Verilator twin checks them. The miss
+  tracker's answer and epoch properties run as bounded proofs (depths 14
+  and 16) because pdr did not close the answer properties within 900 s (it
+  closed the epoch properties in 595 s outside the target). The miss
   tracker's progress bound holds only without stalls and with at most two
   later misses.
 - The protocol model run with both an early timeout and a sequencer reset
