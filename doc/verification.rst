@@ -549,7 +549,9 @@ within two cycles. Fences, global invalidates and inbound invalidates arrive
 at any time on both tiles, with the kind, both use flags, address bit 12 and
 ASID bit 0 free and every other operand bit zero. The walk hold, the release
 and the count of each tile are free. The control port sets a shootdown
-timeout of 8 cycles and one retry.
+timeout of 6 cycles and one retry. The timeout is shorter than a broadcast's
+round trip whenever a handshake is slow, so the proofs see early timeouts,
+repeats that cross acknowledgements, and failures, at a small depth.
 
 The bench follows every request from its acceptance to its answer. At each
 tile it follows the latest cleaning that started after the acceptance and
@@ -581,89 +583,87 @@ acknowledgement only from a tile that holds the broadcast's epoch, ends a
 broadcast that has not failed only after every tile holds its epoch, and ends
 every broadcast within 24 cycles, not counting the cycles in which its flit
 waits for the ring. A repeated broadcast is acknowledged again but never
-cleaned a second time, and no tile raises an unexpected-message error. Every
-request is answered within ``2 × (retries + 2) × (timeout + 1) + 4`` cycles of
-its acceptance, which is when its slot gives up at the latest, plus the wait
-for the response to be taken (``AnswerWithinBound``).
+cleaned a second time, and no tile raises an unexpected-message error. The
+sequencer never starts a broadcast of a request that its slot has already
+answered or given up, unless a flit was lost or the slot's tile fell silent
+(``NoBroadcastAfterAnswer``). Every request is answered within
+``(retries + 1) × (4 × 2 + 3) × 2 × (retries + 2) × (timeout + 1) + 4``
+cycles of its acceptance (``AnswerWithinBound``, 928 cycles). That is when
+its slot gives up at the latest under the protocol's rule on request numbers
+and timeouts: every send waits for at most 11 windows of
+``2 × (retries + 2)`` periods, and the last one ends with the give-up. The 4
+cycles are the wait for the response to be taken. The twin alone checks that
+a slot gives up only when its tile is silent (``GiveUpOnlyWhenUnreachable``),
+because a window is longer than every depth.
 
 The tasks differ in what they leave free and where they start:
 
 * ``safety`` checks every property from reset with every choice free.
-* ``answer`` and ``cover`` allow fences on tile 0 only, with no command,
-  inbound invalidate, hold, release or count, so that a fence's answer fits
-  within the depth.
-* ``recovery`` checks that a repeated recovery flush is never cleaned a second
-  time. It covers the case in which a tile's acknowledgement of the flush
-  reaches the sequencer just after its timer has expired, or is dropped, so
-  that the flush is repeated to a tile that has already cleaned it. Such a
-  tile holds the flush's epoch and acknowledges the repeat without cleaning.
-* ``remote`` and ``remote_cover`` prove fences on tile 1. ``silent`` and
-  ``silent_cover`` prove fences on tile 0 while tile 1 may fall silent at any
-  time, after which every flit that it sends is lost and no other flit is.
-  These four tasks use a prompt bench (``Prompt``), in which every handshake
-  is answered in the cycle it is offered and only fences are issued, and a
-  timeout of 10 cycles. They start from the state that the bench reaches 33
-  cycles after reset with every choice at zero: the proof script simulates
-  those cycles with Yosys and takes their final state as the initial state.
-  In that state the sequencer has queried both tiles, cleaned its recovery
-  flush and completed tile 1's sync, and tile 1 accepts fences. With a
-  timeout of 8, tile 1's first sync times out before its done arrives, which
-  adds a second sync and 12 cycles to the boot.
+* ``recovery`` checks from reset that a repeated recovery flush is never
+  cleaned a second time. It covers the case in which a tile's acknowledgement
+  of the flush reaches the sequencer just after its timer has expired, or is
+  dropped, so that the flush is repeated to a tile that has already cleaned
+  it. Such a tile holds the flush's epoch and acknowledges the repeat without
+  cleaning.
+* ``answer`` proves fences on tile 0 with one flit that may be lost,
+  ``remote`` fences on tile 1 with one flit that may be lost, and ``silent``
+  fences on tile 0 while tile 1 may fall silent at any time, after which every
+  flit that it sends is lost and no other flit is. ``remote_cover`` and
+  ``silent_cover`` reach the answers of these tasks. The five tasks use a
+  prompt bench (``Prompt``), in which every handshake is answered in the cycle
+  it is offered and only fences are issued.
+* ``cover`` reaches a fence answered with ``StatusOk``, a dropped flit and a
+  retransmission, with every handshake free and fences on tile 0 only.
 
-The free tasks explore every trace from reset, and the four prompt tasks
-explore every trace from one reachable state after the boot, which reaches
-further into the protocol at the same cost. A trace that needs a choice
-during the boot, or a slow handshake after it, is seen only by the free
-tasks to their depth.
+Every task but ``safety`` and ``recovery`` starts from the state that the
+bench reaches 42 cycles after reset with prompt handshakes and no request,
+loss or hold. The proof script simulates those cycles with Yosys and takes
+their final state as the initial state. In that state the sequencer has
+queried both tiles and cleaned its recovery flush, tile 1 has completed its
+sync (its second, because the first times out before its done arrives), and
+every register of the ring is empty. ``safety`` explores every trace of the
+boot itself, with every handshake free, and the other tasks reach further
+into the protocol at the same cost. A trace that needs a slow handshake after
+the boot is seen only by ``safety``, to its depth, and by ``cover``.
 
 Depths
 ~~~~~~
 
 The longest protocol sequence that a depth must cover at two tiles is a
-fence whose broadcast is lost once: the request reaches the sequencer, the
-broadcast is sent and lost, the timeout expires, the broadcast is repeated,
-the tile cleans and acknowledges, the done returns and the fence is answered.
-With the bench's timeouts, the fence's answer comes in these cycles.
+broadcast with one retransmission and the done: the request reaches the
+sequencer, the broadcast is sent, the timeout expires and the broadcast is
+repeated, and then either the tile cleans and acknowledges and the done ends
+the fence with ``StatusOk``, or the second timeout fails the broadcast and the
+done ends it with ``StatusFailed``. The failed case is the longer, because it
+waits for two timeouts. The covers reach a fence of tile 1 with a
+retransmission, and one whose broadcast was lost, at the same step as a
+fence with neither. The cover tasks reach these answers at the steps
+given, counted from the boot state, which shows that the depth covers each.
 
 .. list-table::
    :header-rows: 1
 
    * - Sequence
-     - Bench
-     - Answer
+     - Step
      - Depth
-   * - Fence on tile 0 from reset, no loss (sequencer query, recovery flush
-       and the fence's broadcast)
-     - free, timeout 8
-     - cycle 35
-     - 35 (``answer``), 36 (``cover``)
-   * - Fence on tile 1 after the boot, no loss
-     - prompt, timeout 10
-     - step 21
-     - 36 (``remote``)
-   * - Fence on tile 1 after the boot, acknowledgement lost and broadcast
-       repeated
-     - prompt, timeout 10
-     - step 30
-     - 36
-   * - Fence on tile 1 after the boot, broadcast lost and repeated
-     - prompt, timeout 10
-     - step 35
-     - 36
-   * - Fence on tile 0 after the boot, tile 1 silent: broadcast, repeat,
-       failure, fatal record in step 30, done and answer with
+   * - Fence on tile 1, answered with ``StatusOk``, with a retransmission,
+       and with a broadcast of the sequencer lost
+     - 22 (``remote_cover``)
+     - 26 (``remote``)
+   * - Fence on tile 0 with tile 1 silent: broadcast, repeat, failure and the
+       sequencer's fatal record (step 22), done and answer with
        ``StatusFailed``
-     - prompt, timeout 10
-     - step 33
-     - 36 (``silent``)
+     - 25 (``silent_cover``)
+     - 26 (``silent``, ``answer``)
 
-The steps of the prompt tasks count from the boot state. The cover tasks reach
-each of these answers at the step given, which shows that the depth covers
-the sequence. The ``safety`` task (depth 30) ends before the first answer of
-a fence, so it checks the boot, the recovery flush, tile 1's sync and the
-requests that the sequencer takes meanwhile. ``AnswerWithinBound`` (58 cycles
-in the free tasks and 70 in the prompt tasks) is longer than every depth, so
-no bounded proof sees a request reach the bound, and only the twin checks it.
+The ``answer`` task runs the bench of ``silent`` with a loss in place of the
+silence, so the same sequence at tile 0 ends by step 25 too. The ``safety``
+task (depth 24) ends before tile 1's sync completes, so it checks the boot,
+the recovery flush, the first sync and the fences of tile 0 that the
+sequencer takes meanwhile, with every handshake free. The ``cover`` task
+(depth 20) and ``recovery`` (depth 30) cover their own statements, as listed
+below. ``AnswerWithinBound`` is longer than every depth, so no bounded proof
+sees a request reach the bound, and only the twin checks it.
 
 Ring harness
 ~~~~~~~~~~~~
@@ -724,9 +724,18 @@ a requester (tile 1) that no other miss uses, and it may then be held,
 replayed, merged, dispatched again or answered from the array. While it is
 owed an answer it may be reissued once, as generation 1 with a free epoch.
 The tile epoch is counted in two bits and widened, so the upper epoch bits of
-every register are constant. The answers, epochs and entries tasks prove their properties
-for every depth with the property directed reachability engine of abc (pdr),
-and the ports task by k-induction of depth 8, all with every choice free.
+every register are constant. The entries task proves its properties for
+every depth with the property directed reachability engine of abc (pdr), and
+the ports task by k-induction of depth 8, both with every choice free. The
+answers, outstanding and epochs tasks are bounded, also with every choice
+free. The cover task reaches every way in which the tracked miss is answered
+by step 11 and five misses waiting at once in step 15, so the answers and
+epochs tasks (depth 14) cover every answer of the tracked miss that the
+cover statements name, and the outstanding task (depth 16) covers a full
+tracker. With pdr, the epochs properties were proved for every depth in
+595 s of a separate run on the present files, and the answers and
+outstanding properties did not finish within 900 s, which is why they run
+as bounded proofs in ``make formal``.
 
 The progress task adds fairness. Every ready is high, every walk result,
 replay outcome and returned reservation comes in the cycle after it may
@@ -766,12 +775,14 @@ Results
 
 A bounded model check (bmc) proves that no trace of up to the stated depth
 violates the property, counting cycles from reset, or from the boot state in
-the four prompt tasks. The miss tracker's pdr and k-induction proofs hold at
-every depth. The shootdown and ring proofs are all bounded. The tasks of one
-run of ``make formal`` with two jobs are listed below. The machine had 8
-cores and was running other builds and simulations at the same time, at a
-load average of about 30, so the times are those of a loaded machine. Each time
-is that of the whole task, front end included.
+the shootdown tasks that start there. The miss tracker's pdr and k-induction
+proofs hold at every depth. The shootdown and ring proofs are all bounded.
+The table lists one run of ``make formal FORMAL_JOBS=2`` on the present
+files, in the order in which the target starts them. The machine had 8 cores
+and was running other builds, layouts and simulations at the same time, at a
+load average of 17 to 20, so each proof process had about half a core. Each
+time is that of the whole task, front end and, for a twin, its Verilator
+build included. Every task and twin passed, and the whole target took 638 s.
 
 .. list-table::
    :header-rows: 1
@@ -781,102 +792,121 @@ is that of the whole task, front end included.
      - Start
      - Result
      - Time
-   * - shootdown ``safety``
-     - bmc, 30
-     - reset
-     - pass
-     - 952 s
    * - shootdown ``answer``
-     - bmc, 35
-     - reset
-     - time limit
-     - 934 s
-   * - shootdown ``recovery``
-     - bmc, 30
+     - bmc, 26
+     - boot state
+     - pass
+     - 116 s
+   * - shootdown ``safety``
+     - bmc, 24
      - reset
      - pass
-     - 32 s
-   * - shootdown ``cover``
-     - cover, 36
-     - reset
-     - not finished
-     - none
+     - 107 s
    * - shootdown ``remote``
-     - bmc, 36
+     - bmc, 26
      - boot state
      - pass
-     - 435 s
-   * - shootdown ``remote_cover``
-     - cover, 36
-     - boot state
+     - 87 s
+   * - miss tracker ``outstanding``
+     - bmc, 16
+     - reset
      - pass
-     - 90 s
+     - 78 s
+   * - miss tracker ``answers``
+     - bmc, 14
+     - reset
+     - pass
+     - 43 s
+   * - miss tracker ``epochs``
+     - bmc, 14
+     - reset
+     - pass
+     - 23 s
    * - shootdown ``silent``
-     - bmc, 36
+     - bmc, 26
      - boot state
      - pass
-     - 777 s
+     - 84 s
    * - shootdown ``silent_cover``
-     - cover, 36
+     - cover, 26
      - boot state
-     - not finished
-     - none
+     - reached
+     - 56 s
+   * - shootdown ``cover``
+     - cover, 20
+     - boot state
+     - reached
+     - 52 s
+   * - shootdown ``remote_cover``
+     - cover, 26
+     - boot state
+     - reached
+     - 47 s
    * - ring ``safety``
      - bmc, 22
      - reset
      - pass
-     - 148 s
-   * - ring ``cover``
-     - cover, 20
+     - 107 s
+   * - shootdown ``recovery``
+     - bmc, 30
      - reset
-     - not finished
-     - none
-   * - miss tracker ``answers``
-     - pdr, unbounded
-     - reset
-     - time limit
-     - 1037 s
-   * - miss tracker ``epochs``
-     - pdr, unbounded
-     - reset
-     - not finished
-     - none
-   * - miss tracker ``entries``
-     - pdr, unbounded
-     - reset
-     - not finished
-     - none
-   * - miss tracker ``ports``
-     - k-induction, 8
-     - reset
-     - not finished
-     - none
+     - pass
+     - 44 s
    * - miss tracker ``progress``
      - bmc, 42
      - reset
-     - not finished
-     - none
+     - pass
+     - 141 s
    * - miss tracker ``cover``
      - cover, 16
      - reset
-     - not finished
-     - none
+     - reached
+     - 27 s
+   * - miss tracker ``entries``
+     - pdr, unbounded
+     - reset
+     - pass
+     - 32 s
+   * - ring ``cover``
+     - cover, 20
+     - reset
+     - reached
+     - 14 s
+   * - miss tracker ``ports``
+     - k-induction, 8
+     - reset
+     - pass
+     - 14 s
+   * - shootdown twin
+     - 20,000 cycles
+     - reset
+     - pass
+     - 94 s
+   * - ring twin
+     - 20,000 cycles
+     - reset
+     - pass
+     - 51 s
+   * - miss tracker twin
+     - 20,000 cycles
+     - reset
+     - pass
+     - 48 s
 
-The run was stopped before the tasks marked as not finished had run with the
-present files, so this run gives no whole-target time. Two tasks reached
-their 900-second limit at this load. The shootdown ``answer`` task took 504 s
-and the miss tracker's ``answers`` task 800 s in earlier runs at a load
-average of about 6 to 18. Earlier runs of single tasks,
-on files that differed only in properties added later, gave these results:
-``silent_cover`` reached the sequencer's fatal record in step 30 and the
-failed fence's answer in step 33, ``cover`` of the
-ring reached every cover statement in 18 s, and the shootdown twin passed in
-78 s with its build, with ``GiveUpOnlyWhenUnreachable`` failing 437 times as
-a known failure. In that twin run the longest wait for an answer was 58
-cycles, the longest wait for the done of a failed broadcast 4 cycles, and
-121 fences were answered with ``StatusOk`` (48 on tile 1) and 261 with
-``StatusFailed``. The covers of ``remote_cover`` were reached in steps 21
-(no loss), 30 (acknowledgement lost) and 35 (broadcast lost).
+The covers were reached in these steps: ``cover`` a dropped flit in step 6, a
+retransmission in step 13 and a fence answered with ``StatusOk`` in step 18,
+``remote_cover`` all three of its statements in step 22, ``silent_cover`` the
+sequencer's fatal record in step 22 and the failed fence's answer in step 25,
+and the miss tracker's ``cover`` every answer of the tracked miss by step 11
+and five misses waiting in step 15. In the shootdown twin, 216 fences were
+answered with ``StatusOk`` (87 on tile 1) and 15 with ``StatusFailed``, 104
+broadcasts failed while tile 1 was silent three times, 10 flits were dropped
+and 439 inbound invalidates ended with ``StatusOk``. The longest wait for an
+answer was 507 cycles, against the bound of 928, and the longest wait for the
+done of a failed broadcast 5 cycles. ``GiveUpOnlyWhenUnreachable`` and
+``RecoveryCleanedOnce`` did not fail, and no other property failed. The same
+twin build was also run with seeds 2 to 9 outside ``make formal``, with no
+failure and a longest wait of 521 cycles.
 
 The properties, the tasks that check them and their concurrent twins are
 these.
@@ -928,16 +958,20 @@ these.
    * - No tile raises an unexpected-message error
      - as above
      - ``NoUnexpectedMessage``
-   * - Every request is answered within its bound (58 cycles, or 70 with a
-       timeout of 10). No task is deep enough to see a request reach it.
+   * - The sequencer never broadcasts a request that its slot has answered
+       or given up, unless a flit was lost or the slot's tile fell silent
+     - as above
+     - ``NoBroadcastAfterAnswer``
+   * - Every request is answered within its bound (928 cycles). No task is
+       deep enough to see a request reach it.
      - as above
      - ``AnswerWithinBound``
    * - A repeated recovery flush is never cleaned a second time
      - shootdown ``recovery``
      - ``RecoveryCleanedOnce``
-   * - A slot gives up only when its tile cannot reach the sequencer (rule
-       11), a known failure
-     - none, the case lies past every depth
+   * - A slot gives up only when its tile is silent, so never on tile 0
+       (the protocol's rule on request numbers and timeouts)
+     - none, a window lies past every depth
      - ``GiveUpOnlyWhenUnreachable``
    * - Cover: a dropped flit, a retransmission, a fence answered with
        ``StatusOk``
@@ -966,53 +1000,22 @@ these.
      - ring ``safety``
      - ``CreditNeverNegative``, ``CreditWithinDepth``,
        ``BufferNeverOverflows``
-   * - Cover: the tracked flit of each class arrives, and a response and an
-       invalidation arrive while requests are blocked
-     - ring ``cover``
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
-     - ``OnceAtDestination``
-   * - The tracked flit of each class, requests included, is ejected within
-       16 cycles of its injection (at this depth, for flits injected in the
-       first five cycles)
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
-     - ``Delivered``
-   * - A stop sends only with a credit, and its credits and the credit in
-       flight to it never exceed the buffer depth
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
-     - ``CreditNeverNegative``, ``CreditWithinDepth``
-   * - A stop's buffer is never written when full
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
-     - ``BufferNeverOverflows``
    * - A home's last admission token is never offered to both L1s
-     - ring
-     - bmc, 22
-     - pass
-     - 821 s
+     - ring ``safety``
      - ``LastTokenToOneL1``
-   * - Cover: the tracked flit of each class arrives, and the last token of
+   * - Cover: the tracked flit of each class arrives, a response and an
+       invalidation arrive while requests are blocked, and the last token of
        a home goes to the L1D while both L1s want it
-     - ring
-     - cover, 20
-     - reached
-     - 19 s
+     - ring ``cover``
      - none
    * - The tracked miss gets one answer for each generation, none before its
-       admission and none for a superseded generation, and the answers and
-       takeovers never outnumber the admitted misses, at most five waiting
+       admission and none for a superseded generation
      - miss tracker ``answers``
-     - ``AnswerOnce``, ``OutstandingBounded``, ``OutstandingWithinEntries``
+     - ``AnswerOnce``
+   * - The answers and takeovers never outnumber the admitted misses, and at
+       most five wait
+     - miss tracker ``outstanding``
+     - ``OutstandingBounded``, ``OutstandingWithinEntries``
    * - The tracked miss is answered only from a walk of its page, ASID bit 0
        and ``needs.virt``, with the right fault, epochs and no-fill mark, and
        no answer is older than its ``issue_epoch``
@@ -1038,13 +1041,16 @@ these.
      - none
 
 These are not proved. No bounded task reaches a request's answer bound, so
-``AnswerWithinBound`` of the shootdown harness holds only in simulation. The
-case of rule 11 lies past every depth, and its twin fails. The four prompt
-tasks start from one boot state and see only prompt handshakes. The
-shootdown and ring properties were not tried with pdr or k-induction. The
-miss tracker's harness has two entries and leaves out the count of tagged
-answers (``held_count_o``), the victim fields and epochs past 3, and its
-progress task holds only under the assumptions given above.
+``AnswerWithinBound`` of the shootdown harness holds only in simulation, and
+so do ``GiveUpOnlyWhenUnreachable`` and the part of
+``NoBroadcastAfterAnswer`` that needs a slot's window to run out. The
+shootdown tasks after the boot start from one boot state, and all but
+``cover`` see only prompt handshakes. The shootdown and ring properties were
+not tried with pdr or k-induction. The miss tracker's answers, outstanding
+and epochs properties are bounded in ``make formal``. The miss tracker's
+harness has two entries and leaves out the count of tagged answers
+(``held_count_o``), the victim fields and epochs past 3, and its progress
+task holds only under the assumptions given above.
 
 Cross-check with QEMU
 ---------------------

@@ -168,25 +168,17 @@ without failing it.
   data, so the known failure leaves none, and `make coverage` names it and
   goes on. The target passed in its last run, which took 33 minutes after
   `make test-top2`.
-- `make formal` has not passed as a whole. It now also proves a fence from
-  tile 1 with its status, a failed shootdown ending with the failed status and
-  a fatal record naming the silent tile, and the cleaning of both tiles before
-  every answer, to bounded depths of 30 to 36 from the state after the
-  sequencer's boot. In its last run, on a machine at a load of about 30, the
-  shootdown `answer` proof and the miss tracker `answers` proof stopped at
-  their 900-second limits, and the ring, miss tracker and twin tasks after
-  them did not run. The response bound of a shootdown (58 cycles) is longer
-  than every proof depth, so only the Verilator twin checks it. The miss
+- `make formal` passes: 17 proofs and 3 twins in 638 s with two jobs, at a
+  load average of 17 to 20, each proof within 141 s. Most of its proofs are
+  bounded. The shootdown tasks after the boot reach a fence with one
+  retransmission and its done, and a failed one, within their depth of 26,
+  but the response bound of a shootdown (928 cycles) and a slot's give-up lie
+  past every depth, so only the Verilator twin checks them. The miss
+  tracker's answer and epoch properties run as bounded proofs (depths 14
+  and 16) because pdr did not close the answer properties within 900 s (it
+  closed the epoch properties in 595 s outside the target). The miss
   tracker's progress bound holds only without stalls and with at most two
   later misses.
-- The shootdown twin finds that an originator slot gives up while the
-  sequencer is reachable: with tile 1 silent, one failed broadcast and its
-  catch-up outlast a slot's 2 x (`sdn_retries` + 2) timeouts, so a fence
-  queued behind them on tile 0 ends with a fatal record naming tile 0, and its
-  broadcast is still sent after its answer (`GiveUpOnlyWhenUnreachable`,
-  listed in `dv/formal/known_failures.txt`). The fence is answered with the
-  failed status, so no lookup sees a wrong translation, but the record names
-  the wrong tile.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
