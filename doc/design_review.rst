@@ -5,10 +5,13 @@ The architecture was reviewed for faults before design work began, by working
 concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the latency and rate budgets.
 A second review of the plan added the cases at the end of the table, and the
-review of end-to-end admission added rows 37 to 42. Each row
+review of end-to-end admission added rows 37 to 42, and the review of the
+slot's restarting window added rows 43 to 46. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
-it stands is listed, with its reason, in the README's known issues.
+it stands is listed, with its reason, in the README's known issues. Rows 44
+to 46 give the proposed fix, which is not yet in the design, and their tests
+are still to be written.
 
 .. list-table::
    :header-rows: 1
@@ -399,3 +402,66 @@ it stands is listed, with its reason, in the README's known issues.
        its bypass, so a request that finds it empty while the lookup slot is
        free goes straight to arbitration.
      - cluster test ``latency_hops`` on eight tiles
+   * - 43
+     - Tile 3 never acknowledges, and a fence from tile 2 is queued behind a
+       request whose broadcast fails and the catch-up broadcast that follows
+       it. The two last ``2 × (sdn_retries + 1)`` timeout periods before the
+       fence's own broadcast starts, which outlasts the slot's fixed wait for
+       its done and its repeats. The slot gives up with ``StatusFailed`` and
+       a fatal record naming tile 0 while the sequencer is working, and the
+       fence is still broadcast after its answer.
+     - Major
+     - A slot waits for a window of ``2 × (sdn_retries + 2)`` timeout
+       periods, which starts again each time its tile takes the first copy
+       of a broadcast, at most ``4 × num_tiles + 2`` times for each send.
+     - ``test-sdn`` (case queued_behind_failure), ``NoBroadcastAfterAnswer``
+       in the shootdown twin
+   * - 44
+     - Tile 5 never acknowledges, and tile 3 is reset alone. The broadcast of
+       tile 3's sync fails at tile 5, so its done carries ``StatusFailed``
+       and tile 3 sends a new sync, whose broadcast fails the same way. The
+       sync never completes, so tile 3's lookup, fence, command and
+       cluster-in ports stay not ready for as long as tile 5 is silent, and
+       the sequencer raises two fatal events for every sync instead of two
+       in all.
+     - Critical
+     - A sync completes on its done whatever the status once the tile has
+       adopted, or is adopting, a broadcast. A failed status then names
+       other tiles, and the sequencer's fatal record already reports them.
+     - test: to be written
+   * - 45
+     - Tile 1 is held in reset while a fence from tile 0 is being broadcast.
+       Tile 0 cannot send to tile 1, so the sequencer's flit waits in the
+       ring output with the timer at zero and no broadcast starts. Nothing
+       restarts the slot's window, so after five windows (61,440 cycles at
+       the shipped values, about 154 µs at 400 MHz) the fence ends with
+       ``StatusFailed`` and a fatal record naming tile 0, whose sequencer is
+       in the same tile. When tile 1 leaves reset, the fence's repeat, still
+       queued, is broadcast after its answer. Fences of other tiles whose
+       requests reach tile 0 fail and are broadcast late the same way.
+     - Major
+     - A slot that gives up sends a cancel with the request's number, which
+       clears the sequencer's entry if it still holds that request. The
+       interface specification states that a tile held in reset longer than
+       ``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` timeout periods ends the
+       requests waiting in the cluster with ``StatusFailed`` and a record
+       naming tile 0.
+     - test: to be written
+   * - 46
+     - Software sets ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, and tile 3
+       is then reset alone, so its timeout returns to 1,024. A fence from
+       tile 3 is broadcast and one acknowledgement is lost. The sequencer
+       would repeat after 65,535 cycles, but tile 3's window is 12,288
+       cycles and no other broadcast starts, so the slot repeats four times
+       and gives up after 61,440 cycles with ``StatusFailed`` and a fatal
+       record naming tile 0. The sequencer's repeat then completes the
+       shootdown, its done is dropped, and the queued repeat of the fence is
+       broadcast after its answer. The window is sized from the slot's own
+       ``SDN_CTRL`` and the sequencer's timing from tile 0's, and nothing
+       keeps the two equal.
+     - Major
+     - Each broadcast carries the sequencer's timeout and retry limit, and a
+       slot sizes its window from those of the last broadcast that its tile
+       took. A tile takes one before its sync completes, so no request is
+       sent with its own values.
+     - test: to be written
