@@ -156,6 +156,18 @@ These cluster tests run on either ring size, taking the tile count from the
 testbench's ``NumTiles``. Each measured target prints a ``TARGET`` line with
 its requirement, the measured value and PASS or FAIL.
 
+Every test also runs the checks of the bus models. The core model fails a
+lookup that is not answered within the response bound of the interface
+specification, which the testbench works out from the configuration as
+``ceil((l1i_miss_entries + l1d_miss_entries) / C) * ((miss_retries + 1) *
+miss_timeout + 64)``, with ``C`` the smaller of the two token caps. That is
+2,097,248 cycles on two tiles and 6,291,744 on eight. The core model takes
+every response within 16 cycles of its valid, and the memory model fails an
+access that it has not answered within ``mem_latency_bound`` cycles of its
+address handshake. The longest answer under legal load (922,112 cycles
+on eight tiles) is not checked, because most tests fence far more often than legal
+load allows.
+
 .. list-table::
    :header-rows: 1
 
@@ -193,11 +205,12 @@ its requirement, the measured value and PASS or FAIL.
    * - ``corner_inv_drop``
      - drops one invalidation request, broadcast, acknowledgement and done by
        flipping its parity on a link, while lookups, local fences, global
-       invalidates and inbound invalidates from every tile load the ring and
-       the link of the loss is slowed (see A full ring below). It checks
-       that the same message crosses the link again, the records, the status
-       of every invalidate and the moved page, and prints a ``TARGET`` line
-       per class for the load on the link of the loss
+       invalidates and inbound invalidates from every tile load the ring
+       (see A full ring below). It checks that the same message crosses the
+       link again within its retransmission time, that the load kept every
+       shootdown slot in use, the records, the status of every invalidate
+       and the moved page, and prints a ``TARGET`` line for the request and
+       response classes of every link
    * - ``corner_l1_overlap``
      - caches a second translation over an address that tile 0's data L1
        already holds (a 2 MiB or 64 KiB page over a 4 KiB page, a global
@@ -289,45 +302,53 @@ A full ring
 
 ``corner_inv_drop`` loses a request or an acknowledgement on the link into
 tile 0, which every one of them on the ring crosses, and a broadcast or a
-done on the link into the originating tile. A class of that link counts as full in a
-cycle in which one of its flits crosses the link, or in which the sender
-holds at most one credit of the class, so that it may pass a flit on but not
-inject one. The test requires each class to be full in at least 75 % of the
-cycles from the start of its measurement to the loss. It prints the load
-while the loss is recovered, without a target.
+done on the link into the originating tile. The ring is loaded by traffic at
+the ports alone. Every lookup port misses in its L1 on pages whose home is
+another tile's slice, which the test has filled first, and every tile keeps
+a local fence, a global invalidate and an inbound invalidate queued. These
+fences name one page under an ASID that the lookups do not use. The L1 miss
+entries of the load then take no invalidation epoch from them and keep their
+fills, and the slices stay warm.
 
-Traffic at the ports cannot fill the invalidation class. A tile has one
-originator slot, which its fence and command ports share, and one inbound
-slot. The sequencer runs one broadcast at a time and starts the next only
-after the done of the previous one has left, so each broadcast puts at most
-one acknowledgement from every other tile on the link into tile 0, and fewer
-flits on any other link. With a global invalidate, an inbound invalidate and
-a local fence queued at every tile and lookups on every port, in one run on
-each ring size, the invalidation class was busy in 11 to 23 % of the cycles on the link of the
-loss on eight tiles and in 3 to 6 % on two, and its sender never ran short of
-credits. The request and response classes were busy in 45 to 86 % of the
-cycles on eight tiles.
+From the loss until the lost message crosses its link again, the test counts
+for every link and class the cycles in which a flit crosses the link or the
+sender holds no credit of the class. The request and response classes of
+every link must be full in at least 75 % of these cycles. The invalidation
+class is printed without a target, because a tile has one originator slot,
+which its fence and command ports share, and one inbound slot, and the
+sequencer runs one broadcast at a time. Over the same cycles the test
+instead requires that no originator or inbound slot goes more than two
+cycles without an invalidate presented or in progress at its ports, and it
+prints the share of cycles in which each slot holds an accepted invalidate.
+The lost message must be sent again within one shootdown timeout for a
+broadcast or an acknowledgement, and within ``sdn_retries + 2`` timeouts for
+a request or a done.
 
-The test therefore also slows the link of the loss, from the start of the
-load until the lost message has crossed it again, to one credit of each
-class every four cycles. That is the slowest credit rate at which the ring
-still bounds local injection (Interface specification, Ring). On eight tiles
-the invalidation class was then full in 12 to 30 % of the cycles, the request
-class in 21 to 88 % and the response class in 69 to 88 %, so the test misses
-its target. On two tiles every flit on a link is injected by its sender,
-which sends three cycles after a credit arrives, so the request and response
-classes carry a flit for every credit and are still full in only one cycle in
-four, and the invalidation class is full in 4 to 8 %. The ``TARGET`` line
-also gives the busy cycles as a share of the credit rate.
+The request class into a home cannot be full while a lost broadcast is
+recovered. The tiles that received the broadcast issue their misses with the
+new epoch, and the tile that lost it holds every such request in its miss
+tracker until it has cleaned the repeat, one shootdown timeout (1,024
+cycles) later. Each of those tiles can have only ``T = mtq_entries /
+num_tiles`` requests inside that home, so at most ``(num_tiles - 1) * T``
+requests to it (8 on two tiles, 14 on eight) cross the ring in the whole
+recovery, and their responses wait with them. On two tiles that is the only
+remote home of tile 0, so its request link and the response link back carry
+at most about 16 flits in 1,024 cycles.
 
-Longer gaps fill the invalidation class. With one request and response
-credit every 16 cycles and one invalidation credit every 32 or 64, it was
-full in 99 % of the cycles on eight tiles. The lost request of the link's
-sender was then sent again later than its retransmission bound, and with 64
-cycles the tiles counted 8 to 13 retransmissions a round where one was lost,
-and a lost done was also repeated late. You can set the gaps with
-``+lookup_credit_gap=N`` for the request and response classes and
-``+inv_credit_gap=N`` for the invalidation class.
+On two tiles every request and response flit is injected by the tile that
+sends it on the link, and a stop injects only with two credits, so these
+classes never run out of credits and are full only while they carry a flit.
+A tile's requests to the other slice are limited by its ``T = 8`` tokens
+for that home. With a token held for ``H`` cycles from issue to fill, the
+link carries at most ``8 / H`` flits a cycle, so 75 % needs ``H`` of at most
+10.7 cycles. An idle remote miss on two tiles is answered in 11 cycles.
+
+In seeds 1 to 3 on two tiles, with every slot taken in 98 to 100 % of the
+cycles, the request and response classes were full in 70 to 72 % of the
+cycles in the rounds of the lost request, acknowledgement and done, and the
+request link into tile 1 and the response link into tile 0 in 1 to 2 % in
+the round of the lost broadcast. Every loss was sent again in time, and
+every ordering and record check passed.
 
 A cluster test that fails on the design as it stands is listed, with its
 reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,

@@ -15,7 +15,6 @@ module tb_top
   endfunction
 
   localparam wren_cfg_t Cfg = ring_cfg();
-  localparam int unsigned ResponseBound = (Cfg.miss_retries + 1) * Cfg.miss_timeout + 64;
 
   // Cycles within which each core port takes a response, from the cycle its valid rises
   localparam int unsigned ResponseTakeCycles = 16;
@@ -108,7 +107,6 @@ module tb_top
     logic [2:0] credit_from_tile;
     logic [2:0] credit_to_sender;
     int unsigned credits_owed [3];
-    int unsigned credit_wait [3];
     logic drop_inv;
 
     // Flip the parity of the invalidation flit that the test selects
@@ -181,13 +179,11 @@ module tb_top
       end
     end
 
-    // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free.
-    // A test can slow the link to one credit of a class every ring_credit_gap cycles, as a
-    // stop that frees its input slots slowly would. Held credits are returned later, none is lost.
+    // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free
     always_comb begin
       credit_from_tile = {ring_credits[t].inv, ring_credits[t].rsp, ring_credits[t].req};
       for (int c = 0; c < 3; c++) begin
-        credit_to_sender[c] = (credits_owed[c] > 0 || credit_from_tile[c]) && credit_wait[c] == 0;
+        credit_to_sender[c] = credits_owed[c] > 0 || credit_from_tile[c];
       end
       ring_credits_up[t].req = credit_to_sender[0];
       ring_credits_up[t].rsp = credit_to_sender[1];
@@ -195,22 +191,16 @@ module tb_top
     end
 
     initial begin
-      for (int c = 0; c < 3; c++) begin
-        credits_owed[c] = 0;
-        credit_wait[c] = 0;
-      end
+      for (int c = 0; c < 3; c++) credits_owed[c] = 0;
     end
 
     always @(posedge clk) begin
       for (int c = 0; c < 3; c++) begin
         if (!link_ready[t] || !link_ready[Up]) begin
           credits_owed[c] <= 0;
-          credit_wait[c] <= 0;
         end else begin
           credits_owed[c] <= credits_owed[c] + int'(credit_from_tile[c]) + ((c == 2) ? int'(inv_dropped_now) : 0) -
                              int'(credit_to_sender[c]);
-          if (credit_to_sender[c] && ring_credit_gap[t][c] > 1) credit_wait[c] <= ring_credit_gap[t][c] - 1;
-          else if (credit_wait[c] > 0) credit_wait[c] <= credit_wait[c] - 1;
         end
       end
       if (drop_inv) progress_check_off($sformatf("an invalidation flit was lost on the link into tile %0d", t));
@@ -311,7 +301,7 @@ module tb_top
 
     wren_tb_core #(
       .Tile(t),
-      .ResponseBound(ResponseBound),
+      .Cfg(Cfg),
       .ResponseTakeCycles(ResponseTakeCycles)
     ) u_core (
       .clk_i(clk),
@@ -437,8 +427,7 @@ module tb_top
 
   wren_tb_tests #(
     .NumTiles(NumTiles),
-    .Cfg(Cfg),
-    .ResponseBound(ResponseBound)
+    .Cfg(Cfg)
   ) u_tests (
     .clk_i(clk),
     .rst_no(rst_n)

@@ -6,7 +6,7 @@ module wren_tb_core
   import wren_tb_ref_pkg::*;
 #(
   parameter int unsigned Tile = 0,
-  parameter int unsigned ResponseBound = 16448,
+  parameter wren_cfg_t Cfg = WrenCfgDefault,
   parameter int unsigned ResponseTakeCycles = 16
 ) (
   input  logic                    clk_i,
@@ -40,6 +40,8 @@ module wren_tb_core
   output logic                    cmd_rsp_ready_o,
   input  wren_fence_rsp_t         cmd_rsp_i
 );
+
+  localparam int unsigned ResponseBound = response_bound(Cfg);
 
   // View the ports as arrays
   logic [NumPorts-1:0] req_valid;

@@ -32,15 +32,60 @@
   longint unsigned busy_at_repeat[MaxTiles][3];
   longint unsigned repeat_cycle;
 
+  // Cycles from the loss to the repeat in which each tile's originator and inbound slots hold an
+  // invalidate, and the longest run in which one had none presented or in progress at its ports
+  longint unsigned origin_held[MaxTiles];
+  longint unsigned inbound_held[MaxTiles];
+  longint unsigned origin_gap[MaxTiles];
+  longint unsigned inbound_gap[MaxTiles];
+
+  // Shootdown slots of each tile, sampled between edges: taken means accepted at the port and not yet
+  // answered, offered means presented or taken
+  bit origin_taken[MaxTiles];
+  bit origin_offered[MaxTiles];
+  bit inbound_taken[MaxTiles];
+  bit inbound_offered[MaxTiles];
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_slot
+    always @(negedge clk_i) begin
+      origin_taken[t] = (fence_busy[t] && !tb_top.g_tile[t].fence_valid) || (cmd_busy[t] && !tb_top.g_tile[t].cmd_valid);
+      origin_offered[t] = fence_busy[t] || cmd_busy[t];
+      inbound_taken[t] = cl_in_busy[t] && !tb_top.g_tile[t].cluster_in_valid;
+      inbound_offered[t] = cl_in_busy[t];
+    end
+  end
+
   // Trace the invalidation flits on every link, and take the link counts at the loss and at its repeat
   task automatic ring_tap();
     bit drop_taken = 1'b0;
     bit repeat_taken = 1'b0;
     wren_inv_msg_t lost_inv;
+    longint unsigned origin_idle[MaxTiles];
+    longint unsigned inbound_idle[MaxTiles];
     repeat_cycle = 0;
     inv_trace.delete();
+    for (int t = 0; t < NumTiles; t++) begin
+      origin_held[t] = 0;
+      inbound_held[t] = 0;
+      origin_gap[t] = 0;
+      inbound_gap[t] = 0;
+      origin_idle[t] = 0;
+      inbound_idle[t] = 0;
+    end
     while (ring_tap_on) begin
       @(posedge clk_i);
+
+      // Sample the shootdown slots at the fence, command and cluster ports
+      if (drop_taken && !repeat_taken) begin
+        for (int t = 0; t < NumTiles; t++) begin
+          if (origin_taken[t]) origin_held[t]++;
+          if (inbound_taken[t]) inbound_held[t]++;
+          origin_idle[t] = origin_offered[t] ? 0 : origin_idle[t] + 1;
+          inbound_idle[t] = inbound_offered[t] ? 0 : inbound_idle[t] + 1;
+          if (origin_idle[t] > origin_gap[t]) origin_gap[t] = origin_idle[t];
+          if (inbound_idle[t] > inbound_gap[t]) inbound_gap[t] = inbound_idle[t];
+        end
+      end
       for (int t = 0; t < NumTiles; t++) begin
         int up = (t + NumTiles - 1) % NumTiles;
         wren_ring_flits_t flits = tb_top.ring_flits[up];
@@ -1010,9 +1055,12 @@
   // Pages of the load homed away from each tile, and the switch of the load
   int remote_pages[MaxTiles][$];
   bit ring_load_on;
+  localparam logic [AsidWidth-1:0] LoadFenceAsid = AsidWidth'('h1e3);
 
   // Keep every lookup port missing in its L1 on remote homes, and every originator and inbound slot busy.
-  // The fences name pages outside the load, so the L2 slices stay warm and the lookups hit there.
+  // The fences name one page of an address space outside the load. The slices then stay warm, and the
+  // L1 miss entries of the load, which take the epoch of every fence that matches their context, do not
+  // drop their fills.
   task automatic feed_ring_load(wren_tb_space load);
     while (ring_load_on) begin
       for (int t = 0; t < NumTiles; t++) begin
@@ -1022,16 +1070,17 @@
             lookup(t, p, make_req(load.addr_in(index), (p == PortInst) ? AccExec : AccLoad, PrivS, load.ctx()));
           end
         end
-        if (fence_q[t].size() < 2) fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, fence_va(), 1'b0, '0, '0));
-        if (cmd_q[t].size() < 2) cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, fence_va(), 1'b0, '0, '0));
-        if (cluster_in_q[t].size() < 2) cluster_in_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, fence_va(), 1'b0, '0, '0));
+        if (fence_q[t].size() < 2) fence_q[t].push_back(load_fence());
+        if (cmd_q[t].size() < 2) cmd_q[t].push_back(load_fence());
+        if (cluster_in_q[t].size() < 2) cluster_in_q[t].push_back(load_fence());
       end
       step(8);
     end
   endtask
 
-  function automatic logic [63:0] fence_va();
-    return 64'h7000_0000 + (64'($urandom % 4096) << 12);
+  function automatic wren_fence_req_t load_fence();
+    logic [63:0] va = 64'h7000_0000 + (64'($urandom % 4096) << 12);
+    return make_fence(FenceSfenceVma, 1'b1, va, 1'b1, LoadFenceAsid, '0);
   endfunction
 
   task automatic test_corner_inv_drop();
@@ -1047,18 +1096,11 @@
     // and a broadcast or done on the link into the originator, the last that the done crosses
     int loss_link [4] = '{0, origin, 0, origin};
 
-    // Slow the link of the loss to one credit of each class every four cycles, the slowest rate at which
-    // the ring still bounds local injection. With longer gaps on eight tiles, the sender's repeated
-    // request crossed the link later than its retransmission bound.
-    int unsigned credit_gap [3] = '{4, 4, 4};
     longint unsigned bound = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2) + 4000;
     longint unsigned slot_period = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2);
     longint unsigned repeat_limit [4] = '{slot_period + 400, longint'(Cfg.sdn_timeout) + 200,
                                           longint'(Cfg.sdn_timeout) + 400, slot_period + 800};
 
-    // Take other gaps from the command line
-    if ($value$plusargs("lookup_credit_gap=%d", credit_gap[0])) credit_gap[1] = credit_gap[0];
-    void'($value$plusargs("inv_credit_gap=%d", credit_gap[2]));
     for (int i = 0; i < pages; i++) begin
       void'(load.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteX | PteA | PteD,
                      2'd0));
@@ -1092,13 +1134,8 @@
       step(50);
       inv_drop_cycle = 0;
       start_ring_tap();
-
-      // Slow the link of the loss
-      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the full link into tile %0d", k,
+      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the link into tile %0d", k,
                      kind_names[k], origin, loss_link[k]));
-      note($sformatf("link into tile %0d returns one credit every %0d, %0d and %0d cycles (request, response, invalidation)",
-                     loss_link[k], credit_gap[0], credit_gap[1], credit_gap[2]));
-      for (int c = 0; c < 3; c++) ring_credit_gap[loss_link[k]][c] = credit_gap[c];
 
       // Load every port and shootdown slot until the lost flit is sent again
       note("every core misses on remote homes, every tile fences, commands and takes inbound invalidates");
@@ -1175,6 +1212,22 @@
           end
         end
 
+        // Shootdown slots over the same cycles. The load must keep an invalidate at every slot's port,
+        // with at most the two cycles the core and the fabric take to present the next one.
+        for (int t = 0; t < NumTiles; t++) begin
+          note($sformatf({"tile %0d: originator slot taken in %.0f%% and inbound slot in %.0f%% of %0d cycles, ",
+                          "longest wait for the next invalidate %0d and %0d cycles"}, t,
+                         100.0 * real'(origin_held[t]) / real'(span), 100.0 * real'(inbound_held[t]) / real'(span),
+                         span, origin_gap[t], inbound_gap[t]));
+          if (origin_gap[t] > 2 || inbound_gap[t] > 2) begin
+            fail($sformatf("tile %0d: the load left a shootdown slot without an invalidate for %0d cycles, expected at most 2",
+                           t, (origin_gap[t] > inbound_gap[t]) ? origin_gap[t] : inbound_gap[t]),
+                 "shootdown slots kept busy");
+          end else begin
+            pass_check();
+          end
+        end
+
         // The sequencer repeats a broadcast after one timeout, a slot its request after retries + 2
         if (delay > repeat_limit[k]) begin
           fail($sformatf("the lost %s was sent again %0d cycles after the loss, expected within %0d (%s)",
@@ -1186,10 +1239,9 @@
         end
       end
 
-      // Stop the load, restore the link and let every issued invalidate complete
+      // Stop the load and let every issued invalidate complete
       ring_load_on = 1'b0;
       step(16);
-      for (int c = 0; c < 3; c++) ring_credit_gap[loss_link[k]][c] = 0;
       drop_invalidates();
       wait_idle("traffic after the lost flit");
       stop_ring_tap();

@@ -3,6 +3,18 @@
 package wren_tb_pkg;
   import wren_pkg::*;
 
+  // Cycles from acceptance within which every lookup is answered with the reset values of the miss
+  // timeout and retry limit (Interface specification, Response bound). A miss that waits for an admission
+  // token waits for at most the answers of the misses ahead of it on that home's tokens.
+  function automatic int unsigned response_bound(wren_cfg_t cfg);
+    int unsigned remote_tokens = cfg.mtq_entries / cfg.num_tiles;
+    int unsigned own_tokens = cfg.mtq_entries - (cfg.num_tiles - 1) * remote_tokens;
+    int unsigned token_cap = (own_tokens < remote_tokens) ? own_tokens : remote_tokens;
+    int unsigned miss_entries = cfg.l1i_miss_entries + cfg.l1d_miss_entries;
+    int unsigned miss_bound = (cfg.miss_retries + 1) * cfg.miss_timeout + 64;
+    return (miss_entries + token_cap - 1) / token_cap * miss_bound;
+  endfunction
+
   // Number the ports of a core
   localparam int unsigned NumPorts = 3;
   localparam int unsigned PortInst = 0;
@@ -227,9 +239,6 @@ package wren_tb_pkg;
   longint unsigned link_full[MaxTiles][3];
   longint unsigned link_overdrawn[MaxTiles][3];
 
-  // Cycles between two credits returned on the link into each tile, by class, or 0 for no limit
-  int unsigned ring_credit_gap[MaxTiles][3];
-
   // Slice requests for one watched page, counted at their home by requesting tile and L1
   bit watch_on;
   logic [VpnWidth-1:0] watch_vpn;
@@ -337,7 +346,6 @@ package wren_tb_pkg;
         link_full[t][c] = 0;
         link_overdrawn[t][c] = 0;
       end
-      for (int c = 0; c < 3; c++) ring_credit_gap[t][c] = 0;
     end
     recovery_flush_cycle = 0;
     recovery_flush_epoch = '0;

@@ -7,14 +7,14 @@ module wren_tb_tests
   import wren_tb_ref_pkg::*;
 #(
   parameter int unsigned NumTiles = 2,
-  parameter wren_cfg_t Cfg = WrenCfgDefault,
-  parameter int unsigned ResponseBound = 16448
+  parameter wren_cfg_t Cfg = WrenCfgDefault
 ) (
   input  logic                 clk_i,
   output logic [NumTiles-1:0]  rst_no
 );
 
   localparam int unsigned TileBits = $clog2(NumTiles);
+  localparam int unsigned ResponseBound = response_bound(Cfg);
   localparam int unsigned StallLimit = ResponseBound + 2000;
   localparam longint unsigned TablesBase = 64'h8000_0000;
   localparam longint unsigned TablesSize = 64'h1000_0000;

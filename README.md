@@ -147,13 +147,16 @@ without failing it.
   raised the walks done by only about 2%, so MTQ admission, with a request
   waiting for admission blocking its stop's shared request buffer, is the
   suspect. Two tiles meet the target.
-- `corner_inv_drop` misses its 75% full-ring figure. Traffic at the ports
-  keeps the invalidation class of the link of the loss busy in only 11 to 23%
-  of the cycles on eight tiles, because the sequencer runs one broadcast at a
-  time. With that link also slowed to one credit every four cycles, the
-  class is full in 12 to 30% of the cycles and request and response fall
-  short too. Slower links fill the class but delay retransmission past its
-  bound. Its recovery and ordering checks pass.
+- `corner_inv_drop` misses its 75% full-ring figure. It loads the ring
+  by traffic at the ports alone, with every shootdown slot kept busy. On two
+  tiles the request and response classes are full in 70 to 72% of the
+  cycles while a lost request, acknowledgement or done is recovered. While a
+  lost broadcast is recovered, the tile that lost it holds the other tiles'
+  newer-epoch requests until it cleans the repeat, so their tokens for that
+  home let at most `(num_tiles - 1) * T` requests to it onto the ring in the
+  whole recovery, and its request link and the response link out of it were
+  full in 1 to 2% of the cycles. That part of the figure cannot be met under
+  the specified rules. Its recovery and ordering checks pass.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
