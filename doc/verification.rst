@@ -322,7 +322,7 @@ cycles without an invalidate presented or in progress at its ports, and it
 prints the share of cycles in which each slot holds an accepted invalidate.
 The lost message must be sent again within one shootdown timeout for a
 broadcast or an acknowledgement, and within ``sdn_retries + 2`` timeouts for
-a request or a done.
+a request or a done, each with a margin of 200 to 800 cycles.
 
 The request class into a home cannot be full while a lost broadcast is
 recovered. The tiles that received the broadcast issue their misses with the
@@ -333,7 +333,11 @@ num_tiles`` requests inside that home, so at most ``(num_tiles - 1) * T``
 requests to it (8 on two tiles, 14 on eight) cross the ring in the whole
 recovery, and their responses wait with them. On two tiles that is the only
 remote home of tile 0, so its request link and the response link back carry
-at most about 16 flits in 1,024 cycles.
+at most about 16 flits in 1,024 cycles. On eight tiles the other tiles' later
+misses to that home wait for a token in their L1 miss entries, which fill
+with them until the tiles issue nothing. A load that left out the pages of
+the tile that loses the broadcast could keep the other homes busy on eight
+tiles. It has not been tried.
 
 On two tiles every request and response flit is injected by the tile that
 sends it on the link, and a stop injects only with two credits, so these
@@ -341,19 +345,43 @@ classes never run out of credits and are full only while they carry a flit.
 A tile's requests to the other slice are limited by its ``T = 8`` tokens
 for that home. With a token held for ``H`` cycles from issue to fill, the
 link carries at most ``8 / H`` flits a cycle, so 75 % needs ``H`` of at most
-10.7 cycles. An idle remote miss on two tiles is answered in 11 cycles.
+10.7 cycles. An idle remote miss on two tiles is answered in 11 cycles. On
+eight tiles a request and its response cross eight links together, four on
+average each, so a tile that issues ``r`` misses a cycle loads every link of
+each class with about ``4 r`` flits a cycle. 75 % needs ``r`` of 0.19, or a
+miss latency of at most 64 cycles with all 12 L1 miss entries in use, which
+the token caps do not rule out.
 
-In seeds 1 to 3 on two tiles, with every slot taken in 98 to 100 % of the
-cycles, the request and response classes were full in 70 to 72 % of the
-cycles in the rounds of the lost request, acknowledgement and done, and the
-request link into tile 1 and the response link into tile 0 in 1 to 2 % in
-the round of the lost broadcast. Every loss was sent again in time, and
-every ordering and record check passed.
+The test was run with seeds 1 to 3 on both ring sizes. Every shootdown slot
+held an accepted invalidate in 98 to 100 % of the cycles, every loss was sent
+again in time (5,889 to 6,151 cycles for a request or a done, 1,019 to 1,028
+for a broadcast or an acknowledgement), and every record, status, ordering
+and moved-page check passed. The request and response classes were full in
+the shares of the cycles below, taken over all links.
 
-A cluster test that fails on the design as it stands is listed, with its
-reason, in ``dv/tb/known_failures.txt``. It still runs and prints its result,
-but does not fail ``make test``. The README's known-issues list names the
-same tests.
+.. list-table::
+   :header-rows: 1
+
+   * - Lost message
+     - Two tiles
+     - Eight tiles
+   * - request
+     - 70 to 71 %
+     - 76 to 79 %
+   * - broadcast
+     - 72 % away from the tile that lost it, 1 to 2 % to and from it
+     - 22 to 58 %
+   * - acknowledgement
+     - 72 %
+     - 75 to 79 % in seed 1, 71 to 81 % in seeds 2 and 3
+   * - done
+     - 70 to 71 %
+     - 75 to 78 %
+
+The invalidation class was busy in 5 to 23 % of the cycles on eight tiles
+while a request or a done was recovered, and in at most 1 % while the
+sequencer waited for a lost broadcast or acknowledgement, and it never ran
+short of credits. The test therefore stays a known failure.
 
 Coverage
 --------

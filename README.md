@@ -147,16 +147,21 @@ without failing it.
   raised the walks done by only about 2%, so MTQ admission, with a request
   waiting for admission blocking its stop's shared request buffer, is the
   suspect. Two tiles meet the target.
-- `corner_inv_drop` misses its 75% full-ring figure. It loads the ring
-  by traffic at the ports alone, with every shootdown slot kept busy. On two
-  tiles the request and response classes are full in 70 to 72% of the
-  cycles while a lost request, acknowledgement or done is recovered. While a
-  lost broadcast is recovered, the tile that lost it holds the other tiles'
-  newer-epoch requests until it cleans the repeat, so their tokens for that
-  home let at most `(num_tiles - 1) * T` requests to it onto the ring in the
-  whole recovery, and its request link and the response link out of it were
-  full in 1 to 2% of the cycles. That part of the figure cannot be met under
-  the specified rules. Its recovery and ordering checks pass.
+- `corner_inv_drop` misses its 75% full-ring figure. It loads the ring by
+  traffic at the ports alone, with every shootdown slot kept busy. On eight
+  tiles the request and response classes of every link are full in 75 to 79%
+  of the cycles while a lost request or done is recovered, and in 71 to 81%
+  while a lost acknowledgement is. On two tiles they are full in 70 to 72%.
+  With each tile's 8 tokens for the other slice, that is a token held about
+  11 cycles a miss, where 75% needs at most 10.7. While a lost broadcast is
+  recovered, the tile that lost it holds the other tiles' newer-epoch
+  requests until it cleans the repeat, so their tokens let at most
+  `(num_tiles - 1) * T` requests to it onto the ring in the whole recovery.
+  The links to and from that tile were then full in 1 to 2% of the cycles on
+  two tiles, and every link in 22 to 58% on eight, where the misses waiting
+  for those tokens fill the L1 miss entries. On two tiles that part of the
+  figure cannot be met under the specified rules. Its recovery and ordering
+  checks pass.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
