@@ -91,7 +91,7 @@ Register map
    * - 0x040
      - ``MISS_CTRL``
      - RW
-     - 0x00031000
+     - 0x000FFFFF
      - L1 miss timeout and retry limit
    * - 0x044
      - ``SDN_CTRL``
