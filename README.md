@@ -118,7 +118,8 @@ that the ones it uses are present.
 | L1 hit | answered in the next cycle | 1 cycle | `test-top8` (latency) |
 | L1 miss, local home slice | at most 8 cycles | 7 cycles | `test-top8` (latency_hops) |
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
-| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 14.1 to 16.6 cycles a walk, slice 5 misses | `test-top8` (walk_rate_slices) |
+| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 14.2 to 16.4 cycles a walk, slices 0 and 6 miss | `test-top8` (walk_rate_slices) |
+| Forward progress under random backpressure on every port | no mapped page answered with an access fault | none in `backpressure` seeds 1 to 12, on two and on eight tiles | `test-top2`, `test-top8` |
 | Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.4 and 13.8 cycles a walk | `test-top2` (walk_rate_slices) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 98 to 99% busy | `test-top8` (shootdown_load) |
@@ -136,23 +137,14 @@ The cluster tests that fail are listed with their reasons in
 `dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
 without failing it.
 
-- Under random backpressure on every port, a lookup of a valid page ended in
-  an access fault at the miss retry limit (`backpressure` seed 4 on eight
-  tiles in the suite; seeds 1 and 8 on eight tiles also failed in a sweep).
-  The walker now returns the faulting leaf and marks faults that every
-  access meets, the MTQ answers merged requesters from one walk result and
-  dispatches oldest first, and the shipped miss timeout and retry limit lie
-  above the longest answer under legal load given in the interface
-  specification. Two tiles pass `backpressure` seeds 1 to 12. The
-  eight-tile entry stays in the known failures until it has been run on
-  this design.
-- Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
-  16.6 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
-  mean slice at about 15.3. Two attempts did not meet it. The walkers are
-  busy about as long a walk as budgeted, and a 16-entry L1D miss buffer
-  raised the walks done by only about 2%, so MTQ admission, with a request
-  waiting for admission blocking its stop's shared request buffer, is the
-  suspect. Two tiles meet the target.
+- Walk rate on eight tiles: slices 0 and 6 complete one walk per 16.4
+  cycles and the worst slice of `walk_rate` one per 16.7, against one per
+  16, after three attempts (the last with the ring's admission tokens, so
+  that no request waits on the ring). The probes of `walk_rate_slices` show
+  the walkers busy 79 to 92% of the cycles at about 52 cycles a walk, a
+  walker free while a walk waits in the MTQ in about 9% of the cycles, the
+  MTQ never full, and no request head blocking another tile. Two tiles meet
+  the target.
 - `corner_inv_drop` misses its 75% full-ring figure. It loads the ring by
   traffic at the ports alone, with every shootdown slot kept busy. On eight
   tiles the request and response classes of every link are full in 75 to 79%
