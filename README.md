@@ -120,7 +120,7 @@ that the ones it uses are present.
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
 | Walk rate per slice, eight tiles | one walk per 16 cycles or better | 14.2 to 16.4 cycles a walk, slices 0 and 6 miss | `test-top8` (walk_rate_slices) |
 | Forward progress under random backpressure on every port | no mapped page answered with an access fault | none in `backpressure` seeds 1 to 12, on two and on eight tiles | `test-top2`, `test-top8` |
-| Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.4 and 13.8 cycles a walk | `test-top2` (walk_rate_slices) |
+| Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.1 and 13.7 cycles a walk | `test-top2` (walk_rate_slices) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 98 to 99% busy | `test-top8` (shootdown_load) |
 | Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 53 cycles | 50 cycles | `test-ptw` |
