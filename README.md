@@ -160,6 +160,20 @@ without failing it.
   for those tokens fill the L1 miss entries. On two tiles that part of the
   figure cannot be met under the specified rules. Its recovery and ordering
   checks pass.
+- A tile held in reset stops the ring, so a broadcast in progress cannot
+  go on, and nothing restarts the window of a slot waiting on another tile.
+  After five windows (61,440 cycles at the shipped values) such a fence ends
+  with the failed status and a fatal record naming tile 0, and its queued
+  repeat is broadcast after its answer once the tile is back (design review
+  row 45). The fence is answered with the failed status, so no wrong
+  translation is returned, and the interface specification does not yet
+  state the longest reset that a shootdown survives.
+- `SDN_CTRL` is reset with its tile, so after a tile is reset alone its slots
+  size their windows from the reset values while the sequencer times
+  broadcasts with tile 0's. If software has raised the timeout on tile 0, a
+  fence from the reset tile can give up before the sequencer's repeat
+  completes it (design review row 46). Software must write the same
+  `SDN_CTRL` to a tile after its reset as to the others.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
