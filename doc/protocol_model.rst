@@ -20,8 +20,11 @@ For each run it copies a model into ``build/model``, overrides the constants
 that the run names, generates the verifier, compiles it with ``cc -O2
 -mcx16`` and runs it with a limit of five minutes. A run fails on any error,
 invariant, assertion, deadlock or liveness failure, and on reaching the time
-limit. The trace of a failed run is in ``build/model/NAME.log``. The target is
-not part of ``make test``.
+limit. The trace of a failed run is in ``build/model/NAME.log``. A run that
+is listed as a known issue in ``mk/model.mk`` (``MODEL_KNOWN_FAILURES``) must
+fail with a counterexample. It is reported and the target goes on, and the
+target fails if such a run passes or reaches the limit. The target is not
+part of ``make test``.
 
 Each model has switches named ``RULE_...``. With a switch at ``true`` the
 model follows the rule described below, and with it at ``false`` it follows
@@ -78,6 +81,17 @@ broadcast and takes its place in the register, as the cleaning engine of
 query to that tile that has not left, because both leave through the
 sequencer's one output register.
 
+The home takes every lookup request off its channel when it arrives. A
+request whose requester already has one inside the slice (held, walking, or
+answered but not yet sent) is discarded without a record, and any other
+waits in the requester's MTQ entry until the home's epoch is valid and not
+older than the request's. The entry stands for the inside bit and the
+admission queue, and it is freed as the answer is placed on the response
+channel. The L1 of this model takes only the current generation, so the
+response of an earlier generation is counted as one that a gap reissue left
+behind, and a miss whose reissue was discarded is answered after its next
+timeout. The slice model covers the earlier generation's answer.
+
 A timeout is enabled when its answer can no longer arrive (its message was
 lost or its holder was reset), and also once per run while the answer is on
 its way, so that late answers and duplicates are explored. Epochs are kept
@@ -92,8 +106,8 @@ The model checks these properties:
   older than the page table entry that the shootdown followed (invariant).
 * A done completes only the request that it was sent for (assertion on the
   version that the request carried).
-* Every miss gets exactly one response, counting the responses that a reset
-  or a gap reissue leaves behind (assertion).
+* No response reaches an L1 with no miss waiting for it, counting the
+  responses that a reset or a gap reissue leaves behind (assertion).
 * No channel or register overflows, and no message reaches a receiver that
   does not take it (assertions).
 * A walk restarts at most the restart limit plus one times between two
@@ -110,26 +124,71 @@ Slice model
 
 The slice model has one slice with its own L1, the L1 of one remote tile and
 one page. Each rule is one clock cycle, and its parameters choose what the
-environment does in that cycle: a new local miss, a remote request reaching
-the ring input register, the walker's leaf read reaching memory or returning,
-a remote response being delivered, a G-stage lookup taking an arbitration
-slot, and one shootdown event (a fence at the home tile, or the remote tile
-opening or closing its cleaning window).
+environment does in that cycle: a new local miss, the remote tile's oldest
+request reaching the home, the walker's leaf read reaching memory or
+returning, the remote response leaving the slice or reaching its L1, a
+G-stage lookup taking an arbitration slot, a miss timeout of the remote L1,
+and one shootdown event (a fence at the home tile, or the remote tile opening
+or closing its cleaning window).
 
 The pipeline has the four stages of the architecture: arbitration, RAM read,
 SECDED and tag compare, and hit select with the response. Arbitration takes
 one operation a cycle in the order probe, fill, G-stage lookup, MTQ replay,
-local request, ring request. A lookup reads the array and is stamped with the
-tile epoch in the RAM read stage, a fill writes the array in that stage, and
-a probe clears the entry when it retires. The model has no bypass and no
-stall other than the arbitration order, because the architecture states none.
-The tile epoch advances one cycle after the probe retires, and a request whose
-epoch is newer than the stamp is held in its MTQ entry and replayed when the
-epoch catches up. Two fences run in each run.
+and then the local and ring requests, which alternate when both wait. A
+lookup reads the array and is stamped with the tile epoch in the RAM read
+stage, a fill writes the array in that stage, and a probe clears the entry
+when it retires. The tile epoch advances one cycle after the probe retires,
+and a request whose epoch is newer than the stamp is held in its MTQ entry
+and replayed when the epoch catches up. The files default to two fences.
 
-The slice model checks that no L1 holds a translation older than the last
-completed shootdown, that no fill reaches an L1 with no miss waiting for it,
-that no response register is overwritten, and that no state is stuck.
+Admission follows the interface specification (Ring, Admission) and the
+microarchitecture document (L2 slice, Admission):
+
+* The remote tile's requests and responses travel on in-order ring channels
+  two deep. Every request is ejected at the home in the cycle it arrives.
+* The slice keeps one inside bit per requester. A request whose bit was set
+  at the start of the cycle is discarded without a record, and any other is
+  admitted and sets it. A response clears its requester's bit in the cycle
+  it leaves the slice, so a request that arrives in that cycle is still
+  discarded.
+* An admitted ring request goes straight to arbitration when the admission
+  queue is empty and the lookup slot is free, and otherwise waits in the
+  admission queue, which has one entry (``(N - 1) * T`` with two tiles and
+  one token each).
+* The remote L1 reissues its miss with the next generation at a timeout and
+  after dropping a fill of the current generation, with the newer of its
+  tile epoch and its latest matching invalidation as the issue epoch. A
+  timeout can fire at any cycle once nothing of the miss is on its way, and
+  once a run (``EARLY_BUDGET``) while it is. A fill of an earlier generation
+  of the allocation installs when its issue epoch is not older than the
+  allocation and its epoch is not older than its issue epoch or the latest
+  matching invalidation, and is ignored otherwise, as is every fill that
+  reaches the L1 with no miss waiting. Generations are counted modulo 4, and
+  after three reissues only the current generation is taken.
+
+These are the only stalls and bypasses in the model, because the
+specification states no others. A reservation is always free, because the
+MTQ has one entry per requester, and the tile epoch is always valid.
+
+The slice model checks these properties:
+
+* No L1 holds a translation older than the last completed shootdown
+  (invariant).
+* No fill reaches the local L1 with no miss waiting for it (error), and no
+  response register, ring channel or the admission queue overflows
+  (assertions).
+* Each requester has at most one request inside the slice, in the admission
+  queue, the local queue, the pipeline, its MTQ entry or the response
+  register, and exactly one while its inside bit is set (invariant). Every
+  answer of the slice goes to a requester whose bit is set (assertion). So a
+  reissue that arrives while an earlier generation is inside is discarded
+  and the slice answers each admitted request once.
+* Every miss of both L1s is eventually answered (liveness), and no state is
+  stuck.
+* A miss whose current generation was discarded at the home is answered by
+  the earlier generation's response (error when that response is ignored,
+  ``CHECK_DISCARD_ANSWERED``). This check fails (see Finding of the slice
+  model).
 
 What the models leave out
 -------------------------
@@ -171,6 +230,18 @@ What the models leave out
   reach a hold and a broadcast after it.
 * The slice model has one way, one walker and two requesters, no SECDED
   replay slot, no PLRU, and G-stage lookups only as arbitration bubbles.
+* Each tile has one miss entry and a cap of one in the slice model, so a
+  request that is not a reissue never finds its tile at the cap, and the
+  over-cap drop with its ``UNEXPECTED`` record is not reached. Its causes,
+  a requester reset and a retry-limit answer, are not modelled either. The
+  token wait at the requester and the L1I and L1D turn are left out, and the
+  local L1 never times out.
+* The ``slice`` run has two fences and no early timeout, so no reissue
+  arrives while an earlier generation is inside, and it skips the liveness
+  proof. The ``sliceearly`` run has one early timeout and one fence. Both
+  together, with the ring channels two deep, had passed 1.6 million states
+  after 362 s without finishing, and the liveness proof of the ``slice``
+  run still had 595,000 of its 615,000 states to go after 30 s.
 
 Results
 -------
@@ -191,75 +262,127 @@ the row says otherwise.
    * - ``loss``
      - message
      - none (the file's defaults: one loss, fences from both tiles)
-     - 459,593
-     - 59 s
+     - 482,830
+     - 35 s
    * - ``home``
      - message
      - ``LOOKUPS_TILE1=true``, no loss, no liveness
-     - 815,235
-     - 26 s
+     - 923,041
+     - 37 s
    * - ``early``
      - message
      - no loss, one early timeout, no liveness
-     - 1,169,943
-     - 21 s
+     - 1,226,058
+     - 43 s
    * - ``reset``
      - message
      - no loss, one reset of tile 1
-     - 975,174
-     - 141 s
+     - 1,190,821
+     - 87 s
    * - ``seqreset``
      - message
      - no loss, one reset of the sequencer, no liveness
-     - 3,420,133
-     - 83 s
+     - 6,356,827
+     - 182 s
    * - ``earlyreset``
      - message
      - no loss, one early timeout, one reset of the sequencer, one fence from
        tile 1 only, no liveness
-     - 4,885,217
-     - 133 s
+     - 8,590,632
+     - 233 s
    * - ``sync``
      - message
      - no lookups, no loss, one early timeout, two resets of tile 1, two fences from tile 1 only, no liveness
      - 827,808
-     - 17 s
+     - 27 s
    * - ``silent``
      - message
      - two losses, one fence from tile 0
-     - 38,456
-     - 2 s
+     - 39,572
+     - 3 s
    * - ``silent2``
      - message
      - two losses, no liveness
-     - 3,230,204
-     - 114 s
+     - 3,421,202
+     - 94 s
    * - ``inbound``
      - message
      - no loss, an inbound invalidate on tile 1
-     - 1,390,379
-     - 116 s
+     - 1,450,264
+     - 114 s
    * - ``hold``
      - message
      - no loss, two fences from tile 0
-     - 216,455
-     - 15 s
+     - 228,186
+     - 16 s
    * - ``holdmerge``
      - message
      - ``LOOKUPS_TILE1=true``, no loss, two fences from tile 0 only,
        ``RESTART_LIMIT=0``
-     - 208,510
-     - 22 s
+     - 238,550
+     - 19 s
    * - ``slice``
      - slice
-     - none (two fences)
-     - 357,283
-     - 25 s
+     - two fences, no early timeout, ``CHECK_DISCARD_ANSWERED=false``, no
+       liveness
+     - 626,895
+     - 108 s
+   * - ``sliceearly``
+     - slice
+     - one fence, one early timeout, ``CHECK_DISCARD_ANSWERED=false``
+     - 378,579
+     - 178 s
+   * - ``slicediscard``
+     - slice
+     - one fence, one early timeout, no liveness (known issue)
+     - 15,877
+     - 2 s
 
-Every run ended with no error found. The times are the verifiers' own, from
-one ``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
-machine under a load average of about 18, which took 33 minutes in all, most
-of it in compiling the generated verifiers.
+Every run except ``slicediscard`` ended with no error found.
+``slicediscard`` stopped at its counterexample, which is described under
+Finding of the slice model. The times are the verifiers' own, from one
+``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
+machine under a load average of about 25, which took 39 minutes in all, most
+of it in compiling the generated verifiers. No verifier used more than
+1.9 GB.
+
+Finding of the slice model
+--------------------------
+
+The ``slicediscard`` run finds that a miss whose reissue was discarded at the
+home is not always answered by the earlier generation's response, as the
+interface specification states (Where requests meet). It is listed as a
+known issue and fails in every ``make model``. Its trace, with one fence and
+the epochs starting at 6, is this:
+
+1. A fence is broadcast, and the home starts cleaning for epoch 7. The
+   remote tile has not opened its cleaning window yet.
+2. Generation 0 of the remote miss, with issue epoch 6, reaches the home,
+   misses in the slice, and its walk starts with start epoch 6.
+3. The remote miss timeout expires while the walk runs, and the L1 reissues
+   generation 1, also with issue epoch 6.
+4. The answer of generation 0 (``epoch`` 6) leaves the slice in the cycle in
+   which generation 1 arrives, so generation 1 is discarded.
+5. In the next cycle the remote tile opens its cleaning window, so the miss
+   takes 7 as its latest matching invalidation, and the answer of
+   generation 0 reaches the L1. Its ``epoch`` is older than the latest
+   matching invalidation, and because it is of an earlier generation the L1
+   ignores it instead of dropping it and reissuing.
+
+Nothing of the miss is then on its way, and it is answered only after its
+next timeout, so it spends one retry. The sequence needs a timeout that
+expires while the walk runs, which legal load does not cause, so it costs
+time and retries but never a wrong translation. Before admission the reissue would have
+been looked up, and its answer, dropped for the same reason, would have
+reissued the miss at once. Generation 1 can equally arrive while
+generation 0 is still walking, and the window can open at any time before
+the answer reaches the L1. A cluster test can force the sequence with a home
+whose walk outlasts one miss timeout, and a fence matching the page that
+reaches the requester after its reissue and before the answer. It should
+then see the miss answered without a second expiry. One remedy is for the L1
+to treat an earlier generation's fill that fails its epoch checks like a
+dropped fill of the current generation and reissue at once. If the current
+generation is still inside, the home discards that reissue.
 
 Properties at the ports
 -----------------------
@@ -299,11 +422,16 @@ check cannot be stated at the ports of a harness.
      - ``RetransmissionCleanedOnce``, ``RecoveryCleanedOnce``,
        ``AckCountedForItsBroadcast`` (shootdown)
      -
-   * - Every miss gets exactly one response, and no fill reaches an L1 with
-       no miss waiting for it
+   * - Every admitted request gets exactly one response, and no fill
+       reaches an L1 with no miss waiting for it
      - ``AnswerOnce``, ``OutstandingBounded`` (miss tracker)
      - Responses left behind by a reset are not followed, because the miss
        tracker harness is reset only at its start.
+   * - Each requester has at most one request inside the slice, and a
+       discarded reissue's miss is answered by the earlier generation (slice
+       model)
+     - none
+     - The slice's admission and the L1 are in no harness.
    * - No channel or register overflows
      - ``BufferNeverOverflows``, ``CreditNeverNegative``,
        ``CreditWithinDepth`` (ring), ``AnswerHeld`` (miss tracker)

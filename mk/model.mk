@@ -21,14 +21,22 @@ MODEL_RUNS := \
   inbound:sdn_protocol:LOSS_BUDGET=0,INBOUND_TILE1=1 \
   hold:sdn_protocol:LOSS_BUDGET=0,FENCES_TILE0=2 \
   holdmerge:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0,FENCES_TILE0=2,FENCES_TILE1=0,RESTART_LIMIT=0 \
-  slice:sdn_slice:
+  slice:sdn_slice:EARLY_BUDGET=0,CHECK_DISCARD_ANSWERED=false,CHECK_LIVENESS=false \
+  sliceearly:sdn_slice:FENCES=1,CHECK_DISCARD_ANSWERED=false \
+  slicediscard:sdn_slice:FENCES=1,CHECK_LIVENESS=false
+
+# Runs that find a known fault of the design. Each must fail with a counterexample, and a
+# time-out or a pass still fails the target.
+MODEL_KNOWN_FAILURES := slicediscard
 
 .PHONY: model
 model:
 	@command -v $(RUMUR) > /dev/null || (echo "model: $(RUMUR) is not on PATH (Debian package rumur)"; exit 1)
 	@mkdir -p $(MODEL_BUILD)
-	@for run in $(MODEL_RUNS); do \
+	@known_seen=0; \
+	for run in $(MODEL_RUNS); do \
 	  name=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; overrides=$${rest#*:}; \
+	  known=0; for entry in $(MODEL_KNOWN_FAILURES); do [ "$$entry" = "$$name" ] && known=1; done; \
 	  echo "model: $$name ($$model $${overrides//,/ })"; \
 	  cp $(MODEL_DIR)/$$model.m $(MODEL_BUILD)/$$name.m; \
 	  for pair in $${overrides//,/ }; do \
@@ -40,13 +48,22 @@ model:
 	    $(MODEL_BUILD)/$$name.m || exit 1; \
 	  $(MODEL_CC) -std=gnu11 -O2 -mcx16 -o $(MODEL_BUILD)/$$name $(MODEL_BUILD)/$$name.c -lpthread \
 	    || exit 1; \
-	  timeout $(MODEL_LIMIT) $(MODEL_BUILD)/$$name > $(MODEL_BUILD)/$$name.log 2>&1; \
-	  status=$$?; \
-	  grep "states, " $(MODEL_BUILD)/$$name.log | tail -1; \
+	  status=0; \
+	  timeout $(MODEL_LIMIT) $(MODEL_BUILD)/$$name > $(MODEL_BUILD)/$$name.log 2>&1 || status=$$?; \
+	  grep "states, " $(MODEL_BUILD)/$$name.log | tail -1 || true; \
 	  if [ $$status -eq 124 ]; then echo "model: $$name ran past $(MODEL_LIMIT) s"; exit 1; fi; \
 	  if [ $$status -ne 0 ] || ! grep -q "No error found" $(MODEL_BUILD)/$$name.log; then \
-	    grep -A2 "error trace for" $(MODEL_BUILD)/$$name.log | head -3; \
+	    grep -A2 "error trace for" $(MODEL_BUILD)/$$name.log | head -3 || true; \
+	    if [ $$known -eq 1 ] && grep -q "error trace for" $(MODEL_BUILD)/$$name.log; then \
+	      echo "model: $$name failed as a listed known issue, trace in $(MODEL_BUILD)/$$name.log"; \
+	      known_seen=$$((known_seen + 1)); continue; \
+	    fi; \
 	    echo "model: $$name failed, trace in $(MODEL_BUILD)/$$name.log"; exit 1; \
 	  fi; \
-	done
-	@echo "model: every run passed"
+	  if [ $$known -eq 1 ]; then echo "model: $$name passed but is listed as a known issue"; exit 1; fi; \
+	done; \
+	if [ $$known_seen -gt 0 ]; then \
+	  echo "model: every run passed except $$known_seen listed known issue(s)"; \
+	else \
+	  echo "model: every run passed"; \
+	fi

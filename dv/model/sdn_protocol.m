@@ -1107,24 +1107,22 @@ begin
 end;
 
 ruleset r: Tile do
+  -- The home ejects every request on arrival. A request whose miss entry is still inside,
+  -- in any generation or life, is discarded without a record, and the rest wait in the
+  -- admission queue (the held state) until the tile epoch is valid and has caught up.
   rule "slice takes request"
-    lreq[r].cnt > 0 & tiles[HOME].evalid & lrsp[r].cnt < LCHAN_CAP
+    lreq[r].cnt > 0
   ==>
   var m: LMsg;
   begin
     m := lreq[r].m[0];
     LPop(lreq[r]);
     alias q: tiles[HOME].mtq[r] do
-      if q.st != MtqIdle & q.life = m.life & m.life = tiles[r].life & tiles[r].orphans = 0 then
-        error "second request from one miss while the first is outstanding";
-      endif;
-      q.gen := m.gen;
-      q.ie := m.ie;
-      q.life := m.life;
-      if Newer(m.ie, tiles[HOME].epoch) then
+      if q.st = MtqIdle then
+        q.gen := m.gen;
+        q.ie := m.ie;
+        q.life := m.life;
         q.st := MtqHeld;
-      else
-        Serve(HOME, r);
       endif;
     end;
   end;

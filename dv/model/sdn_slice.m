@@ -3,8 +3,9 @@
 -- One slice, its own L1 (local requester) and the L1 of one remote tile, one
 -- page. Every rule is one clock cycle. The rule parameters choose what the
 -- environment does in that cycle: a new local miss, a remote request reaching
--- the ring input register, a walker read reaching memory or returning, a remote
--- response being delivered, a G-stage lookup from a walker, and one shootdown event.
+-- the home, a walker read reaching memory or returning, the remote response
+-- leaving the slice or reaching its L1, a G-stage lookup from a walker, a miss
+-- timeout of the remote L1, and one shootdown event.
 
 const
   EPOCH_MOD: 8;
@@ -12,6 +13,11 @@ const
   EPOCH_START: 6;
   MAX_VER: 2;
   FENCES: 2;
+  GENS: 4;
+  RING_CAP: 2;
+  EARLY_BUDGET: 1;
+  CHECK_DISCARD_ANSWERED: true;
+  CHECK_LIVENESS: true;
 
   -- Rules decided while modelling
   RULE_MARK_BEFORE_PROBE: true;
@@ -22,7 +28,9 @@ type
   Epoch: 0..EPOCH_MOD-1;
   Ver: 0..MAX_VER;
   Src: 0..1;
-  Gen: 0..1;
+  Gen: 0..GENS-1;
+  Span: 0..GENS-1;
+  RingIdx: 0..RING_CAP-1;
 
   OpKind: enum {OpNone, OpLookup, OpFill, OpProbe, OpGlookup};
   Op: record
@@ -39,6 +47,11 @@ type
     valid: boolean;
     ie: Epoch;
     gen: Gen;
+  end;
+
+  ReqRing: record
+    cnt: 0..RING_CAP;
+    m: array [RingIdx] of Input;
   end;
 
   MtqSt: enum {MtqIdle, MtqHeld, MtqWalk};
@@ -64,6 +77,14 @@ type
     ie: Epoch;
     li: Epoch;
     gen: Gen;
+    ae: Epoch;
+    span: Span;
+    discarded: boolean;
+  end;
+
+  RspRing: record
+    cnt: 0..RING_CAP;
+    m: array [RingIdx] of Rsp;
   end;
 
   SdnSt: enum {SdnIdle, SdnMark, SdnProbeReq, SdnProbeBusy, SdnAck};
@@ -77,7 +98,12 @@ var
   s3: Op;
   s4: Op;
   local_in: Input;
-  ring_in: Input;
+  admit_q: Input;
+  req_ring: ReqRing;
+  rsp_ring: RspRing;
+  inside: array [Src] of boolean;
+  prefer_ring: boolean;
+  early: 0..EARLY_BUDGET;
   mtq: array [Src] of MtqEntry;
   walk_busy: boolean;
   walk_ep: Epoch;
@@ -138,6 +164,104 @@ begin
   return r_window;
 end;
 
+-- Ring channels, in order
+
+procedure PushReq(e: Epoch; g: Gen);
+begin
+  assert req_ring.cnt < RING_CAP "request ring overflow";
+  req_ring.m[req_ring.cnt].valid := true;
+  req_ring.m[req_ring.cnt].ie := e;
+  req_ring.m[req_ring.cnt].gen := g;
+  req_ring.cnt := req_ring.cnt + 1;
+end;
+
+function PopReq(): Input;
+var head: Input;
+begin
+  head := req_ring.m[0];
+  for i: RingIdx do
+    if i + 1 < req_ring.cnt then
+      req_ring.m[i] := req_ring.m[i + 1];
+    endif;
+  endfor;
+  undefine req_ring.m[req_ring.cnt - 1];
+  req_ring.cnt := req_ring.cnt - 1;
+  return head;
+end;
+
+procedure PushRsp(r: Rsp);
+begin
+  assert rsp_ring.cnt < RING_CAP "response ring overflow";
+  rsp_ring.m[rsp_ring.cnt] := r;
+  rsp_ring.cnt := rsp_ring.cnt + 1;
+end;
+
+function PopRsp(): Rsp;
+var head: Rsp;
+begin
+  head := rsp_ring.m[0];
+  for i: RingIdx do
+    if i + 1 < rsp_ring.cnt then
+      rsp_ring.m[i] := rsp_ring.m[i + 1];
+    endif;
+  endfor;
+  undefine rsp_ring.m[rsp_ring.cnt - 1];
+  rsp_ring.cnt := rsp_ring.cnt - 1;
+  return head;
+end;
+
+-- Anything of the remote miss still on its way
+function RemoteInFlight(): boolean;
+begin
+  return req_ring.cnt > 0 | inside[1] | rsp_ring.cnt > 0;
+end;
+
+-- Requests of one requester inside the slice
+function InsideCount(s: Src): 0..6;
+var n: 0..6;
+begin
+  n := 0;
+  if s = 0 & local_in.valid then
+    n := n + 1;
+  endif;
+  if s = 1 & admit_q.valid then
+    n := n + 1;
+  endif;
+  if (s2.kind = OpLookup & s2.src = s) then
+    n := n + 1;
+  endif;
+  if (s3.kind = OpLookup & s3.src = s) then
+    n := n + 1;
+  endif;
+  if (s4.kind = OpLookup & s4.src = s) then
+    n := n + 1;
+  endif;
+  if mtq[s].st != MtqIdle then
+    n := n + 1;
+  endif;
+  if s = 0 & local_rsp.valid then
+    n := n + 1;
+  endif;
+  if s = 1 & ring_rsp.valid then
+    n := n + 1;
+  endif;
+  return n;
+end;
+
+-- Reissue the remote miss with the next generation
+procedure Reissue();
+begin
+  alias l: l1[1] do
+    l.gen := (l.gen + 1) % GENS;
+    if l.span < GENS - 1 then
+      l.span := l.span + 1;
+    endif;
+    l.ie := Latest(r_epoch, l.li);
+    l.discarded := false;
+    PushReq(l.ie, l.gen);
+  end;
+end;
+
 procedure ClearOp(var o: Op);
 begin
   undefine o;
@@ -147,6 +271,7 @@ end;
 procedure Respond(s: Src; ie: Epoch; gen: Gen; ver: Ver; f: Epoch);
 var r: Rsp;
 begin
+  assert inside[s] "answer to a request that was not admitted";
   r.valid := true;
   r.gen := gen;
   r.ie := ie;
@@ -171,23 +296,58 @@ begin
   endif;
 end;
 
--- Take a fill at an L1
-procedure Fill(s: Src; r: Rsp);
+-- Install a fill and end the miss
+procedure Install(s: Src; r: Rsp);
 begin
   alias l: l1[s] do
+    l.valid := true;
+    l.ver := r.ver;
+    l.miss := false;
+    l.sent := false;
+    undefine l.ie;
+    undefine l.li;
+    undefine l.ae;
+    l.span := 0;
+    l.discarded := false;
+  end;
+end;
+
+-- Take a fill at the local L1, which never reissues while its request is inside
+procedure FillLocal(r: Rsp);
+begin
+  alias l: l1[0] do
     if !l.miss | !l.sent | r.gen != l.gen | r.ie != l.ie then
       error "response that no miss is waiting for";
     elsif Newer(l.ie, r.f) | Newer(l.li, r.f) then
-      l.gen := 1 - l.gen;
+      l.gen := (l.gen + 1) % GENS;
       l.sent := false;
-      l.ie := Latest(EpochOf(s), l.li);
+      l.ie := Latest(epoch, l.li);
     else
-      l.valid := true;
-      l.ver := r.ver;
-      l.miss := false;
-      l.sent := false;
-      undefine l.ie;
-      undefine l.li;
+      Install(0, r);
+    endif;
+  end;
+end;
+
+-- Take a fill at the remote L1. A fill of an earlier generation of the allocation
+-- answers the miss when its epochs pass, and any other one is ignored.
+procedure FillRemote(r: Rsp);
+var d: 0..GENS-1;
+begin
+  alias l: l1[1] do
+    d := (l.gen + GENS - r.gen) % GENS;
+    if !l.miss | !l.sent then
+    elsif d = 0 then
+      if r.ie != l.ie | Newer(l.ie, r.f) | Newer(l.li, r.f) then
+        Reissue();
+      else
+        Install(1, r);
+      endif;
+    elsif d <= l.span & l.span < GENS - 1 then
+      if !Newer(l.ae, r.ie) & !Newer(r.ie, r.f) & !Newer(l.li, r.f) then
+        Install(1, r);
+      elsif CHECK_DISCARD_ANSWERED & l.discarded then
+        error "reissue discarded and the earlier generation's answer ignored";
+      endif;
     endif;
   end;
 end;
@@ -203,8 +363,14 @@ begin
   ClearOp(s4);
   undefine local_in;
   local_in.valid := false;
-  undefine ring_in;
-  ring_in.valid := false;
+  undefine admit_q;
+  admit_q.valid := false;
+  undefine req_ring;
+  req_ring.cnt := 0;
+  undefine rsp_ring;
+  rsp_ring.cnt := 0;
+  prefer_ring := false;
+  early := EARLY_BUDGET;
   for s: Src do
     undefine mtq[s];
     mtq[s].st := MtqIdle;
@@ -213,6 +379,9 @@ begin
     l1[s].miss := false;
     l1[s].sent := false;
     l1[s].gen := 0;
+    l1[s].span := 0;
+    l1[s].discarded := false;
+    inside[s] := false;
   endfor;
   walk_busy := false;
   undefine walk_ep;
@@ -238,24 +407,49 @@ begin
   fences_left := FENCES;
 end;
 
-ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean;
-        deliver: boolean; glookup: boolean; ev: EnvEv do
+ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean; leave: boolean;
+        deliver: boolean; glookup: boolean; expire: boolean; ev: EnvEv do
   rule "clock"
     (ev != EvFence | (sdn = SdnIdle & home_done & r_done & !r_window & fences_left > 0 &
                       mem_ver < MAX_VER)) &
     (ev != EvRemoteOpen | (!r_done & !r_window)) &
     (ev != EvRemoteClose | r_window) &
-    (!ring_arrive | (l1[1].miss & !l1[1].sent & !ring_in.valid)) &
+    (!ring_arrive | req_ring.cnt > 0) &
     (!walk_return | walk_busy) &
-    (!deliver | ring_rsp.valid) &
+    (!leave | ring_rsp.valid) &
+    (!deliver | rsp_ring.cnt > 0) &
+    (!expire | (l1[1].miss & l1[1].sent & !deliver & (!RemoteInFlight() | early > 0))) &
     (!new_miss | (!l1[0].miss & !l1[0].valid))
   ==>
   var grant: Op;
       rsp_local: Rsp;
+      rsp_remote: Rsp;
+      arrival: Input;
+      was_inside: array [Src] of boolean;
+      ring_valid: boolean;
+      expire_early: boolean;
   begin
+    expire_early := expire & RemoteInFlight();
+
+    -- Sample the inside bits of the cycle
+    for s: Src do
+      was_inside[s] := inside[s];
+    endfor;
+
     -- Deliver the local response registered last cycle
     rsp_local := local_rsp;
     local_rsp.valid := false;
+    if rsp_local.valid then
+      inside[0] := false;
+    endif;
+
+    -- Let the remote response leave the slice
+    if leave then
+      PushRsp(ring_rsp);
+      inside[1] := false;
+      undefine ring_rsp;
+      ring_rsp.valid := false;
+    endif;
 
     -- Retire stage 4
     switch s4.kind
@@ -298,7 +492,22 @@ ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean;
     else
     endswitch;
 
-    -- Arbitrate: probe, fills, G-stage lookups, replays, local, ring
+    -- Admit or discard the arriving remote request
+    undefine arrival;
+    arrival.valid := false;
+    if ring_arrive then
+      arrival := PopReq();
+      if was_inside[1] then
+        l1[1].discarded := l1[1].miss & l1[1].sent & arrival.gen = l1[1].gen;
+        undefine arrival;
+        arrival.valid := false;
+      else
+        inside[1] := true;
+      endif;
+    endif;
+    ring_valid := admit_q.valid | arrival.valid;
+
+    -- Arbitrate: probe, fills, G-stage lookups, replays, then local and ring in turn
     ClearOp(grant);
     if sdn = SdnProbeReq then
       grant.kind := OpProbe;
@@ -323,7 +532,7 @@ ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean;
           undefine mtq[s].gen;
         endif;
       endfor;
-    elsif local_in.valid then
+    elsif local_in.valid & !(ring_valid & prefer_ring) then
       grant.kind := OpLookup;
       grant.src := 0;
       grant.ie := local_in.ie;
@@ -331,14 +540,28 @@ ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean;
       local_in.valid := false;
       undefine local_in.ie;
       undefine local_in.gen;
-    elsif ring_in.valid then
+      prefer_ring := true;
+    elsif ring_valid then
       grant.kind := OpLookup;
       grant.src := 1;
-      grant.ie := ring_in.ie;
-      grant.gen := ring_in.gen;
-      ring_in.valid := false;
-      undefine ring_in.ie;
-      undefine ring_in.gen;
+      if admit_q.valid then
+        grant.ie := admit_q.ie;
+        grant.gen := admit_q.gen;
+        undefine admit_q;
+        admit_q.valid := false;
+      else
+        grant.ie := arrival.ie;
+        grant.gen := arrival.gen;
+        undefine arrival;
+        arrival.valid := false;
+      endif;
+      prefer_ring := false;
+    endif;
+
+    -- Queue an admitted arrival that arbitration did not take
+    if arrival.valid then
+      assert !admit_q.valid "admission queue overflow";
+      admit_q := arrival;
     endif;
     if !RULE_STAMP_AT_READ & grant.kind = OpLookup then
       grant.stamp := epoch;
@@ -444,15 +667,19 @@ ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean;
 
     -- Fills reach the L1s
     if rsp_local.valid then
-      Fill(0, rsp_local);
+      FillLocal(rsp_local);
     endif;
     if deliver then
-      Fill(1, ring_rsp);
-      ring_rsp.valid := false;
-      undefine ring_rsp.gen;
-      undefine ring_rsp.ie;
-      undefine ring_rsp.f;
-      undefine ring_rsp.ver;
+      rsp_remote := PopRsp();
+      FillRemote(rsp_remote);
+    endif;
+
+    -- Time out the remote miss, early only within the budget
+    if expire then
+      if expire_early then
+        early := early - 1;
+      endif;
+      Reissue();
     endif;
 
     -- Misses issue
@@ -467,6 +694,8 @@ ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean;
       l1[0].ie := Latest(epoch, l1[0].li);
     endif;
     if l1[0].miss & !l1[0].sent & !local_in.valid then
+      assert !inside[0] "local miss issued while its request is inside";
+      inside[0] := true;
       local_in.valid := true;
       local_in.ie := l1[0].ie;
       local_in.gen := l1[0].gen;
@@ -481,11 +710,12 @@ ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean;
         l1[1].li := r_epoch;
       endif;
       l1[1].ie := Latest(r_epoch, l1[1].li);
+      l1[1].ae := r_epoch;
+      l1[1].span := 0;
+      l1[1].discarded := false;
     endif;
-    if ring_arrive then
-      ring_in.valid := true;
-      ring_in.ie := l1[1].ie;
-      ring_in.gen := l1[1].gen;
+    if l1[1].miss & !l1[1].sent then
+      PushReq(l1[1].ie, l1[1].gen);
       l1[1].sent := true;
     endif;
   end;
@@ -495,3 +725,11 @@ invariant "no invalidated translation after a completed shootdown"
   forall s: Src do
     l1[s].valid -> l1[s].ver >= required
   endforall;
+
+invariant "at most one request of each requester inside the slice, as its inside bit says"
+  forall s: Src do
+    (inside[s] -> InsideCount(s) = 1) & (!inside[s] -> InsideCount(s) = 0)
+  endforall;
+
+liveness "every miss is answered"
+  !CHECK_LIVENESS | (!l1[0].miss & !l1[1].miss);

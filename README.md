@@ -93,7 +93,7 @@ instruction-set simulator. The requirements name Spike, which no package
 registry reachable here serves, so it uses QEMU's RISC-V system emulator
 (Debian `qemu-system-riscv`, machine `virt`) with a bare-metal program built
 by `gcc-riscv64-unknown-elf`, and installs both when they are missing.
-`make model` runs the protocol models with rumur (about 35 minutes).
+`make model` runs the protocol models with rumur (about 40 minutes).
 `make formal` proves the shootdown protocol and the ring at two tiles and the
 miss tracker at a small size with SymbiYosys, two proofs at a time, and runs the
 same properties as concurrent SVA under Verilator. It fails on any proof that
@@ -179,6 +179,13 @@ without failing it.
   listed in `dv/formal/known_failures.txt`). The fence is answered with the
   failed status, so no lookup sees a wrong translation, but the record names
   the wrong tile.
+- The slice model finds that a reissue discarded at its home is not always
+  answered by the earlier generation's response. When the requester opens a
+  cleaning window between the discard and that response, the L1 ignores the
+  response as a stale fill of an earlier generation, and the miss waits for
+  its next timeout, spending one retry (`slicediscard` in `make model`,
+  listed as a known issue there, with the trace in the protocol model
+  document). It needs a miss timeout that expires while the walk runs.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
