@@ -11,10 +11,9 @@ limit=${PROOF_TIMEOUT:-900}
 # Read the proof settings, a dash for none
 row=$(awk -F'\t' -v id="$id" '$1 == id' dv/mutants/equivalent.tsv)
 [ -n "$row" ] || { echo "$id NOPROOF no row in equivalent.tsv"; exit 0; }
-IFS=$'\t' read -r _ top params env unmatched reason <<< "$row"
+IFS=$'\t' read -r _ top params env reason <<< "$row"
 [ "$params" = - ] && params=""
 [ "$env" = - ] && env=""
-[ "$unmatched" = - ] && unmatched=""
 
 # Apply the mutant to a copy of its own
 mutant=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -28,7 +27,8 @@ unit_f=$(grep -l "$(basename "$file")" rtl/*.f | grep -v tile.f | head -1)
 [ -n "$unit_f" ] || { echo "$id NOPROOF $top no file list for $file"; exit 0; }
 unit_f=${unit_f#rtl/}
 
-# Build each side flat, with asynchronous resets as synchronous ones
+# Build each side flat, with every register output cut into an input of its own.
+# The cut comes before async2sync, which would move the register off its named wire.
 gold_abs=$(realpath rtl)
 gate_abs=$(realpath "$work/rtl")
 env_abs=""
@@ -45,29 +45,26 @@ for side in gold gate; do
   cat >> "$script" <<YS
 read_slang --ignore-assertions -F $src/common.f -F $src/$unit_f $env_abs --top $top$G_args
 hierarchy -top $top
+setattr -mod -unset keep_hierarchy
 proc
 flatten
-async2sync
 memory_map
+expose -dff -cut
+async2sync
 opt_clean
 rename $top $side
 design -stash $side
 YS
 done
 
-# Match the sides by name and prove every matched signal
-blacklist=""
-if [ -n "$unmatched" ]; then
-  tr ' ' '\n' <<< "$unmatched" > "$work/unmatched.txt"
-  blacklist="-blacklist $(realpath "$work/unmatched.txt")"
-fi
+# Share inputs and register state, then compare outputs and next state one cycle on
 cat >> "$script" <<YS
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-equiv_make $blacklist gold gate equiv
-hierarchy -top equiv
-equiv_simple -seq 2
-equiv_status -assert
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+opt -fast
+sat -verify -seq 2 -prove-skip 1 -prove-asserts miter
 YS
 
 # Run the proof, an unfinished one is no proof
@@ -75,11 +72,11 @@ start=$(date +%s)
 timeout "$limit" yosys -q -l "$work/equiv.log" "$script" > "$work/equiv.out" 2>&1
 status=$?
 seconds=$(($(date +%s) - start))
-cells=$(grep -o 'Of those cells [0-9]* are proven and [0-9]* are unproven' "$work/equiv.log" | tail -1)
-if [ $status -eq 0 ] && grep -q 'and 0 are unproven' <<< "$cells"; then
+if [ $status -eq 0 ] && grep -q 'no model found: SUCCESS!' "$work/equiv.log"; then
   echo "$id PROVED $top ${seconds} s"
 elif [ $status -eq 124 ]; then
   echo "$id NOPROOF $top timed out after $limit s"
 else
-  echo "$id NOPROOF $top ${seconds} s ${cells:-no result}"
+  result=$(grep -o -m 1 -E 'model found: FAIL!|ERROR:.*' "$work/equiv.log")
+  echo "$id NOPROOF $top ${seconds} s ${result:-no result}"
 fi

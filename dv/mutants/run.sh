@@ -6,11 +6,12 @@ table=dv/mutants/mutants.tsv
 waived=dv/mutants/waived.tsv
 equivalent=dv/mutants/equivalent.tsv
 known=dv/mutants/known_survivors.tsv
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-2}
 max_waived=2
 [ -f "$table" ] || { echo "mutants: no table"; exit 1; }
 export BUILD=${BUILD:-build}
 mkdir -p "$BUILD/mutants"
+start=$(date +%s)
 
 # Look up a row of a list and give its reason
 listed() {
@@ -71,5 +72,6 @@ if [ "$rows" -gt "$max_waived" ]; then
 fi
 
 echo "mutants: $killed killed, $proved proved equivalent, $waived_count waived, $known_count known survivors"
+echo "mutants: finished in $(($(date +%s) - start)) s"
 echo "$((killed + proved)) passed, $failed failed"
 [ "$failed" -eq 0 ]
