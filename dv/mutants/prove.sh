@@ -63,7 +63,7 @@ design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
 miter -equiv -flatten -make_assert gold gate miter
 hierarchy -top miter
-opt -fast
+opt
 sat -verify -seq 2 -prove-skip 1 -prove-asserts miter
 YS
 
