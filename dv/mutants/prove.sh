@@ -5,7 +5,7 @@ cd "$(dirname "$0")/../.."
 id=$1
 table=dv/mutants/mutants.tsv
 build=${BUILD:-build}/mutants
-work="$build/$id/proof"
+work="$build/proof/$id"
 limit=${PROOF_TIMEOUT:-900}
 
 # Read the proof settings, a dash for none

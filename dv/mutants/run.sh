@@ -18,22 +18,17 @@ listed() {
   [ -f "$2" ] && awk -F'\t' -v id="$1" '$1 == id && $NF != "" { print $NF; found = 1 } END { exit !found }' "$2"
 }
 
-# Run each mutant against its test
+# Prove the rows listed as equivalent first, since their tests cannot kill them
 echo "mutants: $(($(wc -l < "$table") - 1)) mutants, $jobs at a time"
+tail -n +2 "$equivalent" | cut -f1 \
+  | xargs -r -P "$jobs" -n 1 bash dv/mutants/prove.sh | tee "$BUILD/mutants/proofs.txt"
+
+# Run every mutant without a finished proof against its test
 tail -n +2 "$table" | tr '\n' '\0' \
   | xargs -0 -P "$jobs" -I{} bash dv/mutants/run_one.sh {} \
   | tee "$BUILD/mutants/results.txt"
 
-# Prove the survivors listed as equivalent. A proof also settles a row whose test ran out
-# of time, because a test cannot kill an equivalent mutant on a less loaded machine either.
-: > "$BUILD/mutants/proofs.txt"
-while read -r id outcome rest; do
-  [ "$outcome" = SURVIVED ] || [ "$outcome" = TIMEOUT ] || continue
-  listed "$id" "$equivalent" > /dev/null && echo "$id"
-done < "$BUILD/mutants/results.txt" \
-  | xargs -r -P "$jobs" -n 1 bash dv/mutants/prove.sh | tee "$BUILD/mutants/proofs.txt"
-
-# Count outcomes, a survivor needs a finished proof, a waiver or a known-survivor row
+# Count outcomes, a survivor needs a waiver or a known-survivor row
 killed=0
 proved=0
 waived_count=0
@@ -44,8 +39,7 @@ while read -r id outcome rest; do
     killed=$((killed + 1))
     continue
   fi
-  if grep -q "^$id PROVED" "$BUILD/mutants/proofs.txt"; then
-    echo "mutants: $id proved equivalent, its test $outcome"
+  if [ "$outcome" = PROVED ]; then
     proved=$((proved + 1))
     continue
   fi

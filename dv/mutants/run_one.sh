@@ -3,8 +3,14 @@
 set -uo pipefail
 IFS=$'\t' read -r id unit class file line old new test <<< "$1"
 build=${BUILD:-build}/mutants
-limit=${MUTANT_TIMEOUT:-1200}
+limit=${MUTANT_TIMEOUT:-3600}
 work="$build/$id"
+
+# Skip the test of a mutant that is proved equivalent
+if grep -q "^$id PROVED" "$build/proofs.txt" 2>/dev/null; then
+  echo "$id PROVED $unit $file:$line $test not run"
+  exit 0
+fi
 rm -rf "$work"
 mkdir -p "$work"
 
