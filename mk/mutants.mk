@@ -13,4 +13,5 @@ mutant-proofs:
 	@tail -n +2 dv/mutants/equivalent.tsv | cut -f1 \
 	  | BUILD=$(BUILD) xargs -P $${MUTANT_JOBS:-2} -n 1 bash dv/mutants/prove.sh \
 	  | tee $(BUILD)/mutants/proofs-only.txt
-	@! grep -q NOPROOF $(BUILD)/mutants/proofs-only.txt
+	@test "$$(grep -c ' PROVED ' $(BUILD)/mutants/proofs-only.txt)" \
+	  -eq "$$(tail -n +2 dv/mutants/equivalent.tsv | grep -c .)"

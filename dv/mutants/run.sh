@@ -57,6 +57,14 @@ while read -r id outcome rest; do
   failed=$((failed + 1))
 done < "$BUILD/mutants/results.txt"
 
+# Every row must report a result
+total=$(($(wc -l < "$table") - 1))
+reported=$(grep -c . "$BUILD/mutants/results.txt")
+if [ "$reported" -ne "$total" ]; then
+  echo "mutants: $reported results for $total rows"
+  failed=$((failed + 1))
+fi
+
 # Hold the waivers to their limit
 rows=0
 [ -f "$waived" ] && rows=$(grep -c . "$waived")
