@@ -1078,13 +1078,16 @@ with a new number (``draw.py --class``).
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 
-``make mutants`` applies each row to its own copy of the RTL in
-``build/mutants/<id>`` and runs the row's test on that copy, ``MUTANT_JOBS``
-rows at a time (4 unless you set it). A failing test or assertion, or the
-testbench's cycle watchdog, kills a mutant. A build error or a wall-clock
-time-out (``MUTANT_TIMEOUT``, 1,200 s unless you set it) does not. Each result
-line gives the mutant, its outcome, the line that was changed, the test and its
-time.
+``make mutants`` first runs the equivalence proof of every row listed in
+``dv/mutants/equivalent.tsv``. It then applies each other row to its own copy
+of the RTL in ``build/mutants/<id>`` and runs the row's test on that copy,
+``MUTANT_JOBS`` rows at a time (2 unless you set it). The test of a proved row
+is not run, because a test cannot kill an equivalent mutant. A failing test or
+assertion, or the testbench's cycle watchdog, kills a mutant. A build error or
+a wall-clock time-out does not. The time-out (``MUTANT_TIMEOUT``, 3,600 s
+unless you set it) is only a backstop, because every unit testbench ends a hung
+run with its own cycle watchdog. Each result line gives the mutant, its
+outcome, the line that was changed, the test and its time.
 
 The line number in a row is only a hint, because later changes move lines.
 ``dv/mutants/apply.sh`` looks for the row's old text instead. Where that text
@@ -1092,15 +1095,15 @@ stands on several lines of the file, it keeps the lines whose next non-blank
 line matches the row's entry in ``dv/mutants/anchors.tsv``, and of those the
 one nearest the listed number. ``draw.py`` writes the anchor when it draws a
 line whose text repeats. A result line ends with ``moved from <n>`` when the
-line was found elsewhere, so you can bring the table up to date. A row whose
-text is gone is reported as ``GONE``, and one with two candidates equally near
-as ``AMBIGUOUS``.
+line was found elsewhere, so you can bring the table up to date. The file
+itself is not searched for elsewhere, so when a line moves to another file you
+must change the row's file. A row whose text is gone is reported as ``GONE``,
+and one with two candidates equally near as ``AMBIGUOUS``.
 
-A survivor is accepted when one of these holds:
+A listed row passes when its proof finds no difference within
+``PROOF_TIMEOUT`` (900 s unless you set it). When the proof fails, the row's
+test is run like any other. A survivor is accepted when one of these holds:
 
-- It is listed in ``dv/mutants/equivalent.tsv`` and its equivalence proof
-  finishes within ``PROOF_TIMEOUT`` (900 s unless you set it). The proof also
-  runs for a listed row whose test ran out of time.
 - It is listed in ``dv/mutants/waived.tsv`` with its reason. At most two rows
   may be waived, and a longer list fails the run.
 - It is listed in ``dv/mutants/known_survivors.tsv`` with its reason. Such a
@@ -1108,7 +1111,7 @@ A survivor is accepted when one of these holds:
   the known issues.
 
 Every other survivor fails the run, and so does a row that is ``GONE``,
-``AMBIGUOUS``, ``NOBUILD`` or ``TIMEOUT``. The run ends with
+``AMBIGUOUS``, ``NOBUILD`` or ``TIMEOUT``. The run ends with its wall time and
 ``<n> passed, <m> failed``, where the passed count holds the killed and the
 proved mutants.
 
@@ -1116,36 +1119,144 @@ Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
 ``dv/mutants/prove.sh`` reads the design and the mutated copy with yosys, at
-the top module and parameters given in ``equivalent.tsv``. It flattens each
-side, turns asynchronous resets into synchronous ones and matches the two sides
-by signal name (``equiv_make``). ``equiv_simple`` must then prove every matched
-signal equal over two cycles, given that the matched registers held equal
-values before. Because both sides leave reset in the same state, this covers
-every trace from reset. The signals of the row's ``unmatched`` column are left
-out of the matching, so a difference in them still has to vanish before any
-matched register or output. A proof that leaves a signal unproven, stops on an
-error or runs out of time does not count. ``make mutant-proofs`` runs every
-listed proof without the tests, and the logs are in
-``build/mutants/<id>/proof``.
+the top module and parameters given in ``equivalent.tsv``. Each side is
+flattened, and the output of every register is cut into an input and an output
+of the module (``expose -dff -cut``). The cut is made before asynchronous
+resets are turned into synchronous ones, because ``async2sync`` moves the
+register off its named wire. The two sides are then joined in a miter that
+feeds the same inputs to both, so the cut register outputs give both sides the
+same state. A single ``sat`` call must show that every output and every
+register's next value agree for any inputs and any such shared state. Because
+both sides leave reset in the same state, this covers every trace from reset.
+The check also covers states that reset cannot reach, so it can fail for a
+mutant that is equivalent from reset. A proof that finds a
+difference, stops on an error or runs out of time does not count.
+``make mutant-proofs`` runs the listed proofs alone, and the logs are in
+``build/mutants/proof/<id>``.
 
-The proofs take the mutated module alone. A parameter is reduced only where the
-mutated line's loop follows it, so the smaller size still runs the extra pass.
-in a copy of the RTL, never in the design itself. Each row gives the line
-before and after, and the test that must catch it. The lines were drawn with
-``shuf`` by ``dv/mutants/draw.py``, half from control logic, and a unit's
-share was added when its own tests first passed. When a later change moves a
-drawn line, its row follows the line's text to the new line number. A row
-whose line is gone leaves the table, and a new line of the same unit and
-class is drawn in its place with a new number (``draw.py --class``). ``make mutants`` applies each
-row to a copy of the RTL and runs its test. A failing test or assertion, or
-the testbench's cycle watchdog, kills a mutant. A build error or a wall-clock
-time-out does not. A survivor listed in ``dv/mutants/equivalent.tsv`` is
-run through ``dv/mutants/prove.sh``, which asks eqy to prove the mutated unit
-equivalent to the design, and counts as caught only if the proof succeeds.
-``dv/mutants/waived.tsv`` lists the survivors that are waived, with the
-reason. ``dv/mutants/known_survivors.tsv`` lists the survivors that still
-need a test or a finished proof. They are reported but do not fail the run,
-and the README lists them among the known issues.
+The proofs take the mutated module alone. Where the mutated loop follows a size
+parameter, the smallest size that still runs the extra pass is used.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Top
+     - Sizes
+     - Why the mutant is equivalent
+     - Wall time
+     - Processor time
+   * - M18
+     - ``wren_csr``
+     - as built
+     - The extra pass selects counter 17. The record range decodes to indices
+       0 to 13 and the counter range to 0 to 16, so no address reaches it.
+     - 6 s
+     - 2.2 s
+   * - M22
+     - ``wren_mutant_walker_env``
+     - as built
+     - See below.
+     - 18 s
+     - 7.7 s
+   * - M26
+     - ``wren_sdn_slots``
+     - as built
+     - The extra pass writes slot 2 of two-slot packed arrays. A write past
+       the end of an array is dropped, and the pass writes nothing else.
+     - 2 s
+     - 0.6 s
+   * - M29
+     - ``wren_l1_miss``
+     - ``Entries`` = 2
+     - The extra pass writes one entry past the end of the request array,
+       which is dropped.
+     - 6 s
+     - 2.3 s
+   * - M33
+     - ``wren_pwc_array``
+     - ``Entries`` = 2
+     - The extra pass of the lowest-one prefix shifts by the vector's whole
+       width, which gives zero. It runs only when ``Entries`` is a power of
+       two, as 2 is.
+     - 2 s
+     - 0.6 s
+
+The wall times are from the full run described below, with two proofs at a
+time at a load average of about 24 on a shared machine of eight cores. The
+processor times are those that yosys reports. In separate runs of
+``make mutant-proofs`` at a load average of 25 to 28, M22 took up to 53 s. As a check of the method, the
+same proof was run once on M09, M20, M21, M23, M31 and M32, which their tests
+kill, on the waived M07 and M24, and on M22 with the walker alone as its top.
+It found a difference in every one of them.
+
+M22 changes the default arm of ``new_canonical`` in the walker's restart
+module. The walker reads that bit only when stage 1 is not Bare, so the change
+shows only for stage-1 mode code 3, which ``wren_mode_e`` does not name. The
+walker alone is therefore not equivalent, and a proof with a free mode field
+fails. In the tile, every mode comes from ``mode_of`` in the L1 decode, which
+never returns code 3, and the L1 miss buffer, the L2 slice and the miss tracker
+copy it to the walker unchanged. A test cannot kill the mutant, because no
+request of the tile carries code 3. The proof top
+``dv/mutants/env/wren_mutant_walker_env.sv`` therefore feeds both mode fields
+of the walker's start request through ``mode_of`` from free four-bit fields.
+
+Waived mutants
+~~~~~~~~~~~~~~
+
+M07 and M24 are waived, with the reasons given in ``waived.tsv``. Each changes
+a value that is never read. The reset value of ``lock_valid_q`` in the L2
+response path would steer only a response in the first cycle after reset, and
+no response can be ready then. The value that ``cmd_fabric_acked_q`` takes when
+a command's response is taken is cleared by the next command before it is read.
+Neither has an equivalence proof. The proof above reports a difference for
+both, because each mutant changes the value that a register holds.
+
+Last full run
+~~~~~~~~~~~~~
+
+The last full run was ``make mutants MUTANT_JOBS=2`` on the shared machine of
+eight cores and 24 GiB, at a load average of about 22 from other builds. It
+took 3,540 s (59 minutes) and ended with ``28 passed, 0 failed``, with 23
+mutants killed, 5 proved equivalent and 2 waived. Its largest process used
+0.6 GB. That run came before the check that every row reports a result, and
+all 30 rows did. The test times are wall-clock times of each mutant's build
+and test.
+
+======  ===========  ====================  =========
+Mutant  Test         Result                Test time
+======  ===========  ====================  =========
+M01     test-common  killed                66 s
+M02     test-common  killed                68 s
+M03     test-rni     killed                305 s
+M04     test-rni     killed                299 s
+M06     test-l2s     killed                272 s
+M07     test-l2s     survived, waived      485 s
+M08     test-l2s     killed                217 s
+M09     test-l2s     killed                215 s
+M10     test-l2s     killed                219 s
+M11     test-l2s     killed                164 s
+M14     test-axi     killed                62 s
+M15     test-axi     killed                59 s
+M16     test-csr     killed                221 s
+M17     test-csr     killed                204 s
+M18     test-csr     proved, test not run  -
+M19     test-ptw     killed                506 s
+M20     test-ptw     killed                511 s
+M21     test-ptw     killed                533 s
+M22     test-ptw     proved, test not run  -
+M23     test-sdn     killed                395 s
+M24     test-sdn     survived, waived      369 s
+M25     test-sdn     killed                303 s
+M26     test-sdn     proved, test not run  -
+M27     test-l1d     killed                357 s
+M28     test-l1d     killed                310 s
+M29     test-l1d     proved, test not run  -
+M30     test-l1d     killed                341 s
+M31     test-l1d     killed                341 s
+M32     test-pwc     killed                110 s
+M33     test-pwc     proved, test not run  -
+======  ===========  ====================  =========
 
 Continuous integration
 ----------------------
@@ -1176,75 +1287,6 @@ These limits and shares apply. You can set each of them in the environment.
 .. list-table::
    :header-rows: 1
 
-   * - Mutant
-     - Top
-     - Sizes
-     - Why the mutant is equivalent
-     - Time at load 20
-     - Time at load 40
-   * - M18
-     - ``wren_csr``
-     - as built
-     - The extra pass selects counter 17. The record range decodes to indices
-       0 to 13 and the counter range to 0 to 16, so no address reaches it.
-     - 38 s
-     - 86 s
-   * - M22
-     - ``wren_mutant_walker_env``
-     - as built
-     - See below.
-     - 129 s
-     - 524 s
-   * - M26
-     - ``wren_sdn_slots``
-     - as built
-     - The extra pass writes slot 2 of two-slot packed arrays. A write past
-       the end of an array is dropped, and the pass writes nothing else.
-     - 4 s
-     - 12 s
-   * - M29
-     - ``wren_l1_miss``
-     - ``Entries`` = 2
-     - The extra pass writes one entry past the end of the request array,
-       which is dropped.
-     - 31 s
-     - 104 s
-   * - M33
-     - ``wren_pwc_array``
-     - ``Entries`` = 4
-     - The extra pass of the lowest-one prefix shifts by the vector's whole
-       width, which gives zero. It runs only when ``Entries`` is a power of
-       two, as 4 is.
-     - 76 s
-     - 684 s
-
-The times are wall-clock times with two proofs at a time on a shared machine
-of eight cores, measured by ``make mutant-proofs`` at a load average of about
-20 and by ``dv/mutants/run.sh`` at about 40 with the memory full. Together
-the five proofs need about 3 minutes of processor time, so the slower figures
-show the load rather than the proofs. M33 has the least margin under load.
-
-M22 changes the default arm of ``new_canonical`` in the walker's restart
-module. The walker reads that bit only when stage 1 is not Bare, so the change
-shows only for stage-1 mode code 3, which ``wren_mode_e`` does not name. The
-walker alone is therefore not equivalent, and a proof with a free mode field
-fails. In the tile, every mode comes from ``mode_of`` in the L1 decode, which
-never returns code 3, and the L1 miss buffer, the L2 slice and the miss tracker
-copy it to the walker unchanged. A test cannot kill the mutant, because no
-request of the tile carries code 3. The proof top
-``dv/mutants/env/wren_mutant_walker_env.sv`` therefore feeds both mode fields
-of the walker's start request through ``mode_of`` from free four-bit fields,
-and the restart module's ``new_canonical`` wires are left unmatched.
-
-Waived mutants
-~~~~~~~~~~~~~~
-
-M07 and M24 are waived, with the reasons given in ``waived.tsv``. Each changes
-a value that is never read. The reset value of ``lock_valid_q`` in the L2
-response path would steer only a response in the first cycle after reset, and
-no response can be ready then. The value that ``cmd_fabric_acked_q`` takes when
-a command's response is taken is cleared by the next command before it is read.
-Neither has an equivalence proof.
    * - Variable
      - Value in CI
      - What it bounds

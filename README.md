@@ -184,10 +184,10 @@ without failing it.
   fence as well it ran past the models' five-minute limit without an error.
 - Mutants M07 and M24 are waived as equivalent, with their reasons in
   `dv/mutants/waived.tsv`, and have no proof. M18, M22, M26, M29 and M33 are
-  proved equivalent on their own modules (`make mutant-proofs`, 4 to 129
-  seconds each at a load of about 20, M33 684 seconds of its 900 at a load of
-  about 40). A full `make mutants` with these proofs has not run to its end
-  yet.
+  proved equivalent on their own modules, each in 2 to 18 seconds of wall time
+  (under 8 seconds of processor time) at a load average of about 24. The last
+  full `make mutants MUTANT_JOBS=2` took 59 minutes at a load average of about
+  22 and ended with 28 passed and 0 failed (23 killed, 5 proved, 2 waived).
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   194,099 cells, so it lays out each unit alone from one config and SDC.
   `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc`
