@@ -6,7 +6,8 @@ concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the latency and rate budgets.
 A second review of the plan added the cases at the end of the table, and the
 review of end-to-end admission added rows 37 to 42, and the review of the
-slot's restarting window added rows 43 to 46. Each row
+slot's restarting window added rows 43 to 46. Row 47 was found by the slice
+model. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues. Rows 44
@@ -465,3 +466,20 @@ are still to be written.
        took. A tile takes one before its sync completes, so no request is
        sent with its own values.
      - test: to be written
+   * - 47
+     - With ring admission, generation 0 of a miss (issue epoch 6) walks at
+       its home past one miss timeout, and the reissue, generation 1, reaches
+       the home while generation 0 is still inside, so it is discarded. The
+       requester then opens a cleaning window for a matching invalidation
+       (epoch 7), and generation 0's answer (``epoch`` 6) reaches the L1
+       after it. The L1 ignores that answer as a stale fill of an earlier
+       generation, so nothing of the miss is on its way until its next
+       timeout, which spends one retry.
+     - Minor
+     - A fill of an earlier generation of the allocation that is read before
+       the latest matching invalidation is dropped, and a sent miss is
+       reissued at once with the next generation. It keeps its token and its
+       retry count, and the reissue is admitted because the earlier
+       generation's response has left the home.
+     - ``test-l1d`` and ``test-l1i`` (discarded_reissue), ``make model``
+       (slicediscard)

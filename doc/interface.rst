@@ -790,7 +790,11 @@ Where requests meet
    * - A reissue of a miss whose earlier generation is still inside its
        home
      - The reissue is discarded at the home without a record, and the
-       earlier generation's response answers the miss.
+       earlier generation's response answers the miss. When that response
+       was read before a matching invalidation that the requester has
+       since started cleaning, the L1 drops it and reissues the miss at
+       once, without counting a retry, and the new generation's response
+       answers it.
    * - The L1I and the L1D of one tile both waiting for the last free token
        of one home
      - One of them takes it, in the order of a per-home turn that passes to

@@ -224,6 +224,15 @@ Lookups, fills and cleaning:
   dropped, and the miss reissued with the next generation, when its
   ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch``
   is older than the entry's issue epoch or its latest matching invalidation.
+* An earlier generation's fill whose ``issue_epoch`` passes the check above
+  but whose ``epoch`` is older than its ``issue_epoch`` or the latest
+  matching invalidation is dropped as well. When the miss was sent
+  (``MissWait``), it is reissued at once with the next generation, keeping
+  its token and its retry count. The home may have discarded the current
+  generation while the earlier one was inside, and the earlier one's
+  response has now left the home, so the reissue is admitted. When a
+  reissue is still queued or in the miss output register, the dropped fill
+  changes nothing, and that reissue goes out as it is.
 * Every entry in use runs its own timeout from allocation until it is
   answered and restarts it only when it expires, through reissues, recalls
   and changes of leader alike (a ``miss_timeout`` of 0 turns the timeout
@@ -285,8 +294,9 @@ and a token bit.
   for its home. An entry that already holds a token (a reissue) is always
   eligible. At most one entry takes a token in a cycle, so arbitration offers
   no entry without a token while the direct path issues.
-* The entry keeps the token through every reissue and gives it back when it
-  is answered, by a fill or at the retry limit. A follower holds no token,
+* The entry keeps the token through every reissue, including one on a
+  dropped fill of an earlier generation, and gives it back when it is
+  answered, by a fill or at the retry limit. A follower holds no token,
   and an entry that issues again as its own miss after a fill, or after a
   recall, takes a new one.
 * An entry whose request still waits in the miss output register keeps its

@@ -384,6 +384,12 @@ to treat an earlier generation's fill that fails its epoch checks like a
 dropped fill of the current generation and reissue at once. If the current
 generation is still inside, the home discards that reissue.
 
+The L1 RTL now follows this remedy (see the microarchitecture document, L1
+TLBs), and the unit test ``discarded_reissue`` in ``test-l1d`` and
+``test-l1i`` replays the trace. The slice model still ignores such a fill, so
+``slicediscard`` keeps failing and stays listed as a known issue until the
+model follows the RTL.
+
 Properties at the ports
 -----------------------
 

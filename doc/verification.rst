@@ -34,8 +34,11 @@ test a modified copy.
        response register is full, the response bound with a ring that
        refuses every miss, six misses to one home sharing one admission
        token without spending their retries, a follower that times out
-       while its leader holds the home's only token, and the token kept by
-       a reissue sent after a late fill answered its miss
+       while its leader holds the home's only token, the token kept by
+       a reissue sent after a late fill answered its miss, and a miss whose
+       reissue was discarded at the home, reissued at once without a retry
+       when the earlier generation's fill was read before a matching
+       invalidation
    * - ``test-rni``
      - ``dv/rni``
      - rings of two and eight stops at full rate, throughput per class,

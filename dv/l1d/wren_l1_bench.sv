@@ -14,6 +14,8 @@ module wren_l1_bench
   localparam int unsigned Timeout = 80;
   localparam int unsigned Retries = 2;
   localparam int unsigned RandomTimeout = 4 * Timeout;
+  localparam int unsigned DropReissueBound = 4;
+  localparam int unsigned DropAnswerBound = 40;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
   localparam longint MaxAge = 3000;
   localparam longint WatchdogCycles = 400000;
@@ -175,6 +177,7 @@ module wren_l1_bench
   bit hold_fills = 1'b0;
   bit stale_in_window = 1'b0;
   bit home_lag = 1'b0;
+  bit home_discards = 1'b0;
   longint lag_until = Never;
   logic [EpochWidth-1:0] lag_epoch;
   bit traffic_on = 1'b0;
@@ -894,6 +897,17 @@ module wren_l1_bench
         if (lossy_sender.exists(vpn) && (lossy_sender[vpn] == sender)) item.lose = 1'b1;
         if (lossy_stores.exists(vpn) && (sample_miss_data.needs.access == AccStore)) begin
           item.lose = 1'b1;
+        end
+
+        // Discard a request whose entry still has an earlier one inside the home
+        if (home_discards) begin
+          foreach (walks[w]) begin
+            if (!walks[w].lose && (walks[w].req.requester.tile == sample_miss_data.requester.tile)
+                && (walks[w].req.requester.port == sample_miss_data.requester.port)
+                && (walks[w].req.requester.entry == sample_miss_data.requester.entry)) begin
+              item.lose = 1'b1;
+            end
+          end
         end
         if (item.lose) begin
           lost_last[sample_miss_data.vpn] = 1'b1;
@@ -1898,6 +1912,126 @@ module wren_l1_bench
     finish_test("orphan_token", start_errors);
   endtask
 
+  // A reissue discarded at its home is answered by way of its earlier generation's fill. When
+  // a matching cleaning window opens before that fill arrives, the fill is dropped and the
+  // miss reissued at once, as for a dropped fill of the current generation.
+  task automatic test_discarded_reissue();
+    int start_errors;
+    int from;
+    int events_before;
+    int r;
+    longint mark;
+    longint fill_at;
+    logic [VpnWidth-1:0] page;
+    logic [GenWidth-1:0] first_gen;
+    wren_inv_op_t op;
+    wren_access_e access;
+    miss_seen_t sent[$];
+    answer_seen_t found[$];
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    $display(
+        "test discarded_reissue: reissue within %0d cycles of the dropped fill, answer within %0d",
+        DropReissueBound, DropAnswerBound);
+    r = find_region(HostSv39, regions[4].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    settle(400);
+    page = regions[r].base;
+
+    // Walk the first generation past one timeout, so that its reissue is discarded
+    home_discards = 1'b1;
+    hold_fills = 1'b1;
+    read_latency_min = Timeout + 20;
+    read_latency_max = 0;
+    deliver_latency_max = 0;
+    from = answer_log.size();
+    events_before = retry_events;
+    mark = cycle;
+    send(0, HostSv39, page, access, PrivS);
+    for (int i = 0; (i < 2 * Timeout) && (misses_since(mark, page) < 2); i++) step(1);
+    read_latency_min = 0;
+    $display("discarded_reissue: %0d misses after %0d cycles", misses_since(mark, page),
+             cycle - mark);
+    if (misses_since(mark, page) != 2) fail("the timeout did not reissue the miss");
+
+    // Wait for the first generation's walk to read the tables at the old epoch
+    for (int i = 0; (i < Timeout) && !((walks.size() != 0) && walks[0].read_done); i++) step(1);
+    if ((walks.size() == 0) || !walks[0].read_done || walks[0].lose) begin
+      fail("the first generation's walk did not finish");
+    end
+
+    // Open a matching window, then let the old fill through
+    op = '0;
+    op.kind = FenceSfenceVma;
+    op.use_addr = 1'b1;
+    op.vpn = page;
+    clean.op = op;
+    clean.epoch = epoch + 1'b1;
+    clean_valid = 1'b1;
+    clean_start = 1'b1;
+    window_open = 1'b1;
+    step(1);
+    clean_start = 1'b0;
+    hold_fills = 1'b0;
+    step(1);
+    fill_at = last_fill;
+    $display("discarded_reissue: fill of the first generation at cycle %0d, epoch %0d, window %0d",
+             fill_at - mark, epoch, clean.epoch);
+    step(6);
+    clean_valid = 1'b0;
+    epoch = clean.epoch;
+    window_open = 1'b0;
+    settle(400);
+    home_discards = 1'b0;
+    read_latency_max = 4;
+    deliver_latency_max = 4;
+
+    // Expect three generations, the last sent on the dropped fill and answered without an expiry
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle > mark) && (miss_log[m].req.vpn == page)) sent.push_back(miss_log[m]);
+    end
+    foreach (sent[k]) begin
+      $display("discarded_reissue: cycle %0d generation %0d, issue epoch %0d",
+               sent[k].cycle - mark, sent[k].req.requester.gen, sent[k].req.epoch);
+    end
+    answers_of(from, page, found);
+    if (sent.size() != 3) begin
+      fail($sformatf("%0d misses, want 3", sent.size()));
+    end else begin
+      first_gen = sent[0].req.requester.gen;
+      if ((sent[1].req.requester.gen != first_gen + 1'b1)
+          || (sent[2].req.requester.gen != first_gen + 2'd2)) begin
+        fail($sformatf("generations %0d, %0d, %0d are not consecutive", first_gen,
+                       sent[1].req.requester.gen, sent[2].req.requester.gen));
+      end
+      if (sent[2].cycle - fill_at > longint'(DropReissueBound)) begin
+        fail($sformatf("reissue %0d cycles after the dropped fill, want at most %0d",
+                       sent[2].cycle - fill_at, DropReissueBound));
+      end
+      if (sent[2].req.epoch != clean.epoch) begin
+        fail($sformatf("reissue with issue epoch %0d, want %0d", sent[2].req.epoch, clean.epoch));
+      end
+    end
+    if (found.size() != 1) begin
+      fail($sformatf("%0d answers for one lookup", found.size()));
+    end else begin
+      $display("discarded_reissue: answered %0d cycles after the dropped fill, fault %0d",
+               found[0].answered - fill_at, found[0].fault);
+      if (found[0].fault != FaultNone) begin
+        fail($sformatf("answered with fault %0d, want a translation", found[0].fault));
+      end
+      if (found[0].answered - fill_at > longint'(DropAnswerBound)) begin
+        fail($sformatf("answered %0d cycles after the dropped fill, want at most %0d",
+                       found[0].answered - fill_at, DropAnswerBound));
+      end
+      if (found[0].answered - found[0].accepted >= longint'(2 * Timeout)) begin
+        fail("answered only after a second expiry, which spends a retry");
+      end
+    end
+    if (retry_events != events_before) fail("retry event for a miss with retries left");
+    finish_test("discarded_reissue", start_errors);
+  endtask
+
   // A ring that never takes a miss still gets every lookup answered within the bound
   task automatic test_ring_refuses();
     int start_errors;
@@ -2198,6 +2332,7 @@ module wren_l1_bench
     test_tokens();
     test_follower_token();
     test_orphan_token();
+    test_discarded_reissue();
     parity_events = 0;
     injections = 0;
     test_parity();

@@ -129,9 +129,11 @@ module wren_l1_miss_entries
   logic [Entries-1:0] fill_current;
   logic [Entries-1:0] fill_late;
   logic [Entries-1:0] fill_for;
+  logic [Entries-1:0] issue_ok;
   logic [Entries-1:0] epoch_ok;
   logic [Entries-1:0] fill_accept;
   logic [Entries-1:0] fill_drop;
+  logic [Entries-1:0] late_drop;
   logic [Entries-1:0] fill_group;
   logic [Entries-1:0] fill_answers;
   logic [Entries-1:0] fill_own;
@@ -201,8 +203,8 @@ module wren_l1_miss_entries
   // timeout abandoned is still taken while the reissue is on its way, because a slice slower
   // than the timeout would otherwise never answer in time. It must have been issued no earlier
   // than the allocation and read after the latest matching invalidation. Other generations
-  // are ignored without a reissue, and so is a late answer that fails its epoch checks. Late
-  // answers are given up once the generations of one allocation could wrap.
+  // are ignored without a reissue. Late answers are given up once the generations of one
+  // allocation could wrap.
   assign fill_index = fill_i.requester.entry;
   assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
       && (fill_i.requester.port == Port);
@@ -210,22 +212,30 @@ module wren_l1_miss_entries
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic [GenWidth-1:0] age;
-      logic issue_ok;
       age = fill_i.requester.gen - first_gen_q[i];
       fill_current[i] = fill_ours && (fill_index == MissIndexWidth'(i))
           && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
       fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && joinable(state_q[i]) &&
           (span_q[i] != '1) && (age < span_q[i]);
       fill_for[i] = fill_current[i] || fill_late[i];
-      issue_ok = fill_late[i] ? !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch) &&
+      issue_ok[i] = fill_late[i] ? !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch) &&
           !epoch_newer(fill_i.issue_epoch, issue_q[i]) : (fill_i.issue_epoch == issue_q[i]);
-      epoch_ok[i] = issue_ok && !epoch_newer(fill_i.issue_epoch, fill_i.epoch) &&
+      epoch_ok[i] = issue_ok[i] && !epoch_newer(fill_i.issue_epoch, fill_i.epoch) &&
           !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
     end
   end
 
   assign fill_accept = fill_for & epoch_ok;
   assign fill_drop   = fill_current & ~epoch_ok;
+
+  // Drop a late answer of this allocation that was read too early, and reissue a sent miss
+  // at once. The home may have discarded the current generation while that answer was inside,
+  // so nothing else of the miss may be on its way. A reissue still queued goes out anyway.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      late_drop[i] = fill_late[i] && issue_ok[i] && !epoch_ok[i] && (state_q[i] == MissWait);
+    end
+  end
 
   // Select the accepted leader's request
   always_comb begin
@@ -337,8 +347,8 @@ module wren_l1_miss_entries
   // a follower or an answered entry starts leading its page.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      restart[i] = (waiting(state_q[i]) &&
-                    (fill_own[i] || fill_drop[i] || reissue[i] || successor[i])) || recall[i];
+      restart[i] = (waiting(state_q[i]) && (fill_own[i] || fill_drop[i] || late_drop[i] ||
+                                            reissue[i] || successor[i])) || recall[i];
     end
   end
 
@@ -571,6 +581,19 @@ module wren_l1_miss_entries
     LeaderStopsAnswered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !lead_stop[i] || (state_d[i] == MissAnswer));
+  end
+
+  for (genvar i = 0; i < Entries; i++) begin : g_drop_check
+    LateDropReissues :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !late_drop[i] || ((state_d[i] == MissIssue) && (gen_d[i] == gen_q[i] + 1'b1)));
+
+    DropSpendsNoRetry :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(fill_drop[i] || late_drop[i]) || (retries_d[i] == retries_q[i]));
+
+    OneFillKind :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(fill_current[i] && fill_late[i]));
   end
 
   OneSuccessor :
