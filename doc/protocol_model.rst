@@ -334,25 +334,26 @@ the row says otherwise.
      - 178 s
    * - ``slicediscard``
      - slice
-     - one fence, one early timeout, no liveness (known issue)
-     - 15,877
-     - 2 s
+     - one fence, one early timeout, no liveness
+     - 417,633
+     - 80 s
 
-Every run except ``slicediscard`` ended with no error found.
-``slicediscard`` stopped at its counterexample, which is described under
-Finding of the slice model. The times are the verifiers' own, from one
-``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
+Every run ended with no error found. The times are the verifiers' own, from
+one ``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
 machine under a load average of about 25, which took 39 minutes in all, most
 of it in compiling the generated verifiers. No verifier used more than
-1.9 GB.
+1.9 GB. ``slicediscard`` failed in that run, with the trace under Finding of
+the slice model, and its figures are from a later run of the three slice runs
+alone, after the model took the L1's reissue on a stale fill of an earlier
+generation.
 
 Finding of the slice model
 --------------------------
 
 The ``slicediscard`` run finds that a miss whose reissue was discarded at the
 home is not always answered by the earlier generation's response, as the
-interface specification states (Where requests meet). It is listed as a
-known issue and fails in every ``make model``. Its trace, with one fence and
+interface specification states (Where requests meet). Its trace, on the
+design as it was then, with one fence and
 the epochs starting at 6, is this:
 
 1. A fence is broadcast, and the home starts cleaning for epoch 7. The
@@ -384,11 +385,10 @@ to treat an earlier generation's fill that fails its epoch checks like a
 dropped fill of the current generation and reissue at once. If the current
 generation is still inside, the home discards that reissue.
 
-The L1 RTL now follows this remedy (see the microarchitecture document, L1
-TLBs), and the unit test ``discarded_reissue`` in ``test-l1d`` and
-``test-l1i`` replays the trace. The slice model still ignores such a fill, so
-``slicediscard`` keeps failing and stays listed as a known issue until the
-model follows the RTL.
+The L1 now follows this remedy (see the microarchitecture document, L1
+TLBs), and so does the slice model, with which ``slicediscard`` passes. The
+unit test ``discarded_reissue`` in ``test-l1d`` and ``test-l1i`` replays the
+trace on the RTL.
 
 Properties at the ports
 -----------------------

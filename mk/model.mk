@@ -26,10 +26,8 @@ MODEL_RUNS := \
   slicediscard:sdn_slice:FENCES=1,CHECK_LIVENESS=false
 
 # Runs that find a known fault of the design. Each must fail with a counterexample, and a
-# time-out or a pass still fails the target. The L1 RTL now reissues a miss when an earlier
-# generation's fill fails its epoch checks, but the slice model still ignores that fill, so
-# slicediscard stays listed until the model follows the RTL.
-MODEL_KNOWN_FAILURES := slicediscard
+# time-out or a pass still fails the target.
+MODEL_KNOWN_FAILURES :=
 
 .PHONY: model
 model:

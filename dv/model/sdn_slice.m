@@ -345,6 +345,9 @@ begin
     elsif d <= l.span & l.span < GENS - 1 then
       if !Newer(l.ae, r.ie) & !Newer(r.ie, r.f) & !Newer(l.li, r.f) then
         Install(1, r);
+      elsif !Newer(l.ae, r.ie) then
+        -- Reissue at once, as for a dropped fill of the current generation
+        Reissue();
       elsif CHECK_DISCARD_ANSWERED & l.discarded then
         error "reissue discarded and the earlier generation's answer ignored";
       endif;

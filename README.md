@@ -193,17 +193,6 @@ without failing it.
   closed the epoch properties in 595 s outside the target). The miss
   tracker's progress bound holds only without stalls and with at most two
   later misses.
-- The slice model finds that a reissue discarded at its home is not always
-  answered by the earlier generation's response. When the requester opens a
-  cleaning window between the discard and that response, the model's L1
-  ignores the response as a stale fill of an earlier generation, and the
-  miss waits for its next timeout, spending one retry (`slicediscard` in
-  `make model`, listed as a known issue there, with the trace in the
-  protocol model document). It needs a miss timeout that expires while the
-  walk runs. The L1 RTL now drops such a response and reissues the miss at
-  once without spending a retry (`discarded_reissue` in `make test-l1d` and
-  `make test-l1i`), but the model still states the earlier rule, so the run
-  stays listed.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
