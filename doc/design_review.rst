@@ -6,12 +6,13 @@ concrete cases through it: operations that meet on the same state, full
 queues, errors and resets in mid-operation, and the latency and rate budgets.
 A second review of the plan added the cases at the end of the table, and the
 review of end-to-end admission added rows 37 to 42, and the review of the
-slot's restarting window added rows 43 to 46. Each row
+slot's restarting window added rows 43 to 46. Working that review's open
+points through the slots added rows 47 and 48. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
-it stands is listed, with its reason, in the README's known issues. Rows 44
-to 46 give the proposed fix, which is not yet in the design, and their tests
-are still to be written.
+it stands is listed, with its reason, in the README's known issues. Rows 45
+and 46 give the proposed fix, which is not yet in the design, and their
+tests are still to be written.
 
 .. list-table::
    :header-rows: 1
@@ -428,7 +429,10 @@ are still to be written.
      - A sync completes on its done whatever the status once the tile has
        adopted, or is adopting, a broadcast. A failed status then names
        other tiles, and the sequencer's fatal record already reports them.
-     - test: to be written
+       The sync costs two fatal events, its broadcast's and the catch-up's.
+     - ``test-sdn`` (case sync_beside_silent_tile: ports ready within 2,000
+       cycles, exactly four fatal records at tile 0 for a failed fence and
+       the sync), ``SyncEndsAtAdoptedDone`` in ``wren_sdn_slots``
    * - 45
      - Tile 1 is held in reset while a fence from tile 0 is being broadcast.
        Tile 0 cannot send to tile 1, so the sequencer's flit waits in the
@@ -465,3 +469,34 @@ are still to be written.
        took. A tile takes one before its sync completes, so no request is
        sent with its own values.
      - test: to be written
+   * - 47
+     - Tile 2 never acknowledges, and tile 3 is reset while a fence from
+       tile 1 is being broadcast. Tile 3's sync waits for the rest of that
+       broadcast, its catch-up and its own broadcast, up to
+       ``3 × (sdn_retries + 1)`` timeout periods, but its window of
+       ``sdn_retries + 2`` periods never restarts. The sync times out, and
+       the new one either replaces it in the queue or makes its done stale,
+       while each failed sync broadcast brings a catch-up that delays the
+       next. Tile 3 sends syncs until a done happens to arrive inside the
+       window of the latest one, and each failed sync costs two fatal
+       events. With the fix of row 44 alone, the case below at four tiles
+       ends after 3,537 cycles with ten fatal records instead of four.
+     - Major
+     - A sync waits with the request window of ``2 × (sdn_retries + 2)``
+       periods and restarts it at the first copy of each broadcast, at most
+       ``4 × num_tiles + 2`` times for each sync sent, as a request does.
+     - ``test-sdn`` (case sync_queued_beside_silent_tile: ports ready within
+       4,000 cycles, exactly four fatal records at tile 0)
+   * - 48
+     - A done arrives in the cycle in which its slot's window runs out for
+       the last time. The done wins the slot's state and the response
+       status, and withdraws the repeat, but the give-up still raises a fatal
+       event naming tile 0, and an inbound invalidate is acknowledged with
+       ``cluster_in_ack_failed_o`` high although its done was ok. A done in
+       the cycle of an earlier expiry raises a retry event the same way.
+     - Major
+     - A matching done masks the slot's timeout in the same cycle, so the
+       slot neither repeats, nor gives up, nor raises an event.
+     - ``AnsweredSlotNeverRepeats`` and ``AnsweredInboundNeverRepeats`` in
+       ``wren_sdn_slots``, checked in every ``test-sdn`` run and in the
+       shootdown twin. No test is known to reach that exact cycle.

@@ -162,7 +162,9 @@ the acceptance of new requests on that port. ``*lookup_ready_o`` never depends
 on ``*lookup_valid_i`` in the same cycle. A lookup port also stays not ready
 while the tile's epoch is not valid or its sync request has not completed
 (see Shootdown), which lasts a few tens of cycles after a reset on an idle
-cluster.
+cluster. When another tile never acknowledges, it lasts until the sync's
+own broadcast has failed, ``sdn_retries + 1`` timeout periods after that
+broadcast starts, which can be behind a failed broadcast and its catch-up.
 
 Translation rules
 ~~~~~~~~~~~~~~~~~
@@ -611,7 +613,17 @@ repeats its request when the sequencer does not answer, and after the retry
 limit completes it with ``StatusFailed`` and records a fatal error naming
 tile 0. Its wait starts again whenever a new broadcast reaches the tile, a
 bounded number of times, so a request queued behind other shootdowns is
-neither repeated nor given up while the sequencer is working. After its own reset the sequencer sends an epoch query, and then a
+neither repeated nor given up while the sequencer is working.
+
+A tile other than tile 0 sends a sync request when it leaves reset, and its
+sync completes at the sync's done once the tile has adopted a broadcast,
+whatever the done's status. A tile that never acknowledges therefore fails
+the sync's broadcast and its catch-up, with a fatal record each, but does
+not keep the reset tile's ports closed. The sync waits for its done like any
+request, and a new sync with the next number replaces it when the wait runs
+out.
+
+After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the
 newest one reported, so that it is newer than any epoch that a tile which
 did not answer, or tile 0 before its reset, may have used. A tile cleans the

@@ -1211,8 +1211,13 @@ the window runs out the request is repeated, and after ``sdn_retries``
 repeats the slot gives up: the fence or command completes with
 ``StatusFailed``, an inbound invalidate is acknowledged with
 ``cluster_in_ack_failed_o`` high, and ``err_fatal_o`` names tile 0 in bit 0
-of its information. A sync keeps its own window of ``sdn_retries + 2``
-periods, which nothing restarts.
+of its information. A matching done in the cycle in which the window runs
+out masks the timeout, so the slot neither repeats nor gives up. A sync
+waits with the same window and restarts it the same way, and when the
+window runs out it sends a new sync with the next number. Its done ends the
+sync whatever its status once ``epoch_valid`` or ``adopting`` is high. The
+restart count saturates at ``4 × num_tiles + 2`` (6 bits at 8 tiles) and is
+cleared at each send.
 
 A release from an L1 is loaded into a release register and leaves through
 the ring output as an ``InvRelease`` to tile 0, or inside the tile on tile

@@ -683,16 +683,25 @@ fields that a message does not use are zero.
     that hears the sequencer's broadcasts but cannot reach it gives up after
     at most ``(sdn_retries + 1) × (4 × num_tiles + 3)`` windows.
 
-    A sync keeps a window of ``sdn_retries + 2`` periods that nothing
-    restarts, because it never gives up and each repeat takes a new number
-    (rule 12).
+    A done that arrives in the cycle in which the window runs out wins. The
+    slot completes with the done's status and neither repeats the request
+    nor gives up, so it raises no retry or fatal event for it.
+
+    A sync waits with the same window, which starts again in the same way,
+    so a sync queued behind a failed broadcast and its catch-up does not time
+    out while the sequencer works through them. When its window runs out, a
+    new sync goes out in place of a repeat (rule 12), and a sync never gives
+    up.
 
 12. **Sync after a reset.** A tile other than 0 leaves reset with its epoch
     not valid and sends a sync on its originator slot with the next number.
     A sync is never repeated with the same number: each timeout sends a new
     sync with the next number, so no sync has two dones. The sync's done
-    completes the sync when its status is ``StatusOk`` and the tile has
-    adopted, or is adopting, a broadcast. Otherwise the tile sends a new sync.
+    completes the sync, whatever its status, when the tile has adopted, or is
+    adopting, a broadcast. Otherwise the tile sends a new sync. A failed
+    status names other tiles, which the sequencer's fatal record already
+    reports, and the tile's epoch is valid all the same. A new sync would
+    only fail again at the same tile for as long as that tile is silent.
     Until the sync completes, the tile sends no other request, drops every
     other done, and its fence, command and cluster-in ports are not ready.
     ``accept`` is high once the epoch is valid and the sync has completed.
@@ -752,8 +761,9 @@ fields that a message does not use are zero.
     its epoch. A tile that missed the failed broadcast takes it as a gap,
     flushes everything and adopts the epoch, so its slice stops holding
     requests that carry the failed epoch. A failed catch-up broadcast is not
-    followed by another, so a tile that never answers costs two fatal
-    events and no more.
+    followed by another, so each request whose broadcast fails at a tile
+    that never answers costs two fatal events and no more. This holds for a
+    sync too, because a sync completes on a failed done (rule 12).
 
 Open points
 -----------

@@ -917,7 +917,7 @@ ruleset t: Tile do
       if sl.st = SlotWait & sl.num = m.num & sl.sync = m.sync &
          (tiles[t].synced | m.sync) then
         if m.sync then
-          if (tiles[t].evalid | tiles[t].clean != CleanIdle | tiles[t].pend_v) & !m.failed then
+          if tiles[t].evalid | tiles[t].clean != CleanIdle | tiles[t].pend_v then
             tiles[t].synced := true;
             sl.st := SlotIdle;
           else

@@ -1309,6 +1309,22 @@ module wren_sdn_tb
               fatal_missing_at[tile],
               NumTiles'(value)
               ));
+      end else if (word == "fatals") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        check(fatal_seen[tile] == value, $sformatf("tile %0d raised %0d fatal records, expected %0d",
+              tile, fatal_seen[tile], value));
+      end else if (word == "ready") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        count = 0;
+        while (!(accept[tile] && fence_ready[tile] && cmd_ready[tile] && cluster_in_ready[tile]) &&
+               (count < value)) begin
+          @(posedge clk);
+          count++;
+        end
+        check(accept[tile] && fence_ready[tile] && cmd_ready[tile] && cluster_in_ready[tile],
+              $sformatf("tile %0d ports ready within %0d cycles (seen after %0d)", tile, value,
+                        count));
+        $display("case: tile %0d ports ready after %0d cycles", tile, count);
       end else if (word == "nofatal") begin
         void'($sscanf(line, "%s %d", word, tile));
         check(fatal_seen[tile] == 0, $sformatf("tile %0d raised %0d fatal records, expected none",

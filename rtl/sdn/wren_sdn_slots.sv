@@ -86,7 +86,6 @@ module wren_sdn_slots
   logic [NumSlots-1:0][HeardWidth-1:0] heard_q;
   logic [NumSlots-1:0] period_end;
   logic [NumSlots-1:0] restart;
-  logic [PeriodWidth-1:0] sync_periods;
   logic [PeriodWidth-1:0] wait_periods;
   logic [NumSlots-1:0] req_valid_q;
   inv_msg_t [NumSlots-1:0] req_q;
@@ -159,7 +158,6 @@ module wren_sdn_slots
   assign cluster_in_ready_o = synced_q && (state_q[Inbound] == SlotIdle) && !cluster_in_ack_q;
 
   // Count the periods of each window before its last one
-  assign sync_periods = PeriodWidth'(ctrl_i.sdn_retries) + PeriodWidth'(1);
   assign wait_periods = (PeriodWidth'(ctrl_i.sdn_retries) << 1) + PeriodWidth'(3);
 
   // Match dones against each slot's outstanding number
@@ -169,21 +167,26 @@ module wren_sdn_slots
         (((state_q[slot] == SlotWait) && !done_i.sync && synced_q) ||
          ((state_q[slot] == SlotSync) && done_i.sync));
 
-    // Restart a waiting slot's window at each broadcast that starts, a bounded number of times
-    // per send. A request queued behind failed broadcasts and their catch-ups then neither
-    // repeats nor gives up while the sequencer works through them.
-    assign restart[slot] = heard_i && (state_q[slot] == SlotWait) &&
+    // Restart a busy slot's window at each broadcast that starts, a bounded number of times
+    // per send. A request or sync queued behind failed broadcasts and their catch-ups then
+    // neither repeats nor gives up while the sequencer works through them.
+    assign restart[slot] = heard_i && (state_q[slot] != SlotIdle) &&
         (32'(heard_q[slot]) < HeardLimit);
     assign period_end[slot] = (state_q[slot] != SlotIdle) && (timer_q[slot] >= ctrl_i.sdn_timeout);
-    assign timeout[slot] = period_end[slot] && !restart[slot] &&
-        (periods_q[slot] >= ((state_q[slot] == SlotSync) ? sync_periods : wait_periods));
+
+    // Let a matching done win over a window that runs out in the same cycle, so that the slot
+    // neither repeats nor gives up on a request that has just been answered
+    assign timeout[slot] = period_end[slot] && !restart[slot] && !done_match[slot] &&
+        (periods_q[slot] >= wait_periods);
     assign give_up[slot] = timeout[slot] && (state_q[slot] == SlotWait) &&
         (repeats_q[slot] >= ctrl_i.sdn_retries);
   end
 
-  // A sync completes once the tile has adopted an epoch, otherwise the next sync goes out
-  assign sync_complete = done_match[Originator] && done_i.sync && (done_i.status == StatusOk) &&
-      (epoch_valid_i || adopting_i);
+  // Complete a sync on its done once the tile has adopted an epoch, failed or not, otherwise
+  // send the next sync. A failed status names other tiles, which the sequencer's fatal record
+  // already reports, and a new sync would fail at the same silent tile for as long as it is
+  // silent.
+  assign sync_complete = done_match[Originator] && done_i.sync && (epoch_valid_i || adopting_i);
   assign sync_again = (done_match[Originator] && done_i.sync && !sync_complete) ||
       (timeout[Originator] && (state_q[Originator] == SlotSync));
 
@@ -210,6 +213,7 @@ module wren_sdn_slots
           reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
           timer_q[Originator] <= '0;
           periods_q[Originator] <= '0;
+          heard_q[Originator] <= '0;
           req_valid_q[Originator] <= 1'b1;
           req_q[Originator] <= request_msg(
               tile_id_i, SlotOriginator, reqnum_q[Originator] + 1'b1, 1'b0, 1'b1, '0
@@ -265,6 +269,7 @@ module wren_sdn_slots
         reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
         timer_q[Originator] <= '0;
         periods_q[Originator] <= '0;
+        heard_q[Originator] <= '0;
         req_valid_q[Originator] <= 1'b1;
         req_q[Originator] <= request_msg(
             tile_id_i, SlotOriginator, reqnum_q[Originator] + 1'b1, 1'b0, 1'b1, '0
@@ -456,6 +461,24 @@ module wren_sdn_slots
   InboundFailedOnlyWithAck :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cluster_in_ack_failed_o |-> cluster_in_ack_o);
+
+  SyncEndsAtAdoptedDone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_match[Originator] && (state_q[Originator] == SlotSync) && (epoch_valid_i || adopting_i)
+    |=> synced_q && (state_q[Originator] == SlotIdle) && !req_valid_o[Originator]);
+
+  AnsweredSlotNeverRepeats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_match[Originator] |-> !retransmit_o[Originator] && !give_up_o[Originator]);
+
+  AnsweredInboundNeverRepeats :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_match[Inbound] |-> !retransmit_o[Inbound] && !give_up_o[Inbound]);
+
+  InboundAckFollowsDone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_match[Inbound] |=>
+    cluster_in_ack_o && (cluster_in_ack_failed_o == ($past(done_i.status) == StatusFailed)));
 
   HeardWithinLimit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
