@@ -651,18 +651,19 @@ flops keeps the order, and the oldest queued entry is found in one cycle. A
 queued entry therefore waits only for the other 15 entries of the MTQ, which
 include the up to four entries already walking, four walks at a time. It is
 dispatched within 4 walk times, whatever stream of new misses, reissues and
-redos arrives after it, and its walk ends within 5 walk times of being
-queued. Because a closed entry takes no new requesters and every walk answers
-its dispatching requester, an entry is queued again at most once for each of
-its merged requesters. A merged requester is usually dispatched again at
-most once, because a redo walk for a store sets D and every later check of
-the entry is then decided. It waits for more than one redo only when a redo
-walk faults before it reaches a translation (a VS-stage permission fault of a
+redos arrives after it, and its walk ends within 5 walk times of being queued.
+A new miss that finds no entry queued goes straight into the dispatch
+register, and the register is loaded again in the cycle that a walker takes
+it. Because a closed entry takes no new requesters and every walk answers its
+dispatching requester, an entry is queued again at most once for each of its
+merged requesters. A merged requester is usually dispatched again at most
+once, because a redo walk for a store sets D and every later check of the
+entry is then decided. It waits for more than one redo only when a redo walk
+faults before it reaches a translation (a VS-stage permission fault of a
 two-stage walk, a leaf with A clear, or a fault in an A/D update) or when the
 page tables change between walks, and then for at most one redo for each
-requester ahead of it in the entry. Finished
-walks are taken for answering round-robin, and an entry answers at most 17
-requesters.
+requester ahead of it in the entry. Finished walks are taken for answering
+round-robin, and an entry answers at most 17 requesters.
 
 Admission comes ahead of dispatch. A local miss and a ring request each need
 a free reservation at arbitration, and local and ring requests alternate when
@@ -967,11 +968,14 @@ leaf returns no leaf, because it has not translated the final guest-physical
 address. A two-stage result with a translation carries the final
 guest-physical page in ``gpa``.
 
-A warm single-stage walk with 40-cycle memory keeps a walker busy for at most
-53 cycles: the 40-cycle read and about 13 cycles of dispatch, walk cache
-lookup (three cycles from request to answer), address generation, PTE check,
-fill and release. Registering the walk cache ports added one cycle to each
-lookup, so the budget grew from 52 to 53 cycles.
+A warm single-stage walk with 40-cycle memory is answered at most 48 cycles
+after it starts: the start cycle, three cycles of walk cache lookup, the read
+request, 41 cycles of read through the memory port and two cycles of PTE
+check. The check is asked for in the cycle that the read data arrives, and
+the answer and its L2 fill are offered with the check response. A walker
+whose answer is taken takes the next walk in that same cycle, so it is held
+for 47 cycles a walk, and ``walk_ready_o`` counts it as free. An answer that
+has to wait for the result port keeps the walker in its answer state.
 
 A walk that starts from a walk cache hit takes the entry's G bit as the G bit
 of the levels it skipped. The G bit of a walk cache fill is the OR of the G

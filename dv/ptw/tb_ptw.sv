@@ -1715,6 +1715,9 @@ module tb_ptw;
       addr = table_slot(ci, mp.vpn, lvl, 0);
     end
     if (addr == 0) return;
+    // Write at the falling edge, so that a result registered at this rising edge is checked
+    // against the tables that it was read from
+    @(negedge clk);
     snapshots.push_back(mem);
     if (snapshots.size() > 3) void'(snapshots.pop_front());
     pte = mem_read(-1, addr);
@@ -2348,7 +2351,7 @@ module tb_ptw;
     end
     $display("[%0d] walk busy time: %0d cycles mean, %0d max, over %0d walks", cycle,
              walk_cycles / walk_count_timed, walk_cycles_max, walk_count_timed);
-    if (walk_cycles_max > 53) fail("walker busy more than 53 cycles per warm walk");
+    if (walk_cycles_max > 48) fail("walk answered more than 48 cycles after its start");
     // Four walkers in parallel
     walk_cycles = 0;
     walk_count_timed = 0;

@@ -146,6 +146,7 @@ module wren_mtq
   logic queued_found;
   logic [MtqIndexWidth-1:0] queued_entry;
   logic walk_load;
+  logic walk_bypass;
   logic walk_valid_q;
   logic [Entries-1:0][Entries-1:0] older_q;
   logic [Entries-1:0][Entries-1:0] older_d;
@@ -323,6 +324,9 @@ module wren_mtq
   assign queued_found = queued != '0;
   assign queued_entry = first_index(oldest);
   assign walk_load = (!walk_valid_q || walk_ready_i) && queued_found;
+
+  // Send a new miss straight to the dispatch register when nothing is queued ahead of it
+  assign walk_bypass = (!walk_valid_q || walk_ready_i) && !queued_found && enter_new && !promote;
   assign walk_valid_o = walk_valid_q;
 
   // Take finished walks round-robin, so that a busy low entry cannot hold back the answers of
@@ -576,11 +580,14 @@ module wren_mtq
           state_d[outcome_entry] = StateFree;
         end
       end else begin
-        state_d[outcome_entry] = StateQueued;
+        state_d[outcome_entry] = walk_bypass ? StateWalk : StateQueued;
         closed_d[outcome_entry] = 1'b0;
         req_d[outcome_entry] = outcome_i.req;
         victim_valid_d[outcome_entry] = outcome_i.victim_valid;
         victim_way_d[outcome_entry] = outcome_i.victim_way;
+        if (walk_bypass) begin
+          dispatch_epoch_d[outcome_entry] = epoch_i;
+        end
       end
     end
   end
@@ -674,7 +681,7 @@ module wren_mtq
         replay_valid_q <= release_found;
       end
       if (walk_ready_i || !walk_valid_q) begin
-        walk_valid_q <= queued_found;
+        walk_valid_q <= queued_found || walk_bypass;
       end
     end
   end
@@ -692,6 +699,11 @@ module wren_mtq
       walk_o.req <= req_q[queued_entry];
       walk_o.victim_valid <= victim_valid_q[queued_entry];
       walk_o.victim_way <= victim_way_q[queued_entry];
+    end else if (walk_bypass) begin
+      walk_o.entry <= outcome_entry;
+      walk_o.req <= outcome_i.req;
+      walk_o.victim_valid <= outcome_i.victim_valid;
+      walk_o.victim_way <= outcome_i.victim_way;
     end
   end
 
@@ -750,6 +762,10 @@ module wren_mtq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$past(replay_valid_o && !replay_ready_i) ||
     (replay_valid_o && (replay_req_o == $past(replay_req_o))));
+
+  BypassOnlyIntoEmptyQueue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !walk_bypass || (!queued_found && !walk_load));
 
   OneOldestQueued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -84,6 +84,8 @@ module wren_ptw
   // Walker-side signals, one bit or struct per walker
   logic [Walkers-1:0] start;
   logic [Walkers-1:0] busy;
+  logic [Walkers-1:0] releasing;
+  logic [Walkers-1:0] free;
   logic [WalkerSlots-1:0] busy_slots;
   logic [Walkers-1:0] hold;
   logic [Walkers-1:0] pwc_request;
@@ -153,15 +155,19 @@ module wren_ptw
   // Busy walkers by memory-port index, for the response check
   assign busy_slots = WalkerSlots'(busy);
 
-  // Dispatch to the lowest idle walker
-  assign walk_ready_o = !(&busy);
+  // Dispatch to the lowest free walker
+  // A walker whose answer is taken this cycle counts as free, so that the next walk starts
+  // without an idle cycle in between.
+  assign releasing = finish_grant & finish_answer;
+  assign free = ~busy | releasing;
+  assign walk_ready_o = free != '0;
 
   // Count walks, busy walkers and exclusive write outcomes
   assign walk_event_o = walk_valid_i && walk_ready_o;
   assign busy_count_o = (WalkerIndexWidth + 1)'($countones(busy));
   assign ad_update_event_o = mem_rsp_valid_i && mem_rsp_i.write && (mem_rsp_i.resp == RespExOkay);
   assign excl_fail_event_o = mem_rsp_valid_i && mem_rsp_i.write && (mem_rsp_i.resp == RespOkay);
-  assign start = walk_valid_i ? (~busy & (busy + 1'b1)) : '0;
+  assign start = walk_valid_i ? (free & (~free + 1'b1)) : '0;
 
   // Build the walkers
   for (genvar w = 0; w < Walkers; w++) begin : g_walker
@@ -529,6 +535,9 @@ module wren_ptw
 
   StartOneHot :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(start) <= 1);
+
+  StartOnlyWhenFree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (start & ~free) == '0);
 
   StartOnlyOnTransfer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

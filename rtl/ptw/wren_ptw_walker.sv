@@ -100,12 +100,8 @@ module wren_ptw_walker
   logic [PpnWidth-1:0] host_table_q;
   logic global_q;
   logic [PteWidth-1:0] pte_q;
-  wren_fault_e fault_q;
   logic implicit_q;
   wren_xlate_t xlate_q;
-  logic leaf_q;
-  logic fault_shared_q;
-  logic leaf_valid_q;
 
   // Start and restart bookkeeping
   logic [EpochWidth-1:0] epoch_q;
@@ -127,6 +123,14 @@ module wren_ptw_walker
   wren_stage2_t stage2;
   logic vs_bare;
   logic write_done;
+  logic read_done;
+  logic answer_now;
+  wren_fault_e answer_fault;
+  logic answer_fault_shared;
+  wren_xlate_t answer_xlate;
+  logic answer_leaf;
+  logic answer_leaf_valid;
+  logic [PteWidth-1:0] check_pte;
   logic lookup_ok;
   wren_needs_t guest_needs;
   wren_guest_purpose_e purpose_q;
@@ -187,6 +191,9 @@ module wren_ptw_walker
       .stage2_o           (stage2),
       .vs_bare_o          (vs_bare),
       .write_done_o       (write_done),
+      .read_done_o        (read_done),
+      .answer_now_o       (answer_now),
+      .answer_xlate_o     (answer_xlate),
       .state_o            (state_q),
       .req_o              (req_q),
       .stage_o            (stage_q),
@@ -195,12 +202,12 @@ module wren_ptw_walker
       .host_table_o       (host_table_q),
       .global_o           (global_q),
       .pte_o              (pte_q),
-      .fault_o            (fault_q),
       .implicit_o         (implicit_q),
       .xlate_o            (xlate_q),
-      .leaf_o             (leaf_q),
-      .fault_shared_o     (fault_shared_q),
-      .leaf_valid_o       (leaf_valid_q)
+      .fault_o            (answer_fault),
+      .leaf_o             (answer_leaf),
+      .fault_shared_o     (answer_fault_shared),
+      .leaf_valid_o       (answer_leaf_valid)
   );
 
   assign busy_o = state_q != StateIdle;
@@ -208,15 +215,17 @@ module wren_ptw_walker
   // Offer requests, fills and the answer
   assign pwc_req_valid_o = state_q == StatePwcLookup;
   assign glookup_valid_o = state_q == StateGuestLookup;
-  assign check_valid_o = state_q == StateCheck;
+  assign check_valid_o = (state_q == StateCheck) || read_done;
+  assign check_pte = read_done ? mem_rsp_i.rdata : pte_q;
   assign mem_req_valid_o = state_q inside {StateRead, StateWrite, StateRelease};
   // A marked G-stage leaf restarts the walk instead of filling
-  assign finish_valid_o = (state_q == StateAnswer) || ((state_q == StateGuestFill) && !nofill_q);
-  assign finish_answer_o = state_q == StateAnswer;
+  assign finish_valid_o = (state_q == StateAnswer) || answer_now
+                       || ((state_q == StateGuestFill) && !nofill_q);
+  assign finish_answer_o = (state_q == StateAnswer) || answer_now;
   assign pwc_fill_valid_o = check_rsp_valid_i && (state_q == StateCheckWait) && !nofill_q
                          && (check_rsp_i.outcome == CheckNext) && ctrl_i.pwc_enable;
-  assign finish_fill_o = ((state_q == StateGuestFill) || (leaf_q && (fault_q == FaultNone)))
-                      && !nofill_q;
+  assign finish_fill_o = ((state_q == StateGuestFill)
+                        || (answer_leaf && (answer_fault == FaultNone))) && !nofill_q;
 
   // Start, restart and cleaning bookkeeping
   wren_ptw_walker_restart #(
@@ -314,6 +323,7 @@ module wren_ptw_walker
       .host_table_i      (host_table_q),
       .global_i          (global_q),
       .pte_i             (pte_q),
+      .check_pte_i       (check_pte),
       .purpose_i         (purpose_q),
       .guest_ppn_i       (guest_ppn_q),
       .guest_offset_i    (guest_offset_q),
@@ -323,11 +333,11 @@ module wren_ptw_walker
       .guest_size_i      (guest_size_q),
       .guest_perm_i      (guest_perm_q),
       .guest_pbmt_i      (guest_pbmt_q),
-      .fault_i           (fault_q),
-      .fault_shared_i    (fault_shared_q),
-      .leaf_valid_i      (leaf_valid_q),
+      .fault_i           (answer_fault),
+      .fault_shared_i    (answer_fault_shared),
+      .leaf_valid_i      (answer_leaf_valid),
       .implicit_i        (implicit_q),
-      .xlate_i           (xlate_q),
+      .xlate_i           (answer_xlate),
       .check_rsp_i       (check_rsp_i),
       .guest_needs_o     (guest_needs),
       .pwc_req_o         (pwc_req_o),

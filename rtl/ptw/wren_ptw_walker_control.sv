@@ -65,6 +65,11 @@ module wren_ptw_walker_control
     output wren_stage2_t                          stage2_o,
     output logic                                  vs_bare_o,
     output logic                                  write_done_o,
+    output logic                                  read_done_o,
+
+    // Answer offered with the check response
+    output logic        answer_now_o,
+    output wren_xlate_t answer_xlate_o,
 
     // Walk state
     output wren_walk_state_e                  state_o,
@@ -75,12 +80,14 @@ module wren_ptw_walker_control
     output logic             [  PpnWidth-1:0] host_table_o,
     output logic                              global_o,
     output logic             [  PteWidth-1:0] pte_o,
-    output wren_fault_e                       fault_o,
     output logic                              implicit_o,
     output wren_xlate_t                       xlate_o,
-    output logic                              leaf_o,
-    output logic                              fault_shared_o,
-    output logic                              leaf_valid_o
+
+    // Result for the answer, taken from the check response with an early answer
+    output wren_fault_e fault_o,
+    output logic        leaf_o,
+    output logic        fault_shared_o,
+    output logic        leaf_valid_o
 );
 
   localparam logic [WalkerIndexWidth-1:0] WalkerId = WalkerIndexWidth'(Index);
@@ -152,6 +159,9 @@ module wren_ptw_walker_control
   logic mem_rsp_here;
   logic mem_error;
   logic write_done;
+  logic read_done;
+  logic answer_now;
+  wren_xlate_t check_xlate;
   logic [PpnWidth-1:0] final_gppn;
   logic common_step;
   wren_guest_purpose_e launch_purpose;
@@ -159,10 +169,53 @@ module wren_ptw_walker_control
   // Decode the walk context
   assign vs_bare = req_q.req.stage1.mode == ModeBare;
   assign top = top_level(req_q.req.stage1.mode);
-  assign stage2 = (state_q == StateIdle) ? start_req_i.req.stage2 : req_q.req.stage2;
+  assign stage2 = start_i ? start_req_i.req.stage2 : req_q.req.stage2;
   assign mem_rsp_here = mem_rsp_valid_i && (mem_rsp_i.walker == WalkerId);
   assign mem_error = mem_rsp_i.resp inside {RespSlvErr, RespDecErr};
   assign write_done = mem_rsp_here && (mem_rsp_i.resp == RespExOkay);
+
+  // Offer the answer of a single-stage walk with the check response that ends it. The walker
+  // waits in StateAnswer only when the answer is not taken at once.
+  assign answer_now = (state_q == StateCheckWait) && check_rsp_valid_i && !nofill_i
+                   && (stage_q == PwcStageS) && !two_stage_q && !exclusive_q
+                   && (check_rsp_i.outcome inside {CheckLeaf, CheckFault});
+
+  // Take the leaf translation from the check response
+  always_comb begin
+    check_xlate = xlate_q;
+    check_xlate.ppn = check_rsp_i.ppn;
+    check_xlate.size = check_rsp_i.size;
+    check_xlate.vs_size = check_rsp_i.size;
+    check_xlate.pbmt = check_rsp_i.pbmt;
+    check_xlate.global_map = global_q || check_rsp_i.global_map;
+    check_xlate.s1 = check_rsp_i.perm;
+    check_xlate.s2_bare = !two_stage_q;
+  end
+
+  // Build the early answer outside the next-state logic, which reads the answer's grant, to
+  // avoid a combinational loop through the result port's arbiter
+  always_comb begin
+    fault_o = fault_q;
+    fault_shared_o = fault_shared_q;
+    answer_xlate_o = xlate_q;
+    leaf_o = leaf_q;
+    leaf_valid_o = leaf_valid_q;
+    if (answer_now && (check_rsp_i.outcome == CheckFault)) begin
+      fault_o = FaultPage;
+      fault_shared_o = check_rsp_i.fault_shared;
+      if (check_rsp_i.leaf_valid) begin
+        answer_xlate_o = check_xlate;
+        leaf_valid_o   = 1'b1;
+      end
+    end else if (answer_now) begin
+      leaf_o = 1'b1;
+      answer_xlate_o = check_xlate;
+    end
+  end
+
+  // Ask for the PTE check as the read data arrives, so that the check need not wait a cycle
+  assign read_done = (state_q == StateReadWait) && mem_rsp_here && !nofill_i && !mem_error
+                  && !(exclusive_q && (mem_rsp_i.resp != RespExOkay));
   assign final_gppn = page_ppn(xlate_q.ppn, PpnWidth'(req_q.req.vpn), xlate_q.vs_size);
 
   // Steps that every access to the page takes. The final G-stage translation is taken only by
@@ -200,41 +253,6 @@ module wren_ptw_walker_control
 
     unique case (state_q)
       StateIdle: begin
-        if (start_i) begin
-          load_req = 1'b1;
-          root_only_d = start_bypass_i;
-          two_stage_d = new_two_stage_i;
-          stage_d = PwcStageS;
-          level_d = top_level(start_req_i.req.stage1.mode);
-          table_d = start_req_i.req.stage1.root;
-          host_table_d = start_req_i.req.stage1.root;
-          global_d = 1'b0;
-          exclusive_d = 1'b0;
-          fault_d = FaultNone;
-          implicit_d = 1'b0;
-          xlate_d = '0;
-          leaf_d = 1'b0;
-          fault_shared_d = 1'b0;
-          leaf_valid_d = 1'b0;
-          if (new_two_stage_i && new_bare_i) begin
-            after_d = AfterRestart;
-            state_d = StateRead;
-          end else if (new_bare_i) begin
-            xlate_d.ppn = PpnWidth'(start_req_i.req.vpn);
-            xlate_d.s1_bare = 1'b1;
-            xlate_d.s2_bare = 1'b1;
-            state_d = StateAnswer;
-          end else if (!new_canonical_i) begin
-            fault_d = FaultPage;
-            fault_shared_d = 1'b1;
-            state_d = StateAnswer;
-          end else if (start_bypass_i) begin
-            after_d = new_two_stage_i ? AfterRestart : AfterAnswer;
-            state_d = StateRead;
-          end else begin
-            state_d = StatePwcLookup;
-          end
-        end
       end
 
       StateGuestLookup: begin
@@ -317,7 +335,7 @@ module wren_ptw_walker_control
             after_d = AfterAnswer;
             state_d = StateRelease;
           end else begin
-            state_d = StateCheck;
+            state_d = check_grant_i ? StateCheckWait : StateCheck;
           end
         end
       end
@@ -391,27 +409,15 @@ module wren_ptw_walker_control
                 fault_shared_d = common_step && check_rsp_i.fault_shared;
                 // Keep a single-stage leaf for accesses that it allows
                 if (!two_stage_q && check_rsp_i.leaf_valid) begin
-                  xlate_d.ppn = check_rsp_i.ppn;
-                  xlate_d.size = check_rsp_i.size;
-                  xlate_d.vs_size = check_rsp_i.size;
-                  xlate_d.pbmt = check_rsp_i.pbmt;
-                  xlate_d.global_map = global_q || check_rsp_i.global_map;
-                  xlate_d.s1 = check_rsp_i.perm;
-                  xlate_d.s2_bare = 1'b1;
+                  xlate_d = check_xlate;
                   leaf_valid_d = 1'b1;
                 end
                 after_d = AfterAnswer;
                 state_d = exclusive_q ? StateRelease : StateAnswer;
               end
               default: begin
-                leaf_d = 1'b1;
-                xlate_d.ppn = check_rsp_i.ppn;
-                xlate_d.size = check_rsp_i.size;
-                xlate_d.vs_size = check_rsp_i.size;
-                xlate_d.pbmt = check_rsp_i.pbmt;
-                xlate_d.global_map = global_q || check_rsp_i.global_map;
-                xlate_d.s1 = check_rsp_i.perm;
-                xlate_d.s2_bare = !two_stage_q;
+                leaf_d  = 1'b1;
+                xlate_d = check_xlate;
                 if (check_rsp_i.outcome == CheckLeaf) begin
                   if (two_stage_q) begin
                     guest_begin = 1'b1;
@@ -523,6 +529,49 @@ module wren_ptw_walker_control
       end
     endcase
 
+    // Release the walker when the answer is taken with the check response
+    if (answer_now && finish_grant_i) begin
+      state_d = StateIdle;
+    end
+
+    // Load a new walk
+    // A walker also starts in the cycle that its previous answer is taken.
+    if (start_i) begin
+      load_req = 1'b1;
+      root_only_d = start_bypass_i;
+      two_stage_d = new_two_stage_i;
+      stage_d = PwcStageS;
+      level_d = top_level(start_req_i.req.stage1.mode);
+      table_d = start_req_i.req.stage1.root;
+      host_table_d = start_req_i.req.stage1.root;
+      global_d = 1'b0;
+      exclusive_d = 1'b0;
+      fault_d = FaultNone;
+      implicit_d = 1'b0;
+      xlate_d = '0;
+      leaf_d = 1'b0;
+      fault_shared_d = 1'b0;
+      leaf_valid_d = 1'b0;
+      if (new_two_stage_i && new_bare_i) begin
+        after_d = AfterRestart;
+        state_d = StateRead;
+      end else if (new_bare_i) begin
+        xlate_d.ppn = PpnWidth'(start_req_i.req.vpn);
+        xlate_d.s1_bare = 1'b1;
+        xlate_d.s2_bare = 1'b1;
+        state_d = StateAnswer;
+      end else if (!new_canonical_i) begin
+        fault_d = FaultPage;
+        fault_shared_d = 1'b1;
+        state_d = StateAnswer;
+      end else if (start_bypass_i) begin
+        after_d = new_two_stage_i ? AfterRestart : AfterAnswer;
+        state_d = StateRead;
+      end else begin
+        state_d = StatePwcLookup;
+      end
+    end
+
     // Finish a G-stage translation
     if (guest_done) begin
       unique case (purpose_i)
@@ -547,15 +596,14 @@ module wren_ptw_walker_control
     end
 
     // Wait for the tile epoch to reach the marking epoch before a restart
-    if ((state_d == StateRead) && (after_d == AfterRestart) && (state_q != StateIdle)
-        && epoch_wait_i) begin
+    if ((state_d == StateRead) && (after_d == AfterRestart) && !start_i && epoch_wait_i) begin
       state_d = StateRestartWait;
     end
 
     // Restart from the root with a new start epoch
     if ((state_d == StateRead) && (after_d == AfterRestart)) begin
       after_d = AfterAnswer;
-      if (state_q != StateIdle) begin
+      if (!start_i) begin
         restart = 1'b1;
         root_only_d = restart_bypass_i;
       end
@@ -569,7 +617,7 @@ module wren_ptw_walker_control
       fault_shared_d = 1'b0;
       leaf_valid_d = 1'b0;
       xlate_d = '0;
-      if (state_q == StateIdle) begin
+      if (start_i) begin
         level_d = top_level(start_req_i.req.stage1.mode);
         table_d = start_req_i.req.stage1.root;
         host_table_d = start_req_i.req.stage1.root;
@@ -606,11 +654,11 @@ module wren_ptw_walker_control
 
   // Start fields read while the request register loads
   function automatic logic vs_bare_start();
-    return (state_q == StateIdle) ? (start_req_i.req.stage1.mode == ModeBare) : vs_bare;
+    return start_i ? (start_req_i.req.stage1.mode == ModeBare) : vs_bare;
   endfunction
 
   function automatic logic [VpnWidth-1:0] start_vpn();
-    return (state_q == StateIdle) ? start_req_i.req.vpn : req_q.req.vpn;
+    return start_i ? start_req_i.req.vpn : req_q.req.vpn;
   endfunction
 
   // Hold control state
@@ -663,12 +711,8 @@ module wren_ptw_walker_control
   assign host_table_o = host_table_q;
   assign global_o = global_q;
   assign pte_o = pte_q;
-  assign fault_o = fault_q;
   assign implicit_o = implicit_q;
   assign xlate_o = xlate_q;
-  assign leaf_o = leaf_q;
-  assign fault_shared_o = fault_shared_q;
-  assign leaf_valid_o = leaf_valid_q;
 
   // Drive the step events
   assign restart_o = restart;
@@ -680,10 +724,18 @@ module wren_ptw_walker_control
   assign stage2_o = stage2;
   assign vs_bare_o = vs_bare;
   assign write_done_o = write_done;
+  assign read_done_o = read_done;
+  assign answer_now_o = answer_now;
 
   // Assertions
   StartOnlyWhenIdle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i || (state_q == StateIdle));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !start_i || (state_q == StateIdle)
+    || (((state_q == StateAnswer) || answer_now) && finish_grant_i));
+
+  AnswerNowWaitsInAnswer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !answer_now || finish_grant_i || (state_d == StateAnswer));
 
   MemResponseExpected :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

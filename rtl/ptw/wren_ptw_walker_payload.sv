@@ -32,6 +32,7 @@ module wren_ptw_walker_payload
     input logic [PpnWidth-1:0] host_table_i,
     input logic global_i,
     input logic [PteWidth-1:0] pte_i,
+    input logic [PteWidth-1:0] check_pte_i,
     input wren_guest_purpose_e purpose_i,
     input logic [PpnWidth-1:0] guest_ppn_i,
     input logic [OffsetWidth-1:0] guest_offset_i,
@@ -136,7 +137,7 @@ module wren_ptw_walker_payload
     check_o = '0;
     check_o.walker = WalkerId;
     check_o.stage = stage_i;
-    check_o.pte = pte_i;
+    check_o.pte = check_pte_i;
     if (stage_i == PwcStageG) begin
       check_o.level = guest_level_i;
       check_o.needs = guest_needs_o;

@@ -62,7 +62,7 @@ module wren_ptw_walker_restart
 
   // Decode the walk context
   assign busy = state_i != StateIdle;
-  assign load = start_i && !busy;
+  assign load = start_i;
   assign guest = req_i.req.needs.virt;
   assign vmid = guest ? req_i.req.stage2.vmid : '0;
 
@@ -83,7 +83,8 @@ module wren_ptw_walker_restart
   assign new_canonical_o = new_canonical;
 
   // Match cleaning against the walk context
-  assign mark_hit = mark_valid_i && busy && mark_hits(
+  // A walk that ends as the next one starts is no longer matched, as an idle walker is not.
+  assign mark_hit = mark_valid_i && busy && !start_i && mark_hits(
       mark_i, guest, 1'b0, req_i.req.stage1.asid, vmid
   );
 

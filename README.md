@@ -117,7 +117,7 @@ that the ones it uses are present.
 | Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.4 and 13.8 cycles a walk | `test-top2` (walk_rate_slices) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 98 to 99% busy | `test-top8` (shootdown_load) |
-| Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 53 cycles | 50 cycles | `test-ptw` |
+| Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`), every unit met | `make synth-unit` |
