@@ -113,10 +113,10 @@ that the ones it uses are present.
 | L1 hit | answered in the next cycle | 1 cycle | `test-top8` (latency) |
 | L1 miss, local home slice | at most 8 cycles | 7 cycles | `test-top8` (latency_hops) |
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
-| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 14.1 to 16.6 cycles a walk, slice 5 misses | `test-top8` (walk_rate_slices) |
+| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 13.1 to 16.3 cycles a walk, slice 1 misses (walk_rate_slices); 13.7 to 15.2 (walk_rate) | `test-top8` (walk_rate_slices, walk_rate) |
 | Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.4 and 13.8 cycles a walk | `test-top2` (walk_rate_slices) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
-| Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 98 to 99% busy | `test-top8` (shootdown_load) |
+| Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 100% busy | `test-top8` (shootdown_load) |
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
@@ -138,16 +138,16 @@ without failing it.
   access meets, the MTQ answers merged requesters from one walk result and
   dispatches oldest first, and the shipped miss timeout and retry limit lie
   above the longest answer under legal load given in the interface
-  specification. Two tiles pass `backpressure` seeds 1 to 12. The
-  eight-tile entry stays in the known failures until it has been run on
-  this design.
-- Walk rate on eight tiles: the worst slice completes one walk per 16.3 to
-  16.6 cycles against one per 16 (`walk_rate`, `walk_rate_slices`), with the
-  mean slice at about 15.3. Two attempts did not meet it. The walkers are
-  busy about as long a walk as budgeted, and a 16-entry L1D miss buffer
-  raised the walks done by only about 2%, so MTQ admission, with a request
-  waiting for admission blocking its stop's shared request buffer, is the
-  suspect. Two tiles meet the target.
+  specification. Two tiles pass `backpressure` seeds 1 to 12, and eight
+  tiles now pass seed 4. Seeds 1 and 8 on eight tiles have not been run
+  again.
+- Walk rate on eight tiles: `walk_rate` meets one walk per 16 cycles (worst
+  slice 15.2), but in `walk_rate_slices` slice 1 completes one walk per 16.3
+  cycles, with the other slices between 13.1 and 15.2. The walker is not what
+  limits that slice. Its walkers are busy in 77% of the cycles, and a walker
+  is free while a walk waits in only 113 of the 4,000 cycles, so too few walks
+  reach the slice. Two tiles met the target before the walker was shortened
+  and have not been run since.
 - `corner_inv_drop` misses its 75% full-ring figure. Traffic at the ports
   keeps the invalidation class of the link of the loss busy in only 11 to 23%
   of the cycles on eight tiles, because the sequencer runs one broadcast at a
