@@ -118,15 +118,15 @@ that the ones it uses are present.
 | L1 hit | answered in the next cycle | 1 cycle | `test-top8` (latency) |
 | L1 miss, local home slice | at most 8 cycles | 7 cycles | `test-top8` (latency_hops) |
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
-| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 14.2 to 16.4 cycles a walk, slices 0 and 6 miss | `test-top8` (walk_rate_slices) |
+| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 13.1 to 16.3 cycles a walk, slice 1 misses (walk_rate_slices); 13.7 to 15.2 (walk_rate) | `test-top8` (walk_rate_slices, walk_rate) |
 | Forward progress under random backpressure on every port | no mapped page answered with an access fault | none in `backpressure` seeds 1 to 12, on two and on eight tiles | `test-top2`, `test-top8` |
 | Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.1 and 13.7 cycles a walk | `test-top2` (walk_rate_slices) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
-| Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 98 to 99% busy | `test-top8` (shootdown_load) |
-| Walker occupancy, warm single-stage walk, 40-cycle memory | budget of 53 cycles | 50 cycles | `test-ptw` |
+| Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 100% busy | `test-top8` (shootdown_load) |
+| Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`), every unit met | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | every unit met; worst register-to-register slack 293.5 ps (`wren_ptw`, from the check response through the answer arbitration to the next walk's start), `wren_mtq` not run again since its dispatch bypass | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); five units not laid out, and `wren_pwc` not again since its ports were registered | `make pnr-unit` |
 | Line and branch coverage of the RTL | 90% | 98.8% of lines, 98.3% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
@@ -137,14 +137,15 @@ The cluster tests that fail are listed with their reasons in
 `dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
 without failing it.
 
-- Walk rate on eight tiles: slices 0 and 6 complete one walk per 16.4
-  cycles and the worst slice of `walk_rate` one per 16.7, against one per
-  16, after three attempts (the last with the ring's admission tokens, so
-  that no request waits on the ring). The probes of `walk_rate_slices` show
-  the walkers busy 79 to 92% of the cycles at about 52 cycles a walk, a
-  walker free while a walk waits in the MTQ in about 9% of the cycles, the
-  MTQ never full, and no request head blocking another tile. Two tiles meet
-  the target.
+- Walk rate on eight tiles: `walk_rate` meets one walk per 16 cycles (worst
+  slice 15.2), but in `walk_rate_slices` slice 1 completes one walk per 16.3
+  cycles, with the other slices between 13.1 and 15.2. The walker is not what
+  limits that slice. Its walkers are busy in 77% of the cycles, and a walker
+  is free while a walk waits in only 113 of the 4,000 cycles, so too few walks
+  reach the slice. Three attempts have been made at this target: the ring's
+  admission tokens, so that no request waits on the ring, then the shorter
+  walker and the dispatch bypass. Two tiles met the target before the walker
+  was shortened and have not been run since.
 - `corner_inv_drop` misses its 75% full-ring figure. It loads the ring by
   traffic at the ports alone, with every shootdown slot kept busy. On eight
   tiles the request and response classes of every link are full in 75 to 79%
