@@ -330,8 +330,8 @@ the row says otherwise.
    * - ``sliceearly``
      - slice
      - one fence, one early timeout, ``CHECK_DISCARD_ANSWERED=false``
-     - 378,579
-     - 178 s
+     - 417,633
+     - 255 s
    * - ``slicediscard``
      - slice
      - one fence, one early timeout, no liveness
@@ -343,9 +343,10 @@ one ``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
 machine under a load average of about 25, which took 39 minutes in all, most
 of it in compiling the generated verifiers. No verifier used more than
 1.9 GB. ``slicediscard`` failed in that run, with the trace under Finding of
-the slice model, and its figures are from a later run of the three slice runs
-alone, after the model took the L1's reissue on a stale fill of an earlier
-generation.
+the slice model. The figures of ``slicediscard`` and ``sliceearly`` are from
+later runs of those two alone at a load average of about 20, after the model
+took the L1's reissue on a stale fill of an earlier generation, and
+``sliceearly`` is then the closest of all to the five-minute limit.
 
 Finding of the slice model
 --------------------------
