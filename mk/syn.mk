@@ -6,7 +6,7 @@ SYN_STA := $(abspath syn/sta.tcl)
 SYN_NICE ?= nice -n 10
 UNIT ?=
 
-.PHONY: synth synth-unit pnr pnr-unit pnr-gate
+.PHONY: synth synth-unit pnr pnr-unit pnr-gate gate-synth gate-test
 
 # Find the file list of a unit
 SYN_UNIT_LIST = $(notdir $(shell grep -l '/$(UNIT)\.sv$$' $(RTL)/*.f))
@@ -88,9 +88,25 @@ PNR_CORES ?= 3
 PNR_CHECK := $(abspath syn/pnr_check.tcl)
 PNR_CELLS = $$FLOW_HOME/platforms/asap7/verilog/stdcell
 GATE_DIR := dv/gate
-GATE_FILES := $(GATE_DIR)/fakeram7_64x256.v $(GATE_DIR)/fakeram7_256x256.v $(GATE_DIR)/wren_gate_tb.sv
+GATE_RAMS := $(GATE_DIR)/fakeram7_64x256.v $(GATE_DIR)/fakeram7_256x256.v
+GATE_FILES := $(GATE_RAMS) $(GATE_DIR)/wren_gate_tb.sv
+GATE_NETLIST := $(PNR_BUILD)/wren_tile/results/asap7/wren_tile/base/1_2_yosys.v
 IVERILOG ?= iverilog
 VVP ?= vvp
+
+# Ring test of the netlist beside RTL tiles, built like the cluster testbench
+GATE_RING_BUILD := $(BUILD)/gate
+GATE_RING_FILES := $(addprefix dv/tb/,wren_tb_pkg.sv wren_tb_ptb_pkg.sv wren_tb_ref_pkg.sv wren_tb_core.sv \
+  wren_tb_axi_mem.sv wren_tb_cluster.sv wren_tb_apb.sv) $(GATE_RAMS) $(GATE_DIR)/wren_gate_tile.sv \
+  $(GATE_DIR)/wren_gate_ring_tb.sv
+GATE_CELLS = $(PNR_CELLS)/asap7sc7p5t_AO_RVT_TT_201020.v $(PNR_CELLS)/asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+  $(PNR_CELLS)/asap7sc7p5t_OA_RVT_TT_201020.v $(PNR_CELLS)/asap7sc7p5t_SIMPLE_RVT_TT_201020.v $(PNR_CELLS)/empty.v \
+  $(GATE_DIR)/wren_gate_flops.v
+GATE_BUILD_JOBS ?= 2
+GATE_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+GATE_SEED ?= 1
+GATE_VERILATE_FLAGS = $(filter-out --binary,$(VSIM_FLAGS)) --cc --exe --main --output-groups 0 \
+  --timescale 1ns/10ps -Wno-SPECIFYIGN --prefix Vgate
 
 # Run one target of the flow at the layout build
 # $(1) top module
@@ -105,6 +121,7 @@ pnr:
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@failed=""; \
 	  $(MAKE) --no-print-directory pnr-gate || failed="$$failed wren_tile(gate)"; \
+	  $(MAKE) --no-print-directory gate-test || failed="$$failed wren_tile(ring)"; \
 	  for unit in $(PNR_UNITS); do \
 	    $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
 	  done; \
@@ -113,7 +130,7 @@ pnr:
 	    echo "pnr: $$unit $$(tr '\n' ' ' < $(PNR_BUILD)/$$unit/figures.txt 2>/dev/null)"; \
 	  done; \
 	  if [ -n "$$failed" ]; then echo "pnr: FAIL$$failed"; exit 1; fi; \
-	  echo "pnr: every unit and the gate-level tile passed"
+	  echo "pnr: every unit and both gate-level tests passed"
 
 # Lay out one unit to detailed route and check it
 pnr-unit:
@@ -137,10 +154,9 @@ pnr-unit:
 	  || { tail -n 30 $(PNR_BUILD)/$(UNIT)/check.log; echo "pnr: FAIL $(UNIT) check did not run"; exit 1; }
 	@bash syn/pnr_check.sh $(PNR_BUILD)/$(UNIT) $(UNIT)
 
-# Synthesize the tile at the layout build and run it from unknown state
-pnr-gate:
+# Synthesize the tile at the layout build
+gate-synth:
 	@test -n "$$FLOW_HOME" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@command -v $(IVERILOG) > /dev/null || { echo "pnr: $(IVERILOG) is not installed"; exit 1; }
 	@echo "pnr: wren_tile with $(PNR_PARAMS), fresh synthesis in $(PNR_BUILD)/wren_tile"
 	@rm -rf $(PNR_BUILD)/wren_tile
 	$(call syn_snapshot,$(PNR_BUILD)/wren_tile,tile.f,pnr)
@@ -150,9 +166,14 @@ pnr-gate:
 	@awk '/design hierarchy/ { tree = 1 } tree && / cells$$/ { print "pnr: wren_tile maps to " $$1 " cells"; \
 	  found = 1; exit } END { if (!found) exit 1 }' $(PNR_BUILD)/wren_tile/reports/asap7/wren_tile/base/synth_stat.txt \
 	  || { echo "pnr: FAIL no cell count for wren_tile"; exit 1; }
+	@test -s $(GATE_NETLIST) || { echo "pnr: FAIL no netlist for wren_tile"; exit 1; }
+
+# Run the synthesized tile alone from unknown state
+pnr-gate: gate-synth
+	@command -v $(IVERILOG) > /dev/null || { echo "pnr: $(IVERILOG) is not installed"; exit 1; }
 	@echo "pnr: building the gate-level test"
 	@$(IVERILOG) -g2012 -o $(PNR_BUILD)/wren_tile/gate.vvp -s wren_gate_tb $(PNR_CELLS)/*RVT*.v \
-	  $(PNR_CELLS)/empty.v $(GATE_FILES) $(PNR_BUILD)/wren_tile/results/asap7/wren_tile/base/1_2_yosys.v \
+	  $(PNR_CELLS)/empty.v $(GATE_FILES) $(GATE_NETLIST) \
 	  > $(PNR_BUILD)/wren_tile/gate_build.log 2>&1 \
 	  || { grep -v 'sorry: ifnone' $(PNR_BUILD)/wren_tile/gate_build.log | tail -n 30; \
 	       echo "pnr: FAIL gate-level build"; exit 1; }
@@ -161,3 +182,50 @@ pnr-gate:
 	@echo "pnr: running the gate-level test from unknown state"
 	@$(VVP) -n $(PNR_BUILD)/wren_tile/gate.vvp | tee $(PNR_BUILD)/wren_tile/gate.log
 	@grep -q '^gate: PASS$$' $(PNR_BUILD)/wren_tile/gate.log || { echo "pnr: FAIL gate-level test"; exit 1; }
+
+# Run the synthesized tile on a ring with seven RTL tiles. The netlist of
+# make pnr-gate is reused when it was synthesized from the RTL as it is now.
+# Its top is renamed, because the RTL tiles' module has the same name.
+# The library's flop cells are built from primitive tables, and with them
+# Verilator passed 6.6 GB on the netlist's 33,000 flops, so dv/gate models
+# the two flop cells that the netlist uses. Every other cell is read from
+# the library.
+gate-test:
+	@test -n "$$FLOW_HOME" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@command -v $(VERILATOR) > /dev/null || { echo "gate: $(VERILATOR) is not installed"; exit 1; }
+	@if [ -s $(GATE_NETLIST) ] && diff -rq $(RTL) $(PNR_BUILD)/wren_tile/rtl > /dev/null 2>&1; then \
+	  echo "gate: reusing the netlist in $(PNR_BUILD)/wren_tile, synthesized from the same RTL"; \
+	else \
+	  echo "gate: no netlist of the current RTL, synthesizing"; \
+	  $(MAKE) --no-print-directory gate-synth; \
+	fi
+	@mkdir -p $(GATE_RING_BUILD)
+	@echo "gate: renaming the netlist's top to wren_gate_netlist"
+	@sed -E 's/^module wren_tile\(/module wren_gate_netlist(/' $(GATE_NETLIST) > $(GATE_RING_BUILD)/wren_gate_netlist.v.new
+	@test "$$(grep -c '^module wren_gate_netlist(' $(GATE_RING_BUILD)/wren_gate_netlist.v.new)" = 1 \
+	  || { echo "gate: FAIL the netlist has no single top module wren_tile"; exit 1; }
+	@cmp -s $(GATE_RING_BUILD)/wren_gate_netlist.v.new $(GATE_RING_BUILD)/wren_gate_netlist.v \
+	  || mv $(GATE_RING_BUILD)/wren_gate_netlist.v.new $(GATE_RING_BUILD)/wren_gate_netlist.v
+	@rm -f $(GATE_RING_BUILD)/wren_gate_netlist.v.new
+	@echo "gate: verilating the netlist, seven RTL tiles and the cluster models in $(GATE_RING_BUILD)"
+	@$(TIME) -v -o $(GATE_RING_BUILD)/verilate.time \
+	  $(VERILATOR) $(GATE_VERILATE_FLAGS) --top-module wren_gate_ring_tb +incdir+dv/tb -F $(RTL)/tile.f \
+	  $(GATE_RING_FILES) $(GATE_CELLS) $(GATE_RING_BUILD)/wren_gate_netlist.v \
+	  --Mdir $(GATE_RING_BUILD) -o Vgate > $(GATE_RING_BUILD)/build.log 2>&1 \
+	  || { grep -E '^%Error' $(GATE_RING_BUILD)/build.log | head -n 30; echo "gate: FAIL verilating"; exit 1; }
+	@! grep -A 3 -E '^%Warning.*($(GATE_DIR)/|wren_gate_netlist)' $(GATE_RING_BUILD)/build.log \
+	  || { echo "gate: FAIL warnings above on the netlist or its wrapper"; exit 1; }
+	@echo "gate: compiling $$(ls $(GATE_RING_BUILD)/*.cpp | wc -l) files, $(GATE_BUILD_JOBS) at a time"
+	@$(TIME) -v -o $(GATE_RING_BUILD)/compile.time \
+	  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C $(GATE_RING_BUILD) -f Vgate.mk -j $(GATE_BUILD_JOBS) $(GATE_OPT) \
+	  >> $(GATE_RING_BUILD)/build.log 2>&1 || { tail -n 30 $(GATE_RING_BUILD)/build.log; echo "gate: FAIL compiling"; exit 1; }
+	@for step in verilate compile; do \
+	  echo "gate: $$step step took" \
+	    "$$(awk '/Elapsed \(wall/ {print $$NF}' $(GATE_RING_BUILD)/$$step.time)," \
+	    "largest process $$(awk '/Maximum resident/ {printf "%.2f GB", $$NF / 1048576}' $(GATE_RING_BUILD)/$$step.time)"; \
+	done
+	@echo "gate: running the ring test, seed $(GATE_SEED)"
+	@$(GATE_RING_BUILD)/Vgate $(SIM_PLUSARGS) +seed=$(GATE_SEED) | tee $(GATE_RING_BUILD)/run.log
+	@grep -q '^TEST gate_ring tiles 8 seed $(GATE_SEED): PASS$$' $(GATE_RING_BUILD)/run.log \
+	  || { echo "gate: FAIL ring test"; exit 1; }
+	@echo "gate: ring test passed"

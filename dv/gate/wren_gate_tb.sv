@@ -23,7 +23,7 @@ module wren_gate_tb;
 
   // Layout build and register map
   localparam [31:0] IdValue = 32'h5752_0100;
-  localparam [31:0] Config0Value = 32'h0408_0880;
+  localparam [31:0] Config0Value = 32'h0808_0880;
   localparam [31:0] Config1Value = 32'h0204_0040;
   localparam [31:0] Config2Value = 32'h0404_0808;
   localparam [31:0] MissCtrlValue = 32'h0003_1000;
