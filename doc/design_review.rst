@@ -134,11 +134,12 @@ it stands is listed, with its reason, in the README's known issues.
    * - 14
      - About 48,000 flops and 130,000 cells take hours to route.
      - Minor
-     - The layout build is still 194,099 cells, so each unit is laid out
+     - The layout build is still 218,613 cells, so each unit is laid out
        alone at that build from one config and SDC, and synthesis times the
        full size.
      - ``make pnr``: ``wren_axi``, ``wren_ras``, ``wren_csr``, ``wren_mtq``
-       and ``wren_pwc`` pass, the other six units not run. ``make pnr-gate`` passes.
+       and ``wren_pwc`` pass, the other six units not run. ``make pnr-gate`` and
+       ``make gate-test`` pass.
    * - 15
      - A walker is busy about 53 cycles, so the walk-rate budget holds only
        with A and D preset and one address space.

@@ -6,8 +6,8 @@ platform. Each L2 way maps to one ``fakeram7_256x256`` macro, and every other
 array is built from flops. ``make synth`` runs the flow's synthesis step on the
 full tile at the shipped configuration and then times the netlist at the slow
 corner. ``make pnr`` places and routes the design at the layout
-configuration one unit at a time, and runs the tile's synthesized netlist in a
-gate-level test.
+configuration one unit at a time, and runs the tile's synthesized netlist in
+two gate-level tests.
 
 Running synthesis
 -----------------
@@ -257,21 +257,22 @@ the register is on the walk cache side of the walker ports.
 Place and route
 ---------------
 
-At the layout configuration (``WrenCfgLayout``: 8-entry L1s, 64 L2 sets, 4
-MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 194,099
-cells and 33,327 um2, of which the four ``fakeram7_64x256`` macros take 6,070
+At the layout configuration (``WrenCfgLayout``: 8-entry L1s, 64 L2 sets, 8
+MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 218,613
+cells and 36,997 um2, of which the four ``fakeram7_64x256`` macros take 6,070
 um2. The router handles about 40,000 cells within 10 GB, so the tile is not
 laid out whole. ``make pnr`` lays out each of the eleven units as its own top
 instead, at the same configuration and from the same ``syn/config.mk`` and
-``syn/constraint.sdc``, and runs the whole tile's netlist in a gate-level
-test. To run all of it, smallest unit first, use::
+``syn/constraint.sdc``, and runs the whole tile's netlist in two gate-level
+tests. To run all of it, smallest unit first, use::
 
    make pnr
 
-To lay out one unit, or to run only the gate-level test, use::
+To lay out one unit, or to run only one gate-level test, use::
 
    make pnr-unit UNIT=wren_mtq
    make pnr-gate
+   make gate-test
 
 Each unit goes through the flow's ``synth``, ``floorplan``, ``place``,
 ``cts`` and ``route`` steps with three threads, afresh in
@@ -345,6 +346,11 @@ identification register ignores a write. It then runs 1,200 more cycles, past
 the memory port's drain interval. A lone tile cannot complete its sync
 request without the ring, so its lookup ports stay not ready and the test
 makes no lookup.
+
+``make gate-test`` puts the same netlist at tile 0 of an eight-tile ring whose
+other tiles are RTL, and runs lookups, a global invalidate and register reads
+through it under Verilator. It is described under Gate-level tests in the
+verification document.
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -518,10 +524,11 @@ For comparison, the synthesis step of ``make pnr-unit UNIT=wren_sdn`` gave
      - 4
 
 ``make pnr-gate`` passed: the tile at the layout configuration mapped to
-194,099 cells, every control output was known and low after 8 cycles of reset
+218,613 cells, every control output was known and low after 8 cycles of reset
 and known in each of the 1,242 cycles checked, and every register read
-matched. Synthesis took 27 minutes and the simulation under 3 minutes,
-on the same shared machine.
+matched. The target took 51 minutes, nearly all of it synthesis, with 2.4 GB
+at its peak, on the same shared machine. ``make gate-test`` then passed on
+the same netlist. Its figures are in the verification document.
 
 Known limits
 ------------

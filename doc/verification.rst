@@ -1039,6 +1039,122 @@ miss tracker's harness has two entries and leaves out the count of tagged
 answers (``held_count_o``), the victim fields and epochs past 3, and its
 progress task holds only under the assumptions given above.
 
+Gate-level tests
+----------------
+
+Two tests run the tile's synthesized netlist at the layout configuration
+(``WrenCfgLayout``). Both read the platform's RVT cell models where the
+OpenROAD flow installs them, and use the ``fakeram7`` models in ``dv/gate``
+for the RAM macros. Synthesis itself is described in the physical design
+document.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - Tiles
+     - What it covers
+   * - ``make pnr-gate``
+     - Icarus Verilog
+     - the netlist alone
+     - every control output known and low after reset from unknown state,
+       and known in every later cycle, and the register reads of the cluster
+       test ``registers``
+   * - ``make gate-test``
+     - Verilator
+     - the netlist at tile 0 and RTL tiles 1 to 7
+     - misses that walk over the netlist's AXI port and over the ring, L1
+       hits, lookups from an RTL tile served by the netlist's slice, a
+       global invalidate from the netlist's command port, and register reads
+
+``make gate-test`` reuses the netlist of ``make pnr-gate`` when the RTL
+snapshot beside it matches ``rtl/``, and otherwise synthesizes afresh. The
+ring must have eight tiles, because ``num_tiles`` is part of the
+configuration that the netlist was synthesized with. The netlist sits at
+tile 0, so it is also the cluster's invalidation sequencer, and the seven RTL
+tiles are built with the same configuration. Its top is renamed
+``wren_gate_netlist`` in a copy in ``build/gate``, because the RTL tiles use
+the name ``wren_tile``. ``dv/gate/wren_gate_tile.sv`` has the ports of
+``wren_tile`` and connects each struct port by name to the netlist's flat
+vector of the same width. A warning of Verilator on the wrapper or the
+netlist fails the build.
+
+The library's flop cells are built from primitive tables. With them,
+Verilator grew past 6.6 GB on the netlist's 33,237 flops and was stopped
+before it finished. The ring test therefore reads every combinational cell
+from the library and takes the two flop cells that the netlist uses
+(``DFFHQx4`` and ``DFFASRHQNx1``, with its asynchronous set winning over its
+reset as in the library's table) from ``dv/gate/wren_gate_flops.v``. The
+Icarus test reads the library's own flop cells. Each tile is driven by the core, AXI memory,
+cluster port and APB models of the cluster testbench, and the reference
+model checks every response.
+
+The test (``dv/gate/wren_gate_ring_tb.sv``) runs these steps:
+
+#. It holds every tile in reset for 8 cycles and waits for every
+   ``link_ready_o``.
+#. It builds one Sv39 address space with three 4 KiB pages and one 2 MiB
+   page whose lookups are homed at tile 0, and as many homed at other
+   tiles, and waits for the drain interval of the AXI port.
+#. Every port of tile 0 looks up every page (exec, load and store), and the
+   instruction and first data port of tile 4 look up the pages homed at
+   tile 0. These miss, and walk over the AXI port of tile 0 or of the home
+   tile. Tile 0 must have made AXI reads.
+#. The same lookups again. Each port of tile 0 must hit in its L1 at least
+   once.
+#. It reads ``ID``, ``CONFIG0``, ``CONFIG1`` and the low word of
+   ``LOOKUP_D0`` of tile 0 over APB.
+#. It moves every page to a new frame and sends a global invalidate (SFENCE.VMA
+   without operands) to the command port of tile 0. The command must complete
+   with ``StatusOk`` and be sent once out of the cluster port, and each of
+   tiles 1 to 7 must send an ``InvAck`` with the epoch of its broadcast.
+#. The lookups of the first step again, which must return the new frames.
+
+Every answer of tiles 0 and 4 is also compared with the translation that the
+test computes from its own page tables (no fault, the PPN of the 4 KiB page,
+the page size and PBMT 0), and each tile must answer as many lookups as were
+issued to it. The test fails on any mismatch, on a stall of 18,448 cycles
+(the response bound plus 2,000) and on its watchdog at cycle 60,000.
+Verilator simulates two states only, so the ring test starts from random
+values (``+verilator+rand+reset+2``), and the check from unknown state is the
+one of ``make pnr-gate``.
+
+Both tests passed on the netlist of 218,613 cells. The ring test ran 2,214
+cycles, checked 96 lookups against the page tables and the reference model
+(217 checks, none failed), saw all seven acknowledgements of the global
+invalidate, which completed 43 cycles after it was accepted, and read every
+register as expected. The figures below were measured with
+``/usr/bin/time -v`` on a machine shared with layout runs and proofs (load
+average 20 to 25 on 8 cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Largest process
+     - Make target
+   * - synthesis and the Icarus test
+     - 51 min
+     - 2.4 GB
+     - ``make pnr-gate``
+   * - verilating the ring test
+     - 22 min 32 s
+     - 4.64 GB
+     - ``make gate-test``
+   * - compiling 176 files, 2 at a time
+     - 20 min 44 s
+     - 0.61 GB
+     - ``make gate-test``
+   * - running the ring test
+     - 7 s
+     - 22 MB
+     - ``make gate-test``
+
+``make gate-test`` verilates again only when a source is newer than the
+model in ``build/gate``, so a second run with nothing changed takes seconds.
+
 Cross-check with QEMU
 ---------------------
 

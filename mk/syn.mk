@@ -207,20 +207,26 @@ gate-test:
 	@cmp -s $(GATE_RING_BUILD)/wren_gate_netlist.v.new $(GATE_RING_BUILD)/wren_gate_netlist.v \
 	  || mv $(GATE_RING_BUILD)/wren_gate_netlist.v.new $(GATE_RING_BUILD)/wren_gate_netlist.v
 	@rm -f $(GATE_RING_BUILD)/wren_gate_netlist.v.new
-	@echo "gate: verilating the netlist, seven RTL tiles and the cluster models in $(GATE_RING_BUILD)"
-	@$(TIME) -v -o $(GATE_RING_BUILD)/verilate.time \
-	  $(VERILATOR) $(GATE_VERILATE_FLAGS) --top-module wren_gate_ring_tb +incdir+dv/tb -F $(RTL)/tile.f \
-	  $(GATE_RING_FILES) $(GATE_CELLS) $(GATE_RING_BUILD)/wren_gate_netlist.v \
-	  --Mdir $(GATE_RING_BUILD) -o Vgate > $(GATE_RING_BUILD)/build.log 2>&1 \
-	  || { grep -E '^%Error' $(GATE_RING_BUILD)/build.log | head -n 30; echo "gate: FAIL verilating"; exit 1; }
+	@if [ -f $(GATE_RING_BUILD)/Vgate.mk ] && [ -z "$$(find $(RTL) dv/tb $(GATE_DIR) $(GATE_CELLS) \
+	  $(GATE_RING_BUILD)/wren_gate_netlist.v -type f -newer $(GATE_RING_BUILD)/Vgate.mk | head -n 1)" ]; then \
+	  echo "gate: the verilated model in $(GATE_RING_BUILD) is newer than every source, not verilating again"; \
+	else \
+	  echo "gate: verilating the netlist, seven RTL tiles and the cluster models in $(GATE_RING_BUILD)"; \
+	  rm -f $(GATE_RING_BUILD)/Vgate.mk; \
+	  $(TIME) -v -o $(GATE_RING_BUILD)/verilate.time \
+	    $(VERILATOR) $(GATE_VERILATE_FLAGS) --top-module wren_gate_ring_tb +incdir+dv/tb -F $(RTL)/tile.f \
+	    $(GATE_RING_FILES) $(GATE_CELLS) $(GATE_RING_BUILD)/wren_gate_netlist.v \
+	    --Mdir $(GATE_RING_BUILD) -o Vgate > $(GATE_RING_BUILD)/build.log 2>&1 \
+	    || { grep -E '^%Error' $(GATE_RING_BUILD)/build.log | head -n 30; echo "gate: FAIL verilating"; exit 1; }; \
+	fi
 	@! grep -A 3 -E '^%Warning.*($(GATE_DIR)/|wren_gate_netlist)' $(GATE_RING_BUILD)/build.log \
 	  || { echo "gate: FAIL warnings above on the netlist or its wrapper"; exit 1; }
 	@echo "gate: compiling $$(ls $(GATE_RING_BUILD)/*.cpp | wc -l) files, $(GATE_BUILD_JOBS) at a time"
 	@$(TIME) -v -o $(GATE_RING_BUILD)/compile.time \
 	  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -C $(GATE_RING_BUILD) -f Vgate.mk -j $(GATE_BUILD_JOBS) $(GATE_OPT) \
-	  >> $(GATE_RING_BUILD)/build.log 2>&1 || { tail -n 30 $(GATE_RING_BUILD)/build.log; echo "gate: FAIL compiling"; exit 1; }
+	  > $(GATE_RING_BUILD)/compile.log 2>&1 || { tail -n 30 $(GATE_RING_BUILD)/compile.log; echo "gate: FAIL compiling"; exit 1; }
 	@for step in verilate compile; do \
-	  echo "gate: $$step step took" \
+	  echo "gate: last $$step step took" \
 	    "$$(awk '/Elapsed \(wall/ {print $$NF}' $(GATE_RING_BUILD)/$$step.time)," \
 	    "largest process $$(awk '/Maximum resident/ {printf "%.2f GB", $$NF / 1048576}' $(GATE_RING_BUILD)/$$step.time)"; \
 	done

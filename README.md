@@ -122,6 +122,7 @@ it uses are present.
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`), every unit met | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); five units not laid out, and `wren_pwc` not again since its ports were registered | `make pnr-unit` |
+| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
 
 ## Known issues
@@ -189,14 +190,25 @@ without failing it.
   about 40). A full `make mutants` with these proofs has not run to its end
   yet.
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
-  194,099 cells, so it lays out each unit alone from one config and SDC.
+  218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
+  config and SDC.
   `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc`
   (before its ports were registered) were routed with no DRC violation and no
   negative slack at WC and BC. `wren_l1i`, `wren_l1d`, `wren_l2s`, `wren_ptw`
   and `wren_rni` have not been laid out (19,625 to 34,059 cells each after
-  synthesis at the layout build). The gate-level test (`make pnr-gate`) passes, but a lone tile
-  cannot complete a lookup without the ring, so it checks reset and the
-  registers only.
+  synthesis at the layout build).
+- The synthesized tile is tested at gate level in two ways, and both pass.
+  `make pnr-gate` runs it alone in Icarus from unknown state and checks reset
+  and the registers only, because a lone tile cannot complete a lookup.
+  `make gate-test` runs it under Verilator at tile 0 of an eight-tile ring
+  whose other seven tiles are RTL (the netlist is built for eight tiles):
+  96 lookups that miss, walk and then hit, checked against the test's page
+  tables, a global invalidate from its command port acknowledged by every
+  tile, and register reads. Verilator is two-state, so only the Icarus test
+  starts from unknown values, and the ring test models the two flop cells of
+  the netlist itself instead of reading the library's, whose tables took
+  Verilator past 6.6 GB. Its build takes about 43 minutes (22.5 minutes and
+  4.64 GB to verilate, 21 minutes to compile) at a load of about 24.
 
 ## Documents
 
