@@ -1078,7 +1078,9 @@ tiles are built with the same configuration. Its top is renamed
 the name ``wren_tile``. ``dv/gate/wren_gate_tile.sv`` has the ports of
 ``wren_tile`` and connects each struct port by name to the netlist's flat
 vector of the same width. A warning of Verilator on the wrapper or the
-netlist fails the build.
+netlist fails the build. Each tile is driven by the core, AXI memory,
+cluster port and APB models of the cluster testbench, and the reference
+model checks every response.
 
 The library's flop cells are built from primitive tables. With them,
 Verilator grew past 6.6 GB on the netlist's 33,237 flops and was stopped
@@ -1086,9 +1088,7 @@ before it finished. The ring test therefore reads every combinational cell
 from the library and takes the two flop cells that the netlist uses
 (``DFFHQx4`` and ``DFFASRHQNx1``, with its asynchronous set winning over its
 reset as in the library's table) from ``dv/gate/wren_gate_flops.v``. The
-Icarus test reads the library's own flop cells. Each tile is driven by the core, AXI memory,
-cluster port and APB models of the cluster testbench, and the reference
-model checks every response.
+Icarus test reads the library's own flop cells.
 
 The test (``dv/gate/wren_gate_ring_tb.sv``) runs these steps:
 
@@ -1154,6 +1154,12 @@ average 20 to 25 on 8 cores).
 
 ``make gate-test`` verilates again only when a source is newer than the
 model in ``build/gate``, so a second run with nothing changed takes seconds.
+
+As a check of the test itself, bit 0 of the PPN in ``ilookup_rsp_o`` was
+inverted in a copy of the renamed netlist, and the same test was built from
+it by hand. It failed, with 48 of its 217 checks failed: each of the 24
+instruction answers of tile 0, once against the page tables and once in the
+reference model.
 
 Cross-check with QEMU
 ---------------------
