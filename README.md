@@ -212,7 +212,9 @@ without failing it.
   negative slack at WC and BC. `wren_l1i`, `wren_l1d`, `wren_l2s`, `wren_ptw`
   and `wren_rni` have not been laid out (19,625 to 34,059 cells each after
   synthesis at the layout build).
-- The synthesized tile is tested at gate level in two ways, and both pass.
+- The synthesized tile is tested at gate level in two ways, and both passed
+  when last run, which was before the shorter walker, the sync fix and the
+  L1 reissue on a stale fill were added to the RTL.
   `make pnr-gate` runs it alone in Icarus from unknown state and checks reset
   and the registers only, because a lone tile cannot complete a lookup.
   `make gate-test` runs it under Verilator at tile 0 of an eight-tile ring
