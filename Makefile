@@ -24,7 +24,8 @@ all: lint test elab
 
 include $(sort $(wildcard mk/*.mk))
 
-test: $(TESTS)
+# Start the cluster testbenches first, because their builds and runs take longest
+test: $(filter test-top%,$(TESTS)) $(filter-out test-top%,$(TESTS))
 	@echo "test: $(words $(TESTS)) test groups passed"
 
 clean:

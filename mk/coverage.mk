@@ -9,14 +9,14 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_UNIT_JOBS ?= 2
 COV_MIN ?= 90
 
-.PHONY: coverage coverage-tb2 coverage-units coverage-report
+.PHONY: coverage coverage-tb2 coverage-units coverage-unit-data coverage-report
 
 coverage:
 	@echo "coverage: start at $$(date -u +%H:%M:%S)"
 	@start=$$(date +%s); \
 	status=0; \
 	$(MAKE) --no-print-directory coverage-tb2 || status=1; \
-	$(MAKE) --no-print-directory coverage-units || status=1; \
+	$(MAKE) --no-print-directory $(COV_UNIT_STAMP) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	echo "coverage: wall time $$(( $$(date +%s) - start )) s"; \
 	if [ $$status -ne 0 ]; then echo "coverage: FAILED"; exit 1; fi; \
@@ -85,6 +85,18 @@ COV_PLUS_sdn8 = +seed=SEED +cases=$(COV_BUILD)/sdn8/cases.txt
 COV_ARGS_csr = --top-module wren_csr_tb -F $(RTL)/common.f -F $(RTL)/ras.f $(CSR_TB)
 COV_SEEDS_csr = $(CSR_SEEDS)
 COV_PLUS_csr = +regs_header=$(CSR_HEADER)
+
+# Collect the unit data once for the current sources, so that CI can collect it beside the
+# cluster tests and make coverage then only reads it
+COV_UNIT_STAMP = $(COV_BUILD)/units.stamp
+COV_UNIT_SOURCES := $(shell find $(RTL) dv -name '*.sv' -o -name '*.svh' -o -name '*.case' -o -name '*.vlt' 2>/dev/null)
+
+coverage-unit-data: $(COV_UNIT_STAMP)
+
+$(COV_UNIT_STAMP): $(COV_UNIT_SOURCES) mk/coverage.mk
+	@rm -f $@
+	@$(MAKE) --no-print-directory coverage-units
+	@touch $@
 
 # Build and run the units a few at a time, and go on past a failure to report every unit
 coverage-units:
