@@ -485,12 +485,15 @@ machine's memory (load average up to 44). The worst setup path at WC starts
 at ``rst_ni`` and ends at a pending bit of the cleaning stage
 (``u_clean/pending_q``).
 
-The other five units, and ``wren_pwc`` with its registered ports, have not
-been laid out yet, so ``make pnr`` as a whole has not been run to its end.
-The flow's synthesis step at the layout configuration, with
-``syn/config.mk``, maps them to the cell counts below, before any buffering.
-For comparison, the synthesis step of ``make pnr-unit UNIT=wren_sdn`` gave
-15,929 cells. Each unit is below the router's budget of 40,000 cells.
+The other five units, and ``wren_pwc`` with its registered ports, have no
+routed result yet, so ``make pnr`` as a whole has not been run to its end.
+Their layouts were started with ``make pnr-unit`` and two threads
+(``PNR_CORES=2``), two at a time, and are still running. The table below
+gives how far each has come. The flow's synthesis step at the layout
+configuration, with ``syn/config.mk``, maps each unit to the cell count
+shown, before any buffering. For comparison, the synthesis step of ``make
+pnr-unit UNIT=wren_sdn`` gave 15,929 cells. Each unit is below the router's
+budget of 40,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -498,24 +501,45 @@ For comparison, the synthesis step of ``make pnr-unit UNIT=wren_sdn`` gave
    * - Unit
      - Mapped cells
      - Macros
+     - State
    * - ``wren_ptw``
-     - 19,625
+     - 19,588
      - 0
+     - in detailed routing
    * - ``wren_pwc``
      - 20,942
      - 0
+     - detailed routing to be run again from the global route
    * - ``wren_rni``
-     - 23,150
+     - 23,235
      - 0
+     - in floorplan and placement
    * - ``wren_l1i``
      - 23,806
      - 0
+     - not started
    * - ``wren_l1d``
      - 30,888
      - 0
+     - not started
    * - ``wren_l2s``
      - 34,059
      - 4
+     - not started
+
+The counts of ``wren_l1i``, ``wren_l1d`` and ``wren_l2s`` come from an earlier
+synthesis step and were not measured on the current RTL.
+
+``wren_ptw`` and ``wren_pwc`` reached the end of clock tree synthesis with no
+setup violation at WC, after 3 and 352 hold buffers were added. After global
+routing, the flow estimated 275 ps and 721 ps of setup slack at WC. These are
+the flow's estimates, before extraction, and are not results of the check.
+The detailed router of ``wren_ptw`` reported 6,257 violations after its first
+iteration, which took 47 minutes at a load average of 13 to 27. The detailed
+router of ``wren_pwc`` was ended during its first iteration, when the two
+routers together held 11.6 GB. Its route step is run again from the saved
+global route after the ``wren_ptw`` layout ends, with the flow's ``route``
+target and the same check as ``make pnr-unit``.
 
 ``make pnr-gate`` passed: the tile at the layout configuration mapped to
 194,099 cells, every control output was known and low after 8 cycles of reset

@@ -121,7 +121,7 @@ it uses are present.
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | worst register-to-register slack 903 ps (`wren_l1d`), every unit met | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); five units not laid out, and `wren_pwc` not again since its ports were registered | `make pnr-unit` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); `wren_ptw`, `wren_rni` and `wren_pwc` with its registered ports still running, `wren_l1i`, `wren_l1d` and `wren_l2s` not started | `make pnr-unit` |
 | Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
 
 ## Known issues
@@ -192,11 +192,12 @@ without failing it.
   194,099 cells, so it lays out each unit alone from one config and SDC.
   `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc`
   (before its ports were registered) were routed with no DRC violation and no
-  negative slack at WC and BC. `wren_l1i`, `wren_l1d`, `wren_l2s`, `wren_ptw`
-  and `wren_rni` have not been laid out (19,625 to 34,059 cells each after
-  synthesis at the layout build). The gate-level test (`make pnr-gate`) passes, but a lone tile
-  cannot complete a lookup without the ring, so it checks reset and the
-  registers only.
+  negative slack at WC and BC. The layouts of `wren_ptw`, `wren_rni` and
+  `wren_pwc` with its registered ports are still running and have no routed
+  result yet. `wren_l1i`, `wren_l1d` and `wren_l2s` have not been started
+  (23,806 to 34,059 cells each after synthesis at the layout build). The
+  gate-level test (`make pnr-gate`) passes, but a lone tile cannot complete a
+  lookup without the ring, so it checks reset and the registers only.
 
 ## Documents
 
