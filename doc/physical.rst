@@ -487,8 +487,9 @@ at ``rst_ni`` and ends at a pending bit of the cleaning stage
 
 The other five units, and ``wren_pwc`` with its registered ports, have no
 routed result yet, so ``make pnr`` as a whole has not been run to its end.
-Their layouts were started with ``make pnr-unit`` and two threads
-(``PNR_CORES=2``), two at a time, and are still running. The table below
+The layouts of ``wren_ptw``, ``wren_pwc`` and ``wren_rni`` were started
+with ``make pnr-unit`` and two threads (``PNR_CORES=2``), at most two at a
+time, and are still running. The table below
 gives how far each has come. The flow's synthesis step at the layout
 configuration, with ``syn/config.mk``, maps each unit to the cell count
 shown, before any buffering. For comparison, the synthesis step of ``make
@@ -505,7 +506,7 @@ budget of 40,000 cells.
    * - ``wren_ptw``
      - 19,588
      - 0
-     - in detailed routing
+     - detailed routing, third iteration
    * - ``wren_pwc``
      - 20,942
      - 0
@@ -513,7 +514,7 @@ budget of 40,000 cells.
    * - ``wren_rni``
      - 23,235
      - 0
-     - in floorplan and placement
+     - global routing
    * - ``wren_l1i``
      - 23,806
      - 0
@@ -535,7 +536,9 @@ setup violation at WC, after 3 and 352 hold buffers were added. After global
 routing, the flow estimated 275 ps and 721 ps of setup slack at WC. These are
 the flow's estimates, before extraction, and are not results of the check.
 The detailed router of ``wren_ptw`` reported 6,257 violations after its first
-iteration, which took 47 minutes at a load average of 13 to 27. The detailed
+iteration, which took 47 minutes at a load average of 13 to 27, and 1,029
+after its second. ``wren_rni`` reached the end of clock tree synthesis with no
+setup violation at WC, after 786 hold buffers were added. The detailed
 router of ``wren_pwc`` was ended during its first iteration, when the two
 routers together held 11.6 GB. Its route step is run again from the saved
 global route after the ``wren_ptw`` layout ends, with the flow's ``route``
