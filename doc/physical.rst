@@ -506,7 +506,7 @@ budget of 40,000 cells.
    * - ``wren_ptw``
      - 19,588
      - 0
-     - detailed routing, third iteration
+     - detailed routing, fourth iteration
    * - ``wren_pwc``
      - 20,942
      - 0
@@ -536,8 +536,8 @@ setup violation at WC, after 3 and 352 hold buffers were added. After global
 routing, the flow estimated 275 ps and 721 ps of setup slack at WC. These are
 the flow's estimates, before extraction, and are not results of the check.
 The detailed router of ``wren_ptw`` reported 6,257 violations after its first
-iteration, which took 47 minutes at a load average of 13 to 27, and 1,029
-after its second. ``wren_rni`` reached the end of clock tree synthesis with no
+iteration, which took 47 minutes at a load average of 13 to 27, 1,029
+after its second and 758 after its third. ``wren_rni`` reached the end of clock tree synthesis with no
 setup violation at WC, after 786 hold buffers were added. The detailed
 router of ``wren_pwc`` was ended during its first iteration, when the two
 routers together held 11.6 GB. Its route step is run again from the saved
