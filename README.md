@@ -128,7 +128,7 @@ that the ones it uses are present.
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | every unit met; worst register-to-register slack 293.5 ps (`wren_ptw`, from the check response through the answer arbitration to the next walk's start), `wren_mtq` not run again since its dispatch bypass | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); five units not laid out, and `wren_pwc` not again since its ports were registered | `make pnr-unit` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); `wren_ptw`, `wren_rni` and `wren_pwc` with its registered ports started but not finished, `wren_l1i`, `wren_l1d` and `wren_l2s` not started | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 98.8% of lines, 98.3% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
 
@@ -209,9 +209,12 @@ without failing it.
   config and SDC.
   `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc`
   (before its ports were registered) were routed with no DRC violation and no
-  negative slack at WC and BC. `wren_l1i`, `wren_l1d`, `wren_l2s`, `wren_ptw`
-  and `wren_rni` have not been laid out (19,625 to 34,059 cells each after
-  synthesis at the layout build).
+  negative slack at WC and BC. The layouts of `wren_ptw` (of the walker
+  before it was shortened), `wren_rni` and `wren_pwc` with its registered
+  ports were started but have no routed result (the state each reached is in
+  the physical design document). `wren_l1i`, `wren_l1d` and `wren_l2s` have
+  not been started (23,806 to 34,059 cells each after synthesis at the layout
+  build).
 - The synthesized tile is tested at gate level in two ways, and both passed
   when last run, which was before the shorter walker, the sync fix and the
   L1 reissue on a stale fill were added to the RTL.
