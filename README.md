@@ -120,7 +120,7 @@ that the ones it uses are present.
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
 | Walk rate per slice, eight tiles | one walk per 16 cycles or better | 13.1 to 16.3 cycles a walk, slice 1 misses (walk_rate_slices); 13.7 to 15.2 (walk_rate) | `test-top8` (walk_rate_slices, walk_rate) |
 | Forward progress under random backpressure on every port | no mapped page answered with an access fault | none in `backpressure` seeds 1 to 12, on two and on eight tiles | `test-top2`, `test-top8` |
-| Walk rate per slice, two tiles | one walk per 16 cycles or better | 15.1 and 13.7 cycles a walk | `test-top2` (walk_rate_slices) |
+| Walk rate per slice, two tiles | one walk per 16 cycles or better | 13.5 and 12.9 cycles a walk | `test-top2` (walk_rate_slices) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 100% busy | `test-top8` (shootdown_load) |
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
@@ -145,8 +145,7 @@ without failing it.
   is free while a walk waits in only 113 of the 4,000 cycles, so too few walks
   reach the slice. Three attempts have been made at this target: the ring's
   admission tokens, so that no request waits on the ring, then the shorter
-  walker and the dispatch bypass. Two tiles met the target before the walker
-  was shortened and have not been run since.
+  walker and the dispatch bypass. Two tiles meet the target.
 - `corner_inv_drop` misses its 75% full-ring figure. It loads the ring by
   traffic at the ports alone, with every shootdown slot kept busy. On eight
   tiles the request and response classes of every link are full in 75 to 79%
