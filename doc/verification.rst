@@ -1452,13 +1452,15 @@ Continuous integration
 the Debian packages that it needs when they are missing (``make``,
 ``python3``, ``g++``, ``perl``, ``time``, ``qemu-system-riscv`` and
 ``gcc-riscv64-unknown-elf``), checks that Verilator, slang, Yosys, SymbiYosys
-and eqy are on the path, and then runs seven stages in three lanes side by
+and eqy are on the path, and then runs eight stages in three lanes side by
 side:
 
 - ``make lint``, ``make test``, ``make coverage`` and ``make xcheck``, in that
   order, because coverage and the cross-check use the two-tile build and the
   coverage data of the test stage;
-- ``make formal``;
+- ``make formal``, then ``make coverage-unit-data``, which builds and runs the
+  unit testbenches with coverage once for the current sources, so that
+  ``make coverage`` only reads their data (it waits for this stage);
 - ``make elab``, then ``make mutants``.
 
 A lane goes on after a failed stage, so that every stage reports. Each stage
@@ -1508,10 +1510,46 @@ limit fails the stage, and so does a survivor whose equivalence proof does
 not finish, unless the mutant is listed in
 ``dv/mutants/known_survivors.tsv``.
 
-The run is meant to finish within 90 minutes on an 8-core machine with
-24 GiB. It has not yet been timed as a whole. On the shared 8-core machine,
-``make lint`` took 35 s and ``make elab`` 2 min 21 s (largest process
-0.8 GB) at a load average of 5 to 20. ``make coverage`` took 32 min 56 s after
-``make test-top2``, with one unit build at a time where CI runs two, at a load
-average of 20 to 23. The other stages were not timed there in their current
-form.
+The run must finish within 90 minutes on an 8-core machine with 24 GiB. One
+``.ci/run`` on a fresh clone took 47 min 6 s on such a machine, with two
+paused layout runs holding about 10 GB of its memory but no processor time
+(load average 7 to 19). Each stage's wall time in that run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Stage
+     - Wall time
+   * - 1
+     - ``make lint``
+     - 0 min 32 s
+   * - 1
+     - ``make test``
+     - 46 min 26 s
+   * - 1
+     - ``make coverage``
+     - 0 min 3 s
+   * - 1
+     - ``make xcheck``
+     - 0 min 2 s
+   * - 2
+     - ``make formal``
+     - 20 min 32 s
+   * - 2
+     - ``make coverage-unit-data``
+     - 24 min 57 s
+   * - 3
+     - ``make elab``
+     - 1 min 30 s
+   * - 3
+     - ``make mutants``
+     - 35 min 34 s
+
+The test stage is the longest. In it the eight-tile testbench took 14 min 39 s
+to verilate (1.64 GB) and 21 min 51 s to compile (0.70 GB at most), and the
+two-tile coverage model 6 min 11 s and 11 min 47 s (0.69 GB). Its cluster
+tests ended 72 passed with one known failure on two tiles and 71 passed with
+two known failures on eight. The coverage stage only merges the data that the
+test stage and the unit coverage stage left, and the cross-check reuses the
+two-tile build.

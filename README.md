@@ -91,7 +91,8 @@ the unit testbenches and the cluster testbench on two and on eight tiles
 under Verilator with assertions on and random initial state, and `elab` has
 Yosys read the whole tile and fail on any latch, combinational loop, undriven
 or multiply driven net. `.ci/run` runs the same command on a clean checkout,
-with `make coverage`, `make xcheck`, `make formal` and `make mutants`.
+with `make coverage`, `make xcheck`, `make formal` and `make mutants`, in three
+lanes side by side.
 
 `make xcheck` checks Sv39 and Sv48 translations of every page size against an
 instruction-set simulator. The requirements name Spike, which no package
@@ -105,7 +106,7 @@ same properties as concurrent SVA under Verilator. It fails on any proof that
 does not end in a pass, a time-out included. `make coverage` measures
 line, branch and cover-point coverage from the data that `make test-top2`
 leaves and from the unit testbenches, which it builds again with coverage
-(about 33 minutes after `make test-top2`). `make synth` synthesizes and times
+once for the current sources (`make coverage-unit-data`, about 25 minutes). `make synth` synthesizes and times
 the full tile on ASAP7, and `make synth-unit UNIT=<module>` one unit. The
 protocol models and synthesis run outside CI. The Verilator, slang, Yosys,
 SymbiYosys and OpenROAD tools are those of the machine image; `.ci/run` checks
@@ -130,7 +131,8 @@ that the ones it uses are present.
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); `wren_ptw`, `wren_rni` and `wren_pwc` with its registered ports started but not finished, `wren_l1i`, `wren_l1d` and `wren_l2s` not started | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
-| Line and branch coverage of the RTL | 90% | 98.8% of lines, 98.3% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
+| Line and branch coverage of the RTL | 90% | 98.9% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
+| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 47 min 6 s | `.ci/run` |
 
 ## Known issues
 
@@ -181,15 +183,15 @@ without failing it.
 - Coverage is measured without the data of `corner_inv_drop`. A cluster
   test that fails stops on its check before Verilator writes its coverage
   data, so the known failure leaves none, and `make coverage` names it and
-  goes on. The target passed in its last run, which took 33 minutes after
-  `make test-top2`.
-- `make formal` passes: 17 proofs and 3 twins in 638 s with two jobs, at a
-  load average of 17 to 20, each proof within 141 s. Most of its proofs are
-  bounded. The shootdown tasks after the boot reach a fence with one
-  retransmission and its done, and a failed one, within their depth of 26,
-  but the response bound of a shootdown (928 cycles) and a slot's give-up lie
-  past every depth, so only the Verilator twin checks them. The miss
-  tracker's answer and epoch properties run as bounded proofs (depths 14
+  goes on. The MTQ's takeover of a merge slot by a reissue is not reached
+  (6 points), because admission now discards a reissue whose earlier
+  generation is still inside its home.
+- `make formal` passes in CI: 17 proofs and 3 twins in 20 min 32 s. Most of
+  its proofs are bounded. The shootdown tasks after the boot reach a fence
+  with one retransmission and its done, and a failed one, within their depth
+  of 26, but the response bound of a shootdown (928 cycles) and a slot's
+  give-up lie past every depth, so only the Verilator twin checks them. The
+  miss tracker's answer and epoch properties run as bounded proofs (depths 14
   and 16) because pdr did not close the answer properties within 900 s (it
   closed the epoch properties in 595 s outside the target). The miss
   tracker's progress bound holds only without stalls and with at most two
@@ -197,12 +199,11 @@ without failing it.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
-- Mutants M07 and M24 are waived as equivalent, with their reasons in
-  `dv/mutants/waived.tsv`, and have no proof. M18, M22, M26, M29 and M33 are
-  proved equivalent on their own modules, each in 2 to 18 seconds of wall time
-  (under 8 seconds of processor time) at a load average of about 24. The last
-  full `make mutants MUTANT_JOBS=2` took 59 minutes at a load average of about
-  22 and ended with 28 passed and 0 failed (23 killed, 5 proved, 2 waived).
+- Mutant M07 is waived as equivalent, with its reason in
+  `dv/mutants/waived.tsv`, and has no proof. M24, also listed there, is now
+  killed by `test-sdn`. M18, M22, M26, M29 and M33 are proved equivalent on
+  their own modules in seconds each. In CI, `make mutants` took 35 min 34 s
+  and ended with 29 passed and 0 failed (24 killed, 5 proved, 1 waived).
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
   config and SDC.
