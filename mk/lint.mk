@@ -4,8 +4,8 @@ TOP ?= wren_tile
 TILE_F := $(RTL)/tile.f
 YOSYS_STACK_KB ?= 262144
 
-.PHONY: lint-verilator lint-slang
-lint: lint-verilator lint-slang
+.PHONY: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format
 	@echo "lint: passed"
 
 lint-verilator:
@@ -15,6 +15,21 @@ lint-verilator:
 lint-slang:
 	@echo "lint: slang on $(TOP)"
 	$(SLANG) --top $(TOP) -F $(TILE_F) --error-limit=50
+
+# Check every shipped source against Verible's default style
+VERIBLE_FORMAT ?= verible-verilog-format
+lint-format:
+	@echo "lint: $(VERIBLE_FORMAT) --verify on the sources of $(TILE_F)"
+	@command -v $(VERIBLE_FORMAT) > /dev/null || { echo "lint: FAIL, $(VERIBLE_FORMAT) not found"; exit 1; }
+	@cd $(RTL) && files=$$(awk '/^-F/ { system("cat " $$2); next } { print }' $(notdir $(TILE_F)) | grep -v '^-' | sort -u); \
+	  [ -n "$$files" ] || { echo "lint: FAIL, no sources listed in $(TILE_F)"; exit 1; }; \
+	  bad=0; count=0; \
+	  for f in $$files; do \
+	    count=$$((count + 1)); \
+	    $(VERIBLE_FORMAT) --verify "$$f" > /dev/null 2>&1 || { echo "lint: $(RTL)/$$f is not formatted"; bad=1; }; \
+	  done; \
+	  [ $$bad -eq 0 ] || exit 1; \
+	  echo "lint: $$count sources formatted"
 
 elab:
 	@echo "elab: yosys read_slang on $(TOP)"

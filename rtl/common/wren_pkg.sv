@@ -67,77 +67,77 @@ package wren_pkg;
   // Shipped build
   /* verilator lint_off UNUSEDPARAM */  // the default of every unit's Cfg parameter
   localparam wren_cfg_t WrenCfgDefault = '{
-    num_tiles: 8,
-    l1i_entries: 32,
-    l1d_entries: 48,
-    l1i_miss_entries: 4,
-    l1d_miss_entries: 8,
-    l2_ways: 4,
-    l2_sets: 256,
-    mtq_entries: 16,
-    walkers: 4,
-    pwc_s_entries: 64,
-    pwc_g_entries: 64,
-    ring_depth: 6,
-    seq_queue_depth: 16,
-    axi_ids: 8,
-    miss_timeout: 65535,
-    miss_retries: 15,
-    sdn_timeout: 1024,
-    sdn_retries: 4,
-    walk_restart_limit: 4,
-    axi_drain: 1100,
-    mem_latency_bound: 1024
+      num_tiles: 8,
+      l1i_entries: 32,
+      l1d_entries: 48,
+      l1i_miss_entries: 4,
+      l1d_miss_entries: 8,
+      l2_ways: 4,
+      l2_sets: 256,
+      mtq_entries: 16,
+      walkers: 4,
+      pwc_s_entries: 64,
+      pwc_g_entries: 64,
+      ring_depth: 6,
+      seq_queue_depth: 16,
+      axi_ids: 8,
+      miss_timeout: 65535,
+      miss_retries: 15,
+      sdn_timeout: 1024,
+      sdn_retries: 4,
+      walk_restart_limit: 4,
+      axi_drain: 1100,
+      mem_latency_bound: 1024
   };
 
   // Layout build, under the router's cell budget
   localparam wren_cfg_t WrenCfgLayout = '{
-    num_tiles: 8,
-    l1i_entries: 8,
-    l1d_entries: 8,
-    l1i_miss_entries: 4,
-    l1d_miss_entries: 4,
-    l2_ways: 4,
-    l2_sets: 64,
-    mtq_entries: 8,
-    walkers: 2,
-    pwc_s_entries: 8,
-    pwc_g_entries: 8,
-    ring_depth: 6,
-    seq_queue_depth: 16,
-    axi_ids: 8,
-    miss_timeout: 4096,
-    miss_retries: 3,
-    sdn_timeout: 1024,
-    sdn_retries: 4,
-    walk_restart_limit: 4,
-    axi_drain: 1100,
-    mem_latency_bound: 1024
+      num_tiles: 8,
+      l1i_entries: 8,
+      l1d_entries: 8,
+      l1i_miss_entries: 4,
+      l1d_miss_entries: 4,
+      l2_ways: 4,
+      l2_sets: 64,
+      mtq_entries: 8,
+      walkers: 2,
+      pwc_s_entries: 8,
+      pwc_g_entries: 8,
+      ring_depth: 6,
+      seq_queue_depth: 16,
+      axi_ids: 8,
+      miss_timeout: 4096,
+      miss_retries: 3,
+      sdn_timeout: 1024,
+      sdn_retries: 4,
+      walk_restart_limit: 4,
+      axi_drain: 1100,
+      mem_latency_bound: 1024
   };
 
   // Formal build, two tiles and small tables
   localparam wren_cfg_t WrenCfgFormal = '{
-    num_tiles: 2,
-    l1i_entries: 2,
-    l1d_entries: 2,
-    l1i_miss_entries: 2,
-    l1d_miss_entries: 2,
-    l2_ways: 4,
-    l2_sets: 4,
-    mtq_entries: 2,
-    walkers: 2,
-    pwc_s_entries: 2,
-    pwc_g_entries: 2,
-    ring_depth: 6,
-    seq_queue_depth: 4,
-    axi_ids: 8,
-    miss_timeout: 64,
-    miss_retries: 2,
-    sdn_timeout: 64,
-    sdn_retries: 2,
-    walk_restart_limit: 2,
-    axi_drain: 40,
-    mem_latency_bound: 32
+      num_tiles: 2,
+      l1i_entries: 2,
+      l1d_entries: 2,
+      l1i_miss_entries: 2,
+      l1d_miss_entries: 2,
+      l2_ways: 4,
+      l2_sets: 4,
+      mtq_entries: 2,
+      walkers: 2,
+      pwc_s_entries: 2,
+      pwc_g_entries: 2,
+      ring_depth: 6,
+      seq_queue_depth: 4,
+      axi_ids: 8,
+      miss_timeout: 64,
+      miss_retries: 2,
+      sdn_timeout: 64,
+      sdn_retries: 2,
+      walk_restart_limit: 2,
+      axi_drain: 40,
+      mem_latency_bound: 32
   };
   /* verilator lint_on UNUSEDPARAM */
 
@@ -187,7 +187,7 @@ package wren_pkg;
   } wren_port_e;
 
   typedef enum logic [1:0] {
-    FenceSfenceVma = 2'd0,
+    FenceSfenceVma  = 2'd0,
     FenceHfenceVvma = 2'd1,
     FenceHfenceGvma = 2'd2
   } wren_fence_e;
@@ -248,9 +248,7 @@ package wren_pkg;
     logic [VmidWidth-1:0] vmid;
   } wren_fence_req_t;
 
-  typedef struct packed {
-    wren_status_e status;
-  } wren_fence_rsp_t;
+  typedef struct packed {wren_status_e status;} wren_fence_rsp_t;
 
   // Invalidation operands as they travel and reach the arrays
   typedef struct packed {
@@ -602,7 +600,7 @@ package wren_pkg;
   } wren_clean_e;
 
   typedef struct packed {
-    wren_clean_e cmd;
+    wren_clean_e  cmd;
     wren_inv_op_t op;
   } wren_l2_clean_t;
 
@@ -628,20 +626,20 @@ package wren_pkg;
 
   // Error sources, one record each
   typedef enum logic [3:0] {
-    ErrL1iParity    = 4'd0,
-    ErrL1dParity    = 4'd1,
-    ErrPwcParity    = 4'd2,
-    ErrL2Single     = 4'd3,
-    ErrL2Double     = 4'd4,
-    ErrAxi          = 4'd5,
-    ErrRingReq      = 4'd6,
-    ErrRingRsp      = 4'd7,
-    ErrRingInv      = 4'd8,
-    ErrInvRetry     = 4'd9,
-    ErrSdnFatal     = 4'd10,
-    ErrMissRetryI   = 4'd11,
-    ErrMissRetryD   = 4'd12,
-    ErrUnexpected   = 4'd13
+    ErrL1iParity  = 4'd0,
+    ErrL1dParity  = 4'd1,
+    ErrPwcParity  = 4'd2,
+    ErrL2Single   = 4'd3,
+    ErrL2Double   = 4'd4,
+    ErrAxi        = 4'd5,
+    ErrRingReq    = 4'd6,
+    ErrRingRsp    = 4'd7,
+    ErrRingInv    = 4'd8,
+    ErrInvRetry   = 4'd9,
+    ErrSdnFatal   = 4'd10,
+    ErrMissRetryI = 4'd11,
+    ErrMissRetryD = 4'd12,
+    ErrUnexpected = 4'd13
   } wren_err_src_e;
 
   /* verilator lint_off UNUSEDPARAM */  // for the error record arrays
@@ -718,11 +716,11 @@ package wren_pkg;
   // Page-number mask of a page size, ones where the VPN selects within the page
   function automatic logic [VpnWidth-1:0] size_mask(wren_size_e size);
     unique case (size)
-      Size64K: return VpnWidth'(4'hf);
-      Size2M: return VpnWidth'(9'h1ff);
-      Size1G: return VpnWidth'(18'h3ffff);
+      Size64K:  return VpnWidth'(4'hf);
+      Size2M:   return VpnWidth'(9'h1ff);
+      Size1G:   return VpnWidth'(18'h3ffff);
       Size512G: return VpnWidth'(27'h7ffffff);
-      default: return '0;
+      default:  return '0;
     endcase
   endfunction
 
@@ -732,14 +730,13 @@ package wren_pkg;
   endfunction
 
   // Fold a page number and VMID into a home tile
-  function automatic logic [TileWidth-1:0] home_hash(logic [VpnWidth-1:0] vpn,
-                                                     logic [VmidWidth-1:0] vmid,
-                                                     int unsigned tile_bits);
-    logic [VpnWidth-1:0] upper;
+  function automatic logic [TileWidth-1:0] home_hash(
+      logic [VpnWidth-1:0] vpn, logic [VmidWidth-1:0] vmid, int unsigned tile_bits);
+    logic [ VpnWidth-1:0] upper;
     logic [TileWidth-1:0] fold;
     logic [TileWidth-1:0] mask;
     upper = vpn >> tile_bits;
-    fold = '0;
+    fold  = '0;
     for (int i = 0; i < VpnWidth; i += TileWidth) begin
       fold ^= TileWidth'(upper >> i);
     end
@@ -753,15 +750,14 @@ package wren_pkg;
   // Fold a page number and VMID into a set index, independent of the home
   function automatic logic [L2SetWidth-1:0] set_hash(logic [VpnWidth-1:0] vpn,
                                                      logic [VmidWidth-1:0] vmid,
-                                                     int unsigned tile_bits,
-                                                     int unsigned set_bits);
-    logic [VpnWidth-1:0] block;
-    logic [VpnWidth-1:0] upper;
+                                                     int unsigned tile_bits, int unsigned set_bits);
+    logic [  VpnWidth-1:0] block;
+    logic [  VpnWidth-1:0] upper;
     logic [L2SetWidth-1:0] fold;
     logic [L2SetWidth-1:0] mask;
     block = vpn >> tile_bits;
     upper = block >> set_bits;
-    fold = '0;
+    fold  = '0;
     for (int i = 0; i < VpnWidth; i += L2SetWidth) begin
       fold ^= L2SetWidth'(upper >> i);
     end
@@ -814,12 +810,12 @@ package wren_pkg;
     logic is_store;
 
     is_store = needs.access == AccStore;
-    s1_sum = needs.virt ? needs.vs_sum : needs.sum;
-    s1_mxr = needs.virt ? (needs.vs_mxr | needs.mxr) : needs.mxr;
+    s1_sum   = needs.virt ? needs.vs_sum : needs.sum;
+    s1_mxr   = needs.virt ? (needs.vs_mxr | needs.mxr) : needs.mxr;
 
     // Read permission, execute-only pages are readable under MXR
-    s1_read = xlate.s1.r | (xlate.s1.x & s1_mxr);
-    s2_read = xlate.s2.r | (xlate.s2.x & needs.mxr);
+    s1_read  = xlate.s1.r | (xlate.s1.x & s1_mxr);
+    s2_read  = xlate.s2.r | (xlate.s2.x & needs.mxr);
 
     // Privilege against the U bit
     if (needs.priv == PrivU) begin

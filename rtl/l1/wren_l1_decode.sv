@@ -112,7 +112,8 @@ module wren_l1_decode
 
   // Assertions
   always_comb begin
-    BareFaultsOnlyOutsidePa : assert (!bare_o || (fault_o == FaultNone) || (fault_o == FaultAccess));
+    BareFaultsOnlyOutsidePa :
+    assert (!bare_o || (fault_o == FaultNone) || (fault_o == FaultAccess));
   end
 
 endmodule

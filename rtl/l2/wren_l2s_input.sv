@@ -115,7 +115,7 @@ module wren_l2s_input
   );
 
   assign ring_valid = queue_valid || ring_admit;
-  assign ring_head  = queue_valid ? queue_head : ring_req_i;
+  assign ring_head = queue_valid ? queue_head : ring_req_i;
 
   // Take nothing until the tile epoch is valid
   assign take_allowed = free_i && epoch_valid_i;

@@ -258,9 +258,7 @@ module wren_mtq
     assign epoch_ok = (state_q[i] == StateQueued) || !epoch_newer(
         outcome_i.req.epoch, dispatch_epoch_q[i]
     );
-    assign joinable[i] = walk_open && access_ok && epoch_ok && same_walk(
-        outcome_i.req, req_q[i]
-    );
+    assign joinable[i] = walk_open && access_ok && epoch_ok && same_walk(outcome_i.req, req_q[i]);
     assign merge_match[i] = joinable[i] && !closed_q[i];
   end
 
@@ -414,7 +412,7 @@ module wren_mtq
         step_redo = step_s1_adue;
       end else if (!step_check.s2_ok) begin
         answer_d.fault = FaultGuest;
-        answer_d.gpa = active_result.gpa;
+        answer_d.gpa   = active_result.gpa;
       end else if (!step_check.dirty_ok) begin
         answer_d.fault = FaultGuest;
         answer_d.gpa = active_result.gpa;

@@ -130,8 +130,7 @@ module wren_ptw_check
     // Mark faults that every access meets, and leaves that hold for some access. A leaf with
     // A clear is never given out, because the access that would use it must set A first.
     rsp_d.fault_shared = encoding_bad || (leaf ? leaf_bad : nonleaf_bad);
-    rsp_d.leaf_valid = leaf && !encoding_bad && !napot_bad && !misaligned
-                    && pte[PteAccessedBit];
+    rsp_d.leaf_valid = leaf && !encoding_bad && !napot_bad && !misaligned && pte[PteAccessedBit];
 
     if (encoding_bad) begin
       rsp_d.outcome = CheckFault;

@@ -187,7 +187,7 @@ module wren_ptw_walker_payload
     end
     if (fault_i != FaultNone) begin
       finish_rsp_o.fault_shared = fault_shared_i;
-      finish_rsp_o.leaf_valid = leaf_valid_i;
+      finish_rsp_o.leaf_valid   = leaf_valid_i;
     end
     if ((fault_i == FaultNone) || leaf_valid_i) begin
       finish_rsp_o.xlate = xlate_i;

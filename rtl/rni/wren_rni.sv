@@ -87,80 +87,80 @@ module wren_rni
   localparam int unsigned ClassRsp = 1;
   localparam int unsigned ClassInv = 0;
 
-  logic                             link_rst_n;
-  logic                             link_ready_q;
-  logic                             link_ready_out_q;
-  logic                             link_up;
+  logic                                            link_rst_n;
+  logic                                            link_ready_q;
+  logic                                            link_ready_out_q;
+  logic                                            link_up;
 
-  logic       [      TileWidth-1:0] imiss_home;
-  logic       [      TileWidth-1:0] dmiss_home;
-  logic                             imiss_local;
-  logic                             dmiss_local;
-  logic                             imiss_for_local;
-  logic                             dmiss_for_local;
-  logic                             imiss_for_ring;
-  logic                             dmiss_for_ring;
-  wren_port_e                       local_turn_q;
-  logic                             local_lock_q;
-  wren_port_e                       local_lock_port_q;
-  wren_port_e                       local_pick;
-  logic                             imiss_local_ok;
-  logic                             dmiss_local_ok;
-  wren_port_e                       ring_turn_q;
-  wren_port_e                       ring_pick;
-  logic                             imiss_ring_ok;
-  logic                             dmiss_ring_ok;
-  logic                             imiss_take;
-  logic                             dmiss_take;
+  logic       [      TileWidth-1:0]                imiss_home;
+  logic       [      TileWidth-1:0]                dmiss_home;
+  logic                                            imiss_local;
+  logic                                            dmiss_local;
+  logic                                            imiss_for_local;
+  logic                                            dmiss_for_local;
+  logic                                            imiss_for_ring;
+  logic                                            dmiss_for_ring;
+  wren_port_e                                      local_turn_q;
+  logic                                            local_lock_q;
+  wren_port_e                                      local_lock_port_q;
+  wren_port_e                                      local_pick;
+  logic                                            imiss_local_ok;
+  logic                                            dmiss_local_ok;
+  wren_port_e                                      ring_turn_q;
+  wren_port_e                                      ring_pick;
+  logic                                            imiss_ring_ok;
+  logic                                            dmiss_ring_ok;
+  logic                                            imiss_take;
+  logic                                            dmiss_take;
 
-  wren_port_e [ Cfg.num_tiles-1:0] token_turn_q;
-  logic       [ Cfg.num_tiles-1:0][UsedWidth-1:0] tokens_used;
-  logic       [ Cfg.num_tiles-1:0][UsedWidth-1:0] tokens_free;
+  wren_port_e [  Cfg.num_tiles-1:0]                token_turn_q;
+  logic       [  Cfg.num_tiles-1:0][UsedWidth-1:0] tokens_used;
+  logic       [  Cfg.num_tiles-1:0][UsedWidth-1:0] tokens_free;
 
-  logic                             req_in_eject;
-  logic       [RingReqParWidth-1:0] req_in_mismatch;
-  logic                             req_inject_valid;
-  logic                             req_inject_ready;
-  ring_req_t                        req_inject_flit;
-  logic       [RingReqParWidth-1:0] req_inject_parity;
+  logic                                            req_in_eject;
+  logic       [RingReqParWidth-1:0]                req_in_mismatch;
+  logic                                            req_inject_valid;
+  logic                                            req_inject_ready;
+  ring_req_t                                       req_inject_flit;
+  logic       [RingReqParWidth-1:0]                req_inject_parity;
   /* verilator lint_off UNUSEDSIGNAL */  // dst was decoded at the buffer write
-  ring_req_t                        req_head;
+  ring_req_t                                       req_head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                             rsp_in_eject;
-  logic       [RingRspParWidth-1:0] rsp_in_mismatch;
-  logic                             slice_rsp_local;
-  logic                             slice_rsp_local_ok;
-  logic                             rsp_inject_valid;
-  logic                             rsp_inject_ready;
-  ring_rsp_t                        rsp_inject_flit;
-  logic       [RingRspParWidth-1:0] rsp_inject_parity;
+  logic                                            rsp_in_eject;
+  logic       [RingRspParWidth-1:0]                rsp_in_mismatch;
+  logic                                            slice_rsp_local;
+  logic                                            slice_rsp_local_ok;
+  logic                                            rsp_inject_valid;
+  logic                                            rsp_inject_ready;
+  ring_rsp_t                                       rsp_inject_flit;
+  logic       [RingRspParWidth-1:0]                rsp_inject_parity;
   /* verilator lint_off UNUSEDSIGNAL */  // dst was decoded at the buffer write
-  ring_rsp_t                        rsp_head;
+  ring_rsp_t                                       rsp_head;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             rsp_eject;
-  logic                             rsp_eject_valid_q;
-  l2_rsp_t                          rsp_eject_q;
-  logic                             ring_ifill;
-  logic                             ring_dfill;
-  logic                             local_fill;
+  logic                                            rsp_eject;
+  logic                                            rsp_eject_valid_q;
+  l2_rsp_t                                         rsp_eject_q;
+  logic                                            ring_ifill;
+  logic                                            ring_dfill;
+  logic                                            local_fill;
 
-  logic                             inv_in_own;
-  logic                             inv_in_eject;
-  logic                             inv_in_forward;
-  logic       [RingInvParWidth-1:0] inv_in_mismatch;
-  logic       [RingInvParWidth-1:0] inv_inject_parity;
-  inv_msg_t                         inv_head;
-  logic                             inv_eject;
-  logic                             inv_rx_valid_q;
-  inv_msg_t                         inv_rx_q;
+  logic                                            inv_in_own;
+  logic                                            inv_in_eject;
+  logic                                            inv_in_forward;
+  logic       [RingInvParWidth-1:0]                inv_in_mismatch;
+  logic       [RingInvParWidth-1:0]                inv_inject_parity;
+  inv_msg_t                                        inv_head;
+  logic                                            inv_eject;
+  logic                                            inv_rx_valid_q;
+  inv_msg_t                                        inv_rx_q;
 
   /* verilator lint_off UNUSED */  // the always-accepted request class uses eject_o alone
-  logic                             unused_req_eject_valid;
+  logic                                            unused_req_eject_valid;
   /* verilator lint_on UNUSED */
   /* verilator lint_off UNUSED */  // always-accepted classes use eject_o alone
-  logic                             unused_rsp_eject_valid;
-  logic                             unused_inv_eject_valid;
+  logic                                            unused_rsp_eject_valid;
+  logic                                            unused_inv_eject_valid;
   /* verilator lint_on UNUSED */
 
   // Reset the ring outputs only at an edge
