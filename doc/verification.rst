@@ -1451,8 +1451,8 @@ Continuous integration
 ``.ci/run`` runs every check of a landing on a clean checkout. It installs
 the Debian packages that it needs when they are missing (``make``,
 ``python3``, ``g++``, ``perl``, ``time``, ``qemu-system-riscv`` and
-``gcc-riscv64-unknown-elf``), checks that Verilator, slang, Yosys, SymbiYosys
-and eqy are on the path, and then runs eight stages in three lanes side by
+``gcc-riscv64-unknown-elf``), checks that Verilator, slang, Yosys, SymbiYosys,
+eqy and ``verible-verilog-format`` are on the path, and then runs eight stages in three lanes side by
 side:
 
 - ``make lint``, ``make test``, ``make coverage`` and ``make xcheck``, in that

@@ -86,7 +86,9 @@ testbench runs every test on two tiles and on eight.
 make lint test elab
 ```
 
-`lint` runs Verilator with `-Wall` and slang on the shipped build, `test` runs
+`lint` runs Verilator with `-Wall` and slang on the shipped build and checks
+every shipped RTL file against Verible's default format
+(`verible-verilog-format --verify`), `test` runs
 the unit testbenches and the cluster testbench on two and on eight tiles
 under Verilator with assertions on and random initial state, and `elab` has
 Yosys read the whole tile and fail on any latch, combinational loop, undriven
