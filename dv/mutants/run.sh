@@ -28,7 +28,7 @@ tail -n +2 "$table" | tr '\n' '\0' \
   | xargs -0 -P "$jobs" -I{} bash dv/mutants/run_one.sh {} \
   | tee "$BUILD/mutants/results.txt"
 
-# Count outcomes, a survivor needs a waiver or a known-survivor row
+# Count outcomes, a survivor passes only with a waiver
 killed=0
 proved=0
 waived_count=0
@@ -49,11 +49,11 @@ while read -r id outcome rest; do
     continue
   fi
   if [ "$outcome" = SURVIVED ] && reason=$(listed "$id" "$known"); then
-    echo "mutants: $id KNOWN-SURVIVOR: $reason"
+    echo "mutants: $id KNOWN-SURVIVOR, not accepted: $reason"
     known_count=$((known_count + 1))
-    continue
+  else
+    echo "mutants: $id $outcome"
   fi
-  echo "mutants: $id $outcome"
   failed=$((failed + 1))
 done < "$BUILD/mutants/results.txt"
 
@@ -67,13 +67,13 @@ fi
 
 # Hold the waivers to their limit
 rows=0
-[ -f "$waived" ] && rows=$(grep -c . "$waived")
+[ -f "$waived" ] && rows=$(tail -n +2 "$waived" | grep -c .)
 if [ "$rows" -gt "$max_waived" ]; then
   echo "mutants: $rows waived rows, at most $max_waived are allowed"
   failed=$((failed + 1))
 fi
 
-echo "mutants: $killed killed, $proved proved equivalent, $waived_count waived, $known_count known survivors"
+echo "mutants: $killed killed, $proved proved equivalent, $waived_count waived, $known_count known survivors, $failed failed"
 echo "mutants: finished in $(($(date +%s) - start)) s"
 echo "$((killed + proved)) passed, $failed failed"
 [ "$failed" -eq 0 ]
