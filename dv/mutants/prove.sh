@@ -7,6 +7,7 @@ table=dv/mutants/mutants.tsv
 build=${BUILD:-build}/mutants
 work="$build/proof/$id"
 limit=${PROOF_TIMEOUT:-900}
+proof_jobs=${PROOF_JOBS:-2}
 list=${EQUIVALENT:-dv/mutants/equivalent.tsv}
 
 # Read the proof settings, a dash for none
@@ -101,7 +102,7 @@ write_sby() {
 start=$(date +%s)
 if [ "$method" = eqy ]; then
   write_eqy > "$work/$id.eqy"
-  (cd "$work" && timeout "$limit" eqy -f "$id.eqy" > eqy.out 2>&1)
+  (cd "$work" && timeout "$limit" eqy -j "$proof_jobs" -f "$id.eqy" > eqy.out 2>&1)
   status=$?
   log="$work/eqy.out"
   passed='DONE (PASS, rc=0)'
