@@ -1253,14 +1253,55 @@ the image, on a missing load, and on any disagreement in the cluster test.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` lists deliberate test bugs: one-line faults planted
-in a copy of the RTL, never in the design itself. Each row gives the file, the
-line before and after the fault, and the test that must catch it. The lines
-were drawn with ``shuf`` by ``dv/mutants/draw.py``, half from control logic,
-and a unit's share was added when its own tests first passed. Later draws only
-add rows. A row leaves the table only when its line is gone or the mutant does
-not build, and a new line of the same unit and class is then drawn in its place
-with a new number (``draw.py --class``).
+``dv/mutants/mutants.tsv`` lists one-line faults that are planted in a copy of
+the RTL, never in the design itself. Each row gives the unit, whether the line
+is control or data logic, the file, the line before and after the fault, and
+the test that must catch it. ``dv/mutants/draw.py`` drew the lines with
+``shuf``, half from control logic, and picked each fault from a fixed list of
+operators. A unit's share was added when its own tests first passed. Later
+draws only add rows. A row leaves the table only when the mutant does not
+build or its logic is gone from the design, and a line that moves, within its
+file or to another one, keeps its row.
+
+Rows that left the table
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Three rows have left the table since it was first committed, and two of them
+are back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mutant
+     - Fault
+     - What happened
+   * - M05
+     - ``TurnPass = 1'b0`` to ``1'b1`` in the ring stop
+     - Left before its first run because it does not build. The turn
+       enumeration then holds two equal values, which Verilator rejects as an
+       overlapping enumeration value. It still fails that way on the current
+       RTL, so it stays out. No row was drawn in its place.
+   * - M12
+     - the VPN compare of a walk cache fill, ``==`` to ``!=``
+     - Left when each walk cache entry moved into a block of its own, and M32
+       was drawn as a new row then. The compare had only moved, to the entry's
+       duplicate compare (``fill_same_o`` in ``wren_pwc_entry.sv``), so the
+       row should have stayed. It is back under its own number, with the same
+       fault on that line.
+   * - M13
+     - the full invalidation that cancels a fill, ``1'b1`` to ``1'b0``
+     - Left when the cancel check moved into the function ``fill_cleared``,
+       and M33 was drawn as a new row then. The check had only moved, so the
+       row is back under its own number, with the same fault on the arm of
+       ``fill_cleared`` that clears a fill on a full invalidation.
+
+M32 and M33 stay, since later draws only add rows. No row has been redrawn
+and no fault rewritten. Every other row keeps the old and new text that it was
+drawn with, and only its file and line hint followed the moves (M07 into the
+slice's response path, M21 and M22 into the walker's control and restart
+modules, M29 and M30 into the miss buffer's entry module). M12 and M13 carry
+the text of their new lines, with the same operator change as before. The
+table has 32 rows.
 
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
@@ -1287,95 +1328,121 @@ itself is not searched for elsewhere, so when a line moves to another file you
 must change the row's file. A row whose text is gone is reported as ``GONE``,
 and one with two candidates equally near as ``AMBIGUOUS``.
 
-A listed row passes when its proof finds no difference within
-``PROOF_TIMEOUT`` (900 s unless you set it). When the proof fails, the row's
-test is run like any other. A survivor is accepted when one of these holds:
-
-- It is listed in ``dv/mutants/waived.tsv`` with its reason. At most two rows
-  may be waived, and a longer list fails the run.
-- It is listed in ``dv/mutants/known_survivors.tsv`` with its reason. Such a
-  survivor is reported but does not fail the run, and the README lists it among
-  the known issues.
-
-Every other survivor fails the run, and so does a row that is ``GONE``,
-``AMBIGUOUS``, ``NOBUILD`` or ``TIMEOUT``. The run ends with its wall time and
-``<n> passed, <m> failed``, where the passed count holds the killed and the
-proved mutants.
+A mutant passes when its test kills it or its proof finishes and finds no
+difference within ``PROOF_TIMEOUT`` (900 s unless you set it). When a proof
+does not finish, the row's test is run like any other. A survivor passes only
+when it is listed in ``dv/mutants/waived.tsv`` with its reason, and at most
+two rows may be listed there. Every other survivor fails the run, and so does
+a row that is ``GONE``, ``AMBIGUOUS``, ``NOBUILD`` or ``TIMEOUT``. A survivor
+that is listed in ``dv/mutants/known_survivors.tsv`` is reported with its
+reason but still fails. The run prints the counts of killed, proved, waived,
+known-survivor and failed rows, its wall time and ``<n> passed, <m> failed``,
+where the passed count holds the killed and the proved mutants.
+``waived.tsv`` and ``known_survivors.tsv`` hold no rows at present.
 
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-``dv/mutants/prove.sh`` reads the design and the mutated copy with yosys, at
-the top module and parameters given in ``equivalent.tsv``. Each side is
-flattened, and the output of every register is cut into an input and an output
-of the module (``expose -dff -cut``). The cut is made before asynchronous
-resets are turned into synchronous ones, because ``async2sync`` moves the
-register off its named wire. The two sides are then joined in a miter that
-feeds the same inputs to both, so the cut register outputs give both sides the
-same state. A single ``sat`` call must show that every output and every
-register's next value agree for any inputs and any such shared state. Because
-both sides leave reset in the same state, this covers every trace from reset.
-The check also covers states that reset cannot reach, so it can fail for a
-mutant that is equivalent from reset. A proof that finds a
-difference, stops on an error or runs out of time does not count.
-``make mutant-proofs`` runs the listed proofs alone, and the logs are in
-``build/mutants/proof/<id>``.
+``dv/mutants/prove.sh`` writes a proof job for each listed row into
+``build/mutants/proof/<id>``, with the design as gold and the mutated copy as
+gate, at the top module, parameters and environment that ``equivalent.tsv``
+gives. ``make mutant-proofs`` runs the listed proofs alone. A proof that finds
+a difference, stops on an error or runs out of time does not count. You can
+point ``prove.sh`` at another list in ``EQUIVALENT``, which is how the checks
+of the method below were run.
 
-The proofs take the mutated module alone. Where the mutated loop follows a size
-parameter, the smallest size that still runs the extra pass is used.
+Five rows are proved with eqy. Each side is read flat, and every register is
+cut into an input for its output and an output for its next value, reset
+included (``expose -dff -cut``). Only the ports keep their names, so eqy
+matches the registers by name and proves each partition, which is
+combinational, with its ``sat`` strategy. The proof shows that every output
+and every register's next value agree for any inputs and any shared register
+state. Since both sides leave reset in the same state, this covers every trace
+from reset. It also covers states that reset cannot reach, so it can fail for a
+mutant that is equivalent from reset. The registers are cut before eqy
+partitions the design. With the registers left in, the constraints of a
+partition that held a register could not be met from the undefined start
+state that eqy's ``sat`` strategy uses, so every such partition passed, and
+eqy reported equivalence for M23, which ``test-sdn`` kills. With the cut,
+the same proof reports a difference for M12, M21, M23, M24 and M32, which their
+tests kill, and for M07.
+
+M07 changes a reset value, which a one-cycle proof cannot accept, so it is
+proved from reset with SymbiYosys instead. The job joins both sides in a
+miter with shared inputs, and ``abc pdr`` proves that their outputs agree in
+every cycle. This proof is unbounded.
 
 .. list-table::
    :header-rows: 1
 
    * - Mutant
+     - Tool
      - Top
      - Sizes
      - Why the mutant is equivalent
      - Wall time
-     - Processor time
+   * - M07
+     - SymbiYosys, ``abc pdr``
+     - ``wren_mutant_l2s_rsp_env``
+     - ``WrenCfgFormal``, a two-entry hit queue
+     - See below.
+     - 67 s
    * - M18
+     - eqy
      - ``wren_csr``
      - as built
      - The extra pass selects counter 17. The record range decodes to indices
        0 to 13 and the counter range to 0 to 16, so no address reaches it.
-     - 6 s
-     - 2.2 s
+     - 34 s
    * - M22
+     - eqy
      - ``wren_mutant_walker_env``
      - as built
      - See below.
-     - 18 s
-     - 7.7 s
+     - 441 s
    * - M26
+     - eqy
      - ``wren_sdn_slots``
      - as built
      - The extra pass writes slot 2 of two-slot packed arrays. A write past
        the end of an array is dropped, and the pass writes nothing else.
-     - 2 s
-     - 0.6 s
+     - 86 s
    * - M29
+     - eqy
      - ``wren_l1_miss``
      - ``Entries`` = 2
      - The extra pass writes one entry past the end of the request array,
        which is dropped.
-     - 6 s
-     - 2.3 s
+     - 382 s
    * - M33
+     - eqy
      - ``wren_pwc_array``
      - ``Entries`` = 2
      - The extra pass of the lowest-one prefix shifts by the vector's whole
        width, which gives zero. It runs only when ``Entries`` is a power of
        two, as 2 is.
-     - 2 s
-     - 0.6 s
+     - 48 s
 
-The wall times are from the full run described below, with two proofs at a
-time at a load average of about 24 on a shared machine of eight cores. The
-processor times are those that yosys reports. In separate runs of
-``make mutant-proofs`` at a load average of 25 to 28, M22 took up to 53 s. As a check of the method, the
-same proof was run once on M09, M20, M21, M23, M31 and M32, which their tests
-kill, on the waived M07 and M24, and on M22 with the walker alone as its top.
-It found a difference in every one of them.
+The wall times are those of the proofs in the full run described below, two
+proofs at a time and two partitions of each eqy proof at a time
+(``PROOF_JOBS``, 2 unless you set it), at a load average of 15 to 20 from
+other builds. The M22 proof came nearest to ``PROOF_TIMEOUT``. In an earlier
+run with one partition at a time, at a load average of 25 to 29, it took 724
+s.
+
+M07 changes the reset value of ``lock_valid_q`` in the slice's response path
+from 0 to 1. Until the first clock edge after reset, the mutant then selects
+the hit queue, which is empty, instead of an MTQ answer. The MTQ drives its
+answer valid from a register that the same reset clears, so no answer is
+valid in that cycle and nothing can be seen. The proof top
+``dv/mutants/env/wren_mutant_l2s_rsp_env.sv`` holds the response path in reset
+in the first cycle and leaves reset free after it, so resets under traffic are
+covered. It feeds the answer valid through a register that reset clears, as
+the MTQ does, and takes that register's next value from a free input. It
+compares the response only while it is valid and the answer ready only while
+the answer is valid, because the ring interface and the MTQ act on nothing
+else. With a free answer valid in place of the register, the same proof finds
+a difference.
 
 M22 changes the default arm of ``new_canonical`` in the walker's restart
 module. The walker reads that bit only when stage 1 is not Bare, so the change
@@ -1387,17 +1454,6 @@ copy it to the walker unchanged. A test cannot kill the mutant, because no
 request of the tile carries code 3. The proof top
 ``dv/mutants/env/wren_mutant_walker_env.sv`` therefore feeds both mode fields
 of the walker's start request through ``mode_of`` from free four-bit fields.
-
-Waived mutants
-~~~~~~~~~~~~~~
-
-M07 and M24 are waived, with the reasons given in ``waived.tsv``. Each changes
-a value that is never read. The reset value of ``lock_valid_q`` in the L2
-response path would steer only a response in the first cycle after reset, and
-no response can be ready then. The value that ``cmd_fabric_acked_q`` takes when
-a command's response is taken is cleared by the next command before it is read.
-Neither has an equivalence proof. The proof above reports a difference for
-both, because each mutant changes the value that a register holds.
 
 Last full run
 ~~~~~~~~~~~~~
@@ -1507,8 +1563,7 @@ These limits and shares apply. You can set each of them in the environment.
 A proof that fails, is not decided within its limit or stops on an error
 fails ``make formal``. In ``make mutants``, a mutant whose test runs past its
 limit fails the stage, and so does a survivor whose equivalence proof does
-not finish, unless the mutant is listed in
-``dv/mutants/known_survivors.tsv``.
+not finish, unless it is one of the at most two waived rows.
 
 The run must finish within 90 minutes on an 8-core machine with 24 GiB. One
 ``.ci/run`` on a fresh clone took 47 min 6 s on such a machine, with two
