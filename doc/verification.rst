@@ -1459,47 +1459,48 @@ Last full run
 ~~~~~~~~~~~~~
 
 The last full run was ``make mutants MUTANT_JOBS=2`` on the shared machine of
-eight cores and 24 GiB, at a load average of about 22 from other builds. It
-took 3,540 s (59 minutes) and ended with ``28 passed, 0 failed``, with 23
-mutants killed, 5 proved equivalent and 2 waived. Its largest process used
-0.6 GB. That run came before the check that every row reports a result, and
-all 30 rows did. The test times are wall-clock times of each mutant's build
-and test.
+eight cores and 24 GiB, at a load average of 15 to 24 from other builds. It
+took 2,534 s (42 minutes) and ended with ``32 passed, 0 failed``, with 26
+mutants killed, 6 proved equivalent, none waived and no known survivor. The
+proofs took the first 9 minutes of it. The test times are wall-clock times of
+each mutant's build and test, and the proof times those of the proofs above.
 
-======  ===========  ====================  =========
-Mutant  Test         Result                Test time
-======  ===========  ====================  =========
-M01     test-common  killed                66 s
-M02     test-common  killed                68 s
-M03     test-rni     killed                305 s
-M04     test-rni     killed                299 s
-M06     test-l2s     killed                272 s
-M07     test-l2s     survived, waived      485 s
-M08     test-l2s     killed                217 s
-M09     test-l2s     killed                215 s
-M10     test-l2s     killed                219 s
-M11     test-l2s     killed                164 s
-M14     test-axi     killed                62 s
-M15     test-axi     killed                59 s
-M16     test-csr     killed                221 s
-M17     test-csr     killed                204 s
-M18     test-csr     proved, test not run  -
-M19     test-ptw     killed                506 s
-M20     test-ptw     killed                511 s
-M21     test-ptw     killed                533 s
-M22     test-ptw     proved, test not run  -
-M23     test-sdn     killed                395 s
-M24     test-sdn     survived, waived      369 s
-M25     test-sdn     killed                303 s
-M26     test-sdn     proved, test not run  -
-M27     test-l1d     killed                357 s
-M28     test-l1d     killed                310 s
-M29     test-l1d     proved, test not run  -
-M30     test-l1d     killed                341 s
-M31     test-l1d     killed                341 s
-M32     test-pwc     killed                110 s
-M33     test-pwc     proved, test not run  -
-======  ===========  ====================  =========
+======  ===========  ==================================  ===========
+Mutant  Test         Result                              Time
+======  ===========  ==================================  ===========
+M01     test-common  killed                              27 s
+M02     test-common  killed                              29 s
+M03     test-rni     killed                              156 s
+M04     test-rni     killed                              156 s
+M06     test-l2s     killed                              125 s
+M07     test-l2s     proved by SymbiYosys, test not run  67 s proof
+M08     test-l2s     killed                              125 s
+M09     test-l2s     killed                              106 s
+M10     test-l2s     killed                              104 s
+M11     test-l2s     killed                              128 s
+M12     test-pwc     killed                              136 s
+M13     test-pwc     killed                              158 s
+M14     test-axi     killed                              49 s
+M15     test-axi     killed                              52 s
+M16     test-csr     killed                              166 s
+M17     test-csr     killed                              163 s
+M18     test-csr     proved by eqy, test not run         34 s proof
+M19     test-ptw     killed                              353 s
+M20     test-ptw     killed                              351 s
+M21     test-ptw     killed                              227 s
+M22     test-ptw     proved by eqy, test not run         441 s proof
+M23     test-sdn     killed                              169 s
+M24     test-sdn     killed                              205 s
+M25     test-sdn     killed                              203 s
+M26     test-sdn     proved by eqy, test not run         86 s proof
+M27     test-l1d     killed                              175 s
+M28     test-l1d     killed                              140 s
+M29     test-l1d     proved by eqy, test not run         382 s proof
+M30     test-l1d     killed                              171 s
+M31     test-l1d     killed                              184 s
+M32     test-pwc     killed                              83 s
+M33     test-pwc     proved by eqy, test not run         48 s proof
+======  ===========  ==================================  ===========
 
 Continuous integration
 ----------------------
