@@ -1293,7 +1293,9 @@ are back.
      - Left when the cancel check moved into the function ``fill_cleared``,
        and M33 was drawn as a new row then. The check had only moved, so the
        row is back under its own number, with the same fault on the arm of
-       ``fill_cleared`` that clears a fill on a full invalidation.
+       ``fill_cleared`` that clears a fill on a full invalidation. The
+       function is called where a fill is registered and where it is
+       written, so the fault now reaches both.
 
 M32 and M33 stay, since later draws only add rows. No row has been redrawn
 and no fault rewritten. Every other row keeps the old and new text that it was
