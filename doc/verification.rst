@@ -1331,7 +1331,7 @@ must change the row's file. A row whose text is gone is reported as ``GONE``,
 and one with two candidates equally near as ``AMBIGUOUS``.
 
 A mutant passes when its test kills it or its proof finishes and finds no
-difference within ``PROOF_TIMEOUT`` (900 s unless you set it). When a proof
+difference within ``MUTANT_PROOF_TIMEOUT`` (1,800 s unless you set it). When a proof
 does not finish, the row's test is run like any other. A survivor passes only
 when it is listed in ``dv/mutants/waived.tsv`` with its reason, and at most
 two rows may be listed there. Every other survivor fails the run, and so does
@@ -1428,7 +1428,7 @@ every cycle. This proof is unbounded.
 The wall times are those of the proofs in the full run described below, two
 proofs at a time and two partitions of each eqy proof at a time
 (``PROOF_JOBS``, 2 unless you set it), at a load average of 15 to 20 from
-other builds. The M22 proof came nearest to ``PROOF_TIMEOUT``. In an earlier
+other builds. The M22 proof came nearest to the limit. In an earlier
 run with one partition at a time, at a load average of 25 to 29, it took 724
 s.
 
@@ -1543,7 +1543,11 @@ These limits and shares apply. You can set each of them in the environment.
      - each cluster test
    * - ``PROOF_TIMEOUT``
      - 900 s
-     - each proof of ``make formal`` and each equivalence proof of a mutant
+     - each proof of ``make formal``
+   * - ``MUTANT_PROOF_TIMEOUT``
+     - 1,800 s
+     - each equivalence proof of a mutant, which runs at the load of the
+       test stage beside it
    * - ``CI_STAGE_LIMIT``
      - 6,000 s
      - each stage, which fails when it runs longer

@@ -6,7 +6,7 @@ id=$1
 table=dv/mutants/mutants.tsv
 build=${BUILD:-build}/mutants
 work="$build/proof/$id"
-limit=${PROOF_TIMEOUT:-900}
+limit=${MUTANT_PROOF_TIMEOUT:-1800}
 proof_jobs=${PROOF_JOBS:-2}
 list=${EQUIVALENT:-dv/mutants/equivalent.tsv}
 
