@@ -88,6 +88,39 @@ test a modified copy.
        mid-traffic and shootdown failures forced on the ring and at the
        cluster port
 
+Known failures
+~~~~~~~~~~~~~~
+
+A cluster test that fails on the design as it stands is listed in
+``dv/tb/known_failures.txt``, one line for each check that it fails. A line
+holds the test (or ``name:seed`` for one seed), then ``tb2`` or ``tb8`` if it
+holds for one ring size only, then the failing check in double quotes, and
+then the reason::
+
+   walk_rate_slices tb8 "TARGET walk rate, slice 1: " too few walks reach the slice
+
+At the end of its run a test prints one ``CHECK FAIL`` line for each check
+that failed. A check that failed more than once prints its first message and
+its count. A missed target prints ``CHECK FAIL TARGET`` with its name,
+requirement and measured value. A test in which no check passed prints a line
+saying so. The quoted check of an entry is a shell pattern (``*`` matches any
+text) that must match part of the line after ``CHECK FAIL``.
+
+``dv/tb/run_tests.sh`` reports a listed test as ``KNOWN-FAIL``, which does not
+fail ``make test``, only when every one of these holds:
+
+- the run ended at its own verdict line (``TEST <name> ... FAIL``);
+- the log holds no simulator error, such as a failed assertion;
+- every ``CHECK FAIL`` line matches an entry of the test, and none is the
+  cycle watchdog's.
+
+Anything else fails the run, including a crash and a wall-clock time-out. For
+every failed test the script prints each failed check marked ``known`` or
+``unexpected``. A listed test that passes is reported as ``PASS`` with a
+reminder to remove its entries, and a line of the file that does not parse
+fails the run. ``make coverage`` takes its list of known failures from these
+verdicts.
+
 Cluster testbench builds
 ------------------------
 

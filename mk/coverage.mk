@@ -39,14 +39,11 @@ coverage-tb2: $(COV_BUILD)/data/tb2/tests.txt
 	for entry in $(TB_TESTS); do \
 	  name=$${entry%%:*}; seed=1; [[ $$entry == *:* ]] && seed=$${entry#*:}; \
 	  verdict=$$(cat $(BUILD)/tb2/$$name.$$seed.log.verdict 2>/dev/null || echo "no verdict"); \
-	  known=0; \
-	  awk -v e="$$entry" -v n="$$name" '($$1 == e || $$1 == n) && ($$2 == "tb2" || $$2 !~ /^tb/) { f = 1 } \
-	    END { exit !f }' $(TB_KNOWN_FAILURES) && known=1; \
-	  if [ "$$verdict" != pass ] && [ $$known -eq 0 ]; then \
+	  if [ "$$verdict" != pass ] && [ "$$verdict" != "known failure" ]; then \
 	    echo "coverage: FAIL $$entry did not pass on two tiles ($$verdict)"; status=1; \
 	  fi; \
 	  if [ ! -s $(COV_BUILD)/data/tb2/$$name.$$seed.dat ]; then \
-	    if [ $$known -eq 1 ] && [ "$$verdict" != pass ] && [ "$$verdict" != "no verdict" ]; then \
+	    if [ "$$verdict" = "known failure" ]; then \
 	      echo "coverage: no data from $$entry, a known failure that stopped on its check ($$verdict)"; \
 	    else \
 	      echo "coverage: FAIL no coverage data from $$entry ($$verdict)"; status=1; \

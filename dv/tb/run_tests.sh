@@ -17,20 +17,23 @@ if [ ! -x "$bin" ]; then
   exit 1
 fi
 
-# Known failures: an entry, an optional build label, then the reason
-known_entries=" ${TB_KNOWN_FAIL:-} "
+# Read the known failures: a test or test:seed, an optional build label, the failing check in
+# double quotes, then the reason. The check is a shell pattern matched within a CHECK FAIL line.
+declare -A known_checks
+entry_re='^([^[:space:]#]+)[[:space:]]+((tb[0-9]+)[[:space:]]+)?"([^"]+)"[[:space:]]+[^[:space:]]'
 if [ -f "$known_file" ]; then
-  while read -r entry scope _; do
-    case "$entry" in ''|'#'*) continue ;; esac
-    if [ -z "${scope:-}" ] || [ "$scope" = "$label" ] || [[ "$scope" != tb* ]]; then
-      known_entries+="$entry "
+  while IFS= read -r line; do
+    [[ $line =~ ^[[:space:]]*(#|$) ]] && continue
+    if [[ ! $line =~ $entry_re ]]; then
+      echo "$label: FAIL unparsed line in $known_file: $line"
+      echo "0 passed, 1 failed"
+      exit 1
     fi
+    scope=${BASH_REMATCH[3]}
+    [ -z "$scope" ] || [ "$scope" = "$label" ] || continue
+    known_checks[${BASH_REMATCH[1]}]+="${BASH_REMATCH[4]}"$'\n'
   done < "$known_file"
 fi
-
-is_known() {
-  [[ "$known_entries" == *" $1 "* ]] || [[ "$known_entries" == *" ${1%%:*} "* ]]
-}
 
 # Run one test and leave its verdict beside its log
 run_one() {
@@ -49,6 +52,36 @@ run_one() {
   else
     echo "fail, exit $rc" > "$log.verdict"
   fi
+}
+
+# Print each failed check of a failed run as known or unexpected. A run is known only when it
+# ended at its own verdict with no simulator error, and every check matches its entries.
+judge() {
+  local entry=$1 log=$2 verdict=$3 patterns check pattern found status=0
+  patterns=${known_checks[$entry]:-}${known_checks[${entry%%:*}]:-}
+  [ -n "$patterns" ] || status=1
+  if [[ $verdict == timeout* ]]; then
+    echo "$label:   unexpected: $verdict"
+    return 1
+  fi
+  if ! grep -q "^TEST ${entry%%:*} tiles [0-9]* seed [0-9]*: FAIL$" "$log"; then
+    echo "$label:   unexpected: no verdict line, last line: $(tail -n 1 "$log" | cut -c 1-200)"
+    status=1
+  fi
+  while IFS= read -r check; do
+    echo "$label:   unexpected: $(cut -c 1-240 <<< "$check")"
+    status=1
+  done < <(sed '/^TEST .*: FAIL$/q' "$log" | grep -E '%Error|%Fatal' | head -n 3)
+  while IFS= read -r check; do
+    found=0
+    while IFS= read -r pattern; do
+      [ -n "$pattern" ] && [[ $check == *$pattern* ]] && [[ $check != watchdog:* ]] && found=1
+    done <<< "$patterns"
+    [ $found -eq 1 ] || status=1
+    echo "$label:   $([ $found -eq 1 ] && echo known || echo unexpected): $check"
+  done < <(sed -n 's/^\[[0-9]*\] CHECK FAIL //p' "$log")
+  grep -q '^\[[0-9]*\] CHECK FAIL ' "$log" || { echo "$label:   unexpected: no CHECK FAIL line"; status=1; }
+  return $status
 }
 
 if [ $# -eq 0 ]; then
@@ -74,24 +107,23 @@ for entry in "$@"; do
   [[ $entry == *:* ]] && seed=${entry#*:}
   log=$build/$name.$seed.log
   verdict=$(cat "$log.verdict" 2>/dev/null || echo "no verdict")
+  listed=${known_checks[$entry]:-}${known_checks[$name]:-}
   if [ "$verdict" = pass ]; then
     passed=$((passed + 1))
-    if is_known "$entry"; then
-      echo "$label: PASS       $entry (listed as a known failure, remove it from the list)"
-    else
-      echo "$label: PASS       $entry"
-    fi
-  else
-    failed=$((failed + 1))
-    first=$(grep -m 1 -E 'MISMATCH|TARGET .*FAIL|Error|watchdog' "$log" 2>/dev/null | cut -c 1-200)
-    if is_known "$entry"; then
-      known=$((known + 1))
-      echo "$label: KNOWN-FAIL $entry ($verdict) $first"
-    else
-      echo "$label: FAIL       $entry ($verdict) $first"
-    fi
-    echo "$label:   log $log"
+    echo "$label: PASS       $entry${listed:+ (listed as a known failure, remove it from the list)}"
+    continue
   fi
+  failed=$((failed + 1))
+  report=$(judge "$entry" "$log" "$verdict")
+  if [ $? -eq 0 ]; then
+    known=$((known + 1))
+    echo "known failure" > "$log.verdict"
+    echo "$label: KNOWN-FAIL $entry ($verdict)"
+  else
+    echo "$label: FAIL       $entry ($verdict)"
+  fi
+  echo "$report"
+  echo "$label:   log $log"
 done
 
 echo "$label: $passed passed, $failed failed, of which $known are known failures"

@@ -67,11 +67,17 @@ package wren_tb_pkg;
 
   // Count a failure, printing at most a few of each kind
   int unsigned kind_count[string];
+  string kind_first[string];
+  string kind_order[$];
 
   function automatic void fail(string msg, string kind = "");
     string key = (kind == "") ? msg : kind;
     checks_failed++;
-    if (!kind_count.exists(key)) kind_count[key] = 0;
+    if (!kind_count.exists(key)) begin
+      kind_count[key] = 0;
+      kind_first[key] = (kind == "") ? msg : $sformatf("%s: %s", kind, msg);
+      kind_order.push_back(key);
+    end
     kind_count[key]++;
     if (kind_count[key] <= 5 && kind_count.size() <= fail_print_limit) begin
       $display("[%0d] MISMATCH seed=%0d cycle=%0d %s", cycle, seed, cycle, msg);
@@ -80,9 +86,20 @@ package wren_tb_pkg;
     end
   endfunction
 
+  // Print one CHECK FAIL line for every failed check, which the test scripts match against the
+  // known failures. A kind stands for all its failures, and is shown with its first message.
   function automatic void fail_summary();
-    foreach (kind_count[key]) begin
-      if (kind_count[key] > 1) $display("[%0d] %0d failures of kind '%s'", cycle, kind_count[key], key);
+    foreach (kind_order[i]) begin
+      string key = kind_order[i];
+      if (i >= fail_print_limit) begin
+        $display("[%0d] CHECK FAIL %0d further failed checks, not printed", cycle, kind_order.size() - i);
+        break;
+      end
+      if (kind_count[key] > 1) begin
+        $display("[%0d] CHECK FAIL %s (%0d failures)", cycle, kind_first[key], kind_count[key]);
+      end else begin
+        $display("[%0d] CHECK FAIL %s", cycle, kind_first[key]);
+      end
     end
   endfunction
 

@@ -258,10 +258,15 @@ module wren_tb_tests
   endtask
 
   // Print a measured target beside its requirement
+  string targets_missed[$];
+
   function automatic void target(string name, string requirement, string measured, bit met);
     $display("[%0d] TARGET %s: requirement %s, measured %s: %s", cycle, name, requirement, measured,
              met ? "PASS" : "FAIL");
-    if (!met) targets_failed++;
+    if (!met) begin
+      targets_failed++;
+      targets_missed.push_back($sformatf("TARGET %s: requirement %s, measured %s", name, requirement, measured));
+    end
   endfunction
 
   // Close the run with its counts
@@ -272,8 +277,9 @@ module wren_tb_tests
     note($sformatf("checks: %0d passed, %0d failed; targets missed: %0d", checks_passed, checks_failed,
                    targets_failed));
     fail_summary();
+    foreach (targets_missed[i]) $display("[%0d] CHECK FAIL %s", cycle, targets_missed[i]);
     passed = checks_failed == 0 && targets_failed == 0 && checks_passed > 0;
-    if (checks_passed == 0) note("no response was checked, so the test cannot pass");
+    if (checks_passed == 0) $display("[%0d] CHECK FAIL no check passed, so the test cannot pass", cycle);
     $display("TEST %s tiles %0d seed %0d: %s", test_name, NumTiles, seed, passed ? "PASS" : "FAIL");
     $display("%0d passed, %0d failed", passed ? 1 : 0, passed ? 0 : 1);
     if (passed) $finish;
@@ -291,7 +297,7 @@ module wren_tb_tests
       watchdog_limit = 400000;
     end
     if (cycle > watchdog_limit) begin
-      fail($sformatf("watchdog: test still running at cycle %0d", cycle));
+      fail($sformatf("the cycle watchdog expired with the test still running at cycle %0d", cycle), "watchdog");
       report_pending();
       finish();
     end
