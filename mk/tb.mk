@@ -19,7 +19,7 @@ TB_TESTS ?= \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
   dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read \
   latency_hops walk_rate_slices shootdown_load corner_nested_hold corner_ad_ppn \
-  corner_l2_double corner_misaligned corner_inv_drop corner_l1_overlap corner_global_scheme \
+  corner_l2_double corner_misaligned corner_inv_drop:1 corner_inv_drop:2 corner_inv_drop:3 corner_l1_overlap corner_global_scheme \
   reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
   sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged \
   reach_fences reach_ad_errors nested_sv39_sv48x4 nested_sv48_sv39x4 \

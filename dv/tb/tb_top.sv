@@ -146,9 +146,15 @@ module tb_top
         inv_seen_cycle[t][int'(ring_flits[Up].inv.msg)] = cycle;
         inv_seen_epoch[t][int'(ring_flits[Up].inv.msg)] = ring_flits[Up].inv.epoch;
         if (inv_drop_armed && ring_flits[Up].inv.msg == InvBroadcast &&
-            int'(ring_flits[Up].inv.origin) == inv_drop_origin) begin
+            int'(ring_flits[Up].inv.origin) == inv_drop_origin && ring_flits[Up].inv.op.vpn == inv_drop_vpn) begin
           inv_drop_ack_known = 1'b1;
           inv_drop_ack_epoch = ring_flits[Up].inv.epoch;
+        end
+        if (inv_drop_armed && ring_flits[Up].inv.msg == InvRequest &&
+            int'(ring_flits[Up].inv.src) == inv_drop_origin && ring_flits[Up].inv.slot == SlotOriginator &&
+            ring_flits[Up].inv.op.vpn == inv_drop_vpn) begin
+          inv_drop_reqnum_known = 1'b1;
+          inv_drop_reqnum = ring_flits[Up].inv.reqnum;
         end
       end
     end

@@ -32,6 +32,20 @@
   longint unsigned busy_at_repeat[MaxTiles][3];
   longint unsigned repeat_cycle;
 
+  // Link counts of the last cycles before the loss, and the cycles that the tap had run at the loss
+  localparam int unsigned LossWindow = 500;
+  localparam int unsigned HistoryDepth = 512;
+  longint unsigned full_history[HistoryDepth][MaxTiles][3];
+  longint unsigned busy_history[HistoryDepth][MaxTiles][3];
+  longint unsigned dry_history[HistoryDepth][MaxTiles][3];
+  longint unsigned full_before_loss[MaxTiles][3];
+  longint unsigned busy_before_loss[MaxTiles][3];
+  longint unsigned dry_before_loss[MaxTiles][3];
+  longint unsigned tap_cycles_at_loss;
+
+  // Longest run from the loss to the repeat in which a lookup port had no request queued or presented
+  longint unsigned port_gap[MaxTiles][NumPorts];
+
   // Cycles from the loss to the repeat in which each tile's originator and inbound slots hold an
   // invalidate, and the longest run in which one had none presented or in progress at its ports
   longint unsigned origin_held[MaxTiles];
@@ -62,7 +76,10 @@
     wren_inv_msg_t lost_inv;
     longint unsigned origin_idle[MaxTiles];
     longint unsigned inbound_idle[MaxTiles];
+    longint unsigned port_idle[MaxTiles][NumPorts];
+    longint unsigned tap_cycles = 0;
     repeat_cycle = 0;
+    tap_cycles_at_loss = 0;
     inv_trace.delete();
     for (int t = 0; t < NumTiles; t++) begin
       origin_held[t] = 0;
@@ -71,11 +88,21 @@
       inbound_gap[t] = 0;
       origin_idle[t] = 0;
       inbound_idle[t] = 0;
+      for (int p = 0; p < NumPorts; p++) begin
+        port_gap[t][p] = 0;
+        port_idle[t][p] = 0;
+      end
     end
     while (ring_tap_on) begin
       @(posedge clk_i);
 
-      // Sample the shootdown slots at the fence, command and cluster ports
+      // Keep the link counts of the last cycles
+      full_history[tap_cycles % HistoryDepth] = link_full;
+      busy_history[tap_cycles % HistoryDepth] = link_busy;
+      dry_history[tap_cycles % HistoryDepth] = link_dry;
+      tap_cycles++;
+
+      // Sample the shootdown slots at the fence, command and cluster ports, and the lookup ports
       if (drop_taken && !repeat_taken) begin
         for (int t = 0; t < NumTiles; t++) begin
           if (origin_taken[t]) origin_held[t]++;
@@ -84,6 +111,10 @@
           inbound_idle[t] = inbound_offered[t] ? 0 : inbound_idle[t] + 1;
           if (origin_idle[t] > origin_gap[t]) origin_gap[t] = origin_idle[t];
           if (inbound_idle[t] > inbound_gap[t]) inbound_gap[t] = inbound_idle[t];
+          for (int p = 0; p < NumPorts; p++) begin
+            port_idle[t][p] = (lookup_q[t][p].size() > 0 || presenting[t][p]) ? 0 : port_idle[t][p] + 1;
+            if (port_idle[t][p] > port_gap[t][p]) port_gap[t][p] = port_idle[t][p];
+          end
         end
       end
       for (int t = 0; t < NumTiles; t++) begin
@@ -107,10 +138,15 @@
         end
       end
       if (inv_drop_cycle != 0 && !drop_taken) begin
+        int earlier = int'((tap_cycles - 1 - LossWindow) % HistoryDepth);
         drop_taken = 1'b1;
         busy_at_drop = link_busy;
         full_at_loss = link_full;
         dry_at_loss = link_dry;
+        tap_cycles_at_loss = tap_cycles;
+        full_before_loss = full_history[earlier];
+        busy_before_loss = busy_history[earlier];
+        dry_before_loss = dry_history[earlier];
         foreach (inv_trace[i]) begin
           if (inv_trace[i].cycle == inv_drop_cycle && inv_trace[i].tile == inv_drop_tile &&
               inv_trace[i].inv.msg == inv_drop_msg) begin
@@ -1083,11 +1119,132 @@
     return make_fence(FenceSfenceVma, 1'b1, va, 1'b1, LoadFenceAsid, '0);
   endfunction
 
+  // Ring round trip of each tile's requests to each home on an idle ring, from the request's departure
+  // to its response's arrival at the ring ports, which no admission token can be turned round faster
+  bit trip_probe_on = 1'b0;
+  longint unsigned round_trip[MaxTiles][MaxTiles];
+  longint unsigned miss_time[MaxTiles][MaxTiles];
+  longint unsigned trip_sent[wren_requester_t];
+  int trip_home[wren_requester_t];
+
+  always @(posedge clk_i) begin
+    if (trip_probe_on) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        automatic wren_ring_flits_t out = tb_top.ring_flits[t];
+        automatic wren_ring_flits_t in = tb_top.ring_flits[(t + NumTiles - 1) % NumTiles];
+        if (out.req_valid && int'(out.req.req.requester.tile) == t) begin
+          trip_sent[out.req.req.requester] = cycle;
+          trip_home[out.req.req.requester] = int'(out.req.dst);
+        end
+        if (in.rsp_valid && int'(in.rsp.dst) == t && trip_sent.exists(in.rsp.rsp.requester)) begin
+          automatic int home = trip_home[in.rsp.rsp.requester];
+          automatic longint unsigned trip = cycle - trip_sent[in.rsp.rsp.requester];
+          if (round_trip[t][home] == 0 || trip < round_trip[t][home]) round_trip[t][home] = trip;
+          trip_sent.delete(in.rsp.rsp.requester);
+        end
+      end
+    end
+  end
+
+  // Miss once from every tile on a page of every other home that its L1 has not cached
+  task automatic measure_round_trips(wren_tb_space load);
+    for (int s = 0; s < NumTiles; s++) begin
+      for (int h = 0; h < NumTiles; h++) begin
+        round_trip[s][h] = 0;
+        miss_time[s][h] = 0;
+      end
+    end
+    trip_sent.delete();
+    clear_logs();
+    log_done = 1'b1;
+    trip_probe_on = 1'b1;
+    for (int s = 0; s < NumTiles; s++) begin
+      for (int h = 0; h < NumTiles; h++) begin
+        if (h == s) continue;
+        for (int i = load.page_va.size() - 1 - s; i >= 0; i -= NumTiles) begin
+          if (i % NumTiles != s && home_of(load.page_va[i], '0) == h) begin
+            lookup(s, PortData1, make_req(load.addr_in(i), AccLoad, PrivS, load.ctx()));
+            break;
+          end
+        end
+        wait_idle("a remote miss on the idle ring");
+        if (done_log[s][PortData1].size() > 0) begin
+          miss_time[s][h] = done_log[s][PortData1][$].answered - done_log[s][PortData1][$].accepted;
+        end
+      end
+    end
+    step(10);
+    trip_probe_on = 1'b0;
+    log_done = 1'b0;
+    clear_logs();
+    for (int s = 0; s < NumTiles; s++) begin
+      string trips = "";
+      string misses = "";
+      for (int h = 0; h < NumTiles; h++) begin
+        if (h != s) trips = {trips, $sformatf(" %0d", round_trip[s][h])};
+        if (h != s) misses = {misses, $sformatf(" %0d", miss_time[s][h])};
+      end
+      note($sformatf("tile %0d: to each other home on the idle ring, round trip at the ring ports%s, whole miss%s cycles",
+                     s, trips, misses));
+    end
+  endtask
+
+  // Whether the path from tile a to tile b crosses the link into tile link
+  function automatic bit on_path(int a, int b, int link);
+    int to_link = (link - a + NumTiles) % NumTiles;
+    return a != b && to_link >= 1 && to_link <= (b - a + NumTiles) % NumTiles;
+  endfunction
+
+  // Largest share of cycles in which the link into a tile can carry a request (class 0) or response
+  // (class 1) flit. A tile has T tokens for each other home, each held for the idle ring round trip or
+  // for the whole idle miss. The blocked home holds newer-epoch requests for the whole recovery, so each
+  // tile gets at most its T requests inside at the loss and T more answered there. -1 when a time is unknown.
+  function automatic real token_ceiling(int link, int c, longint unsigned span, int blocked, bit whole_miss);
+    real tokens = real'(Cfg.mtq_entries / Cfg.num_tiles);
+    real flits = 0.0;
+    for (int s = 0; s < NumTiles; s++) begin
+      for (int h = 0; h < NumTiles; h++) begin
+        longint unsigned held = whole_miss ? miss_time[s][h] : round_trip[s][h];
+        if (!((c == 0) ? on_path(s, h, link) : on_path(h, s, link))) continue;
+        if (h == blocked) flits += 2.0 * tokens / real'(span);
+        else if (held == 0) return -1.0;
+        else flits += tokens / real'(held);
+      end
+    end
+    return (flits > 1.0) ? 1.0 : flits;
+  endfunction
+
+  function automatic string ceiling_text(int link, int c, longint unsigned span, int blocked);
+    real trip = token_ceiling(link, c, span, blocked, 1'b0);
+    real miss = token_ceiling(link, c, span, blocked, 1'b1);
+    if (trip < 0.0 || miss < 0.0) return "token ceiling unknown, a round trip was not seen";
+    return $sformatf("tokens allow flits in at most %.0f%% (held for the ring round trip) or %.0f%% (held for the whole miss)",
+                     100.0 * trip, 100.0 * miss);
+  endfunction
+
+  // Acceptance and answer of the global invalidate of the moved page
+  localparam int unsigned LossOrigin = NumTiles - 1;
+  logic [63:0] moved_addr = '1;
+  longint unsigned moved_accepted;
+  longint unsigned moved_answered;
+  wren_status_e moved_status;
+
+  always @(posedge clk_i) begin
+    if (moved_accepted == 0 && tb_top.g_tile[LossOrigin].cmd_valid && tb_top.g_tile[LossOrigin].cmd_ready &&
+        tb_top.g_tile[LossOrigin].cmd_req.addr == moved_addr) begin
+      moved_accepted = cycle;
+    end else if (moved_accepted != 0 && moved_answered == 0 && tb_top.g_tile[LossOrigin].cmd_rsp_valid &&
+                 tb_top.g_tile[LossOrigin].cmd_rsp_ready) begin
+      moved_answered = cycle;
+      moved_status = tb_top.g_tile[LossOrigin].cmd_rsp.status;
+    end
+  end
+
   task automatic test_corner_inv_drop();
     wren_tb_space load = new(TbSv39, 16'h1e1);
     wren_tb_space sp = new(TbSv39, 16'h1e2);
     int unsigned pages = 512 * NumTiles;
-    int origin = NumTiles - 1;
+    int origin = LossOrigin;
     wren_inv_msg_e kinds [4] = '{InvRequest, InvBroadcast, InvAck, InvDone};
     string kind_names [4] = '{"request", "broadcast", "acknowledgement", "done"};
     string class_names [3] = '{"request", "response", "invalidation"};
@@ -1095,11 +1252,6 @@
     // Lose a request or an acknowledgement on the link into the sequencer, which carries every one of them,
     // and a broadcast or done on the link into the originator, the last that the done crosses
     int loss_link [4] = '{0, origin, 0, origin};
-
-    longint unsigned bound = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2) + 4000;
-    longint unsigned slot_period = longint'(Cfg.sdn_timeout) * (longint'(Cfg.sdn_retries) + 2);
-    longint unsigned repeat_limit [4] = '{slot_period + 400, longint'(Cfg.sdn_timeout) + 200,
-                                          longint'(Cfg.sdn_timeout) + 400, slot_period + 800};
 
     for (int i = 0; i < pages; i++) begin
       void'(load.add(64'h4000_0000 + 64'(i) * 64'h1000, 64'h200000 + 64'(i), Size4K, PteR | PteW | PteX | PteA | PteD,
@@ -1118,12 +1270,16 @@
       lookup(i % NumTiles, PortData0 + i / NumTiles % 2, make_req(load.page_va[i], AccLoad, PrivS, load.ctx()));
     end
     wait_idle("slice fill");
+    measure_round_trips(load);
 
     foreach (kinds[k]) begin
       longint unsigned retransmits_before = 0;
       longint unsigned retransmits_after = 0;
+      longint unsigned bound = repeat_bound(Cfg, kinds[k]);
+      longint unsigned wait_limit = 8 * bound + 4000;
       longint unsigned waited;
       int unsigned done_before = fences_done;
+      int blocked = -1;
       int lost;
       int repeat_at;
       for (int t = 0; t < NumTiles; t++) begin
@@ -1134,25 +1290,31 @@
       step(50);
       inv_drop_cycle = 0;
       start_ring_tap();
-      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the link into tile %0d", k,
-                     kind_names[k], origin, loss_link[k]));
+      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the link into tile %0d, bound %0d cycles",
+                     k, kind_names[k], origin, loss_link[k], bound));
 
-      // Load every port and shootdown slot until the lost flit is sent again
+      // Load every port and shootdown slot until the lost flit is sent again, for long enough
+      // that the window before the loss lies inside the load
       note("every core misses on remote homes, every tile fences, commands and takes inbound invalidates");
       ring_load_on = 1'b1;
       fork
         feed_ring_load(load);
       join_none
-      step(400);
+      step(LossWindow + 300);
 
       // Move a page and invalidate it globally with one flit of the chosen type lost
       ptb.who = "store";
       mem.store(sp.leaf_of(k), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteA | PteD, 2'd0));
+      moved_addr = sp.page_va[k];
+      moved_accepted = 0;
+      moved_answered = 0;
       inv_drop_msg = kinds[k];
       inv_drop_origin = origin;
       inv_drop_link = loss_link[k];
       inv_drop_cycle = 0;
       inv_drop_ack_known = 1'b0;
+      inv_drop_vpn = VpnWidth'(sp.page_va[k] >> 12);
+      inv_drop_reqnum_known = 1'b0;
       inv_drop_armed = 1'b1;
       cmd_q[origin].push_front(make_fence(FenceSfenceVma, 1'b1, sp.page_va[k], 1'b0, '0, '0));
 
@@ -1160,7 +1322,7 @@
       waited = 0;
       lost = -1;
       repeat_at = -1;
-      while (repeat_at < 0 && waited < bound) begin
+      while (repeat_at < 0 && waited < wait_limit) begin
         step(16);
         waited += 16;
         if (inv_drop_cycle != 0) find_repeat(lost, repeat_at);
@@ -1169,26 +1331,62 @@
       inv_drop_link = -1;
       if (inv_drop_cycle == 0) begin
         fail($sformatf("no invalidation %s from tile %0d crossed the link into tile %0d while the loss was armed",
-                       kind_names[k], origin, loss_link[k]));
+                       kind_names[k], origin, loss_link[k]), $sformatf("loss of the %s", kind_names[k]));
       end else if (lost < 0) begin
         fail($sformatf("the lost invalidation %s at cycle %0d is missing from the ring trace", kind_names[k],
-                       inv_drop_cycle));
+                       inv_drop_cycle), $sformatf("loss of the %s", kind_names[k]));
       end else if (repeat_at < 0) begin
         note($sformatf("lost on the link into tile %0d at cycle %0d: %s", inv_drop_tile, inv_drop_cycle,
                        inv_text(inv_trace[lost].inv)));
-        fail($sformatf("the lost %s was not sent again on the link into tile %0d within %0d cycles",
-                       inv_text(inv_trace[lost].inv), inv_drop_tile, bound));
+        fail($sformatf("not sent again within %0d cycles of the loss at cycle %0d, bound %0d (%s)", wait_limit,
+                       inv_drop_cycle, bound, inv_text(inv_trace[lost].inv)),
+             $sformatf("repeat of the lost %s", kind_names[k]));
       end else begin
         longint unsigned delay = inv_trace[repeat_at].cycle - inv_drop_cycle;
         longint unsigned span = repeat_cycle - inv_drop_cycle;
+        if (kinds[k] == InvBroadcast) blocked = inv_drop_tile;
         note($sformatf("lost on the link into tile %0d at cycle %0d: %s", inv_drop_tile, inv_drop_cycle,
                        inv_text(inv_trace[lost].inv)));
         note($sformatf("sent again at cycle %0d, %0d cycles after the loss: %s", inv_trace[repeat_at].cycle, delay,
                        inv_text(inv_trace[repeat_at].inv)));
 
-        // Load of every link and class from the loss to the repeat. A class counts as full in a cycle in which
-        // its sender sends a flit on the link or holds no credit. The invalidation class carries what the
-        // shootdown slots and the sequencer allow, so it is reported without a target.
+        // Repeat within the stated bound of its message type
+        if (delay > bound) begin
+          fail($sformatf("sent again %0d cycles after the loss at cycle %0d, later than its bound of %0d (%s)", delay,
+                         inv_drop_cycle, bound, inv_text(inv_trace[lost].inv)),
+               $sformatf("repeat of the lost %s", kind_names[k]));
+        end else begin
+          pass_check();
+        end
+
+        // Load of every link before the loss. A class counts as full in a cycle in which its sender sends a
+        // flit on the link or holds no credit. The 75% figure is the test's own measure of a full ring, and it
+        // is checked on eight tiles only, because two tiles cannot carry more than their tokens allow.
+        if (tap_cycles_at_loss <= LossWindow) begin
+          fail($sformatf("the ring was watched for only %0d cycles before the loss, %0d needed", tap_cycles_at_loss,
+                         LossWindow + 1), "ring load before the loss");
+        end else begin
+          for (int t = 0; t < NumTiles; t++) begin
+            for (int c = 0; c < 2; c++) begin
+              real full = real'(full_at_loss[t][c] - full_before_loss[t][c]) / real'(LossWindow);
+              real busy = real'(busy_at_drop[t][c] - busy_before_loss[t][c]) / real'(LossWindow);
+              real dry = real'(dry_at_loss[t][c] - dry_before_loss[t][c]) / real'(LossWindow);
+              string name = $sformatf("link into tile %0d, %s class, %0d cycles before the loss of the %s", t,
+                                      class_names[c], LossWindow, kind_names[k]);
+              string measured = $sformatf("%.0f%% full (%.0f%% a flit sent, %.0f%% no credit), %s", 100.0 * full,
+                                          100.0 * busy, 100.0 * dry,
+                                          ceiling_text(t, c, LossWindow, -1));
+              if (NumTiles == 8) begin
+                target(name, "a flit sent or no credit in at least 75% of the cycles", measured, full >= 0.75);
+              end else begin
+                note($sformatf("%s: %s", name, measured));
+              end
+            end
+          end
+        end
+
+        // Load of every link and class from the loss to the repeat, printed beside what the tokens and the
+        // ordering rule allow
         for (int t = 0; t < NumTiles; t++) begin
           for (int c = 0; c < 3; c++) begin
             real full = real'(full_at_repeat[t][c] - full_at_loss[t][c]) / real'(span);
@@ -1196,15 +1394,9 @@
             real busy = real'(busy_at_repeat[t][c] - busy_at_drop[t][c]) / real'(span);
             string measured = $sformatf("%.0f%% of %0d cycles full (%.0f%% a flit sent, %.0f%% no credit)",
                                         100.0 * full, span, 100.0 * busy, 100.0 * dry);
-            if (c == 2) begin
-              note($sformatf("link into tile %0d, invalidation class during the recovery of the lost %s: %s", t,
-                             kind_names[k], measured));
-            end else begin
-              target($sformatf("link into tile %0d, %s class during the recovery of the lost %s", t, class_names[c],
-                               kind_names[k]),
-                     "a flit sent or no credit in at least 75% of the cycles from the loss to the repeat",
-                     measured, full >= 0.75);
-            end
+            if (c < 2) measured = {measured, ", ", ceiling_text(t, c, span, blocked)};
+            note($sformatf("link into tile %0d, %s class during the recovery of the lost %s: %s", t, class_names[c],
+                           kind_names[k], measured));
             if (link_overdrawn[t][c] != 0) begin
               note($sformatf("link into tile %0d, %s class: %0d flits sent while the sender's ports showed no credit",
                              t, class_names[c], link_overdrawn[t][c]));
@@ -1212,9 +1404,11 @@
           end
         end
 
-        // Shootdown slots over the same cycles. The load must keep an invalidate at every slot's port,
-        // with at most the two cycles the core and the fabric take to present the next one.
+        // Shootdown slots and lookup ports over the same cycles. The load must keep an invalidate at every
+        // slot's port and a request at every lookup port, with at most the two cycles the core and the fabric
+        // take to present the next one.
         for (int t = 0; t < NumTiles; t++) begin
+          longint unsigned worst_port = 0;
           note($sformatf({"tile %0d: originator slot taken in %.0f%% and inbound slot in %.0f%% of %0d cycles, ",
                           "longest wait for the next invalidate %0d and %0d cycles"}, t,
                          100.0 * real'(origin_held[t]) / real'(span), 100.0 * real'(inbound_held[t]) / real'(span),
@@ -1226,16 +1420,13 @@
           end else begin
             pass_check();
           end
-        end
-
-        // The sequencer repeats a broadcast after one timeout, a slot its request after retries + 2
-        if (delay > repeat_limit[k]) begin
-          fail($sformatf("the lost %s was sent again %0d cycles after the loss, expected within %0d (%s)",
-                         inv_text(inv_trace[lost].inv), delay, repeat_limit[k],
-                         (k == 1 || k == 2) ? "one shootdown timeout" : "retries + 2 shootdown timeouts"),
-               "invalidation retransmission time");
-        end else begin
-          pass_check();
+          for (int p = 0; p < NumPorts; p++) if (port_gap[t][p] > worst_port) worst_port = port_gap[t][p];
+          if (worst_port > 2) begin
+            fail($sformatf("tile %0d: the load left a lookup port without a request for %0d cycles, expected at most 2",
+                           t, worst_port), "lookup ports kept busy");
+          end else begin
+            pass_check();
+          end
         end
       end
 
@@ -1247,6 +1438,19 @@
       stop_ring_tap();
       note($sformatf("%0d fences, global invalidates and inbound invalidates completed in the round",
                      fences_done - done_before));
+
+      // The global invalidate of the moved page completes
+      if (moved_answered == 0) begin
+        fail($sformatf("the global invalidate of %h from tile %0d was not answered", moved_addr, origin),
+             "completion of the global invalidate");
+      end else if (moved_status != StatusOk) begin
+        fail($sformatf("the global invalidate of %h from tile %0d completed with the failed status", moved_addr,
+                       origin), "completion of the global invalidate");
+      end else begin
+        pass_check();
+        note($sformatf("the global invalidate of %h was accepted at cycle %0d and answered %0d cycles later",
+                       moved_addr, moved_accepted, moved_answered - moved_accepted));
+      end
 
       // The receiver records the parity error and some tile retransmits
       if (inv_drop_cycle != 0) begin

@@ -15,6 +15,25 @@ package wren_tb_pkg;
     return (miss_entries + token_cap - 1) / token_cap * miss_bound;
   endfunction
 
+  // Longest time from the loss of an invalidation message to the same message for the same request
+  // or broadcast crossing the same link again, with the reset values of SDN_CTRL (Interface
+  // specification, Shootdown). A slot probes the sequencer after ProbePeriods timeouts, and the
+  // ring's trip from a tile to tile 0 and back is 4 * num_tiles + 8 cycles. A release is never
+  // repeated, and its bound is 0.
+  localparam int unsigned ProbePeriods = 2;
+
+  function automatic longint unsigned repeat_bound(wren_cfg_t cfg, wren_inv_msg_e msg);
+    longint unsigned timeout = longint'(cfg.sdn_timeout);
+    longint unsigned tiles = longint'(cfg.num_tiles);
+    longint unsigned ring_trip = 4 * tiles + 8;
+    case (msg)
+      InvRequest, InvDone: return ProbePeriods * timeout + ring_trip;
+      InvBroadcast, InvAck: return timeout + 2 * tiles + ring_trip;
+      InvQuery: return timeout + ring_trip;
+      default: return 0;
+    endcase
+  endfunction
+
   // Number the ports of a core
   localparam int unsigned NumPorts = 3;
   localparam int unsigned PortInst = 0;
@@ -244,6 +263,9 @@ package wren_tb_pkg;
   int inv_drop_tile;
   logic [EpochWidth-1:0] inv_drop_epoch;
   int inv_drop_link;
+  logic [VpnWidth-1:0] inv_drop_vpn;
+  bit inv_drop_reqnum_known;
+  logic [ReqNumWidth-1:0] inv_drop_reqnum;
   longint unsigned inv_seen_count[MaxTiles][8];
   longint unsigned inv_seen_cycle[MaxTiles][8];
   logic [EpochWidth-1:0] inv_seen_epoch[MaxTiles][8];
@@ -265,9 +287,12 @@ package wren_tb_pkg;
   function automatic bit inv_drop_match(wren_inv_msg_t inv);
     if (!inv_drop_armed || inv.msg != inv_drop_msg) return 1'b0;
     case (inv.msg)
-      InvRequest: return int'(inv.src) == inv_drop_origin;
-      InvBroadcast: return int'(inv.origin) == inv_drop_origin;
-      InvDone: return int'(inv.dst) == inv_drop_origin;
+      InvRequest: return int'(inv.src) == inv_drop_origin && inv.op.vpn == inv_drop_vpn;
+      InvBroadcast: return int'(inv.origin) == inv_drop_origin && inv.op.vpn == inv_drop_vpn;
+      InvDone: begin
+        return int'(inv.dst) == inv_drop_origin && inv.slot == SlotOriginator && inv_drop_reqnum_known &&
+            inv.reqnum == inv_drop_reqnum;
+      end
       InvAck: return inv_drop_ack_known && inv.epoch == inv_drop_ack_epoch;
       default: return 1'b1;
     endcase
