@@ -241,14 +241,15 @@ load allows.
      - misaligned superpages at every level of Sv39 and Sv48 at the single,
        VS and G stages, bad NAPOT encodings, and aligned controls
    * - ``corner_inv_drop``
-     - drops one invalidation request, broadcast, acknowledgement and done by
-       flipping its parity on a link, while lookups, local fences, global
-       invalidates and inbound invalidates from every tile load the ring
-       (see A full ring below). It checks that the same message crosses the
-       link again within its retransmission time, that the load kept every
-       shootdown slot in use, the records, the status of every invalidate
-       and the moved page, and prints a ``TARGET`` line for the request and
-       response classes of every link
+     - drops one request, broadcast, acknowledgement and done of a global
+       invalidate by flipping its parity on a link, while lookups, local
+       fences, global invalidates and inbound invalidates from every tile
+       load the ring (see A full ring below). It checks that the same
+       message crosses the link again within its bound, that the load kept
+       every lookup port and shootdown slot in use, the records, the status
+       of the invalidate and the moved page. It prints the load of every
+       link and class before the loss and through the recovery, with a
+       ``TARGET`` line for the request and response classes on eight tiles
    * - ``corner_l1_overlap``
      - caches a second translation over an address that tile 0's data L1
        already holds (a 2 MiB or 64 KiB page over a 4 KiB page, a global
@@ -338,88 +339,218 @@ each random address space as it is built.
 A full ring
 ~~~~~~~~~~~
 
-``corner_inv_drop`` loses a request or an acknowledgement on the link into
-tile 0, which every one of them on the ring crosses, and a broadcast or a
-done on the link into the originating tile. The ring is loaded by traffic at
-the ports alone. Every lookup port misses in its L1 on pages whose home is
-another tile's slice, which the test has filled first, and every tile keeps
-a local fence, a global invalidate and an inbound invalidate queued. These
-fences name one page under an ASID that the lookups do not use. The L1 miss
-entries of the load then take no invalidation epoch from them and keep their
-fills, and the slices stay warm.
+``corner_inv_drop`` loses one message of a global invalidate from the last
+tile: its request or one acknowledgement on the link into tile 0, which every
+one of them crosses, and its broadcast or its done on the link into the
+originating tile. The test picks the flit by the invalidated page, so the
+lost message always belongs to that invalidate. The ring is loaded by
+traffic at the ports alone. Every lookup port misses in its L1 on pages whose
+home is another tile's slice, which the test has filled first, and every
+tile keeps a local fence, a global invalidate and an inbound invalidate
+queued. These fences name one page under an ASID that the lookups do not
+use. The L1 miss entries of the load then take no invalidation epoch from
+them and keep their fills, and the slices stay warm. The load runs for 800
+cycles before the invalidate is queued, and until the lost message has
+crossed its link again.
 
-From the loss until the lost message crosses its link again, the test counts
-for every link and class the cycles in which a flit crosses the link or the
-sender holds no credit of the class. The request and response classes of
-every link must be full in at least 75 % of these cycles. The invalidation
-class is printed without a target, because a tile has one originator slot,
-which its fence and command ports share, and one inbound slot, and the
-sequencer runs one broadcast at a time. Over the same cycles the test
-instead requires that no originator or inbound slot goes more than two
-cycles without an invalidate presented or in progress at its ports, and it
-prints the share of cycles in which each slot holds an accepted invalidate.
-The lost message must be sent again within one shootdown timeout for a
-broadcast or an acknowledgement, and within ``sdn_retries + 2`` timeouts for
-a request or a done, each with a margin of 200 to 800 cycles.
+A class of a link counts as full in a cycle in which its sender sends a flit
+on the link or holds no credit of the class. Before the rounds, the test
+misses once from every tile on a warm page of every other home on the idle
+ring and takes two times for each tile and home: the round trip at the ring
+ports, from the request flit leaving the tile to its response arriving, and
+the whole miss, from the lookup's acceptance to its answer. A tile holds an
+admission token for at least the first of these and at most about the
+second. With ``T = mtq_entries / num_tiles`` tokens held for ``H`` cycles, a
+tile sends at most ``T / H`` requests a cycle to that home. The token ceiling
+of a link and class is the sum of ``T / H`` over every tile and home whose
+requests (or responses) cross the link, at most 100 %, and the test prints it
+for both times. It bounds the cycles in which a flit is sent, not those
+without a credit.
 
-The request class into a home cannot be full while a lost broadcast is
-recovered. The tiles that received the broadcast issue their misses with the
-new epoch, and the tile that lost it holds every such request in its miss
-tracker until it has cleaned the repeat, one shootdown timeout (1,024
-cycles) later. Each of those tiles can have only ``T = mtq_entries /
-num_tiles`` requests inside that home, so at most ``(num_tiles - 1) * T``
-requests to it (8 on two tiles, 14 on eight) cross the ring in the whole
-recovery, and their responses wait with them. On two tiles that is the only
-remote home of tile 0, so its request link and the response link back carry
-at most about 16 flits in 1,024 cycles. On eight tiles the other tiles' later
-misses to that home wait for a token in their L1 miss entries, which fill
-with them until the tiles issue nothing. A load that left out the pages of
-the tile that loses the broadcast could keep the other homes busy on eight
-tiles. It has not been tried.
+The test is judged as follows:
 
-On two tiles every request and response flit is injected by the tile that
-sends it on the link, and a stop injects only with two credits, so these
-classes never run out of credits and are full only while they carry a flit.
-A tile's requests to the other slice are limited by its ``T = 8`` tokens
-for that home. With a token held for ``H`` cycles from issue to fill, the
-link carries at most ``8 / H`` flits a cycle, so 75 % needs ``H`` of at most
-10.7 cycles. An idle remote miss on two tiles is answered in 11 cycles. On
-eight tiles a request and its response cross eight links together, four on
-average each, so a tile that issues ``r`` misses a cycle loads every link of
-each class with about ``4 r`` flits a cycle. 75 % needs ``r`` of 0.19, or a
-miss latency of at most 64 cycles with all 12 L1 miss entries in use, which
-the token caps do not rule out.
+.. list-table::
+   :header-rows: 1
 
-The test was run with seeds 1 to 3 on both ring sizes. Every shootdown slot
-held an accepted invalidate in 98 to 100 % of the cycles, every loss was sent
-again in time (5,889 to 6,151 cycles for a request or a done, 1,019 to 1,028
-for a broadcast or an acknowledgement), and every record, status, ordering
-and moved-page check passed. The request and response classes were full in
-the shares of the cycles below, taken over all links.
+   * - Measure
+     - Two tiles
+     - Eight tiles
+   * - request and response classes of every link, in the 500 cycles before
+       the loss
+     - printed beside the token ceiling
+     - a ``TARGET``: full in at least 75 % of the cycles
+   * - request and response classes of every link, from the loss to the
+       repeat
+     - printed beside the ceiling of the tokens and the ordering rule
+     - the same
+   * - invalidation class of every link, from the loss to the repeat
+     - printed
+     - printed
+   * - every lookup port and every originator and inbound slot, from the
+       loss to the repeat
+     - no more than two cycles without a request or invalidate presented or
+       in progress
+     - the same
+   * - the lost message
+     - sent again on its link within its bound
+     - the same
+   * - the global invalidate, every other fence and every lookup
+     - the invalidate completes with ``StatusOk``, every fence completes, the
+       receiver's ``RING_INV`` record and a retransmission are counted, and
+       every tile translates the moved page to its new frame, checked with
+       every other lookup by the reference model
+     - the same
+
+The 75 % figure is the testbench's own measure of a full ring, not one of
+the requirements, so it is asserted only where the rules of the design
+allow it. Before the loss no request waits for a cleaning, so only the
+tokens set a ceiling. On eight tiles a
+request and its response cross all eight links between them, four on
+average each, so a tile that issues ``r`` misses a cycle loads every link
+of each class with about ``4 r`` flits a cycle, and 75 % needs ``r`` of 0.19.
+The token caps allow more than that, so the figure is asserted. On two tiles
+every request and response flit is injected by the tile that sends it on
+the link, and a stop injects only with two credits, so these classes never
+run out of credits and are full only while they carry a flit. The 8 tokens
+of one tile for the other slice then bound each class, and the figure is
+printed beside that ceiling.
+
+While a lost broadcast is recovered, the tile that lost it holds the
+requests that carry the new epoch in its miss tracker until it has cleaned
+the repeat, one shootdown timeout later. Each other tile then gets at most
+its ``T`` requests that were inside at the loss and ``T`` more answered at that
+home in the whole recovery, so in that round a tile and that home count
+``2 T`` flits over the recovery instead of ``T / H`` a cycle. The misses of the
+other tiles that wait for a token to that home also fill their L1 miss
+entries, which this ceiling leaves out. Through the recovery the figures are
+therefore printed and not asserted, on both ring sizes. The invalidation
+class has no token ceiling, because a tile has one originator slot, which
+its fence and command ports share, and one inbound slot, and the sequencer
+runs one broadcast at a time.
+
+The bound of each lost message is the interface specification's longest
+time from its loss to its repeat (Shootdown), which ``repeat_bound`` in
+``wren_tb_pkg`` computes from the reset value of ``TIMEOUT`` in ``SDN_CTRL``
+(1,024), which the test leaves in place, and the tile count. The test waits for
+up to eight bounds and 4,000 cycles, so that a late repeat is reported with
+its delay.
 
 .. list-table::
    :header-rows: 1
 
    * - Lost message
+     - Bound
      - Two tiles
      - Eight tiles
+   * - request, done
+     - ``2 * TIMEOUT + 4 * num_tiles + 8``
+     - 2,064
+     - 2,088
+   * - broadcast, acknowledgement
+     - ``TIMEOUT + 6 * num_tiles + 8``
+     - 1,044
+     - 1,080
+
+Results
+^^^^^^^
+
+The test was run with seeds 1 to 3 on both ring sizes, by
+``dv/tb/run_tests.sh`` as ``make test-top2`` and ``make test-top8`` run it.
+On the idle ring the round trip at the ring ports was 6 cycles on two tiles
+and 18 on eight, to every home, and the whole miss 11 and 23 cycles. The
+tokens therefore allow a flit in every cycle on every link, except on two
+tiles with a token held for the whole miss (73 %), and through the recovery
+of a lost broadcast on the two links to and from the tile that lost it on
+two tiles (2 %). The three seeds gave the same repeat times. In every round
+no lookup port or shootdown slot went more than two cycles without load,
+each slot held an accepted invalidate in 98 to 100 % of the cycles, the
+global invalidate completed with ``StatusOk``, and every record, fence,
+ordering and moved-page check passed. The shares below are taken over all
+links of the class pair, rounded to whole percent, so a link printed at
+75 % can have missed the target.
+
+.. list-table:: Two tiles
+   :header-rows: 1
+
+   * - Lost message
+     - Bound
+     - Sent again after
+     - Full before the loss
+     - Full through the recovery
+     - Invalidate answered after
    * - request
+     - 2,064
+     - 12,509
+     - 69 to 72 %
      - 70 to 71 %
-     - 76 to 79 %
+     - 12,558
    * - broadcast
-     - 72 % away from the tile that lost it, 1 to 2 % to and from it
-     - 22 to 58 %
-   * - acknowledgement
-     - 72 %
-     - 75 to 79 % in seed 1, 71 to 81 % in seeds 2 and 3
-   * - done
+     - 1,044
+     - 1,028
      - 70 to 71 %
-     - 75 to 78 %
+     - 72 % away from tile 1, 1 % to and from it
+     - 1,112
+   * - acknowledgement
+     - 1,044
+     - 1,019
+     - 69 to 72 %
+     - 71 to 72 %
+     - 1,103
+   * - done
+     - 2,064
+     - 12,495
+     - 68 to 72 %
+     - 70 to 71 %
+     - 12,579
+
+.. list-table:: Eight tiles
+   :header-rows: 1
+
+   * - Lost message
+     - Bound
+     - Sent again after
+     - Full before the loss
+     - Full through the recovery
+     - Invalidate answered after
+   * - request
+     - 2,088
+     - 13,625
+     - 72 to 82 %
+     - 76 to 78 %
+     - 14,080
+   * - broadcast
+     - 1,080
+     - 1,028
+     - 74 to 81 %
+     - 18 to 57 %
+     - 1,646
+   * - acknowledgement
+     - 1,080
+     - 1,019
+     - 71 to 82 %
+     - 74 to 80 %
+     - 1,637
+   * - done
+     - 2,088
+     - 13,495
+     - 70 to 81 %
+     - 76 to 78 %
+     - 14,119
 
 The invalidation class was busy in 5 to 23 % of the cycles on eight tiles
-while a request or a done was recovered, and in at most 1 % while the
-sequencer waited for a lost broadcast or acknowledgement, and it never ran
-short of credits. The test therefore stays a known failure.
+and 6 to 11 % on two while a lost request or done was recovered, and in at
+most 1 % while the sequencer waited for a lost broadcast or
+acknowledgement. It never ran short of credits.
+
+Every seed fails on both ring sizes, and is listed in the known failures
+with its checks. The lost request is sent again, and the lost done is
+followed by a done for the same request, about six times later than their
+bounds on both sizes, while the broadcast and the acknowledgement meet
+theirs. On eight tiles the request or response
+class of some links, in one to four rounds of each seed, was full in 70 to
+74 % of the 500 cycles before the loss, against 75 %, with the tokens
+allowing every cycle. On two tiles the figures lie just below the 73 % that
+the tokens allow when held for the whole miss.
 
 Coverage
 --------
