@@ -44,7 +44,7 @@ coverage-tb2: $(COV_BUILD)/data/tb2/tests.txt
 	  fi; \
 	  if [ ! -s $(COV_BUILD)/data/tb2/$$name.$$seed.dat ]; then \
 	    if [ "$$verdict" = "known failure" ]; then \
-	      echo "coverage: no data from $$entry, a known failure that stopped on its check ($$verdict)"; \
+	      echo "coverage: no data from $$entry, a known failure that stopped on its check"; \
 	    else \
 	      echo "coverage: FAIL no coverage data from $$entry ($$verdict)"; status=1; \
 	    fi; \
