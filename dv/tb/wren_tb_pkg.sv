@@ -15,6 +15,25 @@ package wren_tb_pkg;
     return (miss_entries + token_cap - 1) / token_cap * miss_bound;
   endfunction
 
+  // Longest time from the loss of an invalidation message to the same message for the same request
+  // or broadcast crossing the same link again, with the reset values of SDN_CTRL (Interface
+  // specification, Shootdown). A slot probes the sequencer after ProbePeriods timeouts, and the
+  // ring's trip from a tile to tile 0 and back is 4 * num_tiles + 8 cycles. A release is never
+  // repeated, and its bound is 0.
+  localparam int unsigned ProbePeriods = 2;
+
+  function automatic longint unsigned repeat_bound(wren_cfg_t cfg, wren_inv_msg_e msg);
+    longint unsigned timeout = longint'(cfg.sdn_timeout);
+    longint unsigned tiles = longint'(cfg.num_tiles);
+    longint unsigned ring_trip = 4 * tiles + 8;
+    case (msg)
+      InvRequest, InvDone: return ProbePeriods * timeout + ring_trip;
+      InvBroadcast, InvAck: return timeout + 2 * tiles + ring_trip;
+      InvQuery: return timeout + ring_trip;
+      default: return 0;
+    endcase
+  endfunction
+
   // Number the ports of a core
   localparam int unsigned NumPorts = 3;
   localparam int unsigned PortInst = 0;
@@ -67,11 +86,17 @@ package wren_tb_pkg;
 
   // Count a failure, printing at most a few of each kind
   int unsigned kind_count[string];
+  string kind_first[string];
+  string kind_order[$];
 
   function automatic void fail(string msg, string kind = "");
     string key = (kind == "") ? msg : kind;
     checks_failed++;
-    if (!kind_count.exists(key)) kind_count[key] = 0;
+    if (!kind_count.exists(key)) begin
+      kind_count[key] = 0;
+      kind_first[key] = (kind == "") ? msg : $sformatf("%s: %s", kind, msg);
+      kind_order.push_back(key);
+    end
     kind_count[key]++;
     if (kind_count[key] <= 5 && kind_count.size() <= fail_print_limit) begin
       $display("[%0d] MISMATCH seed=%0d cycle=%0d %s", cycle, seed, cycle, msg);
@@ -80,9 +105,20 @@ package wren_tb_pkg;
     end
   endfunction
 
+  // Print one CHECK FAIL line for every failed check, which the test scripts match against the
+  // known failures. A kind stands for all its failures, and is shown with its first message.
   function automatic void fail_summary();
-    foreach (kind_count[key]) begin
-      if (kind_count[key] > 1) $display("[%0d] %0d failures of kind '%s'", cycle, kind_count[key], key);
+    foreach (kind_order[i]) begin
+      string key = kind_order[i];
+      if (i >= fail_print_limit) begin
+        $display("[%0d] CHECK FAIL %0d further failed checks, not printed", cycle, kind_order.size() - i);
+        break;
+      end
+      if (kind_count[key] > 1) begin
+        $display("[%0d] CHECK FAIL %s (%0d failures)", cycle, kind_first[key], kind_count[key]);
+      end else begin
+        $display("[%0d] CHECK FAIL %s", cycle, kind_first[key]);
+      end
     end
   endfunction
 
@@ -227,6 +263,9 @@ package wren_tb_pkg;
   int inv_drop_tile;
   logic [EpochWidth-1:0] inv_drop_epoch;
   int inv_drop_link;
+  logic [VpnWidth-1:0] inv_drop_vpn;
+  bit inv_drop_reqnum_known;
+  logic [ReqNumWidth-1:0] inv_drop_reqnum;
   longint unsigned inv_seen_count[MaxTiles][8];
   longint unsigned inv_seen_cycle[MaxTiles][8];
   logic [EpochWidth-1:0] inv_seen_epoch[MaxTiles][8];
@@ -248,9 +287,12 @@ package wren_tb_pkg;
   function automatic bit inv_drop_match(wren_inv_msg_t inv);
     if (!inv_drop_armed || inv.msg != inv_drop_msg) return 1'b0;
     case (inv.msg)
-      InvRequest: return int'(inv.src) == inv_drop_origin;
-      InvBroadcast: return int'(inv.origin) == inv_drop_origin;
-      InvDone: return int'(inv.dst) == inv_drop_origin;
+      InvRequest: return int'(inv.src) == inv_drop_origin && inv.op.vpn == inv_drop_vpn;
+      InvBroadcast: return int'(inv.origin) == inv_drop_origin && inv.op.vpn == inv_drop_vpn;
+      InvDone: begin
+        return int'(inv.dst) == inv_drop_origin && inv.slot == SlotOriginator && inv_drop_reqnum_known &&
+            inv.reqnum == inv_drop_reqnum;
+      end
       InvAck: return inv_drop_ack_known && inv.epoch == inv_drop_ack_epoch;
       default: return 1'b1;
     endcase
