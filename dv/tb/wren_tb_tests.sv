@@ -2217,6 +2217,7 @@ module wren_tb_tests
   `include "wren_tb_hold.svh"
   `include "wren_tb_reach.svh"
   `include "wren_tb_probe.svh"
+  `include "wren_tb_reset.svh"
 
   // Select and run the test
 
@@ -2314,6 +2315,10 @@ module wren_tb_tests
       "reach_retry_l1d": fork test_reach_miss_retry(PortData0); join
       "reach_l2_double_sdn": fork test_reach_l2_double_sdn(); join
       "reach_l1_parity_block": fork test_reach_l1_parity_block(); join
+      "row45_reset_giveup": fork test_row45_reset_giveup(); join
+      "row46_carried_timing": fork test_row46_carried_timing(); join
+      "reset_stale_responses": fork test_reset_stale_responses(); join
+      "reset_first_accesses": fork test_reset_first_accesses(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
