@@ -280,6 +280,40 @@ load allows.
        L1, arms the parity injection before the fill of the last page or
        before the refill of a page fenced out of the full block, looks every
        page up twice and requires the parity record
+   * - ``row45_reset_giveup``
+     - sets ``SDN_CTRL`` to a timeout of 256 and three retries on every
+       tile, holds tile 1 in reset for one and a half give-up times while
+       lookups miss on every port and the other tiles fence, and fences from
+       tile 0 (and from tile 7 on eight tiles) while it is held. Each fence
+       must end with ``StatusFailed`` and a fatal ``SDN_FATAL`` record at its
+       origin while tile 1 is still in reset, and no broadcast of an answered
+       request may leave tile 0 after its answer. Once tile 1 is back, every
+       tile fences and misses again with no failed status and no new record
+   * - ``row46_carried_timing``
+     - raises ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, resets tile 3
+       (tile 1 on two tiles) alone under load once it owes no
+       acknowledgement, and fences from it with the first acknowledgement of
+       the broadcast lost on the link into tile 0. The fence must complete
+       with ``StatusOk`` and no fatal record, and the lost acknowledgement
+       must cross the link again within one timeout and the ring's way
+   * - ``reset_stale_responses``
+     - fills every miss entry of the last tile with misses homed on other
+       tiles while memory answers in 700 to 1,000 cycles, resets the tile
+       while the walks run, and misses other pages on the same homes as soon
+       as its ports are ready. It follows the tile's requests and the
+       responses to it on the ring, requires a response from before the
+       reset to reach an entry whose new miss is open, checks that every
+       request after the reset carries an epoch newer than every one before
+       it, and checks every answer against the reference model
+   * - ``reset_first_accesses``
+     - resets each tile in turn in mid-traffic with a lookup waiting at each
+       lookup port and a fence and a command queued, and starts a read of
+       ``WALK_CTRL`` (changed before the reset) in the first cycle out of
+       reset. The read must answer without a wait state with the reset value,
+       each port's first request must be taken in its first ready cycle and
+       answered once, the fence and command with ``StatusOk``, and no lookup
+       port may be ready before a broadcast has reached the tile (tile 0:
+       before its recovery flush has left it)
 
 The testbench can answer every access to an address range with an AXI error,
 or only its writes. It can hold one AXI read by address until the test
