@@ -567,13 +567,13 @@
     note($sformatf("tile %0d left reset after %0d cycles", victim, reset_end - reset_start));
 
     // Let anything still queued for the failed fences reach the ring, then stop fencing
-    step(4 * window);
+    step(32'(4 * window));
     for (int t = 0; t < NumTiles; t++) begin
       rst_fence_from[t] = 1'b0;
       rst_inbound_to[t] = 1'b0;
     end
     rst_wait_shootdowns("the fences queued across the reset");
-    step(2 * window);
+    step(32'(2 * window));
     foreach (answers[i]) begin
       if (answers[i] >= 0 && !rst_answers[answers[i]].late) begin
         pass_check();
@@ -593,7 +593,8 @@
     rst_stop_load("the load after the tile returned");
     rst_expect_no_sdn_record("after the tile returned");
     for (int t = 0; t < NumTiles; t++) rst_set_sdn_ctrl(t, Cfg.sdn_retries, Cfg.sdn_timeout);
-    note($sformatf("%0d answers logged, %0d broadcasts after their answer", rst_answers.size(), rst_late_broadcasts));
+    note($sformatf("%0d answers logged, %0d broadcasts after their answer, %0d second broadcasts", rst_answers.size(),
+                   rst_late_broadcasts, rst_second_broadcasts));
   endtask
 
   // A fence from a tile reset alone after SDN_CTRL was raised everywhere, with a lost acknowledgement
@@ -744,6 +745,11 @@
     int next = 0;
     int unsigned per_port = 6;
     longint unsigned waited;
+
+    // Requests the victim can hold inside other slices at once, its miss entries or its tokens there
+    int unsigned tokens = (NumTiles - 1) * (Cfg.mtq_entries / NumTiles);
+    int unsigned entries = Cfg.l1i_miss_entries + Cfg.l1d_miss_entries;
+    int unsigned room = (tokens < entries) ? tokens : entries;
     place(sp);
     for (int i = 0; i < 32 * NumTiles; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
     rst_remote_pages(sp, victim, pages);
@@ -781,13 +787,11 @@
       end
     end
     waited = 0;
-    while (rst_pre_requests < Cfg.l1i_miss_entries + Cfg.l1d_miss_entries && waited < 5000) begin
+    while (rst_pre_requests < room && waited < 5000) begin
       step(1);
       waited++;
     end
-    expect_reached(rst_pre_requests >= Cfg.l1i_miss_entries + Cfg.l1d_miss_entries,
-                   $sformatf("%0d requests from tile %0d on the ring", Cfg.l1i_miss_entries + Cfg.l1d_miss_entries,
-                             victim), 5000);
+    expect_reached(rst_pre_requests >= room, $sformatf("%0d requests from tile %0d on the ring", room, victim), 5000);
     step(pick(100, 400));
 
     // Reset the victim while its walks run, and reuse its miss entries at once on other pages
@@ -892,6 +896,7 @@
       apb_q[tile].push_back('{write: 1'b0, addr: RegWalkCtrl, wdata: '0});
       while (apb_results[tile].size() == 0) step(1);
       result = apb_results[tile].pop_front();
+      step(2);
       if (rst_apb_setup[tile] != tile_up_cycle[tile] || rst_apb_ready[tile] != rst_apb_setup[tile] + 1) begin
         fail($sformatf("tile %0d register read with its setup phase at cycle %0d (tile out of reset at %0d) answered at cycle %0d, expected the first access-phase cycle %0d",
                        tile, rst_apb_setup[tile], tile_up_cycle[tile], rst_apb_ready[tile], tile_up_cycle[tile] + 1),
