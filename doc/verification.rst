@@ -306,14 +306,17 @@ load allows.
        request after the reset carries an epoch newer than every one before
        it, and checks every answer against the reference model
    * - ``reset_first_accesses``
-     - resets each tile in turn in mid-traffic with a lookup waiting at each
-       lookup port and a fence and a command queued, and starts a read of
-       ``WALK_CTRL`` (changed before the reset) in the first cycle out of
-       reset. The read must answer without a wait state with the reset value,
-       each port's first request must be taken in its first ready cycle and
-       answered once, the fence and command with ``StatusOk``, and no lookup
-       port may be ready before a broadcast has reached the tile (tile 0:
-       before its recovery flush has left it)
+     - resets each tile in turn in mid-traffic, with one of its fences taken
+       and not yet answered, a lookup waiting at each lookup port, and a
+       fence and a command queued that name two cached pages moved during
+       the reset. It starts a read of ``WALK_CTRL`` (changed before the
+       reset) in the first cycle out of reset. The read must answer without
+       a wait state with the reset value, each port's first request must be
+       taken in its first ready cycle and answered once, the fence and
+       command with ``StatusOk``, no lookup port may be ready before a
+       broadcast has reached the tile (tile 0: before its recovery flush has
+       left it), and the moved pages must translate to their new frames on
+       the tile and, for the command, on every tile
 
 The testbench can answer every access to an address range with an AXI error,
 or only its writes. It can hold one AXI read by address until the test

@@ -834,10 +834,26 @@
 
   // A lookup, a fence, a command and a register access in the first cycle each port takes after a reset
 
+  // Wait until lookups of a page have been answered a number of times since the logs were cleared
+  task automatic rst_wait_page(logic [63:0] va, int unsigned count);
+    longint unsigned start = cycle;
+    int unsigned seen = 0;
+    while (cycle - start < 20000) begin
+      seen = 0;
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          foreach (done_log[t][p][i]) if ((done_log[t][p][i].req.vaddr >> 12) == (va >> 12)) seen++;
+        end
+      end
+      if (seen >= count) break;
+      step(16);
+    end
+    expect_reached(seen >= count, $sformatf("%0d answers to lookups of page %h", count, va), 20000);
+  endtask
+
   task automatic test_reset_first_accesses();
     wren_tb_space load = rst_load_space(16'h311);
     wren_tb_space sp = new(TbSv39, 16'h312);
-    int unsigned seq = 0;
     place(sp);
     for (int i = 0; i < 16 * NumTiles; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
     log_done = 1'b1;
@@ -849,22 +865,40 @@
     step(1000);
 
     for (int tile = NumTiles - 1; tile >= 0; tile--) begin
-      logic [63:0] vaddr [NumPorts];
       wren_fence_req_t fence_op;
       wren_fence_req_t cmd_op;
       logic [31:0] walk_ctrl = 32'(Cfg.walk_restart_limit);
       apb_result_t result;
       int index;
       int unsigned length = pick(2, 8);
+      int fence_page = 8 * tile;
+      int cmd_page = 8 * tile + 1;
+      longint unsigned taken = fence_issue_cycle[tile];
+      longint unsigned waited = 0;
 
       // Change a register that the reset must restore
       write_reg(tile, RegWalkCtrl, walk_ctrl + 1);
       expect_reg(tile, RegWalkCtrl, walk_ctrl + 1, 1'b0, "WALK_CTRL before the reset");
-      rst_fence_from[tile] = 1'b0;
-      step(pick(200, 600));
 
-      // Reset the tile in mid-traffic and queue one request at every port while it is held
-      note($sformatf("tile %0d reset for %0d cycles in mid-traffic, a request waits at every port", tile, length));
+      // Cache the pages that the first fence and command will move, the command's on every tile
+      lookup(tile, PortData0, make_req(sp.addr_in(fence_page), AccLoad, PrivS, sp.ctx()));
+      for (int t = 0; t < NumTiles; t++) lookup(t, PortData1, make_req(sp.addr_in(cmd_page), AccLoad, PrivS, sp.ctx()));
+      rst_wait_page(sp.page_va[fence_page], 1);
+      rst_wait_page(sp.page_va[cmd_page], NumTiles);
+
+      // Reset with a fence of the tile taken and not yet answered
+      rst_fence_from[tile] = 1'b0;
+      fence_q[tile].push_back(rst_load_fence(load));
+      while (fence_issue_cycle[tile] == taken && waited < 20000) begin
+        step(1);
+        waited++;
+      end
+      expect_reached(fence_issue_cycle[tile] != taken, $sformatf("a fence taken on tile %0d", tile), 20000);
+      step(pick(1, 24));
+
+      // Reset the tile in mid-traffic, move both pages, and queue one request at every port while it is held
+      note($sformatf("tile %0d reset for %0d cycles in mid-traffic with a fence in progress, a request waits at every port",
+                     tile, length));
       @(negedge clk_i);
       rst_feed[tile] = 1'b0;
       rst_no[tile] = 1'b0;
@@ -875,14 +909,16 @@
       fence_q[tile].delete();
       cmd_q[tile].delete();
       step(length);
+      ptb.who = "store";
+      mem.store(sp.leaf_of(fence_page), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteX | PteA | PteD, 2'd0));
+      mem.store(sp.leaf_of(cmd_page), make_pte(data_ppn(Size4K), PteV | PteR | PteW | PteX | PteA | PteD, 2'd0));
       for (int p = 0; p < NumPorts; p++) begin
-        int page = (seq * NumPorts + p) % sp.page_va.size();
+        int page = 8 * tile + 2 + p;
         lookup(tile, p, make_req(sp.addr_in(page), (p == PortInst) ? AccExec : ((p == PortData0) ? AccLoad : AccStore),
                                  PrivS, sp.ctx()));
       end
-      fence_op = make_fence(FenceSfenceVma, 1'b1, sp.page_va[seq % sp.page_va.size()], 1'b1, sp.asid, '0);
-      cmd_op = make_fence(FenceSfenceVma, 1'b1, sp.page_va[(seq + 1) % sp.page_va.size()], 1'b0, '0, '0);
-      seq++;
+      fence_op = make_fence(FenceSfenceVma, 1'b1, sp.page_va[fence_page], 1'b1, sp.asid, '0);
+      cmd_op = make_fence(FenceSfenceVma, 1'b1, sp.page_va[cmd_page], 1'b0, '0, '0);
       fence_q[tile].push_back(fence_op);
       cmd_q[tile].push_back(cmd_op);
       @(negedge clk_i);
@@ -961,6 +997,19 @@
           end
         end
       end
+
+      // The moved pages translate to their new frames where the fence and the command reach
+      note($sformatf("tile %0d: the page of its first fence and, on every tile, the page of its first command", tile));
+      for (int p = 0; p < NumPorts; p++) begin
+        lookup(tile, p, make_req(sp.addr_in(fence_page), (p == PortInst) ? AccExec : AccLoad, PrivS, sp.ctx()));
+      end
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int p = 0; p < NumPorts; p++) begin
+          lookup(t, p, make_req(sp.addr_in(cmd_page), (p == PortInst) ? AccExec : AccLoad, PrivS, sp.ctx()));
+        end
+      end
+      rst_wait_page(sp.page_va[fence_page], 1 + NumPorts);
+      rst_wait_page(sp.page_va[cmd_page], NumTiles * (1 + NumPorts));
 
       // Back to the load
       rst_feed[tile] = 1'b1;
