@@ -300,7 +300,7 @@ load allows.
      - fills every miss entry of the last tile with misses homed on other
        tiles while memory answers in 700 to 1,000 cycles, resets the tile
        while the walks run, and misses other pages on the same homes as soon
-       as its ports are ready. It follows the tile's requests and the
+       as its ports are ready, with memory still as slow. It follows the tile's requests and the
        responses to it on the ring, requires a response from before the
        reset to reach an entry whose new miss is open, checks that every
        request after the reset carries an epoch newer than every one before

@@ -794,15 +794,12 @@
     expect_reached(rst_pre_requests >= room, $sformatf("%0d requests from tile %0d on the ring", room, victim), 5000);
     step(pick(100, 400));
 
-    // Reset the victim while its walks run, and reuse its miss entries at once on other pages
+    // Reset the victim while its walks run, and reuse its miss entries at once on other pages. Memory stays
+    // slow, so that the new walks, which start behind the old ones, are still open when the old answers come.
     note($sformatf("tile %0d reset with %0d requests sent, newest epoch %h", victim, rst_pre_requests, rst_pre_newest));
     for (int p = 0; p < NumPorts; p++) lookup_q[victim][p].delete();
     reset_tile(victim, pick(2, 6));
     rst_stale_after = 1'b1;
-    for (int t = 0; t < NumTiles; t++) begin
-      rd_lat_min[t] = 20;
-      rd_lat_max[t] = 120;
-    end
     for (int n = 0; n < per_port; n++) begin
       for (int p = 0; p < NumPorts; p++) begin
         wren_access_e access = (p == PortInst) ? AccExec : AccLoad;
@@ -819,8 +816,12 @@
                    victim, rst_post_requests, rst_stale_seen, rst_stale_hits));
     expect_reached(rst_stale_hits > 0, "a stale response reaching a reused miss entry", 32'(ResponseBound));
 
-    // Every later lookup of the victim translates too
+    // Every later lookup of the victim translates too, with fast memory again
     note("every page again from the victim and the other tiles");
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 20;
+      rd_lat_max[t] = 120;
+    end
     rst_stop_load("the load after the reset");
     rst_stale_tile = -1;
     for (int i = 0; i < next; i++) begin
@@ -856,6 +857,9 @@
     wren_tb_space sp = new(TbSv39, 16'h312);
     place(sp);
     for (int i = 0; i < 16 * NumTiles; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+
+    // Each reset can leave misses that recover only at their miss timeout of 65,535 cycles
+    watchdog_limit = 150000 * NumTiles;
     log_done = 1'b1;
     wait_drain();
     rst_watch_on = 1'b1;
