@@ -412,13 +412,13 @@ macro.
      - 37.0
      - ``make pnr-unit UNIT=wren_mtq``
    * - ``wren_pwc``
-     - 21,482
-     - 3,203
+     - 21,854
+     - 3,404
      - 0
-     - 509.9
-     - 64.4
-     - 1,306.4
-     - 37.0
+     - 723.0
+     - 56.5
+     - 1,398.9
+     - 29.2
      - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_sdn``
      - 18,368
@@ -433,7 +433,7 @@ macro.
 Every net of these units is routed and the router reports no violation.
 Utilization is the cell area over the core. Run time covers the flow's steps
 from synthesis to detailed route, and peak memory is the largest of any step.
-``wren_sdn`` ran with three threads and the others with four.
+``wren_pwc`` and ``wren_sdn`` ran with three threads and the others with four.
 
 .. list-table::
    :header-rows: 1
@@ -469,11 +469,11 @@ from synthesis to detailed route, and peak memory is the largest of any step.
      - 42 min
      - 5.5 GB
    * - ``wren_pwc``
-     - 42.8%
+     - 42.5%
      - 0
-     - 134,289
-     - 63 min
-     - 10.1 GB
+     - 126,778
+     - 104 min
+     - 8.0 GB
    * - ``wren_sdn``
      - 44.0%
      - 0
@@ -481,27 +481,29 @@ from synthesis to detailed route, and peak memory is the largest of any step.
      - 209 min
      - 6.0 GB
 
-The ``wren_pwc`` row comes from the walk cache before its lookup and fill
-ports were registered, and has not been run again since. It needed seven
-detailed routing iterations (5,813 violations after the first), and its
-router peaked at 10.1 GB. ``wren_sdn`` was laid out from the RTL of commit
-``7dd103f``. Its detailed router needed four iterations (4,761 violations after
-the first), and the run took 209 minutes because other builds filled the
+The ``wren_pwc`` row comes from the walk cache with its lookup and fill
+ports registered, laid out from the RTL of commit ``a2cc526`` at a load
+average of 13 to 29. Its detailed router needed seven iterations (5,650
+violations after the first) and took 83 of the 104 minutes. The worst setup
+path at WC runs from ``inv_i[12]`` to ``u_stage_g/ppn_o[24]``, and the worst
+hold path at BC from ``req_valid_q`` to ``rsp_valid_o``. Before the ports were
+registered, the same unit gave 21,482 cells, 509.9 ps of setup slack at WC
+and 37.0 ps of hold slack at BC.
+
+``wren_sdn`` was laid out from the RTL of commit ``7dd103f``. Its detailed
+router needed four iterations (4,761 violations after the first), and the run took 209 minutes because other builds filled the
 machine's memory (load average up to 44). The worst setup path at WC starts
 at ``rst_ni`` and ends at a pending bit of the cleaning stage
 (``u_clean/pending_q``).
 
-The other five units, and ``wren_pwc`` with its registered ports, have no
-routed result yet, so ``make pnr`` as a whole has not been run to its end.
-The layouts of ``wren_ptw``, ``wren_pwc`` and ``wren_rni`` were started
-with ``make pnr-unit`` and two threads (``PNR_CORES=2``), at most two at a
-time, and had not finished when they were last read. The table below gives
-how far each had come. The ``wren_ptw`` run is of the walker before its fixed
-cost around the leaf read was shortened. The flow's synthesis step at the layout
+The other five units have no routed result of the current RTL, so ``make
+pnr`` as a whole has not been run to its end. The table below gives how far
+each had come when it was last read. The flow's synthesis step at the layout
 configuration, with ``syn/config.mk``, maps each unit to the cell count
 shown, before any buffering. For comparison, the synthesis step of ``make
-pnr-unit UNIT=wren_sdn`` gave 15,929 cells. Each unit is below the router's
-budget of 40,000 cells.
+pnr-unit UNIT=wren_sdn`` gave 15,929 cells and that of ``make pnr-unit
+UNIT=wren_pwc`` 20,942. Each unit is below the router's budget of 40,000
+cells.
 
 .. list-table::
    :header-rows: 1
@@ -513,15 +515,11 @@ budget of 40,000 cells.
    * - ``wren_ptw``
      - 19,588
      - 0
-     - detailed routing, fourth iteration
-   * - ``wren_pwc``
-     - 20,942
-     - 0
-     - detailed routing to be run again from the global route
+     - being laid out again on the current walker
    * - ``wren_rni``
      - 23,235
      - 0
-     - global routing
+     - global routing, with two threads, not run again
    * - ``wren_l1i``
      - 23,806
      - 0
@@ -538,16 +536,15 @@ budget of 40,000 cells.
 The counts of ``wren_l1i``, ``wren_l1d`` and ``wren_l2s`` come from an earlier
 synthesis step and were not measured on the current RTL.
 
-``wren_ptw`` and ``wren_pwc`` reached the end of clock tree synthesis with no
-setup violation at WC, after 3 and 352 hold buffers were added. After global
-routing, the flow estimated 275 ps and 721 ps of setup slack at WC. These are
-the flow's estimates, before extraction, and are not results of the check.
-The detailed router of ``wren_ptw`` reported 6,257 violations after its first
-iteration, which took 47 minutes at a load average of 13 to 27, 1,029
-after its second and 758 after its third. ``wren_rni`` reached the end of clock tree synthesis with no
-setup violation at WC, after 786 hold buffers were added. The detailed
-router of ``wren_pwc`` was ended during its first iteration, when the two
-routers together held 11.6 GB, and has not been run again.
+An earlier layout of ``wren_ptw``, of the walker before its fixed cost around
+the leaf read was shortened, reached the end of clock tree synthesis with no
+setup violation at WC, after 3 hold buffers were added, and the flow
+estimated 275 ps of setup slack at WC after global routing. Its detailed
+router reported 6,257 violations after the first iteration, 1,029 after the
+second and 758 after the third, and the run was not read again.
+``wren_rni`` reached the end of clock tree synthesis with no setup violation
+at WC, after 786 hold buffers were added. These are the flow's estimates,
+before extraction, and are not results of the check.
 
 ``make pnr-gate`` passed: the tile at the layout configuration mapped to
 218,613 cells, every control output was known and low after 8 cycles of reset
