@@ -25,7 +25,6 @@ module wren_formal_mtq
   logic tracked_nofill_answered;
   logic tracked_array_answered;
   logic tracked_shared_answered;
-  logic tracked_takeover_answered;
   logic outstanding_full;
 
   wren_formal_mtq_bench u_bench (
@@ -49,7 +48,6 @@ module wren_formal_mtq
       .tracked_nofill_answered_o (tracked_nofill_answered),
       .tracked_array_answered_o   (tracked_array_answered),
       .tracked_shared_answered_o  (tracked_shared_answered),
-      .tracked_takeover_answered_o(tracked_takeover_answered),
       .outstanding_full_o         (outstanding_full)
   );
 
@@ -102,7 +100,6 @@ module wren_formal_mtq
       TrackedNofillAnswered : cover (tracked_nofill_answered);
       TrackedArrayAnswered : cover (tracked_array_answered);
       TrackedSharedAnswered : cover (tracked_shared_answered);
-      TrackedTakeoverAnswered : cover (tracked_takeover_answered);
       OutstandingFull : cover (outstanding_full);
     end
   end

@@ -34,7 +34,6 @@ module wren_formal_mtq_bench
     output logic                   tracked_nofill_answered_o,
     output logic                   tracked_array_answered_o,
     output logic                   tracked_shared_answered_o,
-    output logic                   tracked_takeover_answered_o,
     output logic                   outstanding_full_o
 );
 
@@ -515,24 +514,19 @@ module wren_formal_mtq_bench
       .merge_event_o   (merge_event)
   );
 
-  // Admissions, answers and takeovers of every requester. A takeover is read from the miss
-  // tracker, and the generation that it supersedes is owed no answer from then on.
+  // Admissions and answers of every requester
   logic admit;
   logic mtq_answer;
   logic array_answer;
-  logic takeover;
-  wren_requester_t superseded;
   logic [OutstandingWidth-1:0] outstanding_q;
   logic [OutstandingWidth:0] outstanding_next;
 
   assign admit = outcome_valid && !outcome_replay;
   assign mtq_answer = answer_valid && answer_ready;
   assign array_answer = outcome_valid && outcome_hit;
-  assign takeover = outcome_valid && !outcome_hold && !outcome_hit && u_mtq.reissue_found;
-  assign superseded = u_mtq.slot_q[u_mtq.reissue_slot].requester;
   assign outstanding_next = (OutstandingWidth + 1)'(outstanding_q) +
       (OutstandingWidth + 1)'(admit) - (OutstandingWidth + 1)'(mtq_answer) -
-      (OutstandingWidth + 1)'(array_answer) - (OutstandingWidth + 1)'(takeover);
+      (OutstandingWidth + 1)'(array_answer);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -562,10 +556,6 @@ module wren_formal_mtq_bench
           (32'(outcome.req.requester.gen) < GenUsed)) begin
         owed_q[identity(outcome.req.requester)][outcome.req.requester.gen] <= 1'b0;
       end
-      if (takeover && (identity(superseded) < Identities) &&
-          (32'(superseded.gen) < GenUsed)) begin
-        owed_q[identity(superseded)][superseded.gen] <= 1'b0;
-      end
       if (new_track) begin
         owed_q[TrackedIdentity][0] <= 1'b1;
       end
@@ -594,7 +584,6 @@ module wren_formal_mtq_bench
   logic tracked_answered_q;
   logic tracked_merged_q;
   logic tracked_held_q;
-  logic tracked_taken_over_q;
   logic [AgeWidth-1:0] tracked_age_q;
   logic tracked_mtq_answer;
   logic tracked_array_answer;
@@ -624,7 +613,6 @@ module wren_formal_mtq_bench
       tracked_answered_q <= 1'b0;
       tracked_merged_q <= 1'b0;
       tracked_held_q <= 1'b0;
-      tracked_taken_over_q <= 1'b0;
       tracked_age_q <= '0;
     end else begin
       if (new_track) begin
@@ -634,9 +622,6 @@ module wren_formal_mtq_bench
       end
       if (outcome_valid && outcome_replay && is_tracked(outcome.req.requester)) begin
         tracked_merged_q <= merge_event;
-      end
-      if (takeover && is_tracked(superseded)) begin
-        tracked_taken_over_q <= 1'b1;
       end
       if (tracked_latest_answer) begin
         tracked_answered_q <= 1'b1;
@@ -657,7 +642,7 @@ module wren_formal_mtq_bench
   end
 
   // Exactly one answer for the latest generation of the tracked miss, at most one for an
-  // earlier one, none for a generation that a reissue took over, and none before admission
+  // earlier one, and none before admission
   assign answer_once_o = (!tracked_mtq_answer || tracked_mtq_owed) &&
       (!tracked_array_answer || tracked_array_owed) &&
       !(tracked_mtq_answer && tracked_array_answer &&
@@ -763,8 +748,6 @@ module wren_formal_mtq_bench
       answer_print.fault_shared && (answer.fault == answer_print.fault) &&
       ((answer_print.access != tracked_req_q.needs.access) ||
        (answer_print.supervisor != (tracked_req_q.needs.priv != PrivU)));
-  assign tracked_takeover_answered_o = tracked_mtq_answer && tracked_taken_over_q &&
-      (answer.requester.gen == GenWidth'(1));
 
   // Assertions
   initial begin

@@ -18,7 +18,6 @@ module wren_formal_mtq_tb
   int unsigned answered = 0;
   int unsigned merged = 0;
   int unsigned merges = 0;
-  int unsigned takeovers = 0;
   int unsigned reissues = 0;
   int unsigned longest = 0;
 
@@ -34,8 +33,7 @@ module wren_formal_mtq_tb
     if (cycle == Cycles) begin
       $display("wren_formal_mtq_tb: %0d tracked misses, %0d answered, %0d as merged, %0d merges",
                tracked, answered, merged, merges);
-      $display("wren_formal_mtq_tb: %0d tracked misses reissued, %0d reissues took over a merge slot",
-               reissues, takeovers);
+      $display("wren_formal_mtq_tb: %0d tracked misses reissued", reissues);
       $display("wren_formal_mtq_tb: longest wait for an answer %0d cycles", longest);
       $display("wren_formal_mtq_tb: every property held for %0d cycles", Cycles);
       $finish;
@@ -73,7 +71,6 @@ module wren_formal_mtq_tb
       .tracked_nofill_answered_o (),
       .tracked_array_answered_o   (),
       .tracked_shared_answered_o  (),
-      .tracked_takeover_answered_o(),
       .outstanding_full_o         ()
   );
 
@@ -96,7 +93,6 @@ module wren_formal_mtq_tb
     answered<= answered + 32'(tracked_answered);
     merged<= merged + 32'(tracked_merged_answered);
     merges<= merges + 32'(u_bench.merge_event);
-    takeovers<= takeovers + 32'(u_bench.takeover);
     reissues<= reissues + 32'(u_bench.new_reissue);
     if (tracked_answered && (32'(u_bench.tracked_age_q) + 1 > longest)) begin
       longest<= 32'(u_bench.tracked_age_q) + 1;
@@ -155,9 +151,9 @@ module wren_formal_mtq_tb
 
   OutstandingBounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (u_bench.mtq_answer || u_bench.array_answer || u_bench.takeover) |->
+    (u_bench.mtq_answer || u_bench.array_answer) |->
     (32'(u_bench.outstanding_q) + 32'(u_bench.admit) >=
-     32'(u_bench.mtq_answer) + 32'(u_bench.array_answer) + 32'(u_bench.takeover)));
+     32'(u_bench.mtq_answer) + 32'(u_bench.array_answer)));
 
   OutstandingWithinEntries :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -128,9 +128,6 @@ module wren_mtq
   logic [SlotIndexWidth-1:0] free_slot;
   logic free_slot_found;
   logic outcome_is_store;
-  logic [Slots-1:0] reissue_match;
-  logic reissue_found;
-  logic [SlotIndexWidth-1:0] reissue_slot;
 
   // Replay register
   logic [Entries-1:0] releasable;
@@ -226,13 +223,6 @@ module wren_mtq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Same miss of one L1, in any generation
-  /* verilator lint_off UNUSEDSIGNAL */  // the generation is left out
-  function automatic logic same_miss(wren_requester_t a, wren_requester_t b);
-    return (a.tile == b.tile) && (a.port == b.port) && (a.entry == b.entry);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Find a free entry for a new miss
   always_comb begin
     logic [Entries-1:0] free_entries;
@@ -267,17 +257,6 @@ module wren_mtq
   assign free_slot_found = slot_valid_q != '1;
   assign merge_found = (merge_match != '0) && free_slot_found;
 
-  // Find a reissue whose earlier generation waits merged behind an open walk. It takes over
-  // that slot, also in a closed entry, because a second slot or walk for the same miss only
-  // adds load.
-  for (genvar s = 0; s < Slots; s++) begin : gen_reissue
-    assign reissue_match[s] = slot_valid_q[s] && joinable[slot_q[s].owner] && same_miss(
-        slot_q[s].requester, outcome_i.req.requester
-    ) && (slot_q[s].needs == outcome_i.req.needs);
-  end
-
-  assign reissue_found = reissue_match != '0;
-  assign reissue_slot  = first_slot(reissue_match);
 
   // Pick a held request whose epoch the tile has reached
   for (genvar i = 0; i < Entries; i++) begin : gen_release
@@ -373,12 +352,10 @@ module wren_mtq
   end
 
   // A lookup outcome that queues its own walk
-  assign enter_new = outcome_valid_i && !outcome_hold_i && !outcome_hit_i && !reissue_found &&
-      !merge_found;
+  assign enter_new = outcome_valid_i && !outcome_hold_i && !outcome_hit_i && !merge_found;
 
   // Count merges
-  assign merge_event_o = outcome_valid_i && !outcome_hold_i && !outcome_hit_i &&
-      (reissue_found || merge_found);
+  assign merge_event_o = outcome_valid_i && !outcome_hold_i && !outcome_hit_i && merge_found;
 
   // Check a merged requester on its own access against the walk's leaf
   assign step_check = perm_check(active_result.xlate, step_needs);
@@ -558,13 +535,6 @@ module wren_mtq
       end else if (outcome_hit_i) begin
         // The entry's reservation stays taken until the response leaves the slice
         state_d[outcome_entry] = StateFree;
-      end else if (reissue_found) begin
-        slot_d[reissue_slot].requester = outcome_i.req.requester;
-        slot_d[reissue_slot].epoch = outcome_i.req.epoch;
-        free_d = free_d + 1'b1;
-        if (outcome_replay_i) begin
-          state_d[outcome_entry] = StateFree;
-        end
       end else if (merge_found) begin
         slot_valid_d[free_slot] = 1'b1;
         slot_pending_d[free_slot] = 1'b0;
@@ -751,11 +721,6 @@ module wren_mtq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(walk_rsp_valid_i && walk_rsp_i.fault_shared) || (walk_rsp_i.fault != FaultNone));
 
-  ReissueSlotIsOpen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(outcome_valid_i && !outcome_hold_i && !outcome_hit_i && reissue_found) ||
-    !slot_pending_q[reissue_slot]);
-
   ReplayHeldUntilReady :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$past(replay_valid_o && !replay_ready_i) ||
@@ -771,7 +736,7 @@ module wren_mtq
 
   NoNewMergeIntoClosedEntry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(outcome_valid_i && !outcome_hold_i && !outcome_hit_i && !reissue_found && merge_found)
+    !(outcome_valid_i && !outcome_hold_i && !outcome_hit_i && merge_found)
     || !closed_q[merge_entry]);
 
   for (genvar i = 0; i < Entries; i++) begin : gen_held_check
