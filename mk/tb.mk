@@ -15,10 +15,10 @@ TB_TESTS ?= \
   backpressure:1 backpressure:2 backpressure:3 backpressure:4 backpressure:5 backpressure:6 \
   backpressure:7 backpressure:8 backpressure:9 backpressure:10 backpressure:11 backpressure:12 \
   tile_reset:5 sequencer_reset:6 reset_first_cycle \
-  latency walk_rate shootdown_time nested_sv39x4 nested_sv48x4 registers inject:11 \
+  latency walk_rate walk_rate:2 walk_rate:3 shootdown_time nested_sv39x4 nested_sv48x4 registers inject:11 \
   dr_clean_race:7 dr_walk_race:8 dr_store_dirty dr_crossing dr_mtq_full \
   dr_fence_after_reset dr_epoch_reset:9 dr_credit_reset:10 dr_stale_read \
-  latency_hops walk_rate_slices shootdown_load corner_nested_hold corner_ad_ppn \
+  latency_hops walk_rate_slices walk_rate_slices:2 walk_rate_slices:3 shootdown_load corner_nested_hold corner_ad_ppn \
   corner_l2_double corner_misaligned corner_inv_drop corner_l1_overlap corner_global_scheme \
   reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
   sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged \

@@ -298,8 +298,10 @@
     step(500);
     for (int t = 0; t < NumTiles; t++) start_reads[t] = range_reads[t];
     probe_start();
+    miss_probe_start();
     step(int'(window));
     probe_report();
+    miss_probe_report(window);
     for (int t = 0; t < NumTiles; t++) begin
       longint unsigned walks = range_reads[t] - start_reads[t];
       real per_walk = (walks == 0) ? 1.0e9 : real'(window) / real'(walks);
