@@ -151,11 +151,10 @@ tests are still to be written.
      - Minor
      - The measurement presets A and D and uses one address space.
      - ``test-ptw`` (walker busy cycles), cluster tests ``walk_rate`` and
-       ``walk_rate_slices``. On eight tiles the worst slice misses the target
-       (16.3 to 16.6 cycles a walk, mean about 15.3). A 16-entry L1D miss
-       buffer raised the walks done by only about 2% and did not meet it, so
-       per-slice MTQ admission, with a request waiting for admission blocking
-       its stop's shared request buffer, is the suspect. It is a known issue
+       ``walk_rate_slices`` on seeds 1 to 3. With the admission tokens and a
+       16-entry data miss buffer every slice meets the target, at 14.2
+       cycles a walk at worst on eight tiles. Eight entries left the slices
+       short of misses on eight tiles (16.3 cycles a walk in one slice).
    * - 16
      - A 2 MiB VS page mapped by 4 KiB G-stage pages leaves 4 KiB combined
        entries. A fence by the address of one of them leaves the others in

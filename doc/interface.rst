@@ -55,7 +55,7 @@ Configuration
      - 32, 48
      - L1 entries
    * - ``l1i_miss_entries``, ``l1d_miss_entries``
-     - 4, 8
+     - 4, 16
      - L1 miss-buffer entries
    * - ``l2_ways``, ``l2_sets``
      - 4, 256
@@ -241,7 +241,7 @@ and L1D take turns at the last free token, so every accepted request is
 answered within ``ceil((l1i_miss_entries + l1d_miss_entries) / C) * B``
 cycles of acceptance, where ``C`` is the smaller of the two token caps. With
 the shipped values (``C`` = 2, ``B`` = 1,048,624) this response bound is
-6,291,744 cycles. A lost request or response, a home tile held in reset and a
+10,486,240 cycles. A lost request or response, a home tile held in reset and a
 ring that keeps refusing misses all end within it. A miss timeout of 0 turns
 the timeout and the bound off.
 
@@ -281,10 +281,10 @@ is counted from the end of the one above it.
      - Rule
      - Cycles
    * - wait for an admission token
-     - the miss waits for at most two earlier misses of its own tile to the
-       same home (two tokens a home on eight tiles), each served within the
-       service time below
-     - 614,400
+     - the at most 19 other misses of its own tile to the same home take the
+       home's two tokens (eight tiles) in turn, so the miss waits for at most
+       nine of them, each served within the service time below
+     - 2,764,800
    * - ring, both ways
      - 8 links, at most 32 cycles a link and class
      - 512
@@ -309,7 +309,7 @@ is counted from the end of the one above it.
      - 307,200
    * - longest answer
      -
-     - 922,112
+     - 3,072,512
 
 The miss timeout stands still during the wait for a token, so only the last
 six terms, 307,712 cycles, count toward the retry limit of 1,048,560 cycles
@@ -518,8 +518,8 @@ At its home, a request that arrives while an earlier generation of the same
 entry is inside is discarded without a record, and the entry is answered by
 that earlier generation. A request that arrives while its tile's cap is
 already reached is discarded and recorded in the ``UNEXPECTED`` record as
-uncorrected, with bit 8 of the information set, bit 7 set for a request from
-the tile itself, and bits 6:0 holding the requester's tile, L1 port and
+uncorrected, with bit 9 of the information set, bit 8 set for a request from
+the tile itself, and bits 7:0 holding the requester's tile, L1 port and
 entry (``{tile, port, entry}``). This happens only after the requester was
 reset, after a miss was answered at its retry limit while its request was
 still inside, or when a request sent for a miss that was already answered

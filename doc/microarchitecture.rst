@@ -108,7 +108,10 @@ L1 TLBs (wren_l1i, wren_l1d)
 
 Both are built from one module, ``wren_l1``, with a parameter for the number
 of lookup ports (one for instruction, two for data), the entry count and the
-miss-buffer depth.
+miss-buffer depth. The data TLB's miss buffer has 16 entries. A walk holds
+its entry for about 95 cycles under load on eight tiles, and with eight
+entries a tile could not keep enough misses in flight to load every slice's
+walkers (see Walk rate in the verification document).
 
 .. list-table::
    :header-rows: 1
@@ -604,14 +607,10 @@ tile epoch at dispatch. An entry that has been queued again for a redo (see
 below) is closed and takes no new merges. Without a merge the miss keeps its
 own entry and is dispatched.
 
-A reissue of a miss that is merged behind an open walk takes over that merge
-slot when it could merge there itself with the same needs, also in a closed
-entry. The slot is found
-by the L1 miss it names (``tile``, ``port`` and ``entry`` of the requester,
-any ``gen``), and it takes the reissue's generation and epoch. The reissue
-returns its reservation as a merge does and needs no second slot or walk. The
-earlier generation is then not answered, and the L1, which waits for its
-latest generation, still gets exactly one answer for the miss.
+An L1 miss has at most one requester in the MTQ, in an entry or in a merge
+slot. The slice admits no request of an L1 miss entry while an earlier
+generation of it is inside (see Admission below), so a reissue never meets its
+earlier generation here, and the MTQ does not look for one.
 
 On a walk result the entry answers its dispatching requester with the result,
 then each merged requester, one a cycle. The result serves a merged requester
@@ -712,7 +711,7 @@ Admission:
 
 * The slice keeps one inside bit for every miss-buffer entry of every tile,
   its own included (``num_tiles * (l1i_miss_entries + l1d_miss_entries)``,
-  96 in the shipped build). A bit is set when its entry's request is
+  160 in the shipped build). A bit is set when its entry's request is
   admitted, and cleared when any response for that tile, port and entry
   leaves ``rsp_o``, whatever its generation.
 * A request whose entry bit is already set is not admitted and makes no
@@ -720,8 +719,8 @@ Admission:
   the L1 takes that generation's answer as a late fill.
 * A request from a tile whose set bits already number its cap (``T``, or
   ``L`` for the own tile) is dropped and recorded on ``err_admit_o`` as
-  uncorrected, with info bit 8 set, bit 7 set for a local request, and bits
-  6:0 holding the requester's tile, port and entry. This happens only after
+  uncorrected, with info bit 9 set, bit 8 set for a local request, and bits
+  7:0 holding the requester's tile, port and entry. This happens only after
   a requester reset or a retry-limit answer left an old request inside, and
   the L1 entry recovers through its timeout. The tile shares the
   ``UNEXPECTED`` record with the shootdown engine, which wins a cycle in

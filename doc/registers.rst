@@ -86,7 +86,7 @@ Register map
    * - 0x00C
      - ``CONFIG2``
      - RO
-     - 0x08044040
+     - 0x10044040
      - walk cache and miss-buffer entry counts
    * - 0x040
      - ``MISS_CTRL``

@@ -23,7 +23,7 @@ package wren_pkg;
   localparam int unsigned ReqNumWidth = 4;
   localparam int unsigned HoldCountWidth = 5;
   localparam int unsigned CoreTagWidth = 8;
-  localparam int unsigned MissIndexWidth = 3;
+  localparam int unsigned MissIndexWidth = 4;
   localparam int unsigned TokenCountWidth = MissIndexWidth + 1;
   localparam int unsigned MtqIndexWidth = 4;
   localparam int unsigned WalkerIndexWidth = 2;
@@ -71,7 +71,7 @@ package wren_pkg;
       l1i_entries: 32,
       l1d_entries: 48,
       l1i_miss_entries: 4,
-      l1d_miss_entries: 8,
+      l1d_miss_entries: 16,
       l2_ways: 4,
       l2_sets: 256,
       mtq_entries: 16,

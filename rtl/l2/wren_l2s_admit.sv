@@ -38,8 +38,8 @@ module wren_l2s_admit
   localparam int unsigned MissCountWidth = $clog2(Misses + 1);
   localparam int unsigned RemoteCap = Cfg.mtq_entries / Cfg.num_tiles;
   localparam int unsigned LocalCap = Cfg.mtq_entries - (Cfg.num_tiles - 1) * RemoteCap;
-  localparam int unsigned InfoMarker = 8;
-  localparam int unsigned InfoLocal = 7;
+  localparam int unsigned InfoLocal = TileWidth + 1 + MissIndexWidth;
+  localparam int unsigned InfoMarker = InfoLocal + 1;
 
   logic [Bits-1:0] inside_q;
   logic [Bits-1:0] inside_d;
