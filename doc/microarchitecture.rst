@@ -312,8 +312,10 @@ and a token bit.
   was sent. The hold ends with the next fill for the entry, whatever its
   generation, or ``miss_timeout`` cycles after it starts, and raises no
   retry event. With a ``miss_timeout`` of 0 only the fill ends it.
-* ``tokens_used_o`` counts the next state of the token bits, so a token
-  taken in a cycle is counted from the next cycle on.
+* ``tokens_used_o`` counts the registered token bits and the token taken in
+  the cycle, so a token taken in a cycle is counted from the next cycle on,
+  and a token given back is counted for one cycle more. The next state of
+  the 16 data miss entries is too deep to count within the cycle.
 
 Ring interface (wren_rni)
 -------------------------

@@ -11,8 +11,9 @@ module wren_l1_ledger
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Next state of the miss entries
+    // Token bits of the miss entries, and the next state of the others
     input logic [Entries-1:0]                token_i,
+    input logic [Entries-1:0][TileWidth-1:0] token_home_i,
     input logic [Entries-1:0]                want_i,
     input logic [Entries-1:0]                take_i,
     input logic [Entries-1:0][TileWidth-1:0] home_i,
@@ -27,19 +28,24 @@ module wren_l1_ledger
   logic [Cfg.num_tiles-1:0] wanted_d;
   logic [Cfg.num_tiles-1:0] taken_d;
 
-  // Count the tokens and wants of every home
+  // Count the tokens held and the one taken, and the wants of every home. The held tokens
+  // are counted from the registered bits, so a token given back is counted one cycle longer,
+  // because the next state of every entry is too deep to count in the same cycle.
   always_comb begin
     for (int h = 0; h < Cfg.num_tiles; h++) begin
       used_d[h]   = '0;
       wanted_d[h] = 1'b0;
       taken_d[h]  = 1'b0;
       for (int i = 0; i < Entries; i++) begin
-        if (home_i[i] == TileWidth'(h)) begin
+        if (token_home_i[i] == TileWidth'(h)) begin
           used_d[h] += TokenCountWidth'(token_i[i]);
+        end
+        if (home_i[i] == TileWidth'(h)) begin
           wanted_d[h] |= want_i[i];
           taken_d[h] |= take_i[i];
         end
       end
+      used_d[h] += TokenCountWidth'(taken_d[h]);
     end
   end
 
@@ -65,8 +71,8 @@ module wren_l1_ledger
   OneTakeACycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(take_i));
 
-  TakeHoldsToken :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_i & ~token_i) == '0);
+  TakeOnlyWithoutToken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_i & token_i) == '0);
 
   WantWithoutToken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (want_i & token_i) == '0);
@@ -74,7 +80,8 @@ module wren_l1_ledger
   for (genvar i = 0; i < Entries; i++) begin : g_home_check
     HomeInRange :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(token_i[i] || want_i[i]) || (32'(home_i[i]) < Cfg.num_tiles));
+      (!token_i[i] || (32'(token_home_i[i]) < Cfg.num_tiles)) &&
+      (!(take_i[i] || want_i[i]) || (32'(home_i[i]) < Cfg.num_tiles)));
   end
   // verilog_format: on
 

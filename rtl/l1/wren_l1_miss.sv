@@ -457,7 +457,8 @@ module wren_l1_miss
   ) u_ledger (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .token_i       (token_d),
+      .token_i       (token_q),
+      .token_home_i  (home_q),
       .want_i        (token_want),
       .take_i        (token_take),
       .home_i        (home_d),
