@@ -148,7 +148,9 @@ registered walk cache ports. The rows marked "current" were run on the RTL
 before that change and also before the starvation hold's release path and
 the held-walk count (``wren_sdn``, ``wren_ptw``, ``wren_mtq`` and
 ``wren_l1_miss``) and the repeated recovery flush (``wren_sdn``) were
-changed.
+changed. The rows marked "16-entry data miss buffer" were run on the present
+RTL, with the data TLB's 16 miss entries, the four-bit requester entry field
+and the miss tracker without its takeover of a merge slot.
 
 .. list-table::
    :header-rows: 1
@@ -175,19 +177,19 @@ changed.
      - 533
      - current
    * - ``wren_rni``
-     - 22,205
-     - 3,910
-     - 3,108
-     - 1,846
-     - 973
-     - current
+     - 23,541
+     - 3,981
+     - 3,293
+     - 1,703
+     - 841
+     - 16-entry data miss buffer
    * - ``wren_l2s`` (4 macros)
-     - 62,469
-     - 10,865
-     - 20,180
-     - 1,465
-     - 1,039
-     - current
+     - 88,709
+     - 14,616
+     - 23,606
+     - 1,227
+     - 601
+     - 16-entry data miss buffer
    * - ``wren_pwc``
      - 155,247
      - 21,919
@@ -196,12 +198,12 @@ changed.
      - 636
      - registered walk cache
    * - ``wren_mtq``
-     - 50,155
-     - 6,983
-     - 6,747
-     - 980
-     - 644
-     - current
+     - 53,594
+     - 7,350
+     - 7,051
+     - 908
+     - 680
+     - 16-entry data miss buffer
    * - ``wren_ptw``
      - 37,225
      - 4,251
@@ -242,6 +244,13 @@ Every unit meets 2500 ps register to register on its own before placement.
 The deepest register to register paths have 23 to 35 cells and run through
 the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
 guest table register.
+
+The first run of ``wren_l1d`` with 16 data miss entries missed the clock by
+406 ps register to register and by 805 ps from the cleaning input, with
+138,104 cells, 13,421 flops and 18,637 um2. Every failing path ended at the
+token ledger, which counted the next state of every entry's token bit per
+home. The ledger now counts the registered token bits and adds the token
+taken in the cycle. L1D_ROW_NOTE
 
 Each walk cache array registers its lookup and fill before the compares.
 Before that change, ``make synth-unit UNIT=wren_pwc`` gave 154,686 cells,

@@ -52,10 +52,10 @@ test a modified copy.
        fills, SECDED errors, probes, scans and flash clears during traffic,
        epoch holds, reservations, the hold tag on every answer of a held
        walk with its count, merged requesters answered from one walk result
-       (a returned leaf or a shared fault), a reissue that takes over
-       its merge slot, the dispatch wait of every miss against the
-       other 15 entries, a reissue that is not admitted
-       while its earlier generation is inside, every admission token inside
+       (a returned leaf or a shared fault), the dispatch wait of every
+       miss against the other 15 entries, a reissue of a merged miss that
+       is not admitted while its earlier generation is inside, every
+       admission token inside
        at once, and the drop of requests over a tile's cap after a
        requester reset
    * - ``test-ptw``
@@ -166,10 +166,10 @@ lookup that is not answered within the response bound of the interface
 specification, which the testbench works out from the configuration as
 ``ceil((l1i_miss_entries + l1d_miss_entries) / C) * ((miss_retries + 1) *
 miss_timeout + 64)``, with ``C`` the smaller of the two token caps. That is
-2,097,248 cycles on two tiles and 6,291,744 on eight. The core model takes
+3,145,872 cycles on two tiles and 10,486,240 on eight. The core model takes
 every response within 16 cycles of its valid, and the memory model fails an
 access that it has not answered within ``mem_latency_bound`` cycles of its
-address handshake. The longest answer under legal load (922,112 cycles
+address handshake. The longest answer under legal load (3,072,512 cycles
 on eight tiles) is not checked, because most tests fence far more often than legal
 load allows.
 
@@ -183,7 +183,10 @@ load allows.
        every tile, against 8 cycles locally and 8 plus 2 per link crossed
    * - ``walk_rate_slices``
      - measures the walk rate of each slice with 40-cycle memory, warm walk
-       caches and random loads over 64 MiB
+       caches and random loads over 64 MiB, and prints for each tile the
+       data miss entries in use, those waiting for a token by home, and the
+       token round trip of an L2 hit and of a walk, and for each home slice
+       the misses offered and sent a cycle (see Walk rate below)
    * - ``shootdown_load``
      - times a global single-page invalidate idle and under load, and prints
        the lookups offered and accepted a cycle and each tile's walker
@@ -354,7 +357,7 @@ link carries at most ``8 / H`` flits a cycle, so 75 % needs ``H`` of at most
 eight tiles a request and its response cross eight links together, four on
 average each, so a tile that issues ``r`` misses a cycle loads every link of
 each class with about ``4 r`` flits a cycle. 75 % needs ``r`` of 0.19, or a
-miss latency of at most 64 cycles with all 12 L1 miss entries in use, which
+miss latency of at most 105 cycles with all 20 L1 miss entries in use, which
 the token caps do not rule out.
 
 The test was run with seeds 1 to 3 on both ring sizes. Every shootdown slot
@@ -387,6 +390,119 @@ The invalidation class was busy in 5 to 23 % of the cycles on eight tiles
 while a request or a done was recovered, and in at most 1 % while the
 sequencer waited for a lost broadcast or acknowledgement, and it never ran
 short of credits. The test therefore stays a known failure.
+
+Walk rate
+~~~~~~~~~
+
+``walk_rate`` and ``walk_rate_slices`` map 16,384 pages of 4 KiB (64 MiB)
+with A and D set in one address space, warm every slice's walk cache with one
+walk for each leaf table, and then let every data port of every tile offer a
+random load each cycle. After 500 cycles they count, for 4,000 cycles, the
+reads of each tile's walkers in the leaf tables, one a walk. The warm-up
+walks one page of each leaf table, so the slices hold few entries when the
+window starts, and about one miss in ten hits the L2 slice. One
+walk per 16 cycles then needs about 0.069 misses a cycle offered to every
+home slice, 0.56 for the cluster.
+
+``walk_rate_slices`` also prints the data miss path of every tile over the
+same window. A miss holds its data miss entry from acceptance until it is
+answered, and an admission token from its issue until its fill arrives. The
+table gives the range over the eight tiles and seeds 1 to 3 on eight tiles,
+with eight data miss entries (the design before its miss buffer was
+deepened) and with 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measured over the window
+     - 8 data miss entries
+     - 16 data miss entries
+   * - data miss entries in use a tile
+     - 7.30 to 7.42
+     - 15.32 to 15.41
+   * - waiting for a token a tile (most for one or two homes)
+     - 0.48 to 1.01
+     - 4.28 to 5.73
+   * - tokens held for each home (cap 2)
+     - 0.33 to 1.38
+     - 0.63 to 1.92
+   * - token round trip of an L2 hit, cycles
+     - 17.8 to 23.0
+     - 17.0 to 22.6
+   * - token round trip of a walk, cycles
+     - 91.6 to 96.0
+     - 128.7 to 134.8
+   * - misses offered to one home a cycle
+     - 0.069 to 0.085
+     - 0.077 to 0.095
+   * - walkers busy in the slowest slice
+     - 77 to 79 %
+     - 89 to 93 %
+   * - worst slice, cycles a walk
+     - 15.8 to 16.3
+     - 13.4 to 14.1
+
+With eight entries the misses were short of entries, not of tokens. A tile
+had about 6.7 misses issued (7.4 in use, of which 0.7 waited for a token), and
+with nine in ten misses walked the mean round trip was about
+0.9 x 94 + 0.1 x 20 = 87 cycles. The tile therefore carried
+6.7 / 87 = 0.077 misses a cycle, and the cluster 0.62, or 0.077 for each
+home. That is only 12 % above the 0.069 that one walk per 16 cycles needs,
+and over a window of 4,000 cycles the misses offered to one home vary by
+about as much, so a slice missed the target on some seeds (slice 1 at 16.3 in
+seed 1). Eight entries carry at most 8 / 87 = 0.092 misses a cycle a tile
+even with no wait for a token. The two tokens of a remote home carry
+2 / 87 = 0.023 misses a cycle from each tile, 0.18 for each home from eight
+tiles, and the tiles held only 0.8 of them on average.
+
+The data TLB's miss buffer therefore has 16 entries. A tile then has about
+10.6 misses issued (15.4 in use, 4.8 waiting for a token), which would carry
+0.12 misses a cycle at the round trips of eight entries. The walkers become
+the limit instead. Four walkers, each busy about 50 cycles a walk, complete
+at most one walk per 12.5 cycles in a slice, so walks wait for a walker, the
+round trip of a walk grows to about 132 cycles, and a tile carries
+10.6 / 119 = 0.089 misses a cycle. The waits for a token now gather at the
+busiest homes, which keeps those slices' walkers busy. On eight tiles every
+slice completed between 282 and 320 walks in the window, 12.5 to 14.2 cycles
+a walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Eight tiles, walks in 4,000 cycles, worst slice
+     - Two tiles, walks in 4,000 cycles, worst slice
+   * - ``walk_rate``
+     - 1
+     - 282 to 320, 14.2 cycles a walk
+     - 304 to 318, 13.2 cycles a walk
+   * - ``walk_rate``
+     - 2
+     - 284 to 320, 14.1
+     - 312 to 320, 12.8
+   * - ``walk_rate``
+     - 3
+     - 295 to 320, 13.6
+     - 320 in both, 12.5
+   * - ``walk_rate_slices``
+     - 1
+     - 285 to 320, 14.0
+     - 314 to 320, 12.7
+   * - ``walk_rate_slices``
+     - 2
+     - 299 to 320, 13.4
+     - 310 to 318, 12.9
+   * - ``walk_rate_slices``
+     - 3
+     - 284 to 320, 14.1
+     - 292 to 320, 13.7
+
+These runs are part of ``test-top8`` and ``test-top2``. They were made
+before the token ledger counted the registered token bits (see the
+microarchitecture document, Admission tokens), which makes a token given
+back visible one cycle later.
+The eight-tile runs were not repeated after that change.
 
 Coverage
 --------
@@ -738,9 +854,7 @@ Miss tracker harness
 
 One ``wren_mtq`` with ``WrenCfgFormal`` (two entries and two merge slots) is
 driven at its ports by a model of its slice, walkers and L1 miss entries.
-The bench reads one internal decision of the tracker, whether a lookup outcome
-is a reissue that takes over a merge slot and which requester it supersedes,
-because no port shows it. Every other check rests on the ports alone.
+Every check rests on the ports alone.
 
 The slice model takes a reservation whenever ``resv_avail_o`` is high, holds
 up to two lookups with a reservation and ends at most one lookup a cycle. A
@@ -769,7 +883,10 @@ counts their generations in two bits. A miss entry whose latest miss has been
 answered issues a new miss with free fields. Otherwise it reissues that miss
 with the same fields, the next generation and a free epoch. A generation that
 is still owed an answer is not issued again. The bench owes an answer to
-every admitted generation until it is answered or a takeover supersedes it.
+every admitted generation until it is answered. The slice's admission lets no
+reissue through while an earlier generation of its miss is inside, so these
+reissues are a wider load than the tracker meets in the tile, and each
+generation is answered on its own.
 
 One miss is tracked. The first lookup that the choices mark is admitted with
 a requester (tile 1) that no other miss uses, and it may then be held,
@@ -781,7 +898,7 @@ every depth with the property directed reachability engine of abc (pdr), and
 the ports task by k-induction of depth 8, both with every choice free. The
 answers, outstanding and epochs tasks are bounded, also with every choice
 free. The cover task reaches every way in which the tracked miss is answered
-by step 11 and five misses waiting at once in step 15, so the answers and
+by step 9 and five misses waiting at once in step 14, so the answers and
 epochs tasks (depth 14) cover every answer of the tracked miss that the
 cover statements name, and the outstanding task (depth 16) covers a full
 tracker. With pdr, the epochs properties were proved for every depth in
@@ -835,6 +952,12 @@ and was running other builds, layouts and simulations at the same time, at a
 load average of 17 to 20, so each proof process had about half a core. Each
 time is that of the whole task, front end and, for a twin, its Verilator
 build included. Every task and twin passed, and the whole target took 638 s.
+The miss tracker's seven tasks and its twin were run again on their own, one
+at a time, after its takeover of a merge slot by a reissue was removed, at a
+load average of 17 to 30. Each passed, in 381 s (``answers``), 523 s
+(``outstanding``), 113 s (``epochs``), 37 s (``ports``), 439 s
+(``entries``), 798 s (``progress``), 111 s (``cover``) and 203 s (twin). The
+table keeps the times of the full run.
 
 .. list-table::
    :header-rows: 1
@@ -949,8 +1072,8 @@ The covers were reached in these steps: ``cover`` a dropped flit in step 6, a
 retransmission in step 13 and a fence answered with ``StatusOk`` in step 18,
 ``remote_cover`` all three of its statements in step 22, ``silent_cover`` the
 sequencer's fatal record in step 22 and the failed fence's answer in step 25,
-and the miss tracker's ``cover`` every answer of the tracked miss by step 11
-and five misses waiting in step 15. In the shootdown twin, 216 fences were
+and the miss tracker's ``cover`` every answer of the tracked miss by step 9
+and five misses waiting in step 14. In the shootdown twin, 216 fences were
 answered with ``StatusOk`` (87 on tile 1) and 15 with ``StatusFailed``, 104
 broadcasts failed while tile 1 was silent three times, 10 flits were dropped
 and 439 inbound invalidates ended with ``StatusOk``. The longest wait for an
@@ -1064,7 +1187,7 @@ these.
        admission and none for a superseded generation
      - miss tracker ``answers``
      - ``AnswerOnce``
-   * - The answers and takeovers never outnumber the admitted misses, and at
+   * - The answers never outnumber the admitted misses, and at
        most five wait
      - miss tracker ``outstanding``
      - ``OutstandingBounded``, ``OutstandingWithinEntries``
