@@ -240,8 +240,8 @@ and the miss tracker without its takeover of a merge slot.
      - 1,616
      - current
 
-Every unit meets 2500 ps register to register on its own before placement.
-The deepest register to register paths have 23 to 35 cells and run through
+Every run in the table meets 2500 ps register to register on its own before
+placement. The deepest register to register paths have 23 to 35 cells and run through
 the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
 guest table register.
 
@@ -250,7 +250,9 @@ The first run of ``wren_l1d`` with 16 data miss entries missed the clock by
 138,104 cells, 13,421 flops and 18,637 um2. Every failing path ended at the
 token ledger, which counted the next state of every entry's token bit per
 home. The ledger now counts the registered token bits and adds the token
-taken in the cycle. L1D_ROW_NOTE
+taken in the cycle. ``make synth-unit UNIT=wren_l1d`` has not been run to
+completion on that RTL, so the table's ``wren_l1d`` row is still the run with
+eight data miss entries, and whether the data TLB meets 2500 ps is not known.
 
 Each walk cache array registers its lookup and fill before the compares.
 Before that change, ``make synth-unit UNIT=wren_pwc`` gave 154,686 cells,
