@@ -152,7 +152,7 @@ tests are still to be written.
      - The measurement presets A and D and uses one address space.
      - ``test-ptw`` (walker busy cycles), cluster tests ``walk_rate`` and
        ``walk_rate_slices`` on seeds 1 to 3. With the admission tokens and a
-       16-entry data miss buffer every slice meets the target, at 14.2
+       16-entry data miss buffer every slice meets the target, at 14.8
        cycles a walk at worst on eight tiles. Eight entries left the slices
        short of misses on eight tiles (16.3 cycles a walk in one slice).
    * - 16

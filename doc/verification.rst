@@ -422,25 +422,25 @@ deepened) and with 16.
      - 15.32 to 15.41
    * - waiting for a token a tile (most for one or two homes)
      - 0.48 to 1.01
-     - 4.28 to 5.73
+     - 4.57 to 6.11
    * - tokens held for each home (cap 2)
      - 0.33 to 1.38
-     - 0.63 to 1.92
+     - 0.54 to 1.97
    * - token round trip of an L2 hit, cycles
      - 17.8 to 23.0
-     - 17.0 to 22.6
+     - 18.6 to 22.6
    * - token round trip of a walk, cycles
      - 91.6 to 96.0
-     - 128.7 to 134.8
+     - 123.1 to 134.2
    * - misses offered to one home a cycle
      - 0.069 to 0.085
-     - 0.077 to 0.095
+     - 0.075 to 0.093
    * - walkers busy in the slowest slice
      - 77 to 79 %
-     - 89 to 93 %
+     - 87 to 92 %
    * - worst slice, cycles a walk
      - 15.8 to 16.3
-     - 13.4 to 14.1
+     - 13.7 to 14.4
 
 With eight entries the misses were short of entries, not of tokens. A tile
 had about 6.7 misses issued (7.4 in use, of which 0.7 waited for a token), and
@@ -456,14 +456,14 @@ even with no wait for a token. The two tokens of a remote home carry
 tiles, and the tiles held only 0.8 of them on average.
 
 The data TLB's miss buffer therefore has 16 entries. A tile then has about
-10.6 misses issued (15.4 in use, 4.8 waiting for a token), which would carry
+10.2 misses issued (15.4 in use, 5.2 waiting for a token), which would carry
 0.12 misses a cycle at the round trips of eight entries. The walkers become
 the limit instead. Four walkers, each busy about 50 cycles a walk, complete
 at most one walk per 12.5 cycles in a slice, so walks wait for a walker, the
-round trip of a walk grows to about 132 cycles, and a tile carries
-10.6 / 119 = 0.089 misses a cycle. The waits for a token now gather at the
+round trip of a walk grows to about 129 cycles, and a tile carries
+10.2 / 117 = 0.087 misses a cycle. The waits for a token now gather at the
 busiest homes, which keeps those slices' walkers busy. On eight tiles every
-slice completed between 282 and 320 walks in the window, 12.5 to 14.2 cycles
+slice completed between 270 and 320 walks in the window, 12.5 to 14.8 cycles
 a walk.
 
 .. list-table::
@@ -475,34 +475,34 @@ a walk.
      - Two tiles, walks in 4,000 cycles, worst slice
    * - ``walk_rate``
      - 1
-     - 282 to 320, 14.2 cycles a walk
+     - 298 to 320, 13.4 cycles a walk
      - 304 to 318, 13.2 cycles a walk
    * - ``walk_rate``
      - 2
-     - 284 to 320, 14.1
+     - 270 to 320, 14.8
      - 312 to 320, 12.8
    * - ``walk_rate``
      - 3
-     - 295 to 320, 13.6
+     - 289 to 320, 13.8
      - 320 in both, 12.5
    * - ``walk_rate_slices``
      - 1
-     - 285 to 320, 14.0
+     - 278 to 320, 14.4
      - 314 to 320, 12.7
    * - ``walk_rate_slices``
      - 2
-     - 299 to 320, 13.4
+     - 293 to 320, 13.7
      - 310 to 318, 12.9
    * - ``walk_rate_slices``
      - 3
-     - 284 to 320, 14.1
+     - 288 to 318, 13.9
      - 292 to 320, 13.7
 
-These runs are part of ``test-top8`` and ``test-top2``. They were made
-before the token ledger counted the registered token bits (see the
-microarchitecture document, Admission tokens), which makes a token given
-back visible one cycle later.
-The eight-tile runs were not repeated after that change.
+These runs are part of ``test-top8`` and ``test-top2``. The two-tile runs
+were made before the token ledger counted the registered token bits (see
+the microarchitecture document, Admission tokens), which makes a token given
+back visible one cycle later. The eight-tile runs and the figures above are
+from the present RTL.
 
 Coverage
 --------
