@@ -491,10 +491,10 @@ registered, the same unit gave 21,482 cells, 509.9 ps of setup slack at WC
 and 37.0 ps of hold slack at BC.
 
 ``wren_sdn`` was laid out from the RTL of commit ``7dd103f``. Its detailed
-router needed four iterations (4,761 violations after the first), and the run took 209 minutes because other builds filled the
-machine's memory (load average up to 44). The worst setup path at WC starts
-at ``rst_ni`` and ends at a pending bit of the cleaning stage
-(``u_clean/pending_q``).
+router needed four iterations (4,761 violations after the first), and the
+run took 209 minutes because other builds filled the machine's memory (load
+average up to 44). The worst setup path at WC starts at ``rst_ni`` and ends
+at a pending bit of the cleaning stage (``u_clean/pending_q``).
 
 The other five units have no routed result of the current RTL, so ``make
 pnr`` as a whole has not been run to its end. The table below gives how far
@@ -513,9 +513,9 @@ cells.
      - Macros
      - State
    * - ``wren_ptw``
-     - 19,588
+     - 20,397
      - 0
-     - being laid out again on the current walker
+     - detailed routing, third iteration
    * - ``wren_rni``
      - 23,235
      - 0
@@ -536,15 +536,20 @@ cells.
 The counts of ``wren_l1i``, ``wren_l1d`` and ``wren_l2s`` come from an earlier
 synthesis step and were not measured on the current RTL.
 
-An earlier layout of ``wren_ptw``, of the walker before its fixed cost around
-the leaf read was shortened, reached the end of clock tree synthesis with no
-setup violation at WC, after 3 hold buffers were added, and the flow
-estimated 275 ps of setup slack at WC after global routing. Its detailed
-router reported 6,257 violations after the first iteration, 1,029 after the
-second and 758 after the third, and the run was not read again.
-``wren_rni`` reached the end of clock tree synthesis with no setup violation
-at WC, after 786 hold buffers were added. These are the flow's estimates,
-before extraction, and are not results of the check.
+``make pnr-unit UNIT=wren_ptw`` was started again on the current walker, from
+the RTL of commit ``a2cc526`` with three threads. Its clock tree synthesis
+added 17 hold buffers and repaired a setup violation of 50.7 ps at WC into a
+guest table register of the first walker. After global routing, the flow
+estimated -7.3 ps of setup slack at WC and left 7 endpoints unrepaired, the
+worst at the fault register of the second walker
+(``g_walker[1].u_walker/u_control/fault_q[0]``). These are the flow's
+estimates before extraction, so whether the unit meets setup is decided by
+the check, which has not run yet. The detailed router reported 5,701
+violations after its first iteration and 987 after its second, and was in its
+third when it was last read.
+
+An earlier run of ``wren_rni`` with two threads reached the end of clock tree
+synthesis with no setup violation at WC, after 786 hold buffers were added.
 
 ``make pnr-gate`` passed: the tile at the layout configuration mapped to
 218,613 cells, every control output was known and low after 8 cycles of reset
