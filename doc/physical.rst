@@ -515,7 +515,7 @@ cells.
    * - ``wren_ptw``
      - 20,397
      - 0
-     - detailed routing, third iteration
+     - detailed routing, fourth iteration
    * - ``wren_rni``
      - 23,235
      - 0
@@ -545,8 +545,8 @@ worst at the fault register of the second walker
 (``g_walker[1].u_walker/u_control/fault_q[0]``). These are the flow's
 estimates before extraction, so whether the unit meets setup is decided by
 the check, which has not run yet. The detailed router reported 5,701
-violations after its first iteration and 987 after its second, and was in its
-third when it was last read.
+violations after its first iteration, 987 after its second and 688 after its
+third, and was in its fourth when it was last read.
 
 An earlier run of ``wren_rni`` with two threads reached the end of clock tree
 synthesis with no setup violation at WC, after 786 hold buffers were added.
