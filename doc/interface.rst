@@ -641,6 +641,40 @@ broadcast cannot reach any of those L1s ahead of its answer. A hold that the
 releases do not end lasts the shootdown timeout. The detailed protocol rules
 are in the protocol model document.
 
+Lost messages
+^^^^^^^^^^^^^
+
+A lost invalidation message is recovered by a repeat of the same message.
+The table gives the longest time, under legal load with one loss, from the
+cycle in which the flit is dropped to the cycle in which the same message for
+the same request or broadcast crosses the same link again. ``T`` is
+``SDN_CTRL.TIMEOUT`` and ``N`` is ``num_tiles``. ``4N + 8`` covers the ring
+from a tile to tile 0 and back, and ``2N`` the repeats of one broadcast, one
+flit a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lost message
+     - Loss to repeat
+     - Two tiles, ``T`` = 1,024
+     - Eight tiles, ``T`` = 1,024
+   * - ``InvRequest``, ``InvDone``
+     - ``2T + 4N + 8``
+     - 2,064
+     - 2,088
+   * - ``InvBroadcast``, ``InvAck``
+     - ``T + 6N + 8``
+     - 1,044
+     - 1,080
+
+The present design meets the figures for a broadcast and an acknowledgement.
+It repeats a lost request, or a request whose done was lost, only when the
+originator's wait runs out, and that wait restarts at each new broadcast, so
+it misses the figures for a request and a done. ``corner_inv_drop`` measured
+repeats about 12,500 cycles after the loss on two tiles and 13,600 on eight.
+This is listed in the known issues of the README.
+
 AXI4 master
 -----------
 

@@ -469,7 +469,7 @@ its fence and command ports share, and one inbound slot, and the sequencer
 runs one broadcast at a time.
 
 The bound of each lost message is the interface specification's longest
-time from its loss to its repeat (Shootdown), which ``repeat_bound`` in
+time from its loss to its repeat (Shootdown, Lost messages), which ``repeat_bound`` in
 ``wren_tb_pkg`` computes from the reset value of ``TIMEOUT`` in ``SDN_CTRL``
 (1,024), which the test leaves in place, and the tile count. The test waits for
 up to eight bounds and 4,000 cycles, so that a late repeat is reported with
