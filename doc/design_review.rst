@@ -13,7 +13,7 @@ gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues. Rows 45
 and 46 give the proposed fix, which is not yet in the design, and their
-tests are still to be written.
+cluster tests fail on the design as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -451,7 +451,7 @@ tests are still to be written.
        ``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` timeout periods ends the
        requests waiting in the cluster with ``StatusFailed`` and a record
        naming tile 0.
-     - test: to be written
+     - cluster test ``row45_reset_giveup`` (known failure)
    * - 46
      - Software sets ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, and tile 3
        is then reset alone, so its timeout returns to 1,024. A fence from
@@ -469,7 +469,7 @@ tests are still to be written.
        slot sizes its window from those of the last broadcast that its tile
        took. A tile takes one before its sync completes, so no request is
        sent with its own values.
-     - test: to be written
+     - cluster test ``row46_carried_timing`` (known failure)
    * - 47
      - Tile 2 never acknowledges, and tile 3 is reset while a fence from
        tile 1 is being broadcast. Tile 3's sync waits for the rest of that
