@@ -653,6 +653,7 @@
     op = make_fence(FenceSfenceVma, 1'b1, sp.page_va[0], 1'b1, sp.asid, '0);
     inv_drop_msg = InvAck;
     inv_drop_origin = victim;
+    inv_drop_vpn = VpnWidth'(sp.page_va[0] >> 12);
     inv_drop_link = 0;
     inv_drop_cycle = 0;
     inv_drop_ack_known = 1'b0;
@@ -835,11 +836,13 @@
 
   // A lookup, a fence, a command and a register access in the first cycle each port takes after a reset
 
-  // Wait until lookups of a page have been answered a number of times since the logs were cleared
+  // Wait until lookups of a page have been answered a number of times since the logs were cleared.
+  // A miss that its home drops over the cap after the reset is answered only after the miss timeout.
   task automatic rst_wait_page(logic [63:0] va, int unsigned count);
     longint unsigned start = cycle;
+    int unsigned limit = 32'(Cfg.miss_timeout) + 20000;
     int unsigned seen = 0;
-    while (cycle - start < 20000) begin
+    while (cycle - start < limit) begin
       seen = 0;
       for (int t = 0; t < NumTiles; t++) begin
         for (int p = 0; p < NumPorts; p++) begin
@@ -849,7 +852,7 @@
       if (seen >= count) break;
       step(16);
     end
-    expect_reached(seen >= count, $sformatf("%0d answers to lookups of page %h", count, va), 20000);
+    expect_reached(seen >= count, $sformatf("%0d answers to lookups of page %h", count, va), limit);
   endtask
 
   task automatic test_reset_first_accesses();
