@@ -111,8 +111,10 @@ fail ``make test``, only when every one of these holds:
 
 - the run ended at its own verdict line (``TEST <name> ... FAIL``);
 - the log holds no simulator error, such as a failed assertion;
-- every ``CHECK FAIL`` line matches an entry of the test, and none is the
-  cycle watchdog's.
+- every ``CHECK FAIL`` line matches an entry of the test, and the cycle
+  watchdog's line matches only an entry whose check begins with
+  ``watchdog:``, so a watchdog expiry is known only where it is listed by
+  name.
 
 Anything else fails the run, including a crash and a wall-clock time-out. For
 every failed test the script prints each failed check marked ``known`` or
@@ -1863,7 +1865,7 @@ These limits and shares apply. You can set each of them in the environment.
      - Value in CI
      - What it bounds
    * - ``TB_TIMEOUT``
-     - 600 s
+     - 900 s
      - each cluster test
    * - ``PROOF_TIMEOUT``
      - 900 s

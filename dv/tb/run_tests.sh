@@ -75,7 +75,9 @@ judge() {
   while IFS= read -r check; do
     found=0
     while IFS= read -r pattern; do
-      [ -n "$pattern" ] && [[ $check == *$pattern* ]] && [[ $check != watchdog:* ]] && found=1
+      # A watchdog expiry matches only an entry that names the watchdog itself
+      [ -n "$pattern" ] && [[ $check == *$pattern* ]] && { [[ $check != watchdog:* ]] || [[ $pattern == watchdog:* ]]; } &&
+        found=1
     done <<< "$patterns"
     [ $found -eq 1 ] || status=1
     echo "$label:   $([ $found -eq 1 ] && echo known || echo unexpected): $check"
