@@ -250,9 +250,13 @@ The first run of ``wren_l1d`` with 16 data miss entries missed the clock by
 138,104 cells, 13,421 flops and 18,637 um2. Every failing path ended at the
 token ledger, which counted the next state of every entry's token bit per
 home. The ledger now counts the registered token bits and adds the token
-taken in the cycle. ``make synth-unit UNIT=wren_l1d`` has not been run to
-completion on that RTL, so the table's ``wren_l1d`` row is still the run with
-eight data miss entries, and whether the data TLB meets 2500 ps is not known.
+taken in the cycle. On that RTL, ``make synth-unit UNIT=wren_l1d`` gives
+139,161 cells, 13,421 flops and 18,693 um2, with 227.0 ps of register to
+register slack, but the path from the cleaning input ``clean_i`` through the
+miss entries' cleaning match to the ledger's ``token_wanted`` register still
+misses by 172.4 ps over 48 levels, so the data TLB does not meet 2500 ps. The
+table's ``wren_l1d`` row is the run with eight data miss entries. The fix is
+to register the cleaning match before it reaches the ledger.
 
 Each walk cache array registers its lookup and fill before the compares.
 Before that change, ``make synth-unit UNIT=wren_pwc`` gave 154,686 cells,

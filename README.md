@@ -121,74 +121,81 @@ that the ones it uses are present.
 | L1 hit | answered in the next cycle | 1 cycle | `test-top8` (latency) |
 | L1 miss, local home slice | at most 8 cycles | 7 cycles | `test-top8` (latency_hops) |
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
-| Walk rate per slice, eight tiles | one walk per 16 cycles or better | 13.1 to 16.3 cycles a walk, slice 1 misses (walk_rate_slices); 13.7 to 15.2 (walk_rate) | `test-top8` (walk_rate_slices, walk_rate) |
+| Walk rate per slice, eight tiles | one walk per 16 cycles or better | every slice met on seeds 1 to 3, the slowest slice at 13.7 to 14.4 cycles a walk (walk_rate_slices) and 13.4 to 14.8 (walk_rate), over windows of 4,000 cycles | `test-top8` (walk_rate_slices, walk_rate) |
 | Forward progress under random backpressure on every port | no mapped page answered with an access fault | none in `backpressure` seeds 1 to 12, on two and on eight tiles | `test-top2`, `test-top8` |
-| Walk rate per slice, two tiles | one walk per 16 cycles or better | 13.5 and 12.9 cycles a walk | `test-top2` (walk_rate_slices) |
+| Walk rate per slice, two tiles | one walk per 16 cycles or better | 12.5 to 13.7 cycles a walk on seeds 1 to 3 | `test-top2` (walk_rate_slices, walk_rate) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 100% busy | `test-top8` (shootdown_load) |
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | every unit met; worst register-to-register slack 293.5 ps (`wren_ptw`, from the check response through the answer arbitration to the next walk's start), `wren_mtq` not run again since its dispatch bypass | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit before the 16-entry data miss buffer; worst register-to-register slack 293.5 ps (`wren_ptw`, from the check response through the answer arbitration to the next walk's start). After the 16-entry data miss buffer: `wren_mtq` 679.5 ps, `wren_l2s` 600.9 ps and `wren_rni` 841.3 ps worst slack; `wren_l1d` 227.0 ps register to register but -172.4 ps from its input `clean_i`, a miss listed in the known issues | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` and `wren_sdn` (21,482 cells at most, 172 ps setup and 35 ps hold slack at worst); `wren_ptw`, `wren_rni` and `wren_pwc` with its registered ports started but not finished, `wren_l1i`, `wren_l1d` and `wren_l2s` not started | `make pnr-unit` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc` with its registered ports (21,854 cells at most, 172 ps setup and 29 ps hold slack at worst); `wren_ptw` being laid out, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_l2s` not routed | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 98.9% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
 | Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 47 min 6 s | `.ci/run` |
 
 ## Known issues
 
-The cluster tests that fail are listed with their reasons in
-`dv/tb/known_failures.txt`. They run in `make test` and print KNOWN-FAIL
-without failing it.
+Each check that fails in a cluster test is listed with its reason in
+`dv/tb/known_failures.txt`. A listed test passes CI only when every check
+that failed matches its entries, and `make test` prints each failed check as
+known or unexpected. A cycle watchdog matches only an entry that names it.
 
-- Walk rate on eight tiles: `walk_rate` meets one walk per 16 cycles (worst
-  slice 15.2), but in `walk_rate_slices` slice 1 completes one walk per 16.3
-  cycles, with the other slices between 13.1 and 15.2. The walker is not what
-  limits that slice. Its walkers are busy in 77% of the cycles, and a walker
-  is free while a walk waits in only 113 of the 4,000 cycles, so too few walks
-  reach the slice. Three attempts have been made at this target: the ring's
-  admission tokens, so that no request waits on the ring, then the shorter
-  walker and the dispatch bypass. Two tiles meet the target.
-- `corner_inv_drop` misses its 75% full-ring figure. It loads the ring by
-  traffic at the ports alone, with every shootdown slot kept busy. On eight
-  tiles the request and response classes of every link are full in 75 to 79%
-  of the cycles while a lost request or done is recovered, and in 71 to 81%
-  while a lost acknowledgement is. On two tiles they are full in 70 to 72%.
-  With each tile's 8 tokens for the other slice, that is a token held about
-  11 cycles a miss, where 75% needs at most 10.7. While a lost broadcast is
-  recovered, the tile that lost it holds the other tiles' newer-epoch
-  requests until it cleans the repeat, so their tokens let at most
-  `(num_tiles - 1) * T` requests to it onto the ring in the whole recovery.
-  The links to and from that tile were then full in 1 to 2% of the cycles on
-  two tiles, and every link in 22 to 58% on eight, where the misses waiting
-  for those tokens fill the L1 miss entries. On two tiles that part of the
-  figure cannot be met under the specified rules. Its recovery and ordering
-  checks pass.
-- A tile held in reset stops the ring, so a broadcast in progress cannot
-  go on, and nothing restarts the window of a slot waiting on another tile.
+- `corner_inv_drop` misses the repeat bound of a lost request or done
+  (interface specification, Lost messages). On seeds 1 to 3 a lost request
+  is sent again about 12,500 cycles after the loss on two tiles and 13,600 on
+  eight, against 2,064 and 2,088, and a lost done is followed by a done for
+  the same request after about the same time, because an originator repeats
+  only when its wait runs out and the wait restarts at each broadcast. A lost
+  broadcast or acknowledgement is repeated within its bound (1,028 and 1,019
+  cycles). On eight tiles, traffic at the ports alone keeps the request or
+  response class of some links full in only 70 to 74% of the 500 cycles
+  before the loss, against the test's own 75%, although the tokens would
+  allow every cycle. The recovery, ordering, record and moved-page checks
+  pass. Each failing check is listed in `dv/tb/known_failures.txt`.
+- `row45_reset_giveup` (two and eight tiles): a tile held in reset stops the
+  ring, and nothing restarts the window of a slot waiting on another tile.
   After five windows (61,440 cycles at the shipped values) such a fence ends
-  with the failed status and a fatal record naming tile 0, and its queued
-  repeat is broadcast after its answer once the tile is back (design review
-  row 45). The fence is answered with the failed status, so no wrong
-  translation is returned, and the interface specification does not yet
-  state the longest reset that a shootdown survives.
-- `SDN_CTRL` is reset with its tile, so after a tile is reset alone its slots
-  size their windows from the reset values while the sequencer times
-  broadcasts with tile 0's. If software has raised the timeout on tile 0, a
-  fence from the reset tile can give up before the sequencer's repeat
-  completes it (design review row 46). Software must write the same
-  `SDN_CTRL` to a tile after its reset as to the others.
+  with the failed status and a fatal record naming tile 0, and once the tile
+  is back the fence is still broadcast after its answer, followed by its
+  queued repeat (design review row 45). No wrong translation is returned,
+  and the interface specification does not yet state the longest reset that
+  a shootdown survives.
+- `row46_carried_timing` (two and eight tiles): `SDN_CTRL` is reset with its
+  tile, so after a lone reset its slots size their windows from the reset
+  values while the sequencer times broadcasts with tile 0's. With the
+  timeout raised to 65,535 on every tile and one acknowledgement lost, the
+  reset tile's fence gives up after about 61,500 cycles with the failed
+  status (design review row 46). Software must write the same `SDN_CTRL` to a
+  tile after its reset as to the others.
+- `reset_stale_responses` fails on eight tiles (seed 21) since the data miss
+  buffer has 16 entries, and passed with 8. With memory answering in 700 to
+  1,000 cycles and fences from every other tile throughout, only 110 of 261
+  lookups were answered in 600,000 cycles and the test's cycle watchdog
+  expired, and tile 7 sent 13 of the 14 requests the test expects before its
+  reset. Answers kept arriving, so the cluster was not stopped, but whether
+  fences starve the walks under slow memory, which would be a forward
+  progress fault, has not been analysed. It passes on two tiles.
+- `make synth-unit UNIT=wren_l1d` misses 2500 ps at WC with the 16-entry
+  data miss buffer. Its register-to-register slack is 227.0 ps, but the path
+  from the input `clean_i`, with the input delay of the constraints, through
+  the miss entries' cleaning match to the token ledger's `token_wanted`
+  register has -172.4 ps over 48 levels. Two attempts were made: the first
+  gave -805 ps from `clean_i` and -406 ps register to register, and the
+  ledger now counts its registered token bits. The fix still to be made is in
+  the RTL, by registering the cleaning match before it reaches the ledger.
+  `wren_l1i`, `wren_ptw`, `wren_sdn` and `wren_csr` changed only in a width or
+  a reset value and have not been synthesized again.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
-- Coverage is measured without the data of `corner_inv_drop`. A cluster
+- Coverage is measured without the data of the known failures. A cluster
   test that fails stops on its check before Verilator writes its coverage
-  data, so the known failure leaves none, and `make coverage` names it and
-  goes on. The MTQ's takeover of a merge slot by a reissue is not reached
-  (6 points), because admission now discards a reissue whose earlier
-  generation is still inside its home.
-- `make formal` passes in CI: 17 proofs and 3 twins in 20 min 32 s. Most of
+  data, so a known failure leaves none, and `make coverage` names it and
+  goes on.
+- `make formal` passes in CI: 17 proofs and 3 twins in 9 min 55 s. Most of
   its proofs are bounded. The shootdown tasks after the boot reach a fence
   with one retransmission and its done, and a failed one, within their depth
   of 26, but the response bound of a shootdown (928 cycles) and a slot's
@@ -201,25 +208,35 @@ without failing it.
 - The protocol model run with both an early timeout and a sequencer reset
   (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
   fence as well it ran past the models' five-minute limit without an error.
-- Mutant M07 is waived as equivalent, with its reason in
-  `dv/mutants/waived.tsv`, and has no proof. M24, also listed there, is now
-  killed by `test-sdn`. M18, M22, M26, M29 and M33 are proved equivalent on
-  their own modules in seconds each. In CI, `make mutants` took 35 min 34 s
-  and ended with 29 passed and 0 failed (24 killed, 5 proved, 1 waived).
+- The mutant table has 32 rows. M12 and M13 left it when the walk cache
+  entries moved into their own blocks, although their logic stayed. They are
+  back with their original faults on the lines that now do those jobs, and
+  `test-pwc` kills both. M05 stays out because it does not build. No row was
+  redrawn or rewritten, and none is waived. M18, M22, M26, M29 and M33 are
+  proved equivalent with eqy on their own modules, with every register cut
+  into ports, and M07 (a reset value) from reset with SymbiYosys `abc pdr`,
+  unbounded, at the formal build. The M07 and M22 proofs depend on the proof
+  environments that the verification document describes. In CI, `make
+  mutants` took 24 min 58 s and ended with 32 passed and 0 failed (26 killed,
+  6 proved).
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
   config and SDC.
   `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc`
-  (before its ports were registered) were routed with no DRC violation and no
-  negative slack at WC and BC. The layouts of `wren_ptw` (of the walker
-  before it was shortened), `wren_rni` and `wren_pwc` with its registered
-  ports were started but have no routed result (the state each reached is in
-  the physical design document). `wren_l1i`, `wren_l1d` and `wren_l2s` have
-  not been started (23,806 to 34,059 cells each after synthesis at the layout
-  build).
+  (with its registered ports) were routed with no DRC violation and no
+  negative slack at WC and BC. The layouts of `wren_csr` and `wren_mtq`
+  predate the 16-entry data miss buffer, which changed a reset value in
+  `wren_csr` and removed logic from `wren_mtq`, so both must be laid out
+  again. `wren_ptw` is being laid out on the current walker. After global
+  routing the flow estimated -7.3 ps of setup slack at WC at
+  `g_walker[1].u_walker/u_control/fault_q[0]`, on a path from the check
+  stage's response valid through the walker, and the check after routing
+  has not run. `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_l2s` have no
+  routed result (the state each reached is in the physical design document).
 - The synthesized tile is tested at gate level in two ways, and both passed
-  when last run, which was before the shorter walker, the sync fix and the
-  L1 reissue on a stale fill were added to the RTL.
+  when last run, which was before the shorter walker, the sync fix, the L1
+  reissue on a stale fill and the 16-entry data miss buffer were added to
+  the RTL.
   `make pnr-gate` runs it alone in Icarus from unknown state and checks reset
   and the registers only, because a lone tile cannot complete a lookup.
   `make gate-test` runs it under Verilator at tile 0 of an eight-tile ring
