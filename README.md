@@ -133,8 +133,8 @@ that the ones it uses are present.
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc` with its registered ports (21,854 cells at most, 172 ps setup and 29 ps hold slack at worst); `wren_ptw` being laid out, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_l2s` not routed | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
-| Line and branch coverage of the RTL | 90% | 98.9% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failure `corner_inv_drop` | `make coverage` |
-| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 47 min 6 s | `.ci/run` |
+| Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.6% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
+| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 42 min 40 s, on the code before the two reset-test fixes of the last commits, where the test stage failed on those two tests and coverage with it; not timed again since | `.ci/run` |
 
 ## Known issues
 
