@@ -129,7 +129,7 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit before the 16-entry data miss buffer; worst register-to-register slack 293.5 ps (`wren_ptw`, from the check response through the answer arbitration to the next walk's start). After the 16-entry data miss buffer: `wren_mtq` 679.5 ps, `wren_l2s` 600.9 ps and `wren_rni` 841.3 ps worst slack; `wren_l1d` 227.0 ps register to register but -172.4 ps from its input `clean_i`, a miss listed in the known issues | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit before the 16-entry data miss buffer; worst register-to-register slack 293.5 ps (`wren_ptw`, from the check response through the answer arbitration to the next walk's start). After the 16-entry data miss buffer: `wren_mtq` 679.5 ps, `wren_l2s` 600.9 ps, `wren_rni` 841.3 ps and `wren_l1i` 397.1 ps worst slack; `wren_l1d` 227.0 ps register to register but -172.4 ps from its input `clean_i`, a miss listed in the known issues | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc` with its registered ports (21,854 cells at most, 172 ps setup and 29 ps hold slack at worst); `wren_ptw` being laid out, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_l2s` not routed | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
@@ -186,8 +186,9 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   gave -805 ps from `clean_i` and -406 ps register to register, and the
   ledger now counts its registered token bits. The fix still to be made is in
   the RTL, by registering the cleaning match before it reaches the ledger.
-  `wren_l1i`, `wren_ptw`, `wren_sdn` and `wren_csr` changed only in a width or
-  a reset value and have not been synthesized again.
+  `wren_l1i` meets it with 397.1 ps worst slack. `wren_ptw`, `wren_sdn` and
+  `wren_csr` changed only in a width or a reset value and have not been
+  synthesized again.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
