@@ -71,12 +71,18 @@ and has no timing exceptions.
    * - output delay, maximum and minimum
      - 500 ps and 50 ps on every output
 
-Port delays count from the ideal clock edge, while after clock tree synthesis
-the flops of a unit see 70 to 250 ps of insertion delay. The minimum input
-delay therefore stands for a neighbouring flop behind a tree like the unit's
-own plus its clock-to-Q, so that hold at the inputs is checked as it would be
-inside the tile. With the 50 ps used before, the hold repair of the smallest
-unit already ran out of buffers on its input paths.
+Port delays count from the clock pin of one flop of the unit itself, not
+from the ideal clock edge. Every unit sits on the tile's single clock tree, so
+a neighbouring unit's flop sees about the same insertion delay as the unit's
+own, and the minimum input delay stands for that flop's clock-to-Q and a
+short path. Before clock tree synthesis the reference pin has no insertion
+delay, so synthesis timing is the same as from the ideal edge. After it, the
+flops of a small unit see 70 to 250 ps of insertion delay, and those of
+``wren_l2s``, whose macros spread its flops, about 600 ps. Counted from the
+ideal edge, the minimum input delay of 200 ps left its inputs 367 ps short of
+hold after clock tree synthesis, and the hold repair ran out of buffers.
+Units laid out before this reference was used were constrained from the ideal
+edge and must be laid out again with it.
 
 Setup is checked at the WC corner (SS, 0.63 V, 100 C) and hold at the BC
 corner (FF, 0.77 V, 25 C). The clock is ideal, no wire load or parasitics are
