@@ -165,6 +165,9 @@ module wren_ptw_walker_control
   logic [PpnWidth-1:0] final_gppn;
   logic common_step;
   wren_guest_purpose_e launch_purpose;
+  logic start_guest;
+  logic [PpnWidth-1:0] start_gppn;
+  logic [OffsetWidth-1:0] start_offset;
 
   // Decode the walk context
   assign vs_bare = req_q.req.stage1.mode == ModeBare;
@@ -217,6 +220,14 @@ module wren_ptw_walker_control
   assign read_done = (state_q == StateReadWait) && mem_rsp_here && !nofill_i && !mem_error
                   && !(exclusive_q && (mem_rsp_i.resp != RespExOkay));
   assign final_gppn = page_ppn(xlate_q.ppn, PpnWidth'(req_q.req.vpn), xlate_q.vs_size);
+
+  // Begin a nested walk at the G stage, with the address when the VS stage is Bare and with the
+  // root table when the walk bypasses the caches
+  assign start_guest = new_two_stage_i && (new_bare_i || (new_canonical_i && start_bypass_i));
+  assign start_gppn = new_bare_i ? PpnWidth'(start_req_i.req.vpn) : start_req_i.req.stage1.root;
+  assign start_offset = new_bare_i ? '0 : {level_index(
+      start_req_i.req.vpn, top_level(start_req_i.req.stage1.mode)
+  ), PteBytesLog'(0)};
 
   // Steps that every access to the page takes. The final G-stage translation is taken only by
   // accesses that pass the VS-stage leaf, and an A/D update only by those that need it.
@@ -534,44 +545,6 @@ module wren_ptw_walker_control
       state_d = StateIdle;
     end
 
-    // Load a new walk
-    // A walker also starts in the cycle that its previous answer is taken.
-    if (start_i) begin
-      load_req = 1'b1;
-      root_only_d = start_bypass_i;
-      two_stage_d = new_two_stage_i;
-      stage_d = PwcStageS;
-      level_d = top_level(start_req_i.req.stage1.mode);
-      table_d = start_req_i.req.stage1.root;
-      host_table_d = start_req_i.req.stage1.root;
-      global_d = 1'b0;
-      exclusive_d = 1'b0;
-      fault_d = FaultNone;
-      implicit_d = 1'b0;
-      xlate_d = '0;
-      leaf_d = 1'b0;
-      fault_shared_d = 1'b0;
-      leaf_valid_d = 1'b0;
-      if (new_two_stage_i && new_bare_i) begin
-        after_d = AfterRestart;
-        state_d = StateRead;
-      end else if (new_bare_i) begin
-        xlate_d.ppn = PpnWidth'(start_req_i.req.vpn);
-        xlate_d.s1_bare = 1'b1;
-        xlate_d.s2_bare = 1'b1;
-        state_d = StateAnswer;
-      end else if (!new_canonical_i) begin
-        fault_d = FaultPage;
-        fault_shared_d = 1'b1;
-        state_d = StateAnswer;
-      end else if (start_bypass_i) begin
-        after_d = new_two_stage_i ? AfterRestart : AfterAnswer;
-        state_d = StateRead;
-      end else begin
-        state_d = StatePwcLookup;
-      end
-    end
-
     // Finish a G-stage translation
     if (guest_done) begin
       unique case (purpose_i)
@@ -596,17 +569,15 @@ module wren_ptw_walker_control
     end
 
     // Wait for the tile epoch to reach the marking epoch before a restart
-    if ((state_d == StateRead) && (after_d == AfterRestart) && !start_i && epoch_wait_i) begin
+    if ((state_d == StateRead) && (after_d == AfterRestart) && epoch_wait_i) begin
       state_d = StateRestartWait;
     end
 
     // Restart from the root with a new start epoch
     if ((state_d == StateRead) && (after_d == AfterRestart)) begin
       after_d = AfterAnswer;
-      if (!start_i) begin
-        restart = 1'b1;
-        root_only_d = restart_bypass_i;
-      end
+      restart = 1'b1;
+      root_only_d = restart_bypass_i;
       stage_d = PwcStageS;
       level_d = top;
       table_d = req_q.req.stage1.root;
@@ -617,18 +588,13 @@ module wren_ptw_walker_control
       fault_shared_d = 1'b0;
       leaf_valid_d = 1'b0;
       xlate_d = '0;
-      if (start_i) begin
-        level_d = top_level(start_req_i.req.stage1.mode);
-        table_d = start_req_i.req.stage1.root;
-        host_table_d = start_req_i.req.stage1.root;
-      end
       if (two_stage_d) begin
         guest_begin = 1'b1;
         guest_launch = 1'b1;
-        begin_purpose = vs_bare_start() ? GuestFinal : GuestTable;
-        begin_ppn = vs_bare_start() ? PpnWidth'(start_vpn()) : table_d;
-        begin_offset = vs_bare_start() ? '0 : {level_index(start_vpn(), level_d), PteBytesLog'(0)};
-        if (vs_bare_start()) begin
+        begin_purpose = vs_bare ? GuestFinal : GuestTable;
+        begin_ppn = vs_bare ? PpnWidth'(req_q.req.vpn) : table_d;
+        begin_offset = vs_bare ? '0 : {level_index(req_q.req.vpn, level_d), PteBytesLog'(0)};
+        if (vs_bare) begin
           xlate_d.s1_bare = 1'b1;
         end
       end
@@ -638,11 +604,11 @@ module wren_ptw_walker_control
     launch_purpose = guest_begin ? begin_purpose : purpose_i;
     if (guest_launch) begin
       stage_d = PwcStageG;
-      if (!gppn_fits(guest_begin ? begin_ppn : guest_ppn_i, stage2.mode)) begin
+      if (!gppn_fits(guest_begin ? begin_ppn : guest_ppn_i, req_q.req.stage2.mode)) begin
         fault_d = FaultGuest;
         implicit_d = launch_purpose != GuestFinal;
         fault_shared_d = !exclusive_q && ((launch_purpose == GuestTable)
-                                        || ((launch_purpose == GuestFinal) && vs_bare_start()));
+                                        || ((launch_purpose == GuestFinal) && vs_bare));
         state_d = StateAnswer;
       end else if (root_only_d || !ctrl_i.l2_enable) begin
         state_d = ctrl_i.pwc_enable && !root_only_d ? StatePwcLookup : StateRead;
@@ -650,16 +616,64 @@ module wren_ptw_walker_control
         state_d = StateGuestLookup;
       end
     end
+
+    // Load a new walk
+    // A walker also starts in the cycle that its previous answer is taken. The start comes
+    // through the answer arbiter of every walker, so the load comes last and reads only the
+    // new request, and the start only selects between finished values.
+    if (start_i) begin
+      load_req = 1'b1;
+      restart = 1'b0;
+      root_only_d = start_bypass_i;
+      two_stage_d = new_two_stage_i;
+      stage_d = PwcStageS;
+      level_d = top_level(start_req_i.req.stage1.mode);
+      table_d = start_req_i.req.stage1.root;
+      host_table_d = start_req_i.req.stage1.root;
+      global_d = 1'b0;
+      exclusive_d = 1'b0;
+      fault_d = FaultNone;
+      implicit_d = 1'b0;
+      xlate_d = '0;
+      leaf_d = 1'b0;
+      fault_shared_d = 1'b0;
+      leaf_valid_d = 1'b0;
+      if (start_guest) begin
+        after_d = AfterAnswer;
+        stage_d = PwcStageG;
+        guest_begin = 1'b1;
+        guest_launch = 1'b1;
+        begin_purpose = new_bare_i ? GuestFinal : GuestTable;
+        begin_ppn = start_gppn;
+        begin_offset = start_offset;
+        xlate_d.s1_bare = new_bare_i;
+        if (!gppn_fits(start_gppn, start_req_i.req.stage2.mode)) begin
+          fault_d = FaultGuest;
+          implicit_d = !new_bare_i;
+          fault_shared_d = 1'b1;
+          state_d = StateAnswer;
+        end else if (start_bypass_i || !ctrl_i.l2_enable) begin
+          state_d = ctrl_i.pwc_enable && !start_bypass_i ? StatePwcLookup : StateRead;
+        end else begin
+          state_d = StateGuestLookup;
+        end
+      end else if (new_bare_i) begin
+        xlate_d.ppn = PpnWidth'(start_req_i.req.vpn);
+        xlate_d.s1_bare = 1'b1;
+        xlate_d.s2_bare = 1'b1;
+        state_d = StateAnswer;
+      end else if (!new_canonical_i) begin
+        fault_d = FaultPage;
+        fault_shared_d = 1'b1;
+        state_d = StateAnswer;
+      end else if (start_bypass_i) begin
+        after_d = AfterAnswer;
+        state_d = StateRead;
+      end else begin
+        state_d = StatePwcLookup;
+      end
+    end
   end
-
-  // Start fields read while the request register loads
-  function automatic logic vs_bare_start();
-    return start_i ? (start_req_i.req.stage1.mode == ModeBare) : vs_bare;
-  endfunction
-
-  function automatic logic [VpnWidth-1:0] start_vpn();
-    return start_i ? start_req_i.req.vpn : req_q.req.vpn;
-  endfunction
 
   // Hold control state
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -732,6 +746,9 @@ module wren_ptw_walker_control
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !start_i || (state_q == StateIdle)
     || (((state_q == StateAnswer) || answer_now) && finish_grant_i));
+
+  StartWithoutExclusive :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !start_i || !exclusive_q);
 
   AnswerNowWaitsInAnswer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -49,6 +49,7 @@ module wren_ptw_walker_restart
   logic [VmidWidth-1:0] vmid;
   logic [UpperWidth-1:0] new_upper;
   logic new_canonical;
+  logic mark_match;
   logic mark_hit;
   logic [EpochWidth-1:0] epoch_q;
   logic [EpochWidth-1:0] epoch_d;
@@ -84,9 +85,10 @@ module wren_ptw_walker_restart
 
   // Match cleaning against the walk context
   // A walk that ends as the next one starts is no longer matched, as an idle walker is not.
-  assign mark_hit = mark_valid_i && busy && !start_i && mark_hits(
+  assign mark_match = mark_valid_i && busy && mark_hits(
       mark_i, guest, 1'b0, req_i.req.stage1.asid, vmid
   );
+  assign mark_hit = mark_match && !start_i;
 
   // Bypass the caches in walks that an open cleaning could have invalidated entries for
   assign start_bypass_o = !ctrl_i.pwc_enable || (window_i && mark_hits(
@@ -135,7 +137,9 @@ module wren_ptw_walker_restart
   end
 
   // Hold restarts until the tile epoch reaches the marking epoch
-  assign epoch_wait_o = epoch_newer(mark_epoch_d, epoch_i);
+  // Only a walk that goes on reads the wait, so it leaves the start out, which arrives late
+  // through the answer arbiter.
+  assign epoch_wait_o = epoch_newer(mark_match ? mark_epoch_i : mark_epoch_q, epoch_i);
   assign walk_epoch_o = epoch_q;
   assign nofill_o = nofill_q;
   assign hold_o = busy && (restarts_q >= ctrl_i.walk_restart_limit);
