@@ -138,8 +138,12 @@ module wren_ptw_walker_restart
 
   // Hold restarts until the tile epoch reaches the marking epoch
   // Only a walk that goes on reads the wait, so it leaves the start out, which arrives late
-  // through the answer arbiter.
-  assign epoch_wait_o = epoch_newer(mark_match ? mark_epoch_i : mark_epoch_q, epoch_i);
+  // through the answer arbiter. Both epochs are compared before the mark selects one.
+  assign epoch_wait_o = mark_match ? epoch_newer(
+      mark_epoch_i, epoch_i
+  ) : epoch_newer(
+      mark_epoch_q, epoch_i
+  );
   assign walk_epoch_o = epoch_q;
   assign nofill_o = nofill_q;
   assign hold_o = busy && (restarts_q >= ctrl_i.walk_restart_limit);
