@@ -988,6 +988,13 @@ whose answer is taken takes the next walk in that same cycle, so it is held
 for 47 cycles a walk, and ``walk_ready_o`` counts it as free. An answer that
 has to wait for the result port keeps the walker in its answer state.
 
+The start of a walker can therefore depend, in the same cycle, on the check
+response of any walker, through the result port's arbiter and the dispatch's
+pick of the lowest free walker. So that this late start does not pass through
+the walker's next-state logic, the walker works out a new walk from the
+dispatched request alone, and the start only selects it over the next state
+of the walk in progress.
+
 A walk that starts from a walk cache hit takes the entry's G bit as the G bit
 of the levels it skipped. The G bit of a walk cache fill is the OR of the G
 bits of every non-leaf PTE from the root down to the one filled.

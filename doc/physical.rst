@@ -150,7 +150,9 @@ the held-walk count (``wren_sdn``, ``wren_ptw``, ``wren_mtq`` and
 ``wren_l1_miss``) and the repeated recovery flush (``wren_sdn``) were
 changed. The rows marked "16-entry data miss buffer" were run on the present
 RTL, with the data TLB's 16 miss entries, the four-bit requester entry field
-and the miss tracker without its takeover of a merge slot.
+and the miss tracker without its takeover of a merge slot. The row marked
+"walker start" was run on the RTL in which each walker works out a new walk
+after its step logic.
 
 .. list-table::
    :header-rows: 1
@@ -205,12 +207,12 @@ and the miss tracker without its takeover of a merge slot.
      - 680
      - 16-entry data miss buffer
    * - ``wren_ptw``
-     - 37,225
-     - 4,251
-     - 4,651
-     - 904
-     - 628
-     - registered walk cache
+     - 37,980
+     - 4,271
+     - 4,722
+     - 779
+     - 771
+     - walker start
    * - ``wren_axi``
      - 1,758
      - 398
@@ -268,6 +270,23 @@ runs from ``inv_valid_i`` through the invalidation compares to the answer
 register (636 ps). ``make synth-unit
 UNIT=wren_ptw`` gave the same netlist before and after the change, because
 the register is on the walk cache side of the walker ports.
+
+On the RTL before the walker start change, ``make synth-unit UNIT=wren_ptw``
+gave 38,963 cells, 4,271 flops and 4,814 um2, with 271.0 ps register to
+register over 51 cells, 633.2 ps on the ``input`` group and 1,050.0 ps on
+``output``. The worst path started at the check stage's response valid
+(``u_check.rsp_valid_o``), offered one walker's answer with the check
+response, passed the answer arbiter and the dispatch's pick of the lowest
+free walker, and then ran through the whole next-state logic of the new walk
+in another walker, its G-stage launch and restart checks included, to its
+start epoch register.
+Each walker now works out a new walk from the dispatched request alone,
+after its step logic, so that the start only selects between finished
+values, and the walk's cycles are unchanged. The same target then gave the
+row in the table: 779.2 ps register to register over 35 cells, from the
+check stage's response valid through the answer arbiter into a G-stage table
+register of another walker (``u_guest.table_o``), 771.3 ps on ``input`` and
+982.6 ps on ``output``.
 
 Place and route
 ---------------
@@ -561,7 +580,9 @@ worst at the fault register of the second walker
 estimates before extraction, so whether the unit meets setup is decided by
 the check, which has not run yet. The detailed router reported 5,701
 violations after its first iteration, 987 after its second and 688 after its
-third, and was in its fourth when it was last read.
+third, and was in its fourth when it was last read. That worst path started
+at the check stage's response valid. The walker start was changed after
+this run (see Results), and the unit has not been laid out again since.
 
 An earlier run of ``wren_rni`` with two threads reached the end of clock tree
 synthesis with no setup violation at WC, after 786 hold buffers were added.
