@@ -287,6 +287,12 @@ row in the table: 779.2 ps register to register over 35 cells, from the
 check stage's response valid through the answer arbiter into a G-stage table
 register of another walker (``u_guest.table_o``), 771.3 ps on ``input`` and
 982.6 ps on ``output``.
+At the layout configuration, which has two walkers, the register to register
+slack went from 204.5 ps over 50 cells to 1,097.8 ps over 30 cells, and the
+unit from 20,305 cells to 19,590. These runs set the top's parameters
+through the environment::
+
+   SYN_PARAMS="Cfg WrenCfgLayout" make synth-unit UNIT=wren_ptw
 
 Place and route
 ---------------
