@@ -271,28 +271,65 @@ register (636 ps). ``make synth-unit
 UNIT=wren_ptw`` gave the same netlist before and after the change, because
 the register is on the walk cache side of the walker ports.
 
-On the RTL before the walker start change, ``make synth-unit UNIT=wren_ptw``
-gave 38,963 cells, 4,271 flops and 4,814 um2, with 271.0 ps register to
-register over 51 cells, 633.2 ps on the ``input`` group and 1,050.0 ps on
-``output``. The worst path started at the check stage's response valid
-(``u_check.rsp_valid_o``), offered one walker's answer with the check
-response, passed the answer arbiter and the dispatch's pick of the lowest
-free walker, and then ran through the whole next-state logic of the new walk
-in another walker, its G-stage launch and restart checks included, to its
-start epoch register.
-Each walker now works out a new walk from the dispatched request alone,
-after its step logic, so that the start only selects between finished
-values, and the walk's cycles are unchanged. The same target then gave the
-row in the table: 779.2 ps register to register over 35 cells, from the
-check stage's response valid through the answer arbiter into a G-stage table
-register of another walker (``u_guest.table_o``), 771.3 ps on ``input`` and
-982.6 ps on ``output``.
-At the layout configuration, which has two walkers, the register to register
-slack went from 204.5 ps over 50 cells to 1,097.8 ps over 30 cells, and the
-unit from 20,305 cells to 19,590. These runs set the top's parameters
+On the RTL before the walker start change, ``make synth-unit
+UNIT=wren_ptw`` gave 38,963 cells, 4,271 flops and 4,814 um2, with 271.0 ps
+register to register over 51 cells, 633.2 ps on the ``input`` group and
+1,050.0 ps on ``output``. The worst path started at the check stage's
+response valid (``u_check.rsp_valid_o``), offered one walker's answer with
+the check response, passed the answer arbiter and the dispatch's pick of the
+lowest free walker, and then ran through the whole next-state logic of the
+new walk in another walker, its G-stage launch and restart checks included,
+to its start epoch register. At the layout configuration, which has two
+walkers, the same RTL gave 20,305 cells and 204.5 ps register to register
+over 50 cells. A run at the layout configuration sets the top's parameters
 through the environment::
 
    SYN_PARAMS="Cfg WrenCfgLayout" make synth-unit UNIT=wren_ptw
+
+Each walker now works out a new walk from the dispatched request alone,
+after its step logic, so that the start only selects between finished
+values, and the walk's cycles are unchanged. Both runs on the present RTL
+gave the figures below. The shipped configuration is the table's
+``wren_ptw`` row above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``make synth-unit UNIT=wren_ptw``
+     - Shipped configuration
+     - ``SYN_PARAMS="Cfg WrenCfgLayout"``
+   * - Cells
+     - 37,980
+     - 19,590
+   * - Flops
+     - 4,271
+     - 2,333
+   * - Area (um2)
+     - 4,722.1
+     - 2,457.6
+   * - ``clk_i`` (register to register) slack
+     - 779.2 ps over 35 cells
+     - 1,097.8 ps over 30 cells
+   * - ``input`` slack
+     - 771.3 ps over 29 cells
+     - 792.5 ps over 28 cells
+   * - ``output`` slack
+     - 982.6 ps over 23 cells (to ``walk_event_o``)
+     - 1,197.9 ps over 19 cells (to ``walk_ready_o``)
+   * - Total negative slack
+     - 0 ps
+     - 0 ps
+
+In both, the worst ``clk_i`` path runs from the check stage's response valid
+through one walker's early answer, the answer arbiter and the dispatch into
+the start of a walker, and ends at that walker's G-stage table register
+(``u_guest.table_o``). At the shipped configuration the answer is that of
+``g_walker[2]`` and the start that of ``g_walker[3]``. At the layout
+configuration ``g_walker[1]`` both answers and starts. The worst ``input``
+path runs from the memory response (``mem_rsp_i``) to the same kind of
+register. ``make synth`` and ``make pnr-unit UNIT=wren_ptw`` have not been
+run on this RTL, so the full-tile figures above and the walker's layout
+below come from earlier RTL.
 
 Place and route
 ---------------
@@ -576,9 +613,9 @@ cells.
 The counts of ``wren_l1i``, ``wren_l1d`` and ``wren_l2s`` come from an earlier
 synthesis step and were not measured on the current RTL.
 
-``make pnr-unit UNIT=wren_ptw`` was started again on the current walker, from
-the RTL of commit ``a2cc526`` with three threads. Its clock tree synthesis
-added 17 hold buffers and repaired a setup violation of 50.7 ps at WC into a
+``make pnr-unit UNIT=wren_ptw`` was started again on the walker before its
+start change, from the RTL of commit ``a2cc526`` with three threads. Its
+clock tree synthesis added 17 hold buffers and repaired a setup violation of 50.7 ps at WC into a
 guest table register of the first walker. After global routing, the flow
 estimated -7.3 ps of setup slack at WC and left 7 endpoints unrepaired, the
 worst at the fault register of the second walker
