@@ -118,8 +118,8 @@ module wren_l1_miss_entries
 
   // Cleaning marks
   logic [Entries-1:0] mark;
-  logic [Entries-1:0] inv_now_valid;
-  logic [Entries-1:0][EpochWidth-1:0] inv_now;
+  logic [Entries-1:0][EpochWidth-1:0] marked_epoch;
+  logic [Entries-1:0][EpochWidth-1:0] recorded_epoch;
   logic [Entries-1:0][EpochWidth-1:0] reissue_epoch;
   logic [NumPorts-1:0] alloc_mark;
 
@@ -129,6 +129,8 @@ module wren_l1_miss_entries
   logic [Entries-1:0] fill_current;
   logic [Entries-1:0] fill_late;
   logic [Entries-1:0] fill_for;
+  logic fill_behind_clean;
+  logic [Entries-1:0] fill_behind;
   logic [Entries-1:0] issue_ok;
   logic [Entries-1:0] epoch_ok;
   logic [Entries-1:0] fill_accept;
@@ -185,14 +187,15 @@ module wren_l1_miss_entries
   endfunction
 
   // Mark entries matched by the cleaning window. A reissue carries the latest matching
-  // invalidation as its epoch, so the slice holds it until its own cleaning is done.
+  // invalidation as its epoch, so the slice holds it until its own cleaning is done. The
+  // epochs are compared before the match selects one, because the match is late in the cycle.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       mark[i] = clean_valid_i && (state_q[i] != MissFree) && clean_miss_hit(req_q[i], clean_i.op);
-      inv_now_valid[i] = mark[i] || inv_valid_q[i];
-      inv_now[i] = mark[i] ? clean_i.epoch : inv_q[i];
-      reissue_epoch[i] = (inv_now_valid[i] && epoch_newer(inv_now[i], issue_q[i])) ? inv_now[i] :
+      marked_epoch[i] = epoch_newer(clean_i.epoch, issue_q[i]) ? clean_i.epoch : issue_q[i];
+      recorded_epoch[i] = (inv_valid_q[i] && epoch_newer(inv_q[i], issue_q[i])) ? inv_q[i] :
           issue_q[i];
+      reissue_epoch[i] = mark[i] ? marked_epoch[i] : recorded_epoch[i];
     end
     for (int p = 0; p < NumPorts; p++) begin
       alloc_mark[p] = clean_valid_i && clean_miss_hit(alloc_i[p], clean_i.op);
@@ -209,6 +212,10 @@ module wren_l1_miss_entries
   assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
       && (fill_i.requester.port == Port);
 
+  // Compare the fill with the cleaning epoch and with each recorded invalidation side by side,
+  // and let the match choose, so that the cleaning match is not in series with the compare
+  assign fill_behind_clean = epoch_newer(clean_i.epoch, fill_i.epoch);
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       logic [GenWidth-1:0] age;
@@ -220,8 +227,10 @@ module wren_l1_miss_entries
       fill_for[i] = fill_current[i] || fill_late[i];
       issue_ok[i] = fill_late[i] ? !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch) &&
           !epoch_newer(fill_i.issue_epoch, issue_q[i]) : (fill_i.issue_epoch == issue_q[i]);
+      fill_behind[i] = mark[i] ?
+          fill_behind_clean : (inv_valid_q[i] && epoch_newer(inv_q[i], fill_i.epoch));
       epoch_ok[i] = issue_ok[i] && !epoch_newer(fill_i.issue_epoch, fill_i.epoch) &&
-          !(inv_now_valid[i] && epoch_newer(inv_now[i], fill_i.epoch));
+          !fill_behind[i];
     end
   end
 
@@ -598,5 +607,29 @@ module wren_l1_miss_entries
 
   OneSuccessor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(successor));
+
+  // Cleaning in the cycle of its match
+  // verilog_format: off
+  for (genvar i = 0; i < Entries; i++) begin : g_clean_check
+    FillNotBehindCleaning :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !fill_accept[i] || !(mark[i] && epoch_newer(clean_i.epoch, fill_i.epoch)));
+
+    FillNotBehindRecord :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !fill_accept[i] || !(inv_valid_q[i] && epoch_newer(inv_q[i], fill_i.epoch)));
+
+    MarkRecorded :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mark[i] |=> inv_valid_q[i] && (inv_q[i] == $past(clean_i.epoch)));
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_alloc
+      AllocMarked :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        alloc_valid_i[p] && slot_i[p][i] && (state_q[i] == MissFree) && alloc_mark[p]
+        |=> inv_valid_q[i] && (inv_q[i] == $past(clean_i.epoch)));
+    end
+  end
+  // verilog_format: on
 
 endmodule
