@@ -91,6 +91,7 @@ module wren_l1_miss
   logic [Entries-1:0] at_limit;
   logic [Entries-1:0] limit_pick;
   logic [IndexWidth-1:0] limit_index;
+  logic [Entries-1:0] recall;
 
   // Admission tokens
   logic [Entries-1:0][TileWidth-1:0] home_q;
@@ -269,12 +270,12 @@ module wren_l1_miss
     grant_req.stage2 = req_q[grant_index].stage2;
   end
 
-  // Pick one answer per port
+  // Pick one answer per port, passing over answers held for a recall
   always_comb begin
     taken = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int i = 0; i < Entries; i++) begin
-        pending[p][i] = (state_q[i] == MissAnswer) && (port_q[i] == PortWidth'(p));
+        pending[p][i] = (state_q[i] == MissAnswer) && (port_q[i] == PortWidth'(p)) && !recall[i];
       end
       answer_pick[p] = lowest(pending[p]);
       answer_valid_o[p] = pending[p] != '0;
@@ -399,6 +400,7 @@ module wren_l1_miss
       .at_limit_o    (at_limit),
       .limit_pick_o  (limit_pick),
       .limit_index_o (limit_index),
+      .recall_o      (recall),
       .drain_o       (drain_q),
       .drain_next_o  (drain_d)
   );

@@ -78,6 +78,9 @@ module wren_l1_miss_entries
     output logic [   Entries-1:0] limit_pick_o,
     output logic [IndexWidth-1:0] limit_index_o,
 
+    // Answers held back for a recall
+    output logic [Entries-1:0] recall_o,
+
     // Answered entries whose request may be inside the home
     output logic [Entries-1:0] drain_o,
     output logic [Entries-1:0] drain_next_o
@@ -163,7 +166,8 @@ module wren_l1_miss_entries
   logic [Entries-1:0] restart;
   logic [Entries-1:0] lead_start;
   logic [Entries-1:0] lead_stop;
-  logic [Entries-1:0] recall;
+  logic [Entries-1:0] recall_d;
+  logic [Entries-1:0] recall_q;
 
   // Requests left at the home
   logic [Entries-1:0] drain_q;
@@ -344,10 +348,12 @@ module wren_l1_miss_entries
   assign successor = lowest(orphan & ~at_limit);
   assign successor_index = encode(successor);
 
-  // Send a waiting translation through the walk again when a fence matches it
+  // Send a waiting translation through the walk again when a fence matches it. The recall is
+  // registered and acts a cycle later, because the cleaning match arrives too late to reach
+  // the token ledger in its own cycle. The entry is not offered to its port in between.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      recall[i] = (state_q[i] == MissAnswer) && mark[i] && !taken_i[i]
+      recall_d[i] = (state_q[i] == MissAnswer) && mark[i] && !taken_i[i] && !recall_q[i]
           && (answer_q[i].fault == FaultNone);
     end
   end
@@ -357,7 +363,7 @@ module wren_l1_miss_entries
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       restart[i] = (waiting(state_q[i]) && (fill_own[i] || fill_drop[i] || late_drop[i] ||
-                                            reissue[i] || successor[i])) || recall[i];
+                                            reissue[i] || successor[i])) || recall_q[i];
     end
   end
 
@@ -515,6 +521,7 @@ module wren_l1_miss_entries
       leader_q <= '0;
       gen_q <= '0;
       inv_valid_q <= '0;
+      recall_q <= '0;
       drain_q <= '0;
       timer_q <= '0;
       retries_q <= '0;
@@ -526,6 +533,7 @@ module wren_l1_miss_entries
       leader_q <= leader_d;
       gen_q <= gen_d;
       inv_valid_q <= inv_valid_d;
+      recall_q <= recall_d;
       drain_q <= drain_d;
       timer_q <= timer_d;
       retries_q <= retries_d;
@@ -563,6 +571,7 @@ module wren_l1_miss_entries
   assign at_limit_o = at_limit;
   assign limit_pick_o = limit_pick;
   assign limit_index_o = limit_index;
+  assign recall_o = recall_q;
   assign drain_o = drain_q;
   assign drain_next_o = drain_d;
 
@@ -608,7 +617,7 @@ module wren_l1_miss_entries
   OneSuccessor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(successor));
 
-  // Cleaning in the cycle of its match
+  // Cleaning in the cycle of its match and the recall a cycle later
   // verilog_format: off
   for (genvar i = 0; i < Entries; i++) begin : g_clean_check
     FillNotBehindCleaning :
@@ -622,6 +631,10 @@ module wren_l1_miss_entries
     MarkRecorded :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       mark[i] |=> inv_valid_q[i] && (inv_q[i] == $past(clean_i.epoch)));
+
+    RecallHeldAnswer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !recall_q[i] || ((state_q[i] == MissAnswer) && !taken_i[i] && (state_d[i] == MissIssue)));
 
     for (genvar p = 0; p < NumPorts; p++) begin : g_alloc
       AllocMarked :
