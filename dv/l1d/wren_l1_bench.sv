@@ -2170,6 +2170,162 @@ module wren_l1_bench
     finish_test("recall", start_errors);
   endtask
 
+  // Open a matching window and hold fills back until the walk of the page has read the tables
+  task automatic open_window(logic [VpnWidth-1:0] page);
+    wren_inv_op_t op;
+    op = '0;
+    op.kind = FenceSfenceVma;
+    op.use_addr = 1'b1;
+    op.vpn = page;
+    clean.op = op;
+    clean.epoch = epoch + 1'b1;
+    clean_valid = 1'b1;
+    clean_start = 1'b1;
+    window_open = 1'b1;
+  endtask
+
+  // Close the window opened above and end the old version of a region
+  task automatic close_window(int r);
+    clean_valid = 1'b0;
+    epoch = clean.epoch;
+    window_open = 1'b0;
+    history[r][history[r].size()-2].stop = cycle;
+  endtask
+
+  // Check that a page was walked again at the window's epoch, soon after its fill was dropped
+  function automatic void check_rewalk(string name, longint since, logic [VpnWidth-1:0] page,
+                                       longint dropped);
+    miss_seen_t sent[$];
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle > since) && (miss_log[m].req.vpn == page)) sent.push_back(miss_log[m]);
+    end
+    if (sent.size() != 2) begin
+      fail($sformatf("%s: %0d misses, want 2", name, sent.size()));
+      return;
+    end
+    $display("clean_start: %s reissued %0d cycles after the dropped fill, issue epoch %0d", name,
+             sent[1].cycle - dropped, sent[1].req.epoch);
+    if (sent[1].req.epoch != clean.epoch) begin
+      fail($sformatf("%s: reissue with issue epoch %0d, want %0d", name, sent[1].req.epoch,
+                     clean.epoch));
+    end
+    if ((sent[1].cycle <= dropped) || (sent[1].cycle - dropped > longint'(DropReissueBound))) begin
+      fail($sformatf("%s: reissue %0d cycles after the dropped fill, want 1 to %0d", name,
+                     sent[1].cycle - dropped, DropReissueBound));
+    end
+  endfunction
+
+  // The first cycle of a window: a fill read before it and arriving in it is dropped, a miss
+  // allocated in it is marked, and an answer waiting in it is not handed out a cycle later,
+  // when the recall that the window's match registered takes effect
+  task automatic test_clean_start();
+    int start_errors;
+    int r;
+    int seen;
+    int from;
+    int held;
+    longint mark;
+    longint opened;
+    longint fill_at;
+    logic [VpnWidth-1:0] page;
+    wren_access_e access;
+    answer_seen_t found[$];
+    start_errors = errors;
+    access = DataSide ? AccLoad : AccExec;
+    $display("test clean_start: fill, allocation and waiting answer in a window's first cycle");
+    home_lag = 1'b0;
+
+    // Deliver a fill read at the old epoch in the cycle that opens the window
+    r = find_region(HostSv39, regions[4].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    settle(400);
+    page = regions[r].base;
+    hold_fills = 1'b1;
+    from = answer_log.size();
+    mark = cycle;
+    send(0, HostSv39, page, access, PrivS);
+    for (int i = 0; (i < 100) && !((walks.size() == 1) && walks[0].read_done); i++) step(1);
+    if ((walks.size() != 1) || !walks[0].read_done) fail("fill: the walk did not read the tables");
+    window_started = cycle;
+    push_version(r, 1'b1, 1'b1, 1'b1);
+    open_window(page);
+    if (walks.size() != 0) walks[0].deliver_at = cycle;
+    hold_fills = 1'b0;
+    step(1);
+    opened = cycle;
+    clean_start = 1'b0;
+    if (last_fill != opened) fail("fill: the fill did not arrive in the window's first cycle");
+    step(4);
+    close_window(r);
+    settle(400);
+    check_rewalk("fill", mark, page, opened);
+    answers_of(from, page, found);
+    if (found.size() != 1) begin
+      fail($sformatf("fill: %0d answers for one lookup", found.size()));
+    end else if (found[0].answered <= opened + 1) begin
+      fail("fill: answered from the fill that arrived in the window's first cycle");
+    end
+
+    // Allocate a miss in the cycle that opens the window, and let it read the old version
+    r = find_region(HostSv39, regions[5].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    settle(400);
+    page = regions[r].hot[2];
+    hold_fills = 1'b1;
+    stale_in_window = 1'b1;
+    mark = cycle;
+    seen = lookups_seen;
+    send(0, HostSv39, page, access, PrivS);
+    step(1);
+    if (lookups_seen != seen + 1) fail("allocation: lookup not accepted in the cycle before");
+    window_started = cycle;
+    push_version(r, 1'b1, 1'b1, 1'b1);
+    open_window(page);
+    step(1);
+    opened = cycle;
+    clean_start = 1'b0;
+    if (misses_since(mark, page) != 1) fail("allocation: miss not issued in the window's first cycle");
+    step(6);
+    hold_fills = 1'b0;
+    step(4);
+    fill_at = last_fill;
+    if (fill_at <= opened) fail("allocation: no fill after the window opened");
+    close_window(r);
+    stale_in_window = 1'b0;
+    settle(400);
+    check_rewalk("allocation", mark, page, fill_at);
+
+    // Hold two answers of one page, then let the core take them from the window's second cycle
+    r = find_region(HostSv48, regions[9].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    settle(400);
+    page = regions[r].base;
+    rsp_ready_percent = 0;
+    mark = cycle;
+    send(0, HostSv48, page, access, PrivS);
+    send(0, HostSv48, page, access, PrivS);
+    for (int i = 0; (i < 100) && (misses_since(mark, page) == 0); i++) step(1);
+    for (int i = 0; (i < 100) && (walks.size() != 0); i++) step(1);
+    step(4);
+    if (!rsp_valid[0] || (outstanding.size() != 2)) fail("answer: answers not held back");
+    held = int'(rsp[0].tag);
+    foreach (outstanding[key]) begin
+      if (key != held) strict[key] = 1'b1;
+    end
+    window_started = cycle;
+    push_version(r, 1'b1, 1'b1, 1'b1);
+    open_window(page);
+    step(1);
+    opened = cycle;
+    clean_start = 1'b0;
+    rsp_ready_percent = 100;
+    step(4);
+    close_window(r);
+    settle(400);
+    if (misses_since(mark, page) != 2) fail("answer: waiting answer was not walked again");
+    finish_test("clean_start", start_errors);
+  endtask
+
   // Nothing is accepted while accept is low, even right after reset
   task automatic test_accept();
     int start_errors;
@@ -2337,6 +2493,7 @@ module wren_l1_bench
     injections = 0;
     test_parity();
     test_recall();
+    test_clean_start();
     test_accept();
     parity_events = 0;
     injections = 0;
