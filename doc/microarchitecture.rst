@@ -215,6 +215,16 @@ Lookups, fills and cleaning:
   allocated during the window and whatever its address, takes
   ``clean_i.epoch`` as its latest matching invalidation. Cleaning has priority
   over lookups.
+* A fill is checked against the open window in the cycle it arrives, the
+  window's first cycle included, so a fill read before the window is dropped
+  even when it arrives together with ``clean_start_i``. A miss that allocates
+  in that cycle is marked like the others.
+* A translation that waits in the miss buffer in a cycle of a matching window,
+  and is not taken in that cycle, is recalled and issued again as a new miss.
+  The recall is registered, because the cleaning match comes too late in the
+  cycle to reach the token ledger. In the next cycle the answer is held back
+  from its port, and the entry enters ``MissIssue`` at the end of that cycle.
+  A waiting fault is not recalled.
 * A fill of an earlier generation of the same allocation still answers the
   miss, in whichever state its reissue is (queued, in the miss output
   register or sent), because a slice that is slower than the timeout would

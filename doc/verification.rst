@@ -38,7 +38,9 @@ test a modified copy.
        a reissue sent after a late fill answered its miss, and a miss whose
        reissue was discarded at the home, reissued at once without a retry
        when the earlier generation's fill was read before a matching
-       invalidation
+       invalidation, and the first cycle of a cleaning window, in which a
+       fill read before the window is dropped, a new miss is marked, and a
+       waiting answer is held back from the next cycle for its recall
    * - ``test-rni``
      - ``dv/rni``
      - rings of two and eight stops at full rate, throughput per class,
