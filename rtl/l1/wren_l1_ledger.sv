@@ -11,14 +11,14 @@ module wren_l1_ledger
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // Token bits of the miss entries, and the next state of the others
+    // Registered token bits and waits of the miss entries, and the tokens taken in the cycle
     input logic [Entries-1:0]                token_i,
-    input logic [Entries-1:0][TileWidth-1:0] token_home_i,
     input logic [Entries-1:0]                want_i,
+    input logic [Entries-1:0][TileWidth-1:0] token_home_i,
     input logic [Entries-1:0]                take_i,
     input logic [Entries-1:0][TileWidth-1:0] home_i,
 
-    // Registered per home tile
+    // Per home tile
     output logic [Cfg.num_tiles-1:0][TokenCountWidth-1:0] tokens_used_o,
     output logic [Cfg.num_tiles-1:0]                      token_wanted_o,
     output logic [Cfg.num_tiles-1:0]                      token_taken_o
@@ -30,7 +30,9 @@ module wren_l1_ledger
 
   // Count the tokens held and the one taken, and the wants of every home. The held tokens
   // are counted from the registered bits, so a token given back is counted one cycle longer,
-  // because the next state of every entry is too deep to count in the same cycle.
+  // because the next state of every entry is too deep to count in the same cycle. The wants
+  // are decoded from the registered entry state, which gives the value that registering the
+  // next state would give, without the fill and cleaning checks in front of it.
   always_comb begin
     for (int h = 0; h < Cfg.num_tiles; h++) begin
       used_d[h]   = '0;
@@ -39,9 +41,9 @@ module wren_l1_ledger
       for (int i = 0; i < Entries; i++) begin
         if (token_home_i[i] == TileWidth'(h)) begin
           used_d[h] += TokenCountWidth'(token_i[i]);
+          wanted_d[h] |= want_i[i];
         end
         if (home_i[i] == TileWidth'(h)) begin
-          wanted_d[h] |= want_i[i];
           taken_d[h] |= take_i[i];
         end
       end
@@ -49,15 +51,15 @@ module wren_l1_ledger
     end
   end
 
+  assign token_wanted_o = wanted_d;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tokens_used_o  <= '0;
-      token_wanted_o <= '0;
-      token_taken_o  <= '0;
+      tokens_used_o <= '0;
+      token_taken_o <= '0;
     end else begin
-      tokens_used_o  <= used_d;
-      token_wanted_o <= wanted_d;
-      token_taken_o  <= taken_d;
+      tokens_used_o <= used_d;
+      token_taken_o <= taken_d;
     end
   end
 
@@ -80,8 +82,8 @@ module wren_l1_ledger
   for (genvar i = 0; i < Entries; i++) begin : g_home_check
     HomeInRange :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (!token_i[i] || (32'(token_home_i[i]) < Cfg.num_tiles)) &&
-      (!(take_i[i] || want_i[i]) || (32'(home_i[i]) < Cfg.num_tiles)));
+      (!(token_i[i] || want_i[i]) || (32'(token_home_i[i]) < Cfg.num_tiles)) &&
+      (!take_i[i] || (32'(home_i[i]) < Cfg.num_tiles)));
   end
   // verilog_format: on
 

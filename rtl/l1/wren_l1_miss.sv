@@ -441,7 +441,13 @@ module wren_l1_miss
       token_d[i] = token_take[i] ||
           (token_q[i] && (joinable(state_d[i]) || drain_d[i] ||
                           (out_valid_d && (out_index_d == IndexWidth'(i)))));
-      token_want[i] = (state_d[i] == MissIssue) && !token_d[i];
+    end
+  end
+
+  // Wait for a token while queued without one
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      token_want[i] = (state_q[i] == MissIssue) && !token_q[i];
     end
   end
 
@@ -460,8 +466,8 @@ module wren_l1_miss
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .token_i       (token_q),
-      .token_home_i  (home_q),
       .want_i        (token_want),
+      .token_home_i  (home_q),
       .take_i        (token_take),
       .home_i        (home_d),
       .tokens_used_o (tokens_used_o),
@@ -559,6 +565,11 @@ module wren_l1_miss
 
     DrainKeepsToken :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !drain_q[i] || token_q[i]);
+
+    WantFollowsNextState :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> token_want[i] == $past(
+        (state_d[i] == MissIssue) && !token_d[i]
+    ));
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_out_check
