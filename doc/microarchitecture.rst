@@ -147,8 +147,8 @@ walkers (see Walk rate in the verification document).
    * - ``token_wanted_o``, ``token_taken_o``
      - out
      - ``logic [num_tiles-1:0]``
-     - per home tile, an entry waits for a token, and an entry took one in
-       the last cycle, registered
+     - per home tile, an entry waits for a token, decoded from the entry
+       registers, and an entry took one in the last cycle, registered
    * - ``clean_valid_i``, ``clean_start_i``, ``clean_i``
      - in
      - ``wren_l1_clean_t``
@@ -221,9 +221,10 @@ Lookups, fills and cleaning:
   in that cycle is marked like the others.
 * A translation that waits in the miss buffer in a cycle of a matching window,
   and is not taken in that cycle, is recalled and issued again as a new miss.
-  The recall is registered, because the cleaning match comes too late in the
-  cycle to reach the token ledger. In the next cycle the answer is held back
-  from its port, and the entry enters ``MissIssue`` at the end of that cycle.
+  The recall is registered, so that the cleaning match, which comes late in
+  the cycle, does not run on through the restart logic. In the next cycle the
+  answer is held back from its port, and the entry enters ``MissIssue`` at the
+  end of that cycle.
   A waiting fault is not recalled.
 * A fill of an earlier generation of the same allocation still answers the
   miss, in whichever state its reissue is (queued, in the miss output
@@ -326,6 +327,10 @@ and a token bit.
   the cycle, so a token taken in a cycle is counted from the next cycle on,
   and a token given back is counted for one cycle more. The next state of
   the 16 data miss entries is too deep to count within the cycle.
+* ``token_wanted_o`` is decoded from the registered state and token bits of
+  the entries, so it is high in the cycles in which an entry is in
+  ``MissIssue`` without a token. No fill or cleaning check of the cycle
+  reaches it.
 
 Ring interface (wren_rni)
 -------------------------

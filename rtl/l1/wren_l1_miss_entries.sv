@@ -349,8 +349,8 @@ module wren_l1_miss_entries
   assign successor_index = encode(successor);
 
   // Send a waiting translation through the walk again when a fence matches it. The recall is
-  // registered and acts a cycle later, because the cleaning match arrives too late to reach
-  // the token ledger in its own cycle. The entry is not offered to its port in between.
+  // registered and acts a cycle later, so that the cleaning match, which comes late in the
+  // cycle, does not run on through the restart. The answer is not offered in between.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       recall_d[i] = (state_q[i] == MissAnswer) && mark[i] && !taken_i[i] && !recall_q[i]
