@@ -2227,6 +2227,7 @@ module wren_l1_bench
     longint mark;
     longint opened;
     longint fill_at;
+    longint reissued;
     logic [VpnWidth-1:0] page;
     wren_access_e access;
     answer_seen_t found[$];
@@ -2266,13 +2267,13 @@ module wren_l1_bench
       fail("fill: answered from the fill that arrived in the window's first cycle");
     end
 
-    // Allocate a miss in the cycle that opens the window, and let it read the old version
+    // Allocate a miss in a window of one cycle, and let a slice that has not cleaned yet read
+    // the old version for it, so that only the mark taken at allocation can drop its fill
     r = find_region(HostSv39, regions[5].base);
     set_version(r, 1'b1, 1'b1, 1'b1);
     settle(400);
     page = regions[r].hot[2];
     hold_fills = 1'b1;
-    stale_in_window = 1'b1;
     mark = cycle;
     seen = lookups_seen;
     send(0, HostSv39, page, access, PrivS);
@@ -2280,18 +2281,21 @@ module wren_l1_bench
     if (lookups_seen != seen + 1) fail("allocation: lookup not accepted in the cycle before");
     window_started = cycle;
     push_version(r, 1'b1, 1'b1, 1'b1);
+    home_lag = 1'b1;
+    lag_epoch = epoch;
+    lag_until = Never;
     open_window(page);
     step(1);
     opened = cycle;
     clean_start = 1'b0;
-    if (misses_since(mark, page) != 1) fail("allocation: miss not issued in the window's first cycle");
+    close_window(r);
+    if (misses_since(mark, page) != 1) fail("allocation: miss not issued in the window's cycle");
     step(6);
     hold_fills = 1'b0;
     step(4);
     fill_at = last_fill;
-    if (fill_at <= opened) fail("allocation: no fill after the window opened");
-    close_window(r);
-    stale_in_window = 1'b0;
+    if (fill_at <= opened) fail("allocation: no fill after the window");
+    home_lag = 1'b0;
     settle(400);
     check_rewalk("allocation", mark, page, fill_at);
 
@@ -2301,6 +2305,7 @@ module wren_l1_bench
     settle(400);
     page = regions[r].base;
     rsp_ready_percent = 0;
+    from = answer_log.size();
     mark = cycle;
     send(0, HostSv48, page, access, PrivS);
     send(0, HostSv48, page, access, PrivS);
@@ -2323,6 +2328,24 @@ module wren_l1_bench
     close_window(r);
     settle(400);
     if (misses_since(mark, page) != 2) fail("answer: waiting answer was not walked again");
+
+    // Check that the waiting answer was handed out only after its walk again
+    reissued = Never;
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle >= opened) && (miss_log[m].req.vpn == page)) begin
+        if (reissued == Never) reissued = miss_log[m].cycle;
+      end
+    end
+    answers_of(from, page, found);
+    if (found.size() != 2) fail($sformatf("answer: %0d answers for two lookups", found.size()));
+    foreach (found[a]) begin
+      if (int'(found[a].req.tag) == held) continue;
+      $display("clean_start: waiting answer walked again %0d and answered %0d cycles in",
+               reissued - opened, found[a].answered - opened);
+      if ((reissued == Never) || (found[a].answered <= reissued)) begin
+        fail("answer: waiting answer handed out before its walk again");
+      end
+    end
     finish_test("clean_start", start_errors);
   endtask
 
