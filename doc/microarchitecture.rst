@@ -218,14 +218,15 @@ Lookups, fills and cleaning:
 * A fill is checked against the open window in the cycle it arrives, the
   window's first cycle included, so a fill read before the window is dropped
   even when it arrives together with ``clean_start_i``. A miss that allocates
-  in that cycle is marked like the others.
+  in that cycle is marked like the others. The marks are recorded in the
+  entries, so a window of one cycle is enough.
 * A translation that waits in the miss buffer in a cycle of a matching window,
   and is not taken in that cycle, is recalled and issued again as a new miss.
   The recall is registered, so that the cleaning match, which comes late in
   the cycle, does not run on through the restart logic. In the next cycle the
   answer is held back from its port, and the entry enters ``MissIssue`` at the
-  end of that cycle.
-  A waiting fault is not recalled.
+  end of that cycle. A recalled answer is therefore never handed out after
+  the cycle of the match. A waiting fault is not recalled.
 * A fill of an earlier generation of the same allocation still answers the
   miss, in whichever state its reissue is (queued, in the miss output
   register or sent), because a slice that is slower than the timeout would

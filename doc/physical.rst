@@ -150,7 +150,10 @@ the held-walk count (``wren_sdn``, ``wren_ptw``, ``wren_mtq`` and
 ``wren_l1_miss``) and the repeated recovery flush (``wren_sdn``) were
 changed. The rows marked "16-entry data miss buffer" were run on the present
 RTL, with the data TLB's 16 miss entries, the four-bit requester entry field
-and the miss tracker without its takeover of a merge slot.
+and the miss tracker without its takeover of a merge slot. The rows marked
+"registered recall" were run on the present RTL of the L1s, with the 16
+data miss entries, the recall of a waiting answer registered and the token
+wants decoded from the entry registers.
 
 .. list-table::
    :header-rows: 1
@@ -163,19 +166,19 @@ and the miss tracker without its takeover of a merge slot.
      - Worst of all groups (ps)
      - RTL
    * - ``wren_l1i``
-     - 48,063
-     - 6,599
-     - 7,073
-     - 1,046
-     - 612
-     - current
+     - 50,587
+     - 6,687
+     - 7,431
+     - 920
+     - 507
+     - registered recall
    * - ``wren_l1d``
-     - 94,988
-     - 10,556
-     - 13,301
-     - 903
-     - 533
-     - current
+     - 139,027
+     - 13,429
+     - 18,874
+     - 630
+     - 202
+     - registered recall
    * - ``wren_rni``
      - 23,541
      - 3,981
@@ -241,7 +244,7 @@ and the miss tracker without its takeover of a merge slot.
      - current
 
 Every run in the table meets 2500 ps register to register on its own before
-placement. The deepest register to register paths have 23 to 35 cells and run through
+placement. The deepest register to register paths have 23 to 42 cells and run through
 the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
 guest table register.
 
@@ -249,14 +252,47 @@ The first run of ``wren_l1d`` with 16 data miss entries missed the clock by
 406 ps register to register and by 805 ps from the cleaning input, with
 138,104 cells, 13,421 flops and 18,637 um2. Every failing path ended at the
 token ledger, which counted the next state of every entry's token bit per
-home. The ledger now counts the registered token bits and adds the token
-taken in the cycle. On that RTL, ``make synth-unit UNIT=wren_l1d`` gives
-139,161 cells, 13,421 flops and 18,693 um2, with 227.0 ps of register to
-register slack, but the path from the cleaning input ``clean_i`` through the
-miss entries' cleaning match to the ledger's ``token_wanted`` register still
-misses by 172.4 ps over 48 levels, so the data TLB does not meet 2500 ps. The
-table's ``wren_l1d`` row is the run with eight data miss entries. The fix is
-to register the cleaning match before it reaches the ledger.
+home. The ledger then counted the registered token bits and added the token
+taken in the cycle, which gave 139,161 cells, 13,421 flops, 18,693 um2 and
+227.0 ps register to register, but the path from ``clean_i`` through the
+miss entries' cleaning match and the recall of a waiting answer to the
+ledger's ``token_wanted`` register still missed by 172.4 ps over 48 levels.
+The recall is now registered and acts a cycle later, and the token wants are
+decoded from the entry registers, so the ledger has no register behind the
+cleaning match. ``make synth-unit`` then gives the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - ``wren_l1d``
+     - ``wren_l1i``
+   * - Cells
+     - 139,027
+     - 50,587
+   * - Flops
+     - 13,429
+     - 6,687
+   * - Area (um2)
+     - 18,874.0
+     - 7,431.1
+   * - ``clk_i`` (register to register) slack
+     - 629.8 ps, 42 levels
+     - 920.3 ps, 30 levels
+   * - ``input`` slack
+     - 202.3 ps, 42 levels
+     - 507.1 ps, 32 levels
+   * - ``output`` slack
+     - 638.0 ps, 19 levels
+     - 1,004.4 ps, 12 levels
+   * - Total negative slack
+     - 0 ps
+     - 0 ps
+
+In both units the worst ``input`` path starts at the epoch of ``clean_i``,
+and the worst register to register path at an entry's issue epoch. Both run
+through the fill checks to an entry's token bit. The worst ``output`` path
+runs from ``issue_ok_i`` to ``miss_req_o``.
 
 Each walk cache array registers its lookup and fill before the compares.
 Before that change, ``make synth-unit UNIT=wren_pwc`` gave 154,686 cells,

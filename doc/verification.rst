@@ -39,8 +39,9 @@ test a modified copy.
        reissue was discarded at the home, reissued at once without a retry
        when the earlier generation's fill was read before a matching
        invalidation, and the first cycle of a cleaning window, in which a
-       fill read before the window is dropped, a new miss is marked, and a
-       waiting answer is held back from the next cycle for its recall
+       fill read before the window is dropped, a miss allocated in a window
+       of one cycle is marked, and a waiting answer is held back in the next
+       cycle and answered only after its page is walked again
    * - ``test-rni``
      - ``dv/rni``
      - rings of two and eight stops at full rate, throughput per class,
