@@ -38,7 +38,10 @@ test a modified copy.
        a reissue sent after a late fill answered its miss, and a miss whose
        reissue was discarded at the home, reissued at once without a retry
        when the earlier generation's fill was read before a matching
-       invalidation
+       invalidation, and the first cycle of a cleaning window, in which a
+       fill read before the window is dropped, a miss allocated in a window
+       of one cycle is marked, and a waiting answer is held back in the next
+       cycle and answered only after its page is walked again
    * - ``test-rni``
      - ``dv/rni``
      - rings of two and eight stops at full rate, throughput per class,
