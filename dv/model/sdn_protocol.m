@@ -31,6 +31,7 @@ const
   LOOKUPS: true;
   LOOKUPS_TILE1: false;
   CHECK_LIVENESS: true;
+  TIMING_RAISED: false;
 
   -- Rules decided while modelling
   RULE_SYNC_NEW_NUMBER: true;
@@ -45,6 +46,10 @@ const
   RULE_CATCH_UP: true;
   RULE_RECOVERY_JUMP: true;
   RULE_SLOT_GIVES_UP: true;
+  RULE_CANCEL: true;
+  RULE_REPEAT_ANSWERED: true;
+  RULE_CARRIED_TIMING: true;
+  RULE_SYNC_AT_OWN_BROADCAST: true;
 
 type
   Tile: 0..NUM_TILES-1;
@@ -59,7 +64,7 @@ type
   ChanIdx: 0..CHAN_CAP-1;
   LChanIdx: 0..LCHAN_CAP-1;
 
-  InvKind: enum {MsgReq, MsgBcast, MsgAck, MsgDone, MsgQuery, MsgQReply, MsgRelease};
+  InvKind: enum {MsgReq, MsgBcast, MsgAck, MsgDone, MsgQuery, MsgQReply, MsgRelease, MsgCancel};
 
   InvMsg: record
     kind: InvKind;
@@ -73,6 +78,10 @@ type
     recov: boolean;
     noop: boolean;
     ver: Ver;
+    origin: Tile;
+    long: boolean;
+    first: boolean;
+    resend: boolean;
   end;
 
   Chan: record
@@ -126,6 +135,12 @@ type
     clean_noop: boolean;
     hold: boolean;
     hold_epoch: Epoch;
+    own_long: boolean;
+    carried_long: boolean;
+    clean_origin: Tile;
+    clean_slot: Slot;
+    clean_num: ReqNum;
+    clean_sync: boolean;
     l1_valid: boolean;
     l1_ver: Ver;
     miss: MissSt;
@@ -165,10 +180,22 @@ type
     ver: Ver;
   end;
 
+  -- Last completed request of an entry, answered again on a repeat
+  DoneEntry: record
+    valid: boolean;
+    num: ReqNum;
+    failed: boolean;
+    ver: Ver;
+    owe: boolean;
+  end;
+
   SeqState: record
     st: SeqSt;
     epoch: Epoch;
     queue: array [Tile] of array [Slot] of QueueEntry;
+    done_store: array [Tile] of array [Slot] of DoneEntry;
+    act_long: boolean;
+    act_superseded: boolean;
     act_tile: Tile;
     act_slot: Slot;
     act_num: ReqNum;
@@ -279,6 +306,7 @@ function MkReq(s: Slot; n: ReqNum; sy: boolean; v: Ver): InvMsg;
 var m: InvMsg;
 begin
   undefine m;
+  m.resend := false;
   m.kind := MsgReq;
   m.slot := s;
   m.num := n;
@@ -331,6 +359,16 @@ begin
   m.sync := sy;
   m.failed := fl;
   m.ver := v;
+  return m;
+end;
+
+function MkCancel(s: Slot; n: ReqNum): InvMsg;
+var m: InvMsg;
+begin
+  undefine m;
+  m.kind := MsgCancel;
+  m.slot := s;
+  m.num := n;
   return m;
 end;
 
@@ -394,6 +432,9 @@ begin
     return true;
   endif;
   if seq.odone_v & seq.odone_tile = t & seq.odone.slot = s then
+    return true;
+  endif;
+  if seq.done_store[t][s].valid & seq.done_store[t][s].owe then
     return true;
   endif;
   if (seq.st = SeqBcast) & !seq.act_recov & !seq.act_catchup & seq.act_tile = t &
@@ -470,6 +511,38 @@ begin
   endexists;
 end;
 
+function CancelInFlight(t: Tile; s: Slot; n: ReqNum): boolean;
+begin
+  if tiles[t].oreq_v[s] & tiles[t].oreq[s].kind = MsgCancel & tiles[t].oreq[s].num = n then
+    return true;
+  endif;
+  return exists i: ChanIdx do
+    i < up[t].cnt & up[t].m[i].kind = MsgCancel & up[t].m[i].slot = s & up[t].m[i].num = n
+  endexists;
+end;
+
+-- A slot sizes its window from the timing of the last broadcast its tile took, or from its
+-- own register as first built. The window is short while the sequencer times long when it
+-- would run out before the sequencer's own repeats.
+function WindowLong(t: Tile): boolean;
+begin
+  if RULE_CARRIED_TIMING then
+    return tiles[t].carried_long;
+  endif;
+  return tiles[t].own_long;
+end;
+
+function ShortWindow(t: Tile): boolean;
+begin
+  if WindowLong(t) then
+    return false;
+  endif;
+  if seq.st = SeqBcast then
+    return seq.act_long;
+  endif;
+  return tiles[0].own_long;
+end;
+
 -- Tile helpers
 
 function Ready(t: Tile): boolean;
@@ -543,6 +616,8 @@ begin
     tl.synced := false;
     tl.clean := CleanIdle;
     tl.hold := false;
+    tl.own_long := false;
+    tl.carried_long := false;
     tl.l1_valid := false;
     tl.miss := MissIdle;
     tl.miss_gen := 0;
@@ -584,12 +659,33 @@ end;
 
 -- Sequencer helpers
 
+-- A broadcast carries its entry and the timing that the sequencer applies to it
+function BcastFromSeq(e: Epoch; recov: boolean; noop: boolean): InvMsg;
+var m: InvMsg;
+begin
+  m := MkBcast(e, recov, noop);
+  m.long := seq.act_long;
+  m.first := false;
+  if !recov & !seq.act_catchup then
+    m.origin := seq.act_tile;
+    m.slot := seq.act_slot;
+    m.num := seq.act_num;
+    m.sync := seq.act_sync;
+  else
+    m.origin := 0;
+    m.sync := true;
+  endif;
+  return m;
+end;
+
 procedure StartBcast(e: Epoch; recov: boolean; noop: boolean);
 begin
   assert bcasts < MAX_BCASTS "broadcast budget too small for the epoch window";
   bcasts := bcasts + 1;
   seq.act_epoch := e;
   seq.act_recov := recov;
+  seq.act_long := tiles[0].own_long;
+  seq.act_superseded := false;
   seq.retries := 0;
   seq.hold_req := false;
   undefine seq.hold_tile;
@@ -597,23 +693,34 @@ begin
   seq.owed := 0;
   for t: Tile do
     seq.acked[t] := false;
-    seq.obc[t] := MkBcast(e, recov, noop);
+    seq.obc[t] := BcastFromSeq(e, recov, noop);
+    seq.obc[t].first := true;
     seq.obc_v[t] := true;
   endfor;
   seq.st := SeqBcast;
 end;
 
-procedure FinishBcast(failed: boolean);
+procedure FinishBcast(failed: boolean; cancelled: boolean);
 begin
   -- Follow a failed broadcast with one catch-up broadcast, which cleans nothing at
   -- the tiles that are in step and is a gap at a tile that missed the failed one
   if failed & RULE_CATCH_UP & !seq.act_catchup then
     seq.catchup := true;
   endif;
-  if !seq.act_recov & !seq.act_catchup then
+  if !seq.act_recov & !seq.act_catchup & !cancelled then
     seq.odone := MkDone(seq.act_slot, seq.act_num, seq.act_sync, failed, seq.act_ver);
     seq.odone_tile := seq.act_tile;
     seq.odone_v := true;
+    if RULE_REPEAT_ANSWERED & !seq.act_sync & !seq.act_superseded then
+      -- Keep the done, so that a repeat of the request is answered without a broadcast
+      alias d: seq.done_store[seq.act_tile][seq.act_slot] do
+        d.valid := true;
+        d.num := seq.act_num;
+        d.failed := failed;
+        d.ver := seq.act_ver;
+        d.owe := false;
+      end;
+    endif;
   endif;
   if seq.hold_req & !failed & !(seq.counted & seq.owed <= 0) then
     seq.st := SeqHold;
@@ -633,6 +740,8 @@ begin
   undefine seq.act_recov;
   undefine seq.act_catchup;
   undefine seq.act_epoch;
+  undefine seq.act_long;
+  undefine seq.act_superseded;
   for t: Tile do
     undefine seq.acked[t];
     seq.obc_v[t] := false;
@@ -651,6 +760,7 @@ begin
     seq.obc_v[t] := false;
     for s: Slot do
       seq.queue[t][s].valid := false;
+      seq.done_store[t][s].valid := false;
     endfor;
     seq.replied[t] := false;
     seq.oq_v[t] := true;
@@ -685,6 +795,8 @@ begin
     tiles[t].evalid := true;
     tiles[t].epoch := EPOCH_START;
     tiles[t].synced := true;
+    tiles[t].own_long := TIMING_RAISED;
+    tiles[t].carried_long := TIMING_RAISED;
     tiles[t].life := 0;
     undefine lreq[t];
     lreq[t].cnt := 0;
@@ -709,6 +821,7 @@ begin
     seq.oq_v[t] := false;
     for s: Slot do
       seq.queue[t][s].valid := false;
+      seq.done_store[t][s].valid := false;
     endfor;
   endfor;
   mem_ver := 0;
@@ -743,27 +856,41 @@ ruleset t: Tile; s: Slot do
 
   rule "request timeout"
     tiles[t].slot[s].st = SlotWait &
-    (early < EARLY_BUDGET | !ReqInFlight(t, s))
+    (early < EARLY_BUDGET | !ReqInFlight(t, s) | ShortWindow(t))
   ==>
+  var short: boolean;
   begin
-    if ReqInFlight(t, s) then
+    short := false;
+    if ReqInFlight(t, s) & ShortWindow(t) then
+      short := true;
+    elsif ReqInFlight(t, s) then
       early := early + 1;
     endif;
     alias sl: tiles[t].slot[s] do
       if sl.sync & RULE_SYNC_NEW_NUMBER then
         SendSync(t);
       elsif !sl.sync & RULE_SLOT_GIVES_UP & sl.repeats = SLOT_RETRIES then
-        -- The slot completes with failed status and a fatal record naming tile 0
+        -- The slot completes with failed status and a fatal record naming tile 0, and
+        -- cancels its request at the sequencer
+        if short then
+          error "slot gave up while the sequencer still worked on its request";
+        endif;
         sl.st := SlotIdle;
         sl.repeats := 0;
+        if RULE_CANCEL then
+          tiles[t].oreq[s] := MkCancel(s, sl.num);
+          tiles[t].oreq_v[s] := true;
+        else
+          tiles[t].oreq_v[s] := false;
+          undefine tiles[t].oreq[s];
+        endif;
         undefine sl.ver;
-        tiles[t].oreq_v[s] := false;
-        undefine tiles[t].oreq[s];
       else
         if !sl.sync then
           sl.repeats := sl.repeats + 1;
         endif;
         tiles[t].oreq[s] := MkReq(s, sl.num, sl.sync, sl.sync ? 0 : sl.ver);
+        tiles[t].oreq[s].resend := true;
         tiles[t].oreq_v[s] := true;
       endif;
     end;
@@ -772,9 +899,33 @@ endruleset;
 
 -- Messages reaching a tile from the sequencer
 
+-- A sync completes once the tile acknowledges its own broadcast, which leaves the sequencer
+-- after every done from before the tile's reset and carries a newer epoch than all of them
+procedure SyncAtOwnBcast(t: Tile; origin: Tile; s: Slot; n: ReqNum; sy: boolean; rc: boolean);
+begin
+  alias sl: tiles[t].slot[0] do
+    if RULE_SYNC_AT_OWN_BROADCAST & sl.st = SlotWait & sl.sync & sy & !rc & origin = t &
+       t != 0 & s = 0 & n = sl.num then
+      tiles[t].synced := true;
+      sl.st := SlotIdle;
+      tiles[t].oreq_v[0] := false;
+      undefine tiles[t].oreq[0];
+    endif;
+  end;
+end;
+
 procedure TakeBcast(t: Tile; m: InvMsg);
 begin
     alias tl: tiles[t] do
+      if !m.recov & !(m.sync & m.origin = 0) & m.first then
+        tl.clean_origin := m.origin;
+        tl.clean_slot := m.slot;
+        tl.clean_num := m.num;
+        tl.clean_sync := m.sync;
+      else
+        tl.clean_origin := 0;
+        tl.clean_sync := false;
+      endif;
       if !tl.evalid | (m.recov & m.epoch != tl.epoch) then
         StartClean(t, m.epoch, true, m.noop);
       elsif m.epoch = Next(tl.epoch) then
@@ -784,6 +935,13 @@ begin
       else
         -- Duplicate of an epoch already cleaned
         SendAck(t, m.epoch);
+        if tl.clean_sync then
+          SyncAtOwnBcast(t, tl.clean_origin, tl.clean_slot, tl.clean_num, true, false);
+        endif;
+        undefine tl.clean_origin;
+        undefine tl.clean_slot;
+        undefine tl.clean_num;
+        undefine tl.clean_sync;
       endif;
     end;
 end;
@@ -800,6 +958,7 @@ ruleset t: Tile do
     m := down[t].m[0];
     Remove(down[t], 0);
     alias tl: tiles[t] do
+      tl.carried_long := m.long;
       if tl.clean = CleanIdle & tl.pend_v then
         -- Start the pending broadcast and keep the arriving one behind it, as the ring
         -- delivered them, so that a newer broadcast never passes an older one
@@ -893,6 +1052,20 @@ ruleset t: Tile; s: Slot do
   end;
 endruleset;
 
+ruleset t: Tile; s: Slot do
+  rule "sequencer sends a stored done again"
+    seq.done_store[t][s].valid & seq.done_store[t][s].owe & !seq.odone_v & seq.st != SeqQuery
+  ==>
+  begin
+    alias d: seq.done_store[t][s] do
+      seq.odone := MkDone(s, d.num, false, d.failed, d.ver);
+      seq.odone_tile := t;
+      seq.odone_v := true;
+      d.owe := false;
+    end;
+  end;
+endruleset;
+
 rule "sequencer injects done"
   seq.odone_v & down[seq.odone_tile].cnt < CHAN_CAP
 ==>
@@ -917,7 +1090,8 @@ ruleset t: Tile do
       if sl.st = SlotWait & sl.num = m.num & sl.sync = m.sync &
          (tiles[t].synced | m.sync) then
         if m.sync then
-          if tiles[t].evalid | tiles[t].clean != CleanIdle | tiles[t].pend_v then
+          if !RULE_SYNC_AT_OWN_BROADCAST &
+             (tiles[t].evalid | tiles[t].clean != CleanIdle | tiles[t].pend_v) then
             tiles[t].synced := true;
             sl.st := SlotIdle;
           else
@@ -954,7 +1128,7 @@ ruleset t: Tile do
 
   rule "unexpected message at tile"
     down[t].cnt > 0 & (down[t].m[0].kind = MsgReq | down[t].m[0].kind = MsgAck |
-                       down[t].m[0].kind = MsgQReply)
+                       down[t].m[0].kind = MsgQReply | down[t].m[0].kind = MsgCancel)
   ==>
   begin
     error "tile received a message that only the sequencer takes";
@@ -989,6 +1163,13 @@ ruleset t: Tile do
       undefine tl.clean_full;
       undefine tl.clean_noop;
       SendAck(t, tl.epoch);
+      if tl.clean_sync then
+        SyncAtOwnBcast(t, tl.clean_origin, tl.clean_slot, tl.clean_num, true, false);
+      endif;
+      undefine tl.clean_origin;
+      undefine tl.clean_slot;
+      undefine tl.clean_num;
+      undefine tl.clean_sync;
     end;
   end;
 endruleset;
@@ -1240,6 +1421,12 @@ ruleset t: Tile; s: Slot do
     seq.st = SeqIdle & seq.queue[t][s].valid & !seq.odone_v & !seq.catchup
   ==>
   begin
+    if !seq.queue[t][s].sync & losses = 0 & tile_resets = 0 & seq_resets = 0 then
+      assert (tiles[t].slot[s].st = SlotWait & !tiles[t].slot[s].sync &
+              tiles[t].slot[s].num = seq.queue[t][s].num) |
+             CancelInFlight(t, s, seq.queue[t][s].num)
+        "broadcast of a request that its slot has already answered";
+    endif;
     seq.act_catchup := false;
     seq.act_tile := t;
     seq.act_slot := s;
@@ -1281,12 +1468,57 @@ ruleset t: Tile do
         undefine seq.queue[t][s].num;
         undefine seq.queue[t][s].sync;
         undefine seq.queue[t][s].ver;
+        undefine seq.done_store[t][s];
+        seq.done_store[t][s].valid := false;
       endfor;
     endif;
-    seq.queue[t][m.slot].valid := true;
-    seq.queue[t][m.slot].num := m.num;
-    seq.queue[t][m.slot].sync := m.sync;
-    seq.queue[t][m.slot].ver := m.ver;
+    -- A sync, or another number from the entry of the broadcast in progress, supersedes it, so
+    -- that its done is not kept for a later request of the same number
+    if seq.st = SeqBcast & !seq.act_recov & !seq.act_catchup & seq.act_tile = t &
+       (m.sync | (seq.act_slot = m.slot & seq.act_num != m.num)) then
+      seq.act_superseded := true;
+    endif;
+    if RULE_REPEAT_ANSWERED & !m.sync & seq.st = SeqBcast & !seq.act_recov &
+       !seq.act_catchup & seq.act_tile = t & seq.act_slot = m.slot & seq.act_num = m.num &
+       !seq.act_sync then
+      -- A repeat of the broadcast in progress, whose done follows
+    elsif RULE_REPEAT_ANSWERED & !m.sync & m.resend & seq.done_store[t][m.slot].valid &
+          seq.done_store[t][m.slot].num = m.num then
+      -- A repeat of a completed request is answered with its done again
+      seq.done_store[t][m.slot].owe := true;
+    else
+      seq.queue[t][m.slot].valid := true;
+      seq.queue[t][m.slot].num := m.num;
+      seq.queue[t][m.slot].sync := m.sync;
+      seq.queue[t][m.slot].ver := m.ver;
+      undefine seq.done_store[t][m.slot];
+      seq.done_store[t][m.slot].valid := false;
+    endif;
+  end;
+
+  rule "sequencer takes cancel"
+    up[t].cnt > 0 & up[t].m[0].kind = MsgCancel
+  ==>
+  var m: InvMsg;
+  begin
+    m := up[t].m[0];
+    Remove(up[t], 0);
+    if seq.queue[t][m.slot].valid & !seq.queue[t][m.slot].sync &
+       seq.queue[t][m.slot].num = m.num then
+      seq.queue[t][m.slot].valid := false;
+      undefine seq.queue[t][m.slot].num;
+      undefine seq.queue[t][m.slot].sync;
+      undefine seq.queue[t][m.slot].ver;
+    endif;
+    if seq.done_store[t][m.slot].valid & seq.done_store[t][m.slot].num = m.num then
+      undefine seq.done_store[t][m.slot];
+      seq.done_store[t][m.slot].valid := false;
+    endif;
+    -- A cancel of the broadcast in progress ends it as failed, with no done and a catch-up
+    if RULE_CANCEL & seq.st = SeqBcast & !seq.act_recov & !seq.act_catchup & !seq.act_sync &
+       seq.act_tile = t & seq.act_slot = m.slot & seq.act_num = m.num then
+      FinishBcast(true, true);
+    endif;
   end;
 
   rule "sequencer takes acknowledgement"
@@ -1307,7 +1539,7 @@ ruleset t: Tile do
         undefine seq.hold_tile;
       endif;
       if forall u: Tile do seq.acked[u] endforall then
-        FinishBcast(false);
+        FinishBcast(false, false);
       endif;
     elsif seq.st = SeqHold & seq.hold_tile = t & !m.hold & !RULE_RELEASE_AT_REQUESTER then
       seq.st := SeqIdle;
@@ -1400,12 +1632,12 @@ begin
   endif;
   if seq.retries = SEQ_RETRIES then
     -- Fatal record names the missing tiles
-    FinishBcast(true);
+    FinishBcast(true, false);
   else
     seq.retries := seq.retries + 1;
     for u: Tile do
       if !seq.acked[u] then
-        seq.obc[u] := MkBcast(seq.act_epoch, seq.act_recov, !seq.act_recov & seq.act_sync);
+        seq.obc[u] := BcastFromSeq(seq.act_epoch, seq.act_recov, !seq.act_recov & seq.act_sync);
         seq.obc_v[u] := true;
       endif;
     endfor;
@@ -1507,7 +1739,9 @@ rule "quiescent"
      lreq[t].cnt = 0 & lrsp[t].cnt = 0 & tiles[t].clean = CleanIdle &
      !tiles[t].pend_v & !tiles[t].oack_v & !tiles[t].oqr_v & !tiles[t].orel_v & !tiles[t].ocnt_v &
      !tiles[t].oreq_v[0] & !tiles[t].oreq_v[1] & !seq.obc_v[t] & !seq.oq_v[t] &
-     tiles[t].walk = WalkIdle & tiles[HOME].mtq[t].st = MtqIdle
+     tiles[t].walk = WalkIdle & tiles[HOME].mtq[t].st = MtqIdle &
+     (!seq.done_store[t][0].valid | !seq.done_store[t][0].owe) &
+     (!seq.done_store[t][1].valid | !seq.done_store[t][1].owe)
    endforall) &
   !seq.odone_v
 ==>
