@@ -903,7 +903,8 @@ module wren_formal_sdn_bench
   end
 
   // The done of a failed broadcast reaches its originating tile within FailedDoneBound cycles,
-  // unless a flit was lost. The recovery flush and the catch-up broadcast send no done.
+  // unless a flit was lost. The recovery flush, the catch-up broadcast and a broadcast ended by
+  // its slot's cancel send no done.
   localparam int unsigned FailedAgeWidth = $clog2(FailedDoneBound + 2);
 
   logic failed_wait_q;
@@ -917,7 +918,7 @@ module wren_formal_sdn_bench
   assign done_valid[0] = gen_tile[0].u_sdn.u_slots.done_valid_i;
   assign done_valid[1] = gen_tile[1].u_sdn.u_slots.done_valid_i;
   assign failed_start = seq_fatal.valid && !gen_tile[0].u_sdn.u_seq.act_recovery_q &&
-      !gen_tile[0].u_sdn.u_seq.act_catchup_q;
+      !gen_tile[0].u_sdn.u_seq.act_catchup_q && !gen_tile[0].u_sdn.u_seq.busy_cancel;
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_failed_done
     assign done_arrives[tile] = done_valid[tile] && (done_msg[tile].msg == InvDone) &&
@@ -967,7 +968,7 @@ module wren_formal_sdn_bench
 
   assign seq_start = gen_tile[0].u_sdn.u_seq.start;
   assign seq_grant = gen_tile[0].u_sdn.u_seq.grant_index;
-  assign seq_entry = gen_tile[0].u_sdn.u_seq.queue_q[seq_grant];
+  assign seq_entry = gen_tile[0].u_sdn.u_seq.grant_entry;
   assign slot_ends[0] = {done_match_inbound[0] && inbound_waiting[0],
                          done_match_orig[0] && orig_waiting[0]} |
       {give_up_inbound[0], give_up_orig[0]};

@@ -24,6 +24,16 @@ module wren_sdn_tb
   logic [NumTiles-1:0] rst_n;
   wren_ctrl_t ctrl;
 
+  // Shootdown timeout of each tile's register, the shared value unless a case sets its own
+  int unsigned tile_timeout[NumTiles];
+  wren_ctrl_t tile_ctrl[NumTiles];
+  always_comb begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      tile_ctrl[tile] = ctrl;
+      if (tile_timeout[tile] != 0) tile_ctrl[tile].sdn_timeout = TimeoutWidth'(tile_timeout[tile]);
+    end
+  end
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -148,7 +158,7 @@ module wren_sdn_tb
         .held_valid_i            (held_valid[tile]),
         .held_count_i            (held_count[tile]),
         .held_epoch_i            (held_epoch[tile]),
-        .ctrl_i                  (ctrl),
+        .ctrl_i                  (tile_ctrl[tile]),
         .err_retry_o             (err_retry[tile]),
         .err_fatal_o             (err_fatal[tile]),
         .err_unexpected_o        (err_unexpected[tile]),
@@ -202,17 +212,59 @@ module wren_sdn_tb
   bit tx_blocked[NumTiles];
   int unsigned dropped_flits;
 
+  // Cycle of the last loss by a drop rule, and the first flit of the same kind on the same path
+  // after it
+  longint unsigned lost_at;
+  longint unsigned repeat_delay;
+  bit repeat_seen;
+  wren_inv_msg_t lost_msg;
+  int lost_dst;
+
   function automatic bit take_drop(wren_inv_msg_t msg, int dst);
     foreach (drop_rules[index]) begin
       if ((drop_rules[index].msg == msg.msg) && (drop_rules[index].src == int'(msg.src)) &&
           ((drop_rules[index].dst < 0) || (drop_rules[index].dst == dst)) &&
           (drop_rules[index].count > 0)) begin
         drop_rules[index].count--;
+        lost_at = cycle;
+        lost_msg = msg;
+        lost_dst = dst;
+        repeat_seen = 1'b0;
         return 1'b1;
       end
     end
+    if ((lost_at != 0) && !repeat_seen && (msg.msg == lost_msg.msg) && (msg.src == lost_msg.src) &&
+        (dst == lost_dst)) begin
+      repeat_seen  = 1'b1;
+      repeat_delay = cycle - lost_at;
+      $display("case: lost %s from tile %0d to tile %0d at cycle %0d, sent again %0d cycles later",
+               msg.msg.name(), msg.src, dst, lost_at, repeat_delay);
+    end
     return ($urandom_range(99) < loss_percent);
   endfunction
+
+  // Broadcasts that start for a request whose slot no longer waits for it
+  int unsigned late_starts;
+  logic [1:0] slot_busy[NumTiles];
+  logic [1:0][ReqNumWidth-1:0] slot_reqnum[NumTiles];
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_slot_view
+    assign slot_busy[tile][0] = gen_tile[tile].u_sdn.u_slots.state_q[0] != 2'd0;
+    assign slot_busy[tile][1] = gen_tile[tile].u_sdn.u_slots.state_q[1] != 2'd0;
+    assign slot_reqnum[tile] = gen_tile[tile].u_sdn.u_slots.reqnum_q;
+  end
+  always @(posedge clk) begin
+    if (rst_n[0] && gen_tile[0].u_sdn.u_seq.start && !gen_tile[0].u_sdn.u_seq.grant_entry.sync)
+    begin
+      automatic int origin = int'(gen_tile[0].u_sdn.u_seq.grant_index) / 2;
+      automatic int slot = int'(gen_tile[0].u_sdn.u_seq.grant_index) % 2;
+      if (!(rst_n[origin] && slot_busy[origin][slot] &&
+            (slot_reqnum[origin][slot] == gen_tile[0].u_sdn.u_seq.grant_entry.reqnum))) begin
+        late_starts++;
+        $display("case: cycle %0d, broadcast of request %0d from tile %0d slot %0d after its answer",
+                 cycle, gen_tile[0].u_sdn.u_seq.grant_entry.reqnum, origin, slot);
+      end
+    end
+  end
 
   task automatic send_flit(wren_inv_msg_t msg, int dst);
     int hops;
@@ -329,6 +381,7 @@ module wren_sdn_tb
   logic [NumTiles-1:0] fatal_missing;
   logic [NumTiles-1:0] fatal_missing_at[NumTiles];
   int retry_seen;
+  int seq_retry_seen;
   int hold_timeouts_seen;
   int unexpected_seen;
   int fabric_delay[NumTiles][$];
@@ -413,6 +466,7 @@ module wren_sdn_tb
         fatal_missing_at[tile] = err_fatal[tile].info[NumTiles-1:0];
       end
       if (rst_n[tile] && err_retry[tile].valid) retry_seen++;
+      if (rst_n[tile] && err_retry[tile].valid && err_retry[tile].info[2]) seq_retry_seen++;
       if (rst_n[tile] && err_retry[tile].valid && err_retry[tile].info[3]) hold_timeouts_seen++;
       if (rst_n[tile] && err_unexpected[tile].valid) unexpected_seen++;
     end
@@ -790,7 +844,12 @@ module wren_sdn_tb
       fatal_seen[tile] = 0;
     end
     works.delete();
+    late_starts = 0;
+    lost_at = 0;
+    repeat_seen = 1'b0;
+    for (int tile = 0; tile < NumTiles; tile++) tile_timeout[tile] = 0;
     retry_seen = 0;
+    seq_retry_seen = 0;
     hold_timeouts_seen = 0;
     backward_moves = 0;
   endtask
@@ -1250,7 +1309,8 @@ module wren_sdn_tb
         void'($sscanf(line, "%s %s %d %d %d", word, msg_name, src, dst, count));
         add_drop(
             msg_name == "request" ? InvRequest : msg_name == "broadcast" ? InvBroadcast :
-                 msg_name == "ack" ? InvAck : msg_name == "done" ? InvDone : InvQuery,
+                 msg_name == "ack" ? InvAck : msg_name == "done" ? InvDone :
+                 msg_name == "cancel" ? InvCancel : InvQuery,
             src, dst, count);
       end else if (word == "stall") begin
         void'($sscanf(line, "%s %d", word, value));
@@ -1297,6 +1357,10 @@ module wren_sdn_tb
       end else if (word == "fabricfail") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         fabric_fails[tile] = value[0];
+      end else if (word == "seqretries") begin
+        void'($sscanf(line, "%s %d", word, value));
+        check(seq_retry_seen == value, $sformatf("%0d repeats by the sequencer, expected %0d",
+              seq_retry_seen, value));
       end else if (word == "retries") begin
         void'($sscanf(line, "%s %d", word, value));
         check(retry_seen == value, $sformatf("%0d retransmissions, expected %0d", retry_seen, value
@@ -1325,6 +1389,24 @@ module wren_sdn_tb
               $sformatf("tile %0d ports ready within %0d cycles (seen after %0d)", tile, value,
                         count));
         $display("case: tile %0d ports ready after %0d cycles", tile, count);
+      end else if (word == "timeout") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        tile_timeout[tile] = value * Timeout;
+      end else if (word == "timeouts") begin
+        void'($sscanf(line, "%s %d", word, value));
+        for (int t = 0; t < NumTiles; t++) tile_timeout[t] = value * Timeout;
+      end else if (word == "waitperiods") begin
+        void'($sscanf(line, "%s %d", word, value));
+        repeat (value * Timeout) @(posedge clk);
+      end else if (word == "nolate") begin
+        check(late_starts == 0, $sformatf("%0d broadcasts started after their answer", late_starts));
+      end else if (word == "repeated") begin
+        // Periods of the timeout, and the ring to tile 0 and back
+        void'($sscanf(line, "%s %d", word, value));
+        value = value * Timeout + 4 * NumTiles + 8;
+        check(repeat_seen && (repeat_delay <= longint'(value)), $sformatf(
+              "lost flit sent again within %0d cycles (seen %0d, after %0d)", value, repeat_seen,
+              repeat_delay));
       end else if (word == "nofatal") begin
         void'($sscanf(line, "%s %d", word, tile));
         check(fatal_seen[tile] == 0, $sformatf("tile %0d raised %0d fatal records, expected none",
@@ -1339,6 +1421,9 @@ module wren_sdn_tb
         void'($sscanf(line, "%s %d", word, tile));
         check(l1_log[tile].size() != 0, $sformatf("tile %0d opened an L1 window", tile));
         if (l1_log[tile].size() != 0) noted_epoch = l1_log[tile][l1_log[tile].size()-1].epoch;
+      end else if (word == "noteepoch") begin
+        void'($sscanf(line, "%s %d", word, tile));
+        noted_epoch = epoch[tile];
       end else if (word == "newer") begin
         void'($sscanf(line, "%s %d", word, tile));
         check(epoch_newer(epoch[tile], noted_epoch), $sformatf(

@@ -353,13 +353,20 @@ package wren_pkg;
     InvAck       = 3'd2,
     InvDone      = 3'd3,
     InvQuery     = 3'd4,
-    InvRelease   = 3'd5
+    InvRelease   = 3'd5,
+    InvCancel    = 3'd6
   } wren_inv_msg_e;
 
   typedef enum logic {
     SlotOriginator = 1'b0,
     SlotInbound    = 1'b1
   } wren_slot_e;
+
+  // Sequencer timing that every broadcast carries
+  typedef struct packed {
+    logic [TimeoutWidth-1:0] timeout;
+    logic [RetryWidth-1:0]   retries;
+  } wren_sdn_timing_t;
 
   typedef struct packed {
     wren_inv_msg_e msg;
@@ -368,6 +375,7 @@ package wren_pkg;
     logic bcast;
     wren_slot_e slot;
     logic [ReqNumWidth-1:0] reqnum;
+    logic resend;
     logic [TileWidth-1:0] origin;
     logic global_inv;
     logic sync;
@@ -376,8 +384,17 @@ package wren_pkg;
     logic epoch_valid;
     wren_status_e status;
     logic [EpochWidth-1:0] epoch;
+    wren_sdn_timing_t timing;
     wren_inv_op_t op;
   } wren_inv_msg_t;
+
+  // Sequencer queue entry, one per slot per tile
+  typedef struct packed {
+    logic [ReqNumWidth-1:0] reqnum;
+    logic global_inv;
+    logic sync;
+    wren_inv_op_t op;
+  } wren_sdn_entry_t;
 
   // Ring flits
   typedef struct packed {

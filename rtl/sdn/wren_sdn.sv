@@ -97,6 +97,7 @@ module wren_sdn
   localparam int unsigned SrcCount = 6;
   localparam int unsigned NumSources = 7;
   localparam logic [HoldCountWidth-1:0] CountLimit = '1;
+  localparam int unsigned EntryWidth = $clog2(2 * Cfg.num_tiles);
 
   logic [NumSources-1:0] source_valid;
   logic [NumSources-1:0] source_ready;
@@ -153,8 +154,19 @@ module wren_sdn
   logic count_ready;
 
   logic epoch_valid;
-  logic adopting;
   logic synced;
+  logic own_sync_acked;
+  logic [ReqNumWidth-1:0] own_sync_reqnum;
+
+  // Timing carried by the last broadcast taken, and the new epochs heard
+  wren_sdn_timing_t carried_q;
+  logic carried_valid_q;
+  wren_sdn_timing_t timing;
+  logic [EpochWidth-1:0] heard_epoch_q;
+  logic heard_epoch_valid_q;
+  logic heard_valid;
+  logic heard_entry;
+  logic heard_recovery;
   logic l1_clean_valid;
   logic seq_retransmit;
   logic hold_timeout;
@@ -169,8 +181,9 @@ module wren_sdn
   // Sort received flits, the sequencer's own messages never return to it
   assign rx_own = inv_rx_i.src == tile_id_i;
   assign rx_for_seq = inv_rx_valid_i && (tile_id_i == '0) && !rx_own &&
-      ((inv_rx_i.msg == InvRequest) || (inv_rx_i.msg == InvAck) ||
-       (inv_rx_i.msg == InvRelease) || ((inv_rx_i.msg == InvQuery) && !inv_rx_i.bcast));
+      ((inv_rx_i.msg == InvRequest) || (inv_rx_i.msg == InvCancel) ||
+       (inv_rx_i.msg == InvAck) || (inv_rx_i.msg == InvRelease) ||
+       ((inv_rx_i.msg == InvQuery) && !inv_rx_i.bcast));
   assign rx_for_tile = inv_rx_valid_i && !rx_own &&
       ((inv_rx_i.msg == InvBroadcast) || (inv_rx_i.msg == InvDone) ||
        ((inv_rx_i.msg == InvQuery) && inv_rx_i.bcast));
@@ -180,7 +193,7 @@ module wren_sdn
   assign local_valid = granted_valid && granted_local;
   assign local_msg = granted;
   assign local_for_seq = (tile_id_i == '0) && ((granted.msg == InvRequest) ||
-      (granted.msg == InvAck) || (granted.msg == InvRelease) ||
+      (granted.msg == InvCancel) || (granted.msg == InvAck) || (granted.msg == InvRelease) ||
       ((granted.msg == InvQuery) && !granted.bcast));
 
   // Tile-side inputs, from this tile's sequencer or from the ring
@@ -203,6 +216,33 @@ module wren_sdn
     end
   end
 
+  // Keep the sequencer's timing from every broadcast taken. Until the first one after reset the
+  // tile's own register applies, which only times its sync.
+  assign timing = carried_valid_q ? carried_q : '{
+          timeout: ctrl_i.sdn_timeout,
+          retries: ctrl_i.sdn_retries
+      };
+
+  // A broadcast of an epoch not heard before. A catch-up or recovery flush has the sync flag
+  // and tile 0 as its origin, which no queued request has, because tile 0 sends no sync.
+  assign heard_valid = bcast_valid && (!heard_epoch_valid_q || (bcast_msg.epoch != heard_epoch_q));
+  assign heard_entry = !(bcast_msg.sync && (bcast_msg.origin == '0));
+  assign heard_recovery = bcast_msg.sync && bcast_msg.op.full && (bcast_msg.origin == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carried_q <= '0;
+      carried_valid_q <= 1'b0;
+      heard_epoch_q <= '0;
+      heard_epoch_valid_q <= 1'b0;
+    end else if (bcast_valid) begin
+      carried_q <= bcast_msg.timing;
+      carried_valid_q <= 1'b1;
+      heard_epoch_q <= bcast_msg.epoch;
+      heard_epoch_valid_q <= 1'b1;
+    end
+  end
+
   wren_sdn_slots #(
       .Cfg        (Cfg),
       .fence_req_t(fence_req_t),
@@ -212,7 +252,7 @@ module wren_sdn
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .tile_id_i               (tile_id_i),
-      .ctrl_i                  (ctrl_i),
+      .timing_i                (timing),
       .fence_valid_i           (fence_valid_i),
       .fence_ready_o           (fence_ready_o),
       .fence_i                 (fence_i),
@@ -237,12 +277,19 @@ module wren_sdn
       .cluster_in_ack_failed_o (cluster_in_ack_failed_o),
       .done_valid_i            (done_valid),
       .done_i                  (done_msg),
-      .heard_i                 (bcast_valid && bcast_msg.bcast),
+      .heard_valid_i           (heard_valid),
+      .heard_entry_i           (heard_entry),
+      .heard_recovery_i        (heard_valid && heard_recovery),
+      .heard_index_i           (EntryWidth'({bcast_msg.origin, bcast_msg.slot})),
+      .heard_reqnum_i          (bcast_msg.reqnum),
+      .heard_sync_i            (bcast_msg.sync),
+      .taken_i                 (bcast_valid || query_valid),
+      .query_i                 (query_valid),
+      .own_sync_acked_i        (own_sync_acked),
+      .own_sync_reqnum_i       (own_sync_reqnum),
       .req_valid_o             (req_valid),
       .req_ready_i             (req_ready),
       .req_o                   (req_msg),
-      .epoch_valid_i           (epoch_valid),
-      .adopting_i              (adopting),
       .synced_o                (synced),
       .start_event_o           (start_event),
       .retransmit_o            (slot_retransmit),
@@ -253,38 +300,39 @@ module wren_sdn
       .Cfg      (Cfg),
       .inv_msg_t(inv_msg_t)
   ) u_clean (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .tile_id_i       (tile_id_i),
-      .bcast_valid_i   (bcast_valid),
-      .bcast_i         (bcast_msg),
-      .query_valid_i   (query_valid),
-      .ack_valid_o     (ack_valid),
-      .ack_ready_i     (ack_ready),
-      .ack_o           (ack_msg),
-      .reply_valid_o   (reply_valid),
-      .reply_ready_i   (reply_ready),
-      .reply_o         (reply_msg),
-      .epoch_o         (epoch_o),
-      .epoch_valid_o   (epoch_valid),
-      .adopting_o      (adopting),
-      .l1_clean_valid_o(l1_clean_valid),
-      .l1_clean_start_o(l1_clean_start_o),
-      .l1_clean_o      (l1_clean_o),
-      .l2_clean_valid_o(l2_clean_valid_o),
-      .l2_clean_ready_i(l2_clean_ready_i),
-      .l2_clean_o      (l2_clean_o),
-      .l2_clean_done_i (l2_clean_done_i),
-      .pwc_inv_valid_o (pwc_inv_valid_o),
-      .pwc_inv_o       (pwc_inv_o),
-      .pwc_inv_done_i  (pwc_inv_done_i),
-      .mark_valid_o    (mark_valid_o),
-      .mark_o          (mark_o),
-      .mark_epoch_o    (mark_epoch_o),
-      .mark_done_i     (mark_done_i),
-      .walk_hold_i     (walk_hold_i),
-      .hold_o          (walk_held_o),
-      .cleaned_o       (cleaned)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_id_i        (tile_id_i),
+      .bcast_valid_i    (bcast_valid),
+      .bcast_i          (bcast_msg),
+      .query_valid_i    (query_valid),
+      .ack_valid_o      (ack_valid),
+      .ack_ready_i      (ack_ready),
+      .ack_o            (ack_msg),
+      .reply_valid_o    (reply_valid),
+      .reply_ready_i    (reply_ready),
+      .reply_o          (reply_msg),
+      .epoch_o          (epoch_o),
+      .epoch_valid_o    (epoch_valid),
+      .l1_clean_valid_o (l1_clean_valid),
+      .l1_clean_start_o (l1_clean_start_o),
+      .l1_clean_o       (l1_clean_o),
+      .l2_clean_valid_o (l2_clean_valid_o),
+      .l2_clean_ready_i (l2_clean_ready_i),
+      .l2_clean_o       (l2_clean_o),
+      .l2_clean_done_i  (l2_clean_done_i),
+      .pwc_inv_valid_o  (pwc_inv_valid_o),
+      .pwc_inv_o        (pwc_inv_o),
+      .pwc_inv_done_i   (pwc_inv_done_i),
+      .mark_valid_o     (mark_valid_o),
+      .mark_o           (mark_o),
+      .mark_epoch_o     (mark_epoch_o),
+      .mark_done_i      (mark_done_i),
+      .walk_hold_i      (walk_hold_i),
+      .hold_o           (walk_held_o),
+      .own_sync_acked_o (own_sync_acked),
+      .own_sync_reqnum_o(own_sync_reqnum),
+      .cleaned_o        (cleaned)
   );
 
   wren_sdn_seq #(

@@ -51,12 +51,7 @@ module wren_sdn_seq
     SeqOff     = 3'd7
   } seq_state_e;
 
-  typedef struct packed {
-    logic [ReqNumWidth-1:0] reqnum;
-    logic global_inv;
-    logic sync;
-    wren_inv_op_t op;
-  } entry_t;
+  typedef wren_sdn_entry_t entry_t;
 
   // Recovery flush after a reset of the sequencer
   localparam wren_inv_op_t FullOp = '{
@@ -73,11 +68,18 @@ module wren_sdn_seq
   logic active;
 
   // Queue, one entry per slot per tile
-  logic [NumEntries-1:0] queue_valid_q;
-  entry_t [NumEntries-1:0] queue_q;
-  logic [NumEntries-1:0] grant;
+  logic grant_valid;
   logic [EntryWidth-1:0] grant_index;
+  entry_t grant_entry;
   logic start;
+  logic busy;
+  logic busy_cancel;
+  logic complete;
+  logic again_valid;
+  logic [EntryWidth-1:0] again_index;
+  logic [ReqNumWidth-1:0] again_reqnum;
+  logic again_failed;
+  logic again_take;
 
   // Broadcast in progress
   logic [EpochWidth-1:0] epoch_q;
@@ -95,7 +97,17 @@ module wren_sdn_seq
   logic [RetryWidth-1:0] retries_q;
   logic [TimeoutWidth-1:0] timer_q;
   logic failed_q;
+  logic cancelled_q;
   logic hold_req_q;
+
+  // Timing of the broadcast in progress, carried in its flits. Its period is the smaller of its
+  // own timeout and the previous broadcast's, so that after a raise of the timeout a tile that
+  // still carries the old value hears a lost first copy's repeat within its own window.
+  wren_sdn_timing_t act_timing_q;
+  logic [TimeoutWidth-1:0] act_period_q;
+  logic [TimeoutWidth-1:0] last_timeout_q;
+  logic [TimeoutWidth-1:0] start_period;
+  wren_sdn_timing_t start_timing;
 
   // Tagged answers of the held walks, announced by their home tiles and released by their L1s
   logic [NumTiles-1:0] holders_q;
@@ -122,6 +134,7 @@ module wren_sdn_seq
   logic all_acked;
   logic all_replied;
   logic expired;
+  logic again_slot;
   logic out_of_retries;
   logic hold_seen;
   logic ring_release;
@@ -139,37 +152,60 @@ module wren_sdn_seq
   logic [EpochWidth-1:0] query_best;
   logic [EpochWidth-1:0] recovery_epoch;
 
-  assign active  = (tile_id_i == '0);
+  assign active = (tile_id_i == '0);
   assign tx_free = !tx_valid_q || tx_ready_i;
 
   // Hold the timer at zero until the last flit is on the ring, so that a stalled ring
   // delays the timeout instead of causing early repeats
-  assign unsent  = tx_valid_q || tx_pending_i;
+  assign unsent = tx_valid_q || tx_pending_i;
 
   assign present = '1;
 
-  // Pick the next request round-robin
-  wren_rr_arb #(
-      .NumReq(NumEntries)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .request_i(queue_valid_q),
-      .grant_o  (grant),
-      .advance_i(start)
+  // Queue with the kept dones, requests and cancels
+  assign busy = (state_q inside {SeqCollect, SeqRetx, SeqDone}) && !act_recovery_q &&
+      !act_catchup_q && !act_q.sync;
+  assign complete = (state_q == SeqDone) && tx_free && busy && !cancelled_q;
+
+  wren_sdn_queue #(
+      .Cfg      (Cfg),
+      .inv_msg_t(inv_msg_t)
+  ) u_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_id_i        (tile_id_i),
+      .active_i         (active),
+      .ring_valid_i     (ring_valid_i && (ring_i.msg inside {InvRequest, InvCancel})),
+      .ring_i           (ring_i),
+      .local_valid_i    (local_valid_i && (local_i.msg inside {InvRequest, InvCancel})),
+      .local_i          (local_i),
+      .busy_i           (busy),
+      .busy_index_i     (EntryWidth'({act_origin_q, act_slot_q})),
+      .busy_reqnum_i    (act_q.reqnum),
+      .busy_cancel_o    (busy_cancel),
+      .grant_valid_o    (grant_valid),
+      .grant_index_o    (grant_index),
+      .grant_entry_o    (grant_entry),
+      .start_i          (start),
+      .complete_i       (complete),
+      .complete_failed_i(failed_q),
+      .owed_valid_o     (again_valid),
+      .owed_index_o     (again_index),
+      .owed_reqnum_o    (again_reqnum),
+      .owed_failed_o    (again_failed),
+      .owed_take_i      (again_take)
   );
 
-  always_comb begin
-    grant_index = '0;
-    for (int entry = 0; entry < NumEntries; entry++) begin
-      if (grant[entry]) begin
-        grant_index = EntryWidth'(entry);
-      end
-    end
-  end
-
   assign start_catchup = (state_q == SeqIdle) && catchup_q && tx_free;
-  assign start = (state_q == SeqIdle) && !catchup_q && (queue_valid_q != '0) && tx_free;
+  assign start = (state_q == SeqIdle) && !catchup_q && grant_valid && tx_free;
+
+  // Send a kept done again when the output register is not needed for the broadcast
+  assign again_slot = (state_q inside {SeqCollect, SeqHold}) ||
+      ((state_q == SeqIdle) && !start && !start_catchup);
+  assign again_take = again_valid && again_slot && tx_free;
+
+  // Timing latched by the next broadcast
+  assign start_timing = '{timeout: ctrl_i.sdn_timeout, retries: ctrl_i.sdn_retries};
+  assign start_period = (ctrl_i.sdn_timeout < last_timeout_q) ? ctrl_i.sdn_timeout : last_timeout_q;
 
   // Catch-up broadcast, a sync with no originator that cleans nothing at a tile in step
   always_comb begin
@@ -245,8 +281,10 @@ module wren_sdn_seq
 
   assign all_acked = ((acked_q | ack_set) & present) == present;
   assign all_replied = ((replied_q | reply_set) & present) == present;
-  assign expired = timer_q >= ctrl_i.sdn_timeout;
-  assign out_of_retries = retries_q >= ctrl_i.sdn_retries;
+  assign expired = (state_q == SeqQuery) ? (timer_q >= ctrl_i.sdn_timeout) :
+      (state_q == SeqHold) ? (timer_q >= act_timing_q.timeout) : (timer_q >= act_period_q);
+  assign out_of_retries = (state_q == SeqQuery) ? (retries_q >= ctrl_i.sdn_retries) :
+      (retries_q >= act_timing_q.retries);
 
   // Lowest tile still owed a retransmission
   always_comb begin
@@ -287,7 +325,7 @@ module wren_sdn_seq
   function automatic inv_msg_t broadcast_msg(
       logic [TileWidth-1:0] tile, logic bcast, logic [TileWidth-1:0] dst,
       logic [EpochWidth-1:0] epoch, logic recovery, logic [TileWidth-1:0] origin, wren_slot_e slot,
-      entry_t entry);
+      entry_t entry, wren_sdn_timing_t timing);
     inv_msg_t msg;
     msg = '0;
     msg.msg = InvBroadcast;
@@ -302,6 +340,7 @@ module wren_sdn_seq
     msg.epoch_valid = 1'b1;
     msg.status = StatusOk;
     msg.epoch = epoch;
+    msg.timing = timing;
     msg.op = recovery ? FullOp : entry.op;
     return msg;
   endfunction
@@ -309,8 +348,6 @@ module wren_sdn_seq
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= SeqBoot;
-      queue_valid_q <= '0;
-      queue_q <= '0;
       epoch_q <= '0;
       act_epoch_q <= '0;
       act_recovery_q <= 1'b0;
@@ -324,6 +361,10 @@ module wren_sdn_seq
       retries_q <= '0;
       timer_q <= '0;
       failed_q <= 1'b0;
+      cancelled_q <= 1'b0;
+      act_timing_q <= '0;
+      act_period_q <= '0;
+      last_timeout_q <= TimeoutWidth'(Cfg.sdn_timeout);
       hold_req_q <= 1'b0;
       holders_q <= '0;
       announced_q <= '0;
@@ -342,35 +383,19 @@ module wren_sdn_seq
       announced_q <= announced;
       owed_q <= owed;
 
-      // Take the winner out of the queue, a same-cycle request below refills it
-      if (start) begin
-        queue_valid_q[grant_index] <= 1'b0;
-      end
-
-      // Queue requests, a sync clears every queued request of its tile
-      if (active && ring_valid_i && (ring_i.msg == InvRequest) && (int'(ring_i.src) < NumTiles)) begin
-        if (ring_i.sync) begin
-          queue_valid_q[2*int'(ring_i.src)+:2] <= 2'b00;
-        end
-        queue_valid_q[2*int'(ring_i.src)+int'(ring_i.slot)] <= 1'b1;
-        queue_q[2*int'(ring_i.src)+int'(ring_i.slot)] <= '{
-            reqnum: ring_i.reqnum,
-            global_inv: ring_i.global_inv,
-            sync: ring_i.sync,
-            op: ring_i.op
-        };
-      end
-      if (active && local_valid_i && (local_i.msg == InvRequest)) begin
-        if (local_i.sync) begin
-          queue_valid_q[2*int'(tile_id_i)+:2] <= 2'b00;
-        end
-        queue_valid_q[2*int'(tile_id_i)+int'(local_i.slot)] <= 1'b1;
-        queue_q[2*int'(tile_id_i)+int'(local_i.slot)] <= '{
-            reqnum: local_i.reqnum,
-            global_inv: local_i.global_inv,
-            sync: local_i.sync,
-            op: local_i.op
-        };
+      // Send a kept done again, the broadcast's own messages below take precedence
+      if (again_take) begin
+        tx_valid_q <= 1'b1;
+        tx_q <= '0;
+        tx_q.msg <= InvDone;
+        tx_q.dst <= TileWidth'(again_index >> 1);
+        tx_q.src <= tile_id_i;
+        tx_q.slot <= wren_slot_e'(again_index[0]);
+        tx_q.reqnum <= again_reqnum;
+        tx_q.origin <= TileWidth'(again_index >> 1);
+        tx_q.epoch_valid <= 1'b1;
+        tx_q.status <= again_failed ? StatusFailed : StatusOk;
+        tx_q.epoch <= epoch_q;
       end
 
       unique case (state_q)
@@ -404,13 +429,25 @@ module wren_sdn_seq
             retries_q <= '0;
             timer_q <= '0;
             failed_q <= 1'b0;
+            cancelled_q <= 1'b0;
+            act_timing_q <= start_timing;
+            act_period_q <= start_period;
+            last_timeout_q <= ctrl_i.sdn_timeout;
             hold_req_q <= 1'b0;
             holders_q <= '0;
             announced_q <= '0;
             owed_q <= '0;
             tx_valid_q <= 1'b1;
             tx_q <= broadcast_msg(
-                tile_id_i, 1'b1, '0, recovery_epoch, 1'b1, tile_id_i, SlotOriginator, '0
+                tile_id_i,
+                1'b1,
+                '0,
+                recovery_epoch,
+                1'b1,
+                tile_id_i,
+                SlotOriginator,
+                '0,
+                start_timing
             );
             state_q <= SeqCollect;
           end else if (expired && tx_free) begin
@@ -436,6 +473,10 @@ module wren_sdn_seq
             retries_q <= '0;
             timer_q <= '0;
             failed_q <= 1'b0;
+            cancelled_q <= 1'b0;
+            act_timing_q <= start_timing;
+            act_period_q <= start_period;
+            last_timeout_q <= ctrl_i.sdn_timeout;
             hold_req_q <= 1'b0;
             holders_q <= '0;
             announced_q <= '0;
@@ -449,7 +490,8 @@ module wren_sdn_seq
                 1'b0,
                 tile_id_i,
                 SlotOriginator,
-                catchup_entry
+                catchup_entry,
+                start_timing
             );
             state_q <= SeqCollect;
           end else if (start) begin
@@ -459,11 +501,15 @@ module wren_sdn_seq
             act_catchup_q <= 1'b0;
             act_origin_q <= TileWidth'(grant_index >> 1);
             act_slot_q <= wren_slot_e'(grant_index[0]);
-            act_q <= queue_q[grant_index];
+            act_q <= grant_entry;
             acked_q <= '0;
             retries_q <= '0;
             timer_q <= '0;
             failed_q <= 1'b0;
+            cancelled_q <= 1'b0;
+            act_timing_q <= start_timing;
+            act_period_q <= start_period;
+            last_timeout_q <= ctrl_i.sdn_timeout;
             hold_req_q <= 1'b0;
             holders_q <= '0;
             announced_q <= '0;
@@ -477,19 +523,26 @@ module wren_sdn_seq
                 1'b0,
                 TileWidth'(grant_index >> 1),
                 wren_slot_e'(grant_index[0]),
-                queue_q[grant_index]
+                grant_entry,
+                start_timing
             );
             state_q <= SeqCollect;
           end
         end
 
-        // Wait for every tile, repeating the broadcast to the missing ones
+        // Wait for every tile, repeating the broadcast to the missing ones. A cancel from the
+        // originating slot, which has answered with a failed status, ends the broadcast as failed
+        // with no done, and the catch-up brings every tile that missed it into step.
         SeqCollect, SeqRetx: begin
           acked_q <= acked_q | ack_set;
           if (hold_seen) begin
             hold_req_q <= 1'b1;
           end
-          if (state_q == SeqRetx) begin
+          if (busy_cancel) begin
+            failed_q <= !all_acked;
+            cancelled_q <= 1'b1;
+            state_q <= SeqDone;
+          end else if (state_q == SeqRetx) begin
             timer_q <= '0;
             if (tx_free) begin
               if ((retx_q & ~ack_set) == '0) begin
@@ -505,7 +558,8 @@ module wren_sdn_seq
                     act_recovery_q,
                     act_origin_q,
                     act_slot_q,
-                    act_q
+                    act_q,
+                    act_timing_q
                 );
               end
             end
@@ -526,7 +580,7 @@ module wren_sdn_seq
           if (tx_free) begin
             timer_q <= '0;
             retx_q <= '0;
-            tx_valid_q <= !act_recovery_q && !act_catchup_q;
+            tx_valid_q <= !act_recovery_q && !act_catchup_q && !cancelled_q;
             catchup_q <= failed_q && !act_catchup_q;
             tx_q <= '0;
             tx_q.msg <= InvDone;
@@ -569,7 +623,8 @@ module wren_sdn_seq
   // Fatal record names the missing tiles
   always_comb begin
     err_fatal_o = '0;
-    if ((state_q == SeqCollect) && !all_acked && expired && out_of_retries) begin
+    if (((state_q == SeqCollect) && !all_acked && expired && out_of_retries && !busy_cancel) ||
+        ((state_q inside {SeqCollect, SeqRetx}) && busy_cancel && !all_acked)) begin
       err_fatal_o.valid = 1'b1;
       err_fatal_o.severity = SevFatal;
       err_fatal_o.info = '0;
@@ -622,6 +677,14 @@ module wren_sdn_seq
   DoneFollowsBroadcast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tx_valid_o && (tx_o.msg == InvDone) |-> tx_o.epoch == epoch_q);
+
+  CancelledSendsNoDone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SeqDone) && cancelled_q && tx_free |=> !tx_valid_o);
+
+  PeriodWithinTimeout :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q inside {SeqCollect, SeqRetx, SeqHold}) |-> act_period_q <= act_timing_q.timeout);
   // verilog_format: on
 
 endmodule

@@ -6,71 +6,74 @@ module wren_sdn_slots
     parameter wren_cfg_t Cfg = WrenCfgDefault,
     parameter type fence_req_t = wren_fence_req_t,
     parameter type fence_rsp_t = wren_fence_rsp_t,
-    parameter type inv_msg_t = wren_inv_msg_t
+    parameter type inv_msg_t = wren_inv_msg_t,
+    localparam int unsigned EntryWidth = $clog2(2 * Cfg.num_tiles)
 ) (
-    input  logic                       clk_i,
+    input  logic                               clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
-    input  logic                       rst_ni,
+    input  logic                               rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic       [TileWidth-1:0] tile_id_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the shootdown timeout applies here
-    input  wren_ctrl_t                 ctrl_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic             [  TileWidth-1:0] tile_id_i,
+    // Timing of the last broadcast taken, or this tile's own until the first one
+    input  wren_sdn_timing_t                   timing_i,
     // Core fence port
-    input  logic                       fence_valid_i,
-    output logic                       fence_ready_o,
-    input  fence_req_t                 fence_i,
-    output logic                       fence_rsp_valid_o,
-    input  logic                       fence_rsp_ready_i,
-    output fence_rsp_t                 fence_rsp_o,
+    input  logic                               fence_valid_i,
+    output logic                               fence_ready_o,
+    input  fence_req_t                         fence_i,
+    output logic                               fence_rsp_valid_o,
+    input  logic                               fence_rsp_ready_i,
+    output fence_rsp_t                         fence_rsp_o,
     // Core command port
-    input  logic                       cmd_valid_i,
-    output logic                       cmd_ready_o,
-    input  fence_req_t                 cmd_i,
-    output logic                       cmd_rsp_valid_o,
-    input  logic                       cmd_rsp_ready_i,
-    output fence_rsp_t                 cmd_rsp_o,
+    input  logic                               cmd_valid_i,
+    output logic                               cmd_ready_o,
+    input  fence_req_t                         cmd_i,
+    output logic                               cmd_rsp_valid_o,
+    input  logic                               cmd_rsp_ready_i,
+    output fence_rsp_t                         cmd_rsp_o,
     // Cluster port
-    output logic                       cluster_out_valid_o,
-    input  logic                       cluster_out_ready_i,
-    output fence_req_t                 cluster_out_o,
-    input  logic                       cluster_out_ack_i,
-    input  logic                       cluster_out_ack_failed_i,
-    input  logic                       cluster_in_valid_i,
-    output logic                       cluster_in_ready_o,
-    input  fence_req_t                 cluster_in_i,
-    output logic                       cluster_in_ack_o,
-    output logic                       cluster_in_ack_failed_o,
+    output logic                               cluster_out_valid_o,
+    input  logic                               cluster_out_ready_i,
+    output fence_req_t                         cluster_out_o,
+    input  logic                               cluster_out_ack_i,
+    input  logic                               cluster_out_ack_failed_i,
+    input  logic                               cluster_in_valid_i,
+    output logic                               cluster_in_ready_o,
+    input  fence_req_t                         cluster_in_i,
+    output logic                               cluster_in_ack_o,
+    output logic                               cluster_in_ack_failed_o,
     // Dones from the sequencer, always accepted
-    input  logic                       done_valid_i,
-    // First copy of a broadcast taken by this tile, which shows that the sequencer is working
-    input  logic                       heard_i,
+    input  logic                               done_valid_i,
+    // Broadcast of a new epoch or a query taken by this tile
+    input  logic                               heard_valid_i,
+    input  logic                               heard_entry_i,
+    input  logic                               heard_recovery_i,
+    input  logic             [ EntryWidth-1:0] heard_index_i,
+    input  logic             [ReqNumWidth-1:0] heard_reqnum_i,
+    input  logic                               heard_sync_i,
+    input  logic                               taken_i,
+    input  logic                               query_i,
+    // First copy of this tile's own sync broadcast acknowledged
+    input  logic                               own_sync_acked_i,
+    input  logic             [ReqNumWidth-1:0] own_sync_reqnum_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a done is matched on its slot, number and sync
-    input  inv_msg_t                   done_i,
+    input  inv_msg_t                           done_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Requests to the sequencer, one register per slot
-    output logic       [          1:0] req_valid_o,
-    input  logic       [          1:0] req_ready_i,
-    output inv_msg_t   [          1:0] req_o,
+    output logic             [            1:0] req_valid_o,
+    input  logic             [            1:0] req_ready_i,
+    output inv_msg_t         [            1:0] req_o,
     // Tile state
-    input  logic                       epoch_valid_i,
-    input  logic                       adopting_i,
-    output logic                       synced_o,
+    output logic                               synced_o,
     // Events
-    output logic                       start_event_o,
-    output logic       [          1:0] retransmit_o,
-    output logic       [          1:0] give_up_o
+    output logic                               start_event_o,
+    output logic             [            1:0] retransmit_o,
+    output logic             [            1:0] give_up_o
 );
 
   localparam int unsigned NumSlots = 2;
   localparam int unsigned Originator = 0;
   localparam int unsigned Inbound = 1;
 
-  // Broadcasts that may start between a request leaving and its own broadcast: one in progress,
-  // a catch-up after it, the other queue entries each with a catch-up, and the request's own
-  localparam int unsigned HeardLimit = 4 * Cfg.num_tiles + 2;
-  localparam int unsigned HeardWidth = $clog2(HeardLimit + 1);
-  localparam int unsigned PeriodWidth = RetryWidth + 2;
 
   typedef enum logic [1:0] {
     SlotIdle = 2'd0,
@@ -80,13 +83,6 @@ module wren_sdn_slots
 
   slot_state_e [NumSlots-1:0] state_q;
   logic [NumSlots-1:0][ReqNumWidth-1:0] reqnum_q;
-  logic [NumSlots-1:0][TimeoutWidth-1:0] timer_q;
-  logic [NumSlots-1:0][PeriodWidth-1:0] periods_q;
-  logic [NumSlots-1:0][RetryWidth-1:0] repeats_q;
-  logic [NumSlots-1:0][HeardWidth-1:0] heard_q;
-  logic [NumSlots-1:0] period_end;
-  logic [NumSlots-1:0] restart;
-  logic [PeriodWidth-1:0] wait_periods;
   logic [NumSlots-1:0] req_valid_q;
   inv_msg_t [NumSlots-1:0] req_q;
   logic synced_q;
@@ -111,6 +107,10 @@ module wren_sdn_slots
   logic [NumSlots-1:0] done_match;
   logic [NumSlots-1:0] timeout;
   logic [NumSlots-1:0] give_up;
+  logic [NumSlots-1:0] waiting;
+  logic [NumSlots-1:0] sent;
+  logic [NumSlots-1:0] start_wait;
+  logic take_sync;
   logic sync_complete;
   logic sync_again;
 
@@ -157,47 +157,60 @@ module wren_sdn_slots
   assign cmd_ready_o = orig_free && !cmd_busy_q;
   assign cluster_in_ready_o = synced_q && (state_q[Inbound] == SlotIdle) && !cluster_in_ack_q;
 
-  // Count the periods of each window before its last one
-  assign wait_periods = (PeriodWidth'(ctrl_i.sdn_retries) << 1) + PeriodWidth'(3);
-
   // Match dones against each slot's outstanding number
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_match
     assign done_match[slot] = done_valid_i && (done_i.msg == InvDone) &&
         (done_i.slot == wren_slot_e'(slot)) && (done_i.reqnum == reqnum_q[slot]) &&
         (((state_q[slot] == SlotWait) && !done_i.sync && synced_q) ||
          ((state_q[slot] == SlotSync) && done_i.sync));
+    assign waiting[slot] = state_q[slot] != SlotIdle;
+    assign sent[slot] = req_valid_q[slot] && req_ready_i[slot] && (req_q[slot].msg == InvRequest);
 
-    // Restart a busy slot's window at each broadcast that starts, a bounded number of times
-    // per send. A request or sync queued behind failed broadcasts and their catch-ups then
-    // neither repeats nor gives up while the sequencer works through them.
-    assign restart[slot] = heard_i && (state_q[slot] != SlotIdle) &&
-        (32'(heard_q[slot]) < HeardLimit);
-    assign period_end[slot] = (state_q[slot] != SlotIdle) && (timer_q[slot] >= ctrl_i.sdn_timeout);
-
-    // Let a matching done win over a window that runs out in the same cycle, so that the slot
-    // neither repeats nor gives up on a request that has just been answered
-    assign timeout[slot] = period_end[slot] && !restart[slot] && !done_match[slot] &&
-        (periods_q[slot] >= wait_periods);
-    assign give_up[slot] = timeout[slot] && (state_q[slot] == SlotWait) &&
-        (repeats_q[slot] >= ctrl_i.sdn_retries);
+    // Repeat on the signs of a lost request or done, and give up when the sequencer cannot
+    // be reached. A matching done wins over both in the same cycle.
+    wren_sdn_wait #(
+        .Cfg(Cfg)
+    ) u_wait (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .index_i         (EntryWidth'({tile_id_i, 1'(slot)})),
+        .waiting_i       (waiting[slot]),
+        .sync_i          (state_q[slot] == SlotSync),
+        .reqnum_i        (reqnum_q[slot]),
+        .start_i         (start_wait[slot]),
+        .sent_i          (sent[slot]),
+        .answered_i      (done_match[slot] || ((slot == Originator) && sync_complete)),
+        .heard_valid_i   (heard_valid_i),
+        .heard_entry_i   (heard_entry_i),
+        .heard_recovery_i(heard_recovery_i),
+        .heard_index_i   (heard_index_i),
+        .heard_reqnum_i  (heard_reqnum_i),
+        .heard_sync_i    (heard_sync_i),
+        .taken_i         (taken_i),
+        .query_i         (query_i),
+        .timing_i        (timing_i),
+        .again_o         (timeout[slot]),
+        .give_up_o       (give_up[slot])
+    );
   end
 
-  // Complete a sync on its done once the tile has adopted an epoch, failed or not, otherwise
-  // send the next sync. A failed status names other tiles, which the sequencer's fatal record
-  // already reports, and a new sync would fail at the same silent tile for as long as it is
-  // silent.
-  assign sync_complete = done_match[Originator] && done_i.sync && (epoch_valid_i || adopting_i);
-  assign sync_again = (done_match[Originator] && done_i.sync && !sync_complete) ||
-      (timeout[Originator] && (state_q[Originator] == SlotSync));
+  // Complete a sync when the tile acknowledges the first copy of its own sync broadcast. That
+  // copy reaches one life of the tile only, it leaves the sequencer after every done from before
+  // the reset, and its epoch is newer than every epoch the tile used before. A done of the sync
+  // that finds it still open means the first copy was lost, so the next sync goes out.
+  assign sync_complete = (state_q[Originator] == SlotSync) && own_sync_acked_i &&
+      (own_sync_reqnum_i == reqnum_q[Originator]);
+  assign sync_again = !sync_complete && (state_q[Originator] == SlotSync) &&
+      ((done_match[Originator] && done_i.sync) || timeout[Originator]);
+  assign take_sync = !synced_q && (state_q[Originator] == SlotIdle) && (tile_id_i != '0);
+  assign start_wait[Originator] = take_sync || take_fence || take_cmd ||
+      ((state_q[Originator] == SlotSync) && done_match[Originator] && !sync_complete);
+  assign start_wait[Inbound] = take_inbound;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= {NumSlots{SlotIdle}};
       reqnum_q <= '0;
-      timer_q <= '0;
-      periods_q <= '0;
-      repeats_q <= '0;
-      heard_q <= '0;
       req_valid_q <= '0;
       req_q <= '0;
       synced_q <= 1'b0;
@@ -211,9 +224,6 @@ module wren_sdn_slots
         end else begin
           state_q[Originator] <= SlotSync;
           reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
-          timer_q[Originator] <= '0;
-          periods_q[Originator] <= '0;
-          heard_q[Originator] <= '0;
           req_valid_q[Originator] <= 1'b1;
           req_q[Originator] <= request_msg(
               tile_id_i, SlotOriginator, reqnum_q[Originator] + 1'b1, 1'b0, 1'b1, '0
@@ -225,33 +235,19 @@ module wren_sdn_slots
         if (req_valid_q[slot] && req_ready_i[slot]) begin
           req_valid_q[slot] <= 1'b0;
         end
-        // Count timeout periods, so that a request repeats only after its broadcast could have
-        // failed at the sequencer and a hold could have ended, which avoids a second broadcast
-        // of a slow shootdown
-        if (restart[slot]) begin
-          timer_q[slot]   <= '0;
-          periods_q[slot] <= '0;
-          heard_q[slot]   <= heard_q[slot] + 1'b1;
-        end else if (state_q[slot] != SlotIdle) begin
-          timer_q[slot] <= period_end[slot] ? '0 : timer_q[slot] + 1'b1;
-          if (timeout[slot]) begin
-            periods_q[slot] <= '0;
-          end else if (period_end[slot]) begin
-            periods_q[slot] <= periods_q[slot] + 1'b1;
-          end
-        end else begin
-          periods_q[slot] <= '0;
-        end
 
-        // Repeat a request on timeout with the same number, and give up after the retry limit,
+        // Resend a request with the same number, or give up and cancel it at the sequencer,
         // which only happens when the sequencer cannot be reached or cannot hear this tile
         if (give_up[slot]) begin
           state_q[slot] <= SlotIdle;
-          req_valid_q[slot] <= 1'b0;
+          req_valid_q[slot] <= 1'b1;
+          req_q[slot].msg <= InvCancel;
+          req_q[slot].resend <= 1'b0;
         end else if (timeout[slot] && (state_q[slot] == SlotWait)) begin
           req_valid_q[slot] <= 1'b1;
-          repeats_q[slot] <= repeats_q[slot] + 1'b1;
-          heard_q[slot] <= '0;
+          if (!req_valid_q[slot] || req_ready_i[slot]) begin
+            req_q[slot].resend <= 1'b1;
+          end
         end
         // Withdraw a repeat still waiting when the done arrives, which saves a broadcast
         if (done_match[slot] && (state_q[slot] == SlotWait)) begin
@@ -267,9 +263,6 @@ module wren_sdn_slots
         req_valid_q[Originator] <= 1'b0;
       end else if (sync_again) begin
         reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
-        timer_q[Originator] <= '0;
-        periods_q[Originator] <= '0;
-        heard_q[Originator] <= '0;
         req_valid_q[Originator] <= 1'b1;
         req_q[Originator] <= request_msg(
             tile_id_i, SlotOriginator, reqnum_q[Originator] + 1'b1, 1'b0, 1'b1, '0
@@ -280,10 +273,6 @@ module wren_sdn_slots
       if (take_fence || take_cmd) begin
         state_q[Originator] <= SlotWait;
         reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
-        timer_q[Originator] <= '0;
-        periods_q[Originator] <= '0;
-        repeats_q[Originator] <= '0;
-        heard_q[Originator] <= '0;
         req_valid_q[Originator] <= 1'b1;
         orig_is_cmd_q <= take_cmd;
         req_q[Originator] <= request_msg(
@@ -303,10 +292,6 @@ module wren_sdn_slots
       if (take_inbound) begin
         state_q[Inbound] <= SlotWait;
         reqnum_q[Inbound] <= reqnum_q[Inbound] + 1'b1;
-        timer_q[Inbound] <= '0;
-        periods_q[Inbound] <= '0;
-        repeats_q[Inbound] <= '0;
-        heard_q[Inbound] <= '0;
         req_valid_q[Inbound] <= 1'b1;
         req_q[Inbound] <= request_msg(
             tile_id_i, SlotInbound, reqnum_q[Inbound] + 1'b1, 1'b1, 1'b0, to_op(cluster_in_i)
@@ -462,10 +447,13 @@ module wren_sdn_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cluster_in_ack_failed_o |-> cluster_in_ack_o);
 
-  SyncEndsAtAdoptedDone :
+  SyncEndsAtOwnBroadcast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    done_match[Originator] && (state_q[Originator] == SlotSync) && (epoch_valid_i || adopting_i)
-    |=> synced_q && (state_q[Originator] == SlotIdle) && !req_valid_o[Originator]);
+    sync_complete |=> synced_q && (state_q[Originator] == SlotIdle) && !req_valid_o[Originator]);
+
+  CancelAfterGiveUp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    give_up[Inbound] |=> req_valid_o[Inbound] && (req_o[Inbound].msg == InvCancel));
 
   AnsweredSlotNeverRepeats :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -479,10 +467,6 @@ module wren_sdn_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_match[Inbound] |=>
     cluster_in_ack_o && (cluster_in_ack_failed_o == ($past(done_i.status) == StatusFailed)));
-
-  HeardWithinLimit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (32'(heard_q[Originator]) <= HeardLimit) && (32'(heard_q[Inbound]) <= HeardLimit));
 
   SlotStateKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
