@@ -8,12 +8,12 @@ A second review of the plan added the cases at the end of the table, and the
 review of end-to-end admission added rows 37 to 42, and the review of the
 slot's restarting window added rows 43 to 46. Working that review's open
 points through the slots added rows 47 and 48, and row 49 was found by the
-slice model. Each row
+slice model. Row 50 and the review of the cancel, the carried timing and the
+slots' repeats (rows 51 to 56) changed the shootdown protocol, and rows 45 and
+46 now give the fix that is in the design. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
-it stands is listed, with its reason, in the README's known issues. Rows 45
-and 46 give the proposed fix, which is not yet in the design, and their
-tests are still to be written.
+it stands is listed, with its reason, in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -446,13 +446,14 @@ tests are still to be written.
        queued, is broadcast after its answer. Fences of other tiles whose
        requests reach tile 0 fail and are broadcast late the same way.
      - Major
-     - A slot that gives up sends a cancel with the request's number, which
-       clears the sequencer's entry if it still holds that request. The
-       interface specification states that a tile held in reset longer than
-       ``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` timeout periods ends the
-       requests waiting in the cluster with ``StatusFailed`` and a record
-       naming tile 0.
-     - test: to be written
+     - A slot that gives up sends ``InvCancel`` with the request's number. The
+       sequencer drops a queued request of that number, and a cancel of the
+       broadcast in progress ends it as failed with no done (row 56). The
+       interface specification states the longest tile reset after which a
+       waiting shootdown and a waiting miss still complete.
+     - ``test-sdn`` (cancel_after_give_up), ``make model`` (``cancel``, which
+       fails with ``RULE_CANCEL`` false), cluster test
+       ``row45_reset_giveup``
    * - 46
      - Software sets ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, and tile 3
        is then reset alone, so its timeout returns to 1,024. A fence from
@@ -466,11 +467,13 @@ tests are still to be written.
        ``SDN_CTRL`` and the sequencer's timing from tile 0's, and nothing
        keeps the two equal.
      - Major
-     - Each broadcast carries the sequencer's timeout and retry limit, and a
-       slot sizes its window from those of the last broadcast that its tile
-       took. A tile takes one before its sync completes, so no request is
-       sent with its own values.
-     - test: to be written
+     - Each broadcast carries the timeout and retry limit that the sequencer
+       applies to it, and both slots of a tile size their windows from those
+       of the last broadcast that the tile took. A tile takes one before its
+       sync completes, so no request is timed with its own values.
+     - ``test-sdn`` (carried_timing), ``make model`` (``timing``, which fails
+       with ``RULE_CARRIED_TIMING`` false), cluster test
+       ``row46_carried_timing``
    * - 47
      - Tile 2 never acknowledges, and tile 3 is reset while a fence from
        tile 1 is being broadcast. Tile 3's sync waits for the rest of that
@@ -519,3 +522,88 @@ tests are still to be written.
        generation's response has left the home.
      - ``test-l1d`` and ``test-l1i`` (discarded_reissue), ``make model``
        (slicediscard)
+   * - 50
+     - Every slot of every tile is busy and broadcasts run back to back. A
+       lost request or done is repeated only when the slot's window of
+       ``2 × (sdn_retries + 2)`` periods runs out, and the window restarts at
+       every broadcast heard, up to ``4 × num_tiles + 2`` times, so the repeat
+       can come more than 10,000 cycles (25 µs) after the loss, and no bound
+       was stated for it.
+     - Major
+     - The sequencer drops a request that repeats the broadcast in progress
+       and answers a resent request that it has completed from the done it
+       kept, so a repeat never costs a broadcast. A slot repeats two periods
+       after a send without its done, at once when a broadcast shows that its
+       request or done was lost, and gives up only when its tile hears no
+       broadcast for ``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` periods
+       or its request was passed over ``sdn_retries + 1`` times. The interface
+       specification states the bound for each message.
+     - ``test-sdn`` (lost_request_repeat, lost_done_repeat,
+       repeat_of_broadcast_in_progress), ``make model`` (``cancel``, which
+       fails with ``RULE_REPEAT_ANSWERED`` false), cluster test
+       ``corner_inv_drop``
+   * - 51
+     - Tile 3 is reset while the broadcast of its fence number 2 waits for its
+       acknowledgement. Its sync clears its kept dones, then the fence
+       completes and keeps its done. The new life's first fence takes number
+       2 again, and its resend is answered from the kept done without a
+       broadcast, so old translations stay in every other tile.
+     - Critical
+     - A sync of the tile, another number of the entry or a cancel supersedes
+       the broadcast in progress, whose done is then not kept. Only a request
+       marked as resent is answered from a kept done, so a number that comes
+       round again after lost requests is broadcast.
+     - ``test-sdn`` (kept_done_after_reset)
+   * - 52
+     - Tile 3 takes the first copy of its sync broadcast, loses the
+       acknowledgement and is reset again. The repeat of that broadcast has
+       the same sync number as the new life's sync, so it completed that sync,
+       and the new life issued misses with the epoch of its previous life's
+       misses, whose late responses then matched.
+     - Critical
+     - A sync completes only when the tile acknowledges the first copy of its
+       own sync broadcast, which reaches one life of the tile only. A done of
+       a sync that is still open sends the next sync.
+     - ``test-sdn`` (sync_on_first_copy), ``make model`` (``reset``,
+       ``sync``)
+   * - 53
+     - Every request of tile 3 is lost while other tiles keep fencing. Each
+       probe cleared the slot's round-robin reference, so no pass over its
+       entry was counted, and broadcasts came too often for the silence to end
+       the wait. The fence waited for as long as the others fenced.
+     - Critical
+     - A probe keeps the reference, and only a counted repeat clears it. A
+       pass from an entry back to itself is a whole turn. A slot also counts
+       a failure after ``4 × num_tiles + 2`` entry broadcasts without its own.
+     - ``test-sdn`` (unreachable_while_busy)
+   * - 54
+     - A request is lost, and the next two broadcasts leave its entry after
+       them in round-robin order. The slot took the request as queued and
+       stopped probing, so on an idle cluster it gave up after the silence
+       with ``StatusFailed``.
+     - Critical
+     - The probe runs whatever the broadcasts show. A turn that passes over
+       the entry proves a loss, and nothing proves that a request is queued.
+     - ``test-sdn`` (lost_request_repeat)
+   * - 55
+     - Tile 0's timeout is raised 64 times while tile 5 still carries the old
+       one. The first copy of the next broadcast to tile 5 is lost and is
+       repeated only after the new timeout, so tile 5 hears no broadcast for
+       longer than its wait and gives up although the fence is under way.
+     - Major
+     - A broadcast's period is the smaller of its own timeout and the
+       previous broadcast's, so every tile hears a repeat within the timing
+       that it carries.
+     - ``test-sdn`` (raised_timeout_lost_copy)
+   * - 56
+     - Tile 1 is held in reset while tile 0's fence is being broadcast. The
+       fence gives up and cancels, but the cancel found no queued request, so
+       the broadcast went on and its copies and repeats reached every tile
+       after the answer.
+     - Major
+     - A cancel of the broadcast in progress ends it as failed with no done
+       and a fatal record naming the tiles that had not acknowledged, and the
+       catch-up brings those tiles into step. A copy already offered at the
+       tile's ring output still leaves, because a port's payload is held
+       until it is taken.
+     - ``test-sdn`` (cancel_after_give_up), ``make model`` (``cancel``)

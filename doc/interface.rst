@@ -162,9 +162,9 @@ the acceptance of new requests on that port. ``*lookup_ready_o`` never depends
 on ``*lookup_valid_i`` in the same cycle. A lookup port also stays not ready
 while the tile's epoch is not valid or its sync request has not completed
 (see Shootdown), which lasts a few tens of cycles after a reset on an idle
-cluster. When another tile never acknowledges, it lasts until the sync's
-own broadcast has failed, ``sdn_retries + 1`` timeout periods after that
-broadcast starts, which can be behind a failed broadcast and its catch-up.
+cluster. The sync completes when the tile has cleaned its own sync broadcast,
+so a tile that never acknowledges does not delay it, but the sync can wait
+behind the queue and behind a failed broadcast and its catch-up.
 
 Translation rules
 ~~~~~~~~~~~~~~~~~
@@ -568,11 +568,18 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
    * - ``InvRequest``
      - originator slot or inbound slot
      - tile 0
-     - slot, 4-bit request number, global flag, sync flag, operands
+     - slot, 4-bit request number, resend flag, global flag, sync flag,
+       operands
+   * - ``InvCancel``
+     - a slot that gives up
+     - tile 0
+     - slot, request number
    * - ``InvBroadcast``
      - tile 0
      - every tile (``bcast`` set)
-     - epoch, originating tile, global flag, sync flag, operands, full flush
+     - epoch, originating tile, slot, request number, global flag, sync flag,
+       operands, full flush, and the sequencer's timing for it (``timing``:
+       timeout and retry limit)
    * - ``InvAck``
      - each tile
      - tile 0
@@ -604,24 +611,73 @@ local fence cleans the L1s of its originating tile only, and a global
 invalidate cleans every L1. Both clean every L2 slice, walk cache and walk in
 flight. A tile acknowledges duplicates of a broadcast it has already
 processed. The sequencer repeats a broadcast to the tiles that have not
-acknowledged within the shootdown timeout, and after the retry limit it
-completes the request with ``StatusFailed`` and records a fatal error naming
-the missing tiles, then sends one catch-up broadcast (``sync`` set, no
-operands) so that the missing tiles resynchronize. The timeout counts from
-the cycle in which a broadcast is accepted onto the ring. An originating tile
-repeats its request when the sequencer does not answer, and after the retry
-limit completes it with ``StatusFailed`` and records a fatal error naming
-tile 0. Its wait starts again whenever a new broadcast reaches the tile, a
-bounded number of times, so a request queued behind other shootdowns is
-neither repeated nor given up while the sequencer is working.
+acknowledged within its period, and after the retry limit it completes the
+request with ``StatusFailed`` and records a fatal error naming the missing
+tiles, then sends one catch-up broadcast (``sync`` set, no operands) so that
+the missing tiles resynchronize. The timer counts from the cycle in which a
+broadcast is accepted onto the ring.
 
-A tile other than tile 0 sends a sync request when it leaves reset, and its
-sync completes at the sync's done once the tile has adopted a broadcast,
-whatever the done's status. A tile that never acknowledges therefore fails
-the sync's broadcast and its catch-up, with a fatal record each, but does
-not keep the reset tile's ports closed. The sync waits for its done like any
-request, and a new sync with the next number replaces it when the wait runs
-out.
+Every broadcast carries in ``timing`` the timeout and retry limit of tile 0's
+``SDN_CTRL`` at its start, and the sequencer applies those to it. Its period
+is the smaller of that timeout and the previous broadcast's, so a raise of
+the timeout takes effect from the second broadcast after it. A tile keeps the
+timing of the last broadcast it took (first copy or repeat), and both of its
+slots size their windows from it. Until a tile takes its first broadcast
+after reset, its own ``SDN_CTRL`` times its sync.
+
+The sequencer queues one request per slot per tile, and a request replaces
+the queued one of its slot. A request that repeats the broadcast in progress
+(same slot, number and tile) is dropped, because its done follows. The
+sequencer keeps the done of the last completed request of each slot, and
+answers a request with the resend flag and that number by sending the kept
+done again, without a broadcast. A sync of the tile, a request with another
+number for the same slot, or a cancel drops the kept done, and a done is not
+kept for a broadcast in progress that one of them has superseded. A cancel
+drops the queued request of its number, and a cancel of the broadcast in
+progress ends that broadcast as failed, with no done and a fatal record
+naming the tiles that had not acknowledged, followed by the catch-up. A copy
+of it that the tile has already offered at its ring output still leaves.
+
+An originating slot sends its request, and sends it again with the resend
+flag set in these cases:
+
+* two periods after the latest send, or after its own broadcast reached the
+  tile, without its done;
+* at once, when a broadcast of a queued request reaches the tile after its
+  own broadcast and its done has not come, because the done leaves tile 0
+  ahead of the next broadcast;
+* at once, when a broadcast shows that the round-robin turn has passed its
+  entry (``2 × tile + slot``) since the send;
+* at once, when an epoch query shows that the sequencer was reset.
+
+The round-robin turn is followed from the first broadcast of a queued request
+that reaches the tile after the send. The sequencer picks the first queued
+entry after the last one it picked, a catch-up and a recovery flush do not
+take a turn, and a broadcast cannot end without this tile's acknowledgement,
+which leaves after the request. So a broadcast whose entry lies after the
+reference and not before the slot's own entry shows that the request was
+lost. A turn from an entry back to itself is a whole turn.
+
+A slot gives up when its tile has taken no broadcast or query for
+``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` periods since the later of its
+send and the last one taken, or when its request has been passed over, or its
+done missed, ``sdn_retries + 1`` times, or has missed its own broadcast in
+``4 × num_tiles + 2`` broadcasts of other requests. Its fence, command or
+inbound invalidate completes with ``StatusFailed``, the tile raises a fatal
+event whose bitmap names tile 0, and the slot sends ``InvCancel``. A new
+request of the slot may replace a cancel that has not left, which has the
+same effect at the sequencer. A done that arrives in the cycle of a repeat or
+a give-up wins. A done that arrives after a give-up is dropped, so a fence
+can end with ``StatusFailed`` although its done was on its way.
+
+A tile other than tile 0 sends a sync request when it leaves reset. The sync
+completes when the tile acknowledges the first copy of its own sync broadcast
+(its tile, slot, number and sync flag), whatever that broadcast's final
+status. That copy reaches only one life of the tile, it leaves the sequencer
+after every done from before the reset, and its epoch is newer than every
+epoch the tile used before the reset. A sync is repeated with a new number in
+the cases above, and also when its done arrives while it is still open. A sync
+never gives up.
 
 After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the
@@ -629,7 +685,8 @@ newest one reported, so that it is newer than any epoch that a tile which
 did not answer, or tile 0 before its reset, may have used. A tile cleans the
 recovery flush as a full flush unless its epoch is valid and equal to the
 flush's epoch. In that case the flush is a repeat of one the tile has already
-cleaned, and the tile only acknowledges it.
+cleaned, and the tile only acknowledges it. The sequencer takes requests and
+cancels during its query and recovery flush.
 
 A walk that keeps being restarted by fences asks the sequencer, in its tile's
 acknowledgements, to hold the next broadcast. Every answer of the held walk,
@@ -640,6 +697,63 @@ starts the next broadcast only when the releases make up the count, so that
 broadcast cannot reach any of those L1s ahead of its answer. A hold that the
 releases do not end lasts the shootdown timeout. The detailed protocol rules
 are in the protocol model document.
+
+Lost messages
+^^^^^^^^^^^^^
+
+The table gives, for the loss of one invalidation message, the longest time
+from the loss to the repeat of the same message, and the longest time in
+which the fence or command then completes. Legal load for these figures is
+the heaviest the protocol allows: every slot of every tile busy and
+broadcasts back to back, with no other loss or reset. ``T`` is the timeout,
+``r`` the retry limit, ``N = num_tiles``, ``Q = 2N`` the queue entries, ``R =
+4N + 8`` the ring from a tile to tile 0 and back, ``B = T + 2N + 40`` the
+longest broadcast on a healthy cluster, ``H = T`` the longest hold and ``D =
+B + H`` the longest time between two broadcast starts. The figures are for
+the shipped values (``T`` = 1,024, ``r`` = 4, ``N`` = 8) and assume that a
+tile cleans any broadcast within ``T`` cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lost message
+     - Loss to repeat
+     - Shipped
+     - Fence or command completes within
+   * - ``InvRequest`` (also a resend or a sync)
+     - ``2T + R``
+     - 2,088
+     - ``2T + R + Q × D + B``
+   * - ``InvBroadcast`` (first copy or repeat)
+     - ``T + 2N + R``
+     - 1,080
+     - ``Q × D + T + B``
+   * - ``InvAck``
+     - ``T + 2N + R``, as the acknowledgement of the repeat
+     - 1,080
+     - ``Q × D + T + B``
+   * - ``InvDone``
+     - ``2T + R``, as the kept done sent again
+     - 2,088
+     - ``Q × D + B + 2T + R``
+   * - ``InvRelease`` (release or count)
+     - not repeated, the hold ends ``T`` after the done
+     - none
+     - ``Q × D + B``
+   * - ``InvQuery`` or its reply
+     - ``T + R``, as the next query
+     - 1,064
+     - recovery flush within ``(r + 1) × T`` of the query
+   * - ``InvCancel``
+     - not repeated
+     - none
+     - at most one broadcast of the cancelled request after its answer,
+       whose done is dropped
+
+With the shipped values ``D`` is 2,104 cycles, so a fence that loses one
+request completes within 36,832 cycles, and within 20,448 when no broadcast is
+followed by a hold. A sync's done needs no repeat, because the sync completes
+at its own broadcast.
 
 AXI4 master
 -----------
@@ -738,7 +852,8 @@ A tile can be reset while the rest of the cluster runs.
    * - Lookup ports
      - Requests in flight are dropped without a response. After reset the
        ports accept nothing until the tile's epoch is valid and its sync
-       request has completed.
+       request has completed, and responses to requests from before the
+       reset are dropped (see below).
    * - Fence and command ports
      - A fence or command in progress is dropped without a response.
    * - Cluster port
@@ -762,11 +877,71 @@ A tile can be reset while the rest of the cluster runs.
        reset nothing is issued and every response is dropped.
    * - APB
      - No access is answered while the tile is in reset. Registers return to
-       their reset values.
+       their reset values, ``SDN_CTRL`` included, and the tile's slots use its
+       reset value only until the tile takes its first broadcast.
 
 A reset of tile 0 also resets the sequencer. It then circulates an epoch query
 and broadcasts a full flush with the next epoch, and requests that were lost
 in its reset are repeated by their originators.
+
+Longest reset
+~~~~~~~~~~~~~
+
+Because the ring stalls behind a tile in reset, a long reset ends the
+shootdowns and misses that wait on it. The figures are for the shipped
+values and legal load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - What waits
+     - Completes as usual if the reset is at most
+     - Past that
+   * - A broadcast under way
+     - ``sdn_retries × T`` (4,096) cycles after the broadcast started, less
+       about 100 cycles for the repeat's travel and the reset tile's full
+       flush. The reset tile acknowledges the first repeat that reaches it.
+       The sequencer's timer stands still while its flit cannot leave tile 0,
+       which only lengthens this.
+     - The broadcast ends with ``StatusFailed`` and a fatal record naming the
+       reset tile, and a catch-up follows. Requests queued behind it are
+       then broadcast and may fail the same way while the tile is in reset.
+   * - A fence, command or inbound invalidate
+     - ``(sdn_retries + 1) × 2 × (sdn_retries + 2) × T`` (61,440) cycles in
+       which its tile takes no broadcast. It then completes with its done,
+       ok or failed.
+     - The slot gives up with ``StatusFailed`` and a fatal record naming
+       tile 0, and cancels its request. No broadcast of it starts after the
+       sequencer takes the cancel, and one under way ends with no done.
+   * - A miss of another tile (every remote miss crosses every link)
+     - ``miss_retries × miss_timeout - L`` (675,313) cycles after the miss
+       took its token, where ``L`` is the service time under legal load
+       (307,712, see Longest answer under legal load). The miss is reissued
+       at its next expiry and answered with its translation.
+     - The miss is answered with an access fault and a fatal record at its
+       retry limit, ``(miss_retries + 1) × miss_timeout`` (1,048,560) cycles
+       after it took its token.
+
+The reset tile's own lookups, fences, commands and inbound invalidates are
+dropped without a response.
+
+Tile 0's ``SDN_CTRL`` times every broadcast, its repeats, its retry limit and
+the hold after it, and the epoch query, and it travels in every broadcast.
+Every tile's slots, tile 0's included, use the values of the last broadcast
+that the tile took. A tile's own ``SDN_CTRL`` times only its sync after a
+reset, until the tile takes its first broadcast, so writing it on a tile
+other than 0 has no effect once that tile has taken a broadcast.
+
+After a reset the L1 miss entries restart at generation 0, so a late
+response to a request from before the reset can carry a matching entry and
+generation. The L1 takes a response only if its ``issue_epoch`` equals the
+entry's, and every miss after the reset is issued with an epoch at least the
+epoch of the tile's sync broadcast, because the lookup ports accept nothing
+until the sync has completed. That broadcast started after the sync request
+reached tile 0, so after every broadcast that the tile took before its reset,
+and its epoch is newer than every epoch the tile used before. A response from
+before the reset therefore never matches, provided it arrives within 32,767
+broadcasts of the sync, the window of the serial-number comparison.
 
 Where requests meet
 -------------------

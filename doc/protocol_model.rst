@@ -64,11 +64,18 @@ version, just before each fence.
        are separate steps, with the hold tag on every answer of the walk and
        the count of tagged answers
    * - Sequencer
-     - the queue of one request per slot per tile, one broadcast at a time
+     - the queue of one request per slot per tile, the kept done of each
+       entry with its done owed again, the drop of a repeat of the broadcast
+       in progress, the cancel, one broadcast at a time
        with acknowledgements, timeout, repeats to missing tiles, the retry
        limit and the catch-up broadcast after a failure, the hold with its
        balance of counted and released answers, and the
        epoch query and recovery flush after its own reset
+   * - Timing
+     - each tile's ``SDN_CTRL`` timeout as long or short, the value that the
+       last broadcast taken carried, and the value that the sequencer latched
+       for the broadcast in progress. Every register starts long in the
+       ``timing`` run (software raised it) and returns to short in a reset.
    * - Faults
      - the loss of any invalidation message on a link of tile 1, a timeout
        that fires while the answer is still on its way, a reset of tile 1
@@ -94,7 +101,10 @@ timeout. The slice model covers the earlier generation's answer.
 
 A timeout is enabled when its answer can no longer arrive (its message was
 lost or its holder was reset), and also once per run while the answer is on
-its way, so that late answers and duplicates are explored. Epochs are kept
+its way, so that late answers and duplicates are explored. A slot's timeout
+is also enabled while its answer is on its way when the slot's window is
+short and the sequencer times long, which is how a window sized from the
+wrong register runs out before the sequencer's repeats. Epochs are kept
 modulo 32 and compared by serial-number arithmetic over a window of 16,
 starting at 29 so that they wrap during a run. Request numbers are 4 bits, as
 in the hardware. A message that its receiver does not expect stops the run
@@ -110,6 +120,11 @@ The model checks these properties:
   responses that a reset or a gap reissue leaves behind (assertion).
 * No channel or register overflows, and no message reaches a receiver that
   does not take it (assertions).
+* No broadcast starts for a request that its slot no longer waits for,
+  unless a cancel of it is on its way, in runs without a loss or reset
+  (assertion).
+* No slot gives up while its request is queued or being broadcast because
+  its window was shorter than the sequencer's timing (error).
 * A walk restarts at most the restart limit plus one times between two
   sequencer resets (invariant).
 * No L1 drops the answer of a held walk for a broadcast that followed the
@@ -210,7 +225,16 @@ What the models leave out
 * The cluster port and the fabric are not modelled. The inbound slot is
   modelled as a second originator on tile 1.
 * Timers are not counted. A timeout is a rule, so starting the sequencer's
-  timer when its flit leaves changes nothing in the model.
+  timer when its flit leaves changes nothing in the model. The slots'
+  round-robin turns and probes are not modelled either: a pass over the
+  slot's entry or a missed done is exactly a timeout whose answer can no
+  longer arrive, which the model already explores. The smaller period of the
+  first broadcast after a raise of the timeout is not modelled, because the
+  model's timing is never raised during a run.
+* The rule that a superseded broadcast keeps no done has no switch, and no
+  run joins a reset of tile 1 with a lost request and a second fence from
+  it, so that case (row 51 of the design review) is covered by the unit test
+  ``kept_done_after_reset`` only.
 * The recovery flush jumps 8 of the model's 32 epochs past the highest
   reply, against 256 of 65,536 in the hardware, and every run has at most
   one sequencer reset, so the model does not check the jump against several
@@ -321,6 +345,18 @@ the row says otherwise.
        ``RESTART_LIMIT=0``
      - 238,550
      - 19 s
+   * - ``cancel``
+     - message
+     - ``LOOKUPS=false``, no loss, two early timeouts, ``SLOT_RETRIES=1``,
+       no liveness
+     - 232,991
+     - 6 s
+   * - ``timing``
+     - message
+     - ``LOOKUPS=false``, ``TIMING_RAISED=true``, no loss, one reset of
+       tile 1
+     - see below
+     - see below
    * - ``slice``
      - slice
      - two fences, no early timeout, ``CHECK_DISCARD_ANSWERED=false``, no
@@ -461,9 +497,10 @@ check cannot be stated at the ports of a harness.
        11, which the models cannot check because they count no time)
      - ``NoBroadcastAfterAnswer`` (shootdown), ``GiveUpOnlyWhenUnreachable``
        (shootdown twin)
-     - A slot's window is 42 cycles in the harness, longer than any
-       depth, so the proofs see neither a repeat nor a give-up, and only the
-       twin checks the rule.
+     - A slot probes two periods (14 cycles) after a send in the harness,
+       within the depths, so the proofs see repeats and the sequencer's
+       handling of them. A give-up needs 12 periods without a broadcast or
+       two counted failures, past every depth, so only the twin checks it.
    * - The sequencer's balance of counted and released answers stays within
        the number of tiles
      - none
@@ -603,6 +640,26 @@ testbench's ring model.
        tile 0 dropped the answer as older than its latest matching
        invalidation, so the walk started over.
      - The requester releases the hold (rule 10)
+   * - ``cancel_after_give_up.case``
+     - message model, ``RULE_CANCEL`` false, ``cancel`` run
+     - Tile 0's fence repeated its request and gave up while the repeat was
+       on its way. The repeat was queued and broadcast after the fence's
+       answer.
+     - A slot that gives up cancels its request (rule 11)
+   * - ``repeat_of_broadcast_in_progress.case``
+     - message model, ``RULE_REPEAT_ANSWERED`` false, ``cancel`` run
+     - A repeat of tile 1's request reached the sequencer while that request
+       was being broadcast, was queued, and was broadcast a second time after
+       the done.
+     - A repeat of the broadcast in progress is dropped, and a completed one
+       is answered from its kept done (rule 3)
+   * - ``carried_timing.case``
+     - message model, ``RULE_CARRIED_TIMING`` false, ``timing`` run
+     - After a reset of tile 1 alone, its slot's window was sized from its own
+       register, shorter than the sequencer's, and its fence gave up while
+       the sequencer still worked on it.
+     - Windows are sized from the timing that the last broadcast carried
+       (rules 4 and 11)
    * - ``merged_answer_overtaken.case``
      - message model, ``RULE_RELEASE_EVERY_ANSWER`` false, ``holdmerge`` run
      - A held walk at tile 1 answered tile 1's own miss and tile 0's miss
@@ -650,12 +707,15 @@ fields that a message does not use are zero.
         - Fields used
       * - request
         - ``InvRequest``, 0, tile 0
-        - ``src``, ``slot``, ``reqnum``, ``origin``, ``global_inv``, ``sync``,
-          ``op``
+        - ``src``, ``slot``, ``reqnum``, ``resend``, ``origin``,
+          ``global_inv``, ``sync``, ``op``
+      * - cancel
+        - ``InvCancel``, 0, tile 0
+        - ``src``, ``slot``, ``reqnum``
       * - broadcast
         - ``InvBroadcast``, 1, any
         - ``epoch``, ``origin``, ``slot``, ``reqnum``, ``global_inv``,
-          ``sync``, ``op``
+          ``sync``, ``timing``, ``op``
       * - repeat of a broadcast
         - ``InvBroadcast``, 0, the missing tile
         - as the broadcast
@@ -683,8 +743,9 @@ fields that a message does not use are zero.
    ``sync`` and ``op.full`` set. Messages between a tile and its own
    sequencer (tile 0) stay inside the tile and never use the ring. A tile
    drops every ring flit whose ``src`` is its own. A message that the tile
-   does not take (a request, acknowledgement or query reply at a tile other
-   than 0, or an unknown type) is dropped with an uncorrected error event.
+   does not take (a request, cancel, acknowledgement or query reply at a tile
+   other than 0, or an unknown type) is dropped with an uncorrected error
+   event.
 
 2. **Every message is taken when it arrives.** No receiver waits for room
    for its answer. A tile holds at most one acknowledgement, one query reply
@@ -697,15 +758,32 @@ fields that a message does not use are zero.
 3. **Sequencer queue.** The sequencer keeps one entry per slot per tile
    (``2 × num_tiles`` entries). A request replaces the entry of its slot. A
    sync request also clears the entry of the tile's other slot. The
-   sequencer picks entries round-robin and runs one broadcast at a time, each
-   with the previous epoch plus one.
+   sequencer picks entries round-robin (the first queued entry after the last
+   one picked), and runs one broadcast at a time, each with the previous
+   epoch plus one. A catch-up and a recovery flush take no turn. A request
+   that repeats the broadcast in progress (its entry and number, not a sync),
+   from the cycle in which that entry is picked, is dropped.
+
+   The sequencer keeps, per entry, the number and status of the last
+   completed request, written when its done is loaded, and sends that done
+   again for a request with ``resend`` set and the same number, when its
+   output register is free and not needed for a broadcast. A sync of the tile,
+   a request with another number for the entry and a cancel of the kept
+   number drop the kept done. When one of them arrives while the entry's
+   broadcast is in progress, that broadcast is superseded and its done is not
+   kept. A cancel drops the queued request of its number, and a cancel of the
+   broadcast in progress ends it as failed: no done, a fatal event naming the
+   tiles that had not acknowledged, and a catch-up.
 
 4. **Acknowledgements and repeats.** The sequencer counts an acknowledgement
    only when its epoch is the epoch of the broadcast in progress. Its timer
    stays at zero while a flit of the sequencer waits in its own output
    register or in the tile's ring output register, and counts from the cycle
    in which the last one is accepted onto the ring, so a stalled ring delays
-   the timeout instead of causing repeats. When ``sdn_timeout`` cycles pass
+   the timeout instead of causing repeats. A broadcast latches
+   ``SDN_CTRL`` of tile 0 when it starts and carries it in ``timing``. Its
+   period is the smaller of that timeout and the previous broadcast's, and
+   its retry limit is the latched one. When a period passes
    without every acknowledgement, it repeats the broadcast to each missing
    tile, one flit a cycle, and restarts the timer.
    At the timeout after ``sdn_retries`` repeats it sends the done with
@@ -789,64 +867,62 @@ fields that a message does not use are zero.
     at the timeout raises a corrected event (bit 3 of the retry record's
     information). The hold is lost in a reset of the sequencer.
 
-11. **Request numbers and timeouts.** Each slot counts its requests in a
-    4-bit number. A request waits for its done for a window of
-    ``2 × (sdn_retries + 2)`` periods of ``sdn_timeout`` cycles. The window
-    starts when the request is sent, and starts again whenever the tile takes
-    the first copy of a broadcast (``bcast`` set), at most
-    ``4 × num_tiles + 2`` times for each send. That is the number of
-    broadcasts that can start between a request leaving its tile and its own
-    broadcast: the one in progress, the catch-up after it, every other queue
-    entry once with its catch-up (the queue is served round-robin), and the
-    request's own. A working sequencer starts a broadcast at least once in
-    ``sdn_retries + 2`` periods (a broadcast that uses every retry, then a
-    hold), and the window is twice that to allow for the cycles in which its
-    flits wait for the ring, which its timer does not count. So while a
-    request is queued or being broadcast, its window does not run out. When
-    the window runs out, the request is repeated with the same number. A
-    done completes a slot only if its slot, number and sync flag match, and
-    every other done is dropped.
+11. **Request numbers and repeats.** Each slot counts its requests in a
+    4-bit number. The tile keeps the timing of the last broadcast it took
+    (first copy or repeat), and its own ``SDN_CTRL`` until the first one after
+    reset. A period below is the kept timeout, and the limits use the kept
+    retry limit ``r``. A broadcast of a new epoch is *heard* when it reaches
+    the tile, before its pending register, whether or not it is later
+    replaced there.
 
-    When ``sdn_retries`` repeats have gone out and the window runs out once
-    more, the slot gives up. Its fence, command or inbound invalidate
-    completes with ``StatusFailed``, and the tile raises a fatal event whose
-    bitmap names tile 0, the sequencer, with the tile epoch in the top 16
-    bits. A done that arrives later carries an old number and is dropped. A
-    slot therefore gives up only when its requests do not reach the
-    sequencer or its dones do not come back, and a request that the slot has
-    answered is not broadcast afterwards unless a message was lost. A tile
-    that hears the sequencer's broadcasts but cannot reach it gives up after
-    at most ``(sdn_retries + 1) × (4 × num_tiles + 3)`` windows.
+    A slot repeats its request, with the same number and ``resend`` set, two
+    periods after the latest send or after its own broadcast was heard; at
+    once when a broadcast is heard after its own one without its done; at
+    once when the round-robin turn passes its entry; and at once on an epoch
+    query. The turn is followed from a *reference*, the first broadcast of a
+    queued request heard after the send. A later broadcast whose entry lies
+    after the reference and not before the slot's entry, or any other entry
+    when the reference is the slot's entry itself, passes it. This is exact
+    on a cluster without losses, because the reference ends only with this
+    tile's acknowledgement, which leaves after the request, so the request
+    was queued before the next pick. A probe (the repeat after two periods)
+    keeps the reference. A repeat on a pass or a missed done clears it and
+    counts as a failure, and so do ``4 × num_tiles + 2`` broadcasts of other
+    requests without the own one.
 
-    A done that arrives in the cycle in which the window runs out wins. The
-    slot completes with the done's status and neither repeats the request
-    nor gives up, so it raises no retry or fatal event for it.
-
-    A sync waits with the same window, which starts again in the same way,
-    so a sync queued behind a failed broadcast and its catch-up does not time
-    out while the sequencer works through them. When its window runs out, a
-    new sync goes out in place of a repeat (rule 12), and a sync never gives
-    up.
+    The slot gives up when a failure is counted after ``r`` of them, or when
+    its tile has taken no broadcast or query for ``(r + 1) × 2 × (r + 2)``
+    periods since the later of its send and the last one taken. Its fence,
+    command or inbound invalidate completes with ``StatusFailed``, the tile
+    raises a fatal event whose bitmap names tile 0, with the tile epoch in the
+    top 16 bits, and the slot sends ``InvCancel`` from its request register.
+    A new request of the slot may replace a cancel that has not left. A done
+    that arrives later is dropped. A done completes a slot only if its slot,
+    number and sync flag match, and a matching done in the cycle of a repeat
+    or a give-up wins, so the slot raises no event for it.
 
 12. **Sync after a reset.** A tile other than 0 leaves reset with its epoch
     not valid and sends a sync on its originator slot with the next number.
-    A sync is never repeated with the same number: each timeout sends a new
-    sync with the next number, so no sync has two dones. The sync's done
-    completes the sync, whatever its status, when the tile has adopted, or is
-    adopting, a broadcast. Otherwise the tile sends a new sync. A failed
-    status names other tiles, which the sequencer's fatal record already
-    reports, and the tile's epoch is valid all the same. A new sync would
-    only fail again at the same tile for as long as that tile is silent.
-    Until the sync completes, the tile sends no other request, drops every
-    other done, and its fence, command and cluster-in ports are not ready.
-    ``accept`` is high once the epoch is valid and the sync has completed.
-    Tile 0 sends no sync, because its sequencer's recovery flush gives it its
-    epoch.
+    A sync is never repeated with the same number: every repeat of rule 11
+    sends a new sync with the next number, so no sync has two dones. The sync
+    completes when the tile acknowledges the first copy (``bcast`` set) of
+    its own sync broadcast, matched on tile, slot, number and sync flag,
+    whatever the broadcast's final status. That copy reaches one life of the
+    tile only, it leaves the sequencer after every done from before the reset,
+    and its epoch is newer than every epoch the tile used before. A repeat of
+    the broadcast does not complete the sync, because it may have been sent
+    for an earlier life with the same number. A done of the sync that finds
+    it still open sends a new sync. Until the sync completes, the tile sends
+    no other request, drops every other done, and its fence, command and
+    cluster-in ports are not ready. ``accept`` is high once the epoch is
+    valid and the sync has completed. Tile 0 sends no sync, because its
+    sequencer's recovery flush gives it its epoch.
 
 13. **Sync at the sequencer.** A sync from a tile clears that tile's queued
-    requests, so nothing that the tile sent before its reset is broadcast
-    after the sync, and every done from before the reset reaches the tile
-    ahead of the sync's done. Together with rule 12 this keeps a done from a
+    requests and kept dones, and supersedes a broadcast of that tile in
+    progress, so nothing that the tile sent before its reset is broadcast
+    after the sync or answered from a kept done, and every done from before
+    the reset reaches the tile ahead of the sync's own broadcast. Together with rule 12 this keeps a done from a
     previous life of the tile from completing a request of the new one, even
     across two resets.
 

@@ -253,12 +253,17 @@ the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
    * - ``SDN_CTRL``
      - 15:0
      - ``TIMEOUT``
-     - cycles the shootdown engine waits for an acknowledgement or a done
-       before it repeats the message
+     - on tile 0, the period in cycles after which the sequencer repeats a
+       broadcast to the tiles that have not acknowledged it. Every broadcast
+       carries tile 0's value, and every tile's slots count their windows in
+       periods of the value carried by the last broadcast they took. On
+       another tile the field times only the sync after a reset.
    * - ``SDN_CTRL``
      - 19:16
      - ``RETRIES``
-     - broadcast repeats before a shootdown completes with a failed status
+     - on tile 0, the broadcast repeats before a shootdown completes with a
+       failed status. It is carried like ``TIMEOUT`` and sets the slots'
+       limits (see Shootdown in the interface specification).
    * - ``WALK_CTRL``
      - 3:0
      - ``RESTART_LIMIT``
