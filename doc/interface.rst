@@ -660,9 +660,11 @@ lost. A turn from an entry back to itself is a whole turn.
 
 A slot gives up when its tile has taken no broadcast or query for
 ``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` periods since the later of its
-send and the last one taken, or when its request has been passed over, or its
-done missed, ``sdn_retries + 1`` times, or has missed its own broadcast in
-``4 × num_tiles + 2`` broadcasts of other requests. Its fence, command or
+first send and the last one taken, or when ``sdn_retries + 1`` failures have
+been counted. A failure is a pass over its entry, a missed done, or
+``4 × num_tiles + 2`` broadcasts of other requests since the last failure
+without its own, and each of them but the last sends the request again. Its
+fence, command or
 inbound invalidate completes with ``StatusFailed``, the tile raises a fatal
 event whose bitmap names tile 0, and the slot sends ``InvCancel``. A new
 request of the slot may replace a cancel that has not left, which has the
@@ -671,11 +673,13 @@ a give-up wins. A done that arrives after a give-up is dropped, so a fence
 can end with ``StatusFailed`` although its done was on its way.
 
 A tile other than tile 0 sends a sync request when it leaves reset. The sync
-completes when the tile acknowledges the first copy of its own sync broadcast
-(its tile, slot, number and sync flag), whatever that broadcast's final
-status. That copy reaches only one life of the tile, it leaves the sequencer
-after every done from before the reset, and its epoch is newer than every
-epoch the tile used before the reset. A sync is repeated with a new number in
+completes when the tile acknowledges the first copy of a sync broadcast that
+it requested (its tile and the sync flag, whatever the number), whatever that
+broadcast's final status. That copy reaches only one life of the tile, it
+leaves the sequencer after every done from before the reset, and its epoch is
+newer than every epoch the tile used before the reset, so the number need not
+match, and a sync sent again while the previous one is being broadcast costs
+no wait. A sync is repeated with a new number in
 the cases above, and also when its done arrives while it is still open. A sync
 never gives up.
 

@@ -906,8 +906,8 @@ fields that a message does not use are zero.
     A sync is never repeated with the same number: every repeat of rule 11
     sends a new sync with the next number, so no sync has two dones. The sync
     completes when the tile acknowledges the first copy (``bcast`` set) of
-    its own sync broadcast, matched on tile, slot, number and sync flag,
-    whatever the broadcast's final status. That copy reaches one life of the
+    a sync broadcast that it requested, of any number, whatever the
+    broadcast's final status. That copy reaches one life of the
     tile only, it leaves the sequencer after every done from before the reset,
     and its epoch is newer than every epoch the tile used before. A repeat of
     the broadcast does not complete the sync, because it may have been sent

@@ -137,9 +137,6 @@ type
     hold_epoch: Epoch;
     own_long: boolean;
     carried_long: boolean;
-    clean_origin: Tile;
-    clean_slot: Slot;
-    clean_num: ReqNum;
     clean_sync: boolean;
     l1_valid: boolean;
     l1_ver: Ver;
@@ -901,11 +898,10 @@ endruleset;
 
 -- A sync completes once the tile acknowledges its own broadcast, which leaves the sequencer
 -- after every done from before the tile's reset and carries a newer epoch than all of them
-procedure SyncAtOwnBcast(t: Tile; origin: Tile; s: Slot; n: ReqNum; sy: boolean; rc: boolean);
+procedure SyncAtOwnBcast(t: Tile);
 begin
   alias sl: tiles[t].slot[0] do
-    if RULE_SYNC_AT_OWN_BROADCAST & sl.st = SlotWait & sl.sync & sy & !rc & origin = t &
-       t != 0 & s = 0 & n = sl.num then
+    if RULE_SYNC_AT_OWN_BROADCAST & sl.st = SlotWait & sl.sync then
       tiles[t].synced := true;
       sl.st := SlotIdle;
       tiles[t].oreq_v[0] := false;
@@ -917,13 +913,10 @@ end;
 procedure TakeBcast(t: Tile; m: InvMsg);
 begin
     alias tl: tiles[t] do
-      if !m.recov & !(m.sync & m.origin = 0) & m.first then
-        tl.clean_origin := m.origin;
-        tl.clean_slot := m.slot;
-        tl.clean_num := m.num;
-        tl.clean_sync := m.sync;
+      -- Remember only the first copy of one of this tile's own sync broadcasts
+      if !m.recov & m.first & m.sync & m.origin = t & t != 0 & m.slot = 0 then
+        tl.clean_sync := true;
       else
-        tl.clean_origin := 0;
         tl.clean_sync := false;
       endif;
       if !tl.evalid | (m.recov & m.epoch != tl.epoch) then
@@ -936,11 +929,8 @@ begin
         -- Duplicate of an epoch already cleaned
         SendAck(t, m.epoch);
         if tl.clean_sync then
-          SyncAtOwnBcast(t, tl.clean_origin, tl.clean_slot, tl.clean_num, true, false);
+          SyncAtOwnBcast(t);
         endif;
-        undefine tl.clean_origin;
-        undefine tl.clean_slot;
-        undefine tl.clean_num;
         undefine tl.clean_sync;
       endif;
     end;
@@ -1164,11 +1154,8 @@ ruleset t: Tile do
       undefine tl.clean_noop;
       SendAck(t, tl.epoch);
       if tl.clean_sync then
-        SyncAtOwnBcast(t, tl.clean_origin, tl.clean_slot, tl.clean_num, true, false);
+        SyncAtOwnBcast(t);
       endif;
-      undefine tl.clean_origin;
-      undefine tl.clean_slot;
-      undefine tl.clean_num;
       undefine tl.clean_sync;
     end;
   end;

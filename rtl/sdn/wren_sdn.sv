@@ -156,7 +156,6 @@ module wren_sdn
   logic epoch_valid;
   logic synced;
   logic own_sync_acked;
-  logic [ReqNumWidth-1:0] own_sync_reqnum;
 
   // Timing carried by the last broadcast taken, and the new epochs heard
   wren_sdn_timing_t carried_q;
@@ -286,7 +285,6 @@ module wren_sdn
       .taken_i                 (bcast_valid || query_valid),
       .query_i                 (query_valid),
       .own_sync_acked_i        (own_sync_acked),
-      .own_sync_reqnum_i       (own_sync_reqnum),
       .req_valid_o             (req_valid),
       .req_ready_i             (req_ready),
       .req_o                   (req_msg),
@@ -300,39 +298,38 @@ module wren_sdn
       .Cfg      (Cfg),
       .inv_msg_t(inv_msg_t)
   ) u_clean (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .tile_id_i        (tile_id_i),
-      .bcast_valid_i    (bcast_valid),
-      .bcast_i          (bcast_msg),
-      .query_valid_i    (query_valid),
-      .ack_valid_o      (ack_valid),
-      .ack_ready_i      (ack_ready),
-      .ack_o            (ack_msg),
-      .reply_valid_o    (reply_valid),
-      .reply_ready_i    (reply_ready),
-      .reply_o          (reply_msg),
-      .epoch_o          (epoch_o),
-      .epoch_valid_o    (epoch_valid),
-      .l1_clean_valid_o (l1_clean_valid),
-      .l1_clean_start_o (l1_clean_start_o),
-      .l1_clean_o       (l1_clean_o),
-      .l2_clean_valid_o (l2_clean_valid_o),
-      .l2_clean_ready_i (l2_clean_ready_i),
-      .l2_clean_o       (l2_clean_o),
-      .l2_clean_done_i  (l2_clean_done_i),
-      .pwc_inv_valid_o  (pwc_inv_valid_o),
-      .pwc_inv_o        (pwc_inv_o),
-      .pwc_inv_done_i   (pwc_inv_done_i),
-      .mark_valid_o     (mark_valid_o),
-      .mark_o           (mark_o),
-      .mark_epoch_o     (mark_epoch_o),
-      .mark_done_i      (mark_done_i),
-      .walk_hold_i      (walk_hold_i),
-      .hold_o           (walk_held_o),
-      .own_sync_acked_o (own_sync_acked),
-      .own_sync_reqnum_o(own_sync_reqnum),
-      .cleaned_o        (cleaned)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tile_id_i       (tile_id_i),
+      .bcast_valid_i   (bcast_valid),
+      .bcast_i         (bcast_msg),
+      .query_valid_i   (query_valid),
+      .ack_valid_o     (ack_valid),
+      .ack_ready_i     (ack_ready),
+      .ack_o           (ack_msg),
+      .reply_valid_o   (reply_valid),
+      .reply_ready_i   (reply_ready),
+      .reply_o         (reply_msg),
+      .epoch_o         (epoch_o),
+      .epoch_valid_o   (epoch_valid),
+      .l1_clean_valid_o(l1_clean_valid),
+      .l1_clean_start_o(l1_clean_start_o),
+      .l1_clean_o      (l1_clean_o),
+      .l2_clean_valid_o(l2_clean_valid_o),
+      .l2_clean_ready_i(l2_clean_ready_i),
+      .l2_clean_o      (l2_clean_o),
+      .l2_clean_done_i (l2_clean_done_i),
+      .pwc_inv_valid_o (pwc_inv_valid_o),
+      .pwc_inv_o       (pwc_inv_o),
+      .pwc_inv_done_i  (pwc_inv_done_i),
+      .mark_valid_o    (mark_valid_o),
+      .mark_o          (mark_o),
+      .mark_epoch_o    (mark_epoch_o),
+      .mark_done_i     (mark_done_i),
+      .walk_hold_i     (walk_hold_i),
+      .hold_o          (walk_held_o),
+      .own_sync_acked_o(own_sync_acked),
+      .cleaned_o       (cleaned)
   );
 
   wren_sdn_seq #(

@@ -8,50 +8,49 @@ module wren_sdn_clean
     /* verilator lint_on UNUSEDPARAM */
     parameter type inv_msg_t = wren_inv_msg_t
 ) (
-    input  logic                             clk_i,
+    input  logic                            clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
-    input  logic                             rst_ni,
+    input  logic                            rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic           [  TileWidth-1:0] tile_id_i,
+    input  logic           [ TileWidth-1:0] tile_id_i,
     // Broadcasts and queries from the sequencer, always accepted
-    input  logic                             bcast_valid_i,
-    input  inv_msg_t                         bcast_i,
-    input  logic                             query_valid_i,
+    input  logic                            bcast_valid_i,
+    input  inv_msg_t                        bcast_i,
+    input  logic                            query_valid_i,
     // Acknowledgements and query replies to the sequencer
-    output logic                             ack_valid_o,
-    input  logic                             ack_ready_i,
-    output inv_msg_t                         ack_o,
-    output logic                             reply_valid_o,
-    input  logic                             reply_ready_i,
-    output inv_msg_t                         reply_o,
+    output logic                            ack_valid_o,
+    input  logic                            ack_ready_i,
+    output inv_msg_t                        ack_o,
+    output logic                            reply_valid_o,
+    input  logic                            reply_ready_i,
+    output inv_msg_t                        reply_o,
     // Tile epoch
-    output logic           [ EpochWidth-1:0] epoch_o,
-    output logic                             epoch_valid_o,
+    output logic           [EpochWidth-1:0] epoch_o,
+    output logic                            epoch_valid_o,
     // L1 cleaning window
-    output logic                             l1_clean_valid_o,
-    output logic                             l1_clean_start_o,
-    output wren_l1_clean_t                   l1_clean_o,
+    output logic                            l1_clean_valid_o,
+    output logic                            l1_clean_start_o,
+    output wren_l1_clean_t                  l1_clean_o,
     // Slice cleaning
-    output logic                             l2_clean_valid_o,
-    input  logic                             l2_clean_ready_i,
-    output wren_l2_clean_t                   l2_clean_o,
-    input  logic                             l2_clean_done_i,
+    output logic                            l2_clean_valid_o,
+    input  logic                            l2_clean_ready_i,
+    output wren_l2_clean_t                  l2_clean_o,
+    input  logic                            l2_clean_done_i,
     // Walk caches
-    output logic                             pwc_inv_valid_o,
-    output wren_inv_op_t                     pwc_inv_o,
-    input  logic                             pwc_inv_done_i,
+    output logic                            pwc_inv_valid_o,
+    output wren_inv_op_t                    pwc_inv_o,
+    input  logic                            pwc_inv_done_i,
     // Walks and queued fills
-    output logic                             mark_valid_o,
-    output wren_inv_op_t                     mark_o,
-    output logic           [ EpochWidth-1:0] mark_epoch_o,
-    input  logic                             mark_done_i,
-    input  logic                             walk_hold_i,
-    output logic                             hold_o,
+    output logic                            mark_valid_o,
+    output wren_inv_op_t                    mark_o,
+    output logic           [EpochWidth-1:0] mark_epoch_o,
+    input  logic                            mark_done_i,
+    input  logic                            walk_hold_i,
+    output logic                            hold_o,
     // First copy of this tile's own sync broadcast acknowledged
-    output logic                             own_sync_acked_o,
-    output logic           [ReqNumWidth-1:0] own_sync_reqnum_o,
+    output logic                            own_sync_acked_o,
     // Events
-    output logic                             cleaned_o
+    output logic                            cleaned_o
 );
 
   typedef enum logic [2:0] {
@@ -85,7 +84,6 @@ module wren_sdn_clean
   logic clean_l1_q;
   logic clean_gap_q;
   logic clean_own_sync_q;
-  logic [ReqNumWidth-1:0] clean_reqnum_q;
   logic l2_done_q;
   logic pwc_done_q;
   logic hold_q;
@@ -188,7 +186,6 @@ module wren_sdn_clean
       clean_l1_q <= 1'b0;
       clean_gap_q <= 1'b0;
       clean_own_sync_q <= 1'b0;
-      clean_reqnum_q <= '0;
       l2_done_q <= 1'b0;
       pwc_done_q <= 1'b0;
       hold_q <= 1'b0;
@@ -207,7 +204,6 @@ module wren_sdn_clean
         clean_own_sync_q <= start_msg.bcast && start_msg.sync && !start_msg.op.full &&
             (start_msg.origin == tile_id_i) && (start_msg.slot == SlotOriginator) &&
             (tile_id_i != '0);
-        clean_reqnum_q <= start_msg.reqnum;
       end
 
       // Keep the newest waiting broadcast
@@ -332,7 +328,6 @@ module wren_sdn_clean
 
   assign cleaned_o = finish;
   assign own_sync_acked_o = finish && clean_own_sync_q;
-  assign own_sync_reqnum_o = clean_reqnum_q;
 
   // Assertions
   // verilog_format: off

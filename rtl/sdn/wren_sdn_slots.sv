@@ -54,7 +54,6 @@ module wren_sdn_slots
     input  logic                               query_i,
     // First copy of this tile's own sync broadcast acknowledged
     input  logic                               own_sync_acked_i,
-    input  logic             [ReqNumWidth-1:0] own_sync_reqnum_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a done is matched on its slot, number and sync
     input  inv_msg_t                           done_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -194,12 +193,12 @@ module wren_sdn_slots
     );
   end
 
-  // Complete a sync when the tile acknowledges the first copy of its own sync broadcast. That
-  // copy reaches one life of the tile only, it leaves the sequencer after every done from before
-  // the reset, and its epoch is newer than every epoch the tile used before. A done of the sync
-  // that finds it still open means the first copy was lost, so the next sync goes out.
-  assign sync_complete = (state_q[Originator] == SlotSync) && own_sync_acked_i &&
-      (own_sync_reqnum_i == reqnum_q[Originator]);
+  // Complete a sync when the tile acknowledges the first copy of one of its own sync broadcasts,
+  // of any number. That copy reaches one life of the tile only, it leaves the sequencer after
+  // every done from before the reset, and its epoch is newer than every epoch the tile used
+  // before. A done of the sync that finds it still open means the first copy was lost, so the
+  // next sync goes out.
+  assign sync_complete = (state_q[Originator] == SlotSync) && own_sync_acked_i;
   assign sync_again = !sync_complete && (state_q[Originator] == SlotSync) &&
       ((done_match[Originator] && done_i.sync) || timeout[Originator]);
   assign take_sync = !synced_q && (state_q[Originator] == SlotIdle) && (tile_id_i != '0);
