@@ -414,9 +414,11 @@ module wren_sdn_slots
     !give_up[Originator] |=>
     req_valid_o[0]);
 
+  // A new request may replace a cancel that has not left
   ReqHeld1 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    req_valid_o[1] && !req_ready_i[1] && !done_match[Inbound] && !give_up[Inbound] |=>
+    req_valid_o[1] && !req_ready_i[1] && !done_match[Inbound] && !give_up[Inbound] &&
+    !take_inbound |=>
     req_valid_o[1] && $stable(req_o[1]));
 
   NoWorkBeforeSync :
