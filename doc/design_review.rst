@@ -556,16 +556,21 @@ it stands is listed, with its reason, in the README's known issues.
      - ``test-sdn`` (kept_done_after_reset)
    * - 52
      - Tile 3 takes the first copy of its sync broadcast, loses the
-       acknowledgement and is reset again. The repeat of that broadcast has
-       the same sync number as the new life's sync, so it completed that sync,
-       and the new life issued misses with the epoch of its previous life's
-       misses, whose late responses then matched.
+       acknowledgement and is reset again. With the sync completed at its own
+       broadcast, the repeat of that broadcast has the same sync number as the
+       new life's sync, completes it, and the new life issues misses with the
+       epoch of its previous life's misses, whose late responses then match.
+       Completing at the first copy only still fails in the message model: a
+       copy of an earlier life's sync broadcast completes the new life's sync
+       before that sync has cleared the earlier life's queued fence, whose done
+       then completes the new life's fence of the same number.
      - Critical
-     - A sync completes only when the tile acknowledges the first copy of its
-       own sync broadcast, which reaches one life of the tile only. A done of
-       a sync that is still open sends the next sync.
-     - ``test-sdn`` (sync_on_first_copy), ``make model`` (``reset``,
-       ``sync``)
+     - A sync completes at its own done, as before this change. It is sent
+       again only with a new number and waits ``2 × (sdn_retries + 2)``
+       periods, so no sync has two dones and a done from an earlier life
+       never completes it.
+     - ``test-sdn`` (sync_of_earlier_life), ``make model`` (``sync``, which
+       fails with ``RULE_SYNC_AT_DONE`` false)
    * - 53
      - Every request of tile 3 is lost while other tiles keep fencing. Each
        probe cleared the slot's round-robin reference, so no pass over its

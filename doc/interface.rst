@@ -162,8 +162,8 @@ the acceptance of new requests on that port. ``*lookup_ready_o`` never depends
 on ``*lookup_valid_i`` in the same cycle. A lookup port also stays not ready
 while the tile's epoch is not valid or its sync request has not completed
 (see Shootdown), which lasts a few tens of cycles after a reset on an idle
-cluster. The sync completes when the tile has cleaned its own sync broadcast,
-so a tile that never acknowledges does not delay it, but the sync can wait
+cluster. The sync completes at its done, also a failed one, so a tile that
+never acknowledges delays it by the sync broadcast's retries, and it can wait
 behind the queue and behind a failed broadcast and its catch-up.
 
 Translation rules
@@ -672,16 +672,14 @@ same effect at the sequencer. A done that arrives in the cycle of a repeat or
 a give-up wins. A done that arrives after a give-up is dropped, so a fence
 can end with ``StatusFailed`` although its done was on its way.
 
-A tile other than tile 0 sends a sync request when it leaves reset. The sync
-completes when the tile acknowledges the first copy of a sync broadcast that
-it requested (its tile and the sync flag, whatever the number), whatever that
-broadcast's final status. That copy reaches only one life of the tile, it
-leaves the sequencer after every done from before the reset, and its epoch is
-newer than every epoch the tile used before the reset, so the number need not
-match, and a sync sent again while the previous one is being broadcast costs
-no wait. A sync is repeated with a new number in
-the cases above, and also when its done arrives while it is still open. A sync
-never gives up.
+A tile other than tile 0 sends a sync request when it leaves reset. Its sync
+completes at the sync's done, whatever the done's status, once the tile has
+adopted a broadcast, and otherwise the tile sends a new sync. A sync waits
+``2 × (sdn_retries + 2)`` periods, not two, before it is sent again, because a
+new sync while its broadcast fails at a silent tile would fail again. It is
+sent again with a new number, never with its own, so no sync has two dones,
+and a done from an earlier life of the tile never completes it. A sync never
+gives up.
 
 After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the
@@ -724,10 +722,14 @@ tile cleans any broadcast within ``T`` cycles.
      - Loss to repeat
      - Shipped
      - Fence or command completes within
-   * - ``InvRequest`` (also a resend or a sync)
+   * - ``InvRequest`` (also a resend)
      - ``2T + R``
      - 2,088
      - ``2T + R + Q × D + B``
+   * - ``InvRequest`` of a sync
+     - ``2 × (r + 2) × T + R``, or at once on a pass over its entry
+     - 12,328
+     - the sync completes within ``2 × (r + 2) × T + R + Q × D + B``
    * - ``InvBroadcast`` (first copy or repeat)
      - ``T + 2N + R``
      - 1,080
@@ -740,6 +742,10 @@ tile cleans any broadcast within ``T`` cycles.
      - ``2T + R``, as the kept done sent again
      - 2,088
      - ``Q × D + B + 2T + R``
+   * - ``InvDone`` of a sync
+     - at the next broadcast, or ``2 × (r + 2) × T + R``, as a new sync
+     - 12,328
+     - the sync completes within ``Q × D + B + 2 × (r + 2) × T + R``
    * - ``InvRelease`` (release or count)
      - not repeated, the hold ends ``T`` after the done
      - none
@@ -756,8 +762,7 @@ tile cleans any broadcast within ``T`` cycles.
 
 With the shipped values ``D`` is 2,104 cycles, so a fence that loses one
 request completes within 36,832 cycles, and within 20,448 when no broadcast is
-followed by a hold. A sync's done needs no repeat, because the sync completes
-at its own broadcast.
+followed by a hold.
 
 AXI4 master
 -----------

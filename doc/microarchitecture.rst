@@ -1215,23 +1215,30 @@ acknowledged in the next cycle without cleaning.
 
 The sequencer's timer is held at zero while one of its flits waits in its
 output register or in the tile's ring output register, so it counts from
-the cycle the last broadcast or repeat went onto the ring. Each slot waits
-for its done for a window of ``2 × (sdn_retries + 2)`` timeout periods. The
-window starts again each time the tile takes the first copy of a broadcast
-(``heard_i``), up to ``4 × num_tiles + 2`` times for each send, so a request
-queued behind other broadcasts, failed ones and their catch-ups included,
-neither repeats nor gives up while the sequencer works through them. When
-the window runs out the request is repeated, and after ``sdn_retries``
-repeats the slot gives up: the fence or command completes with
-``StatusFailed``, an inbound invalidate is acknowledged with
-``cluster_in_ack_failed_o`` high, and ``err_fatal_o`` names tile 0 in bit 0
-of its information. A matching done in the cycle in which the window runs
-out masks the timeout, so the slot neither repeats nor gives up. A sync
-waits with the same window and restarts it the same way, and when the
-window runs out it sends a new sync with the next number. Its done ends the
-sync whatever its status once ``epoch_valid`` or ``adopting`` is high. The
-restart count saturates at ``4 × num_tiles + 2`` (6 bits at 8 tiles) and is
-cleared at each send.
+the cycle the last broadcast or repeat went onto the ring. Each broadcast
+latches tile 0's ``SDN_CTRL`` into ``act_timing_q`` and carries it, and its
+repeat period ``act_period_q`` is the smaller of that timeout and the
+previous broadcast's. ``wren_sdn_queue`` holds the queue with its
+round-robin arbiter, the kept done of each entry with its owed bit, the
+drop of a repeat of the broadcast in progress (from the cycle in which its
+entry is picked) and the cancel. ``wren_sdn`` keeps the timing of the last
+broadcast taken and flags a broadcast of a new epoch (``heard_valid``) with
+its entry index, which ``wren_sdn_slots`` passes to one ``wren_sdn_wait``
+per slot.
+
+``wren_sdn_wait`` counts probe periods from the latest send (two, or
+``2 × (sdn_retries + 2)`` for a sync), follows the round-robin turn from a
+reference broadcast heard after the send, detects the own broadcast and a
+missed done, counts entry broadcasts without the own one, and counts the
+periods in which the tile took no broadcast or query. A probe keeps the
+reference, and a counted repeat clears it. After ``sdn_retries`` counted
+repeats, or after the silence limit, the slot gives up: the fence or command
+completes with ``StatusFailed``, an inbound invalidate is acknowledged with
+``cluster_in_ack_failed_o`` high, ``err_fatal_o`` names tile 0 in bit 0 of
+its information, and the request register is loaded with ``InvCancel``. A
+matching done in the same cycle masks every trigger, so the slot neither
+repeats nor gives up. A sync is sent again with the next number, and its done
+ends it whatever its status once ``epoch_valid`` or ``adopting`` is high.
 
 A release from an L1 is loaded into a release register and leaves through
 the ring output as an ``InvRelease`` to tile 0, or inside the tile on tile

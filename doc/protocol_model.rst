@@ -660,6 +660,13 @@ testbench's ring model.
        the sequencer still worked on it.
      - Windows are sized from the timing that the last broadcast carried
        (rules 4 and 11)
+   * - ``sync_of_earlier_life.case``
+     - message model, ``RULE_SYNC_AT_DONE`` false, ``sync`` run
+     - Tile 1 completed its sync at the first copy of its previous life's sync
+       broadcast, before its own sync had reached tile 0. The previous life's
+       queued fence was then broadcast, and its done completed the new life's
+       fence of the same number.
+     - A sync completes at its done (rule 12)
    * - ``merged_answer_overtaken.case``
      - message model, ``RULE_RELEASE_EVERY_ANSWER`` false, ``holdmerge`` run
      - A held walk at tile 1 answered tile 1's own miss and tile 0's miss
@@ -904,19 +911,23 @@ fields that a message does not use are zero.
 12. **Sync after a reset.** A tile other than 0 leaves reset with its epoch
     not valid and sends a sync on its originator slot with the next number.
     A sync is never repeated with the same number: every repeat of rule 11
-    sends a new sync with the next number, so no sync has two dones. The sync
-    completes when the tile acknowledges the first copy (``bcast`` set) of
-    a sync broadcast that it requested, of any number, whatever the
-    broadcast's final status. That copy reaches one life of the
-    tile only, it leaves the sequencer after every done from before the reset,
-    and its epoch is newer than every epoch the tile used before. A repeat of
-    the broadcast does not complete the sync, because it may have been sent
-    for an earlier life with the same number. A done of the sync that finds
-    it still open sends a new sync. Until the sync completes, the tile sends
-    no other request, drops every other done, and its fence, command and
-    cluster-in ports are not ready. ``accept`` is high once the epoch is
-    valid and the sync has completed. Tile 0 sends no sync, because its
-    sequencer's recovery flush gives it its epoch.
+    sends a new sync with the next number, so no sync has two dones. A sync
+    waits ``2 × (r + 2)`` periods instead of two before it is sent again,
+    because a new sync while its broadcast fails at a silent tile would fail
+    again. The sync's done completes the sync, whatever its status, when the
+    tile has adopted, or is adopting, a broadcast. Otherwise the tile sends a
+    new sync. Until the sync completes, the tile sends no other request, drops
+    every other done, and its fence, command and cluster-in ports are not
+    ready. ``accept`` is high once the epoch is valid and the sync has
+    completed. Tile 0 sends no sync, because its sequencer's recovery flush
+    gives it its epoch.
+
+    Completing a sync when the tile acknowledges the first copy of one of its
+    own sync broadcasts was considered and rejected (``RULE_SYNC_AT_DONE``
+    false). A copy of an earlier life's sync broadcast can reach the new life
+    before the new life's sync has reached tile 0, so the earlier life's
+    queued fence is still broadcast, and its done, with a number that the new
+    life uses again, completes the new life's fence.
 
 13. **Sync at the sequencer.** A sync from a tile clears that tile's queued
     requests and kept dones, and supersedes a broadcast of that tile in

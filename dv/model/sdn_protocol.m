@@ -49,7 +49,7 @@ const
   RULE_CANCEL: true;
   RULE_REPEAT_ANSWERED: true;
   RULE_CARRIED_TIMING: true;
-  RULE_SYNC_AT_OWN_BROADCAST: true;
+  RULE_SYNC_AT_DONE: true;
 
 type
   Tile: 0..NUM_TILES-1;
@@ -896,12 +896,13 @@ endruleset;
 
 -- Messages reaching a tile from the sequencer
 
--- A sync completes once the tile acknowledges its own broadcast, which leaves the sequencer
--- after every done from before the tile's reset and carries a newer epoch than all of them
+-- As first reviewed, a sync completed once the tile acknowledged the first copy of one of its
+-- own sync broadcasts. A copy from an earlier life can complete it before its own sync has
+-- cleared that life's queued requests, so the rule in force completes it at its done.
 procedure SyncAtOwnBcast(t: Tile);
 begin
   alias sl: tiles[t].slot[0] do
-    if RULE_SYNC_AT_OWN_BROADCAST & sl.st = SlotWait & sl.sync then
+    if !RULE_SYNC_AT_DONE & sl.st = SlotWait & sl.sync then
       tiles[t].synced := true;
       sl.st := SlotIdle;
       tiles[t].oreq_v[0] := false;
@@ -1080,7 +1081,7 @@ ruleset t: Tile do
       if sl.st = SlotWait & sl.num = m.num & sl.sync = m.sync &
          (tiles[t].synced | m.sync) then
         if m.sync then
-          if !RULE_SYNC_AT_OWN_BROADCAST &
+          if RULE_SYNC_AT_DONE &
              (tiles[t].evalid | tiles[t].clean != CleanIdle | tiles[t].pend_v) then
             tiles[t].synced := true;
             sl.st := SlotIdle;

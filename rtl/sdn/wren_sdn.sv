@@ -155,7 +155,7 @@ module wren_sdn
 
   logic epoch_valid;
   logic synced;
-  logic own_sync_acked;
+  logic adopting;
 
   // Timing carried by the last broadcast taken, and the new epochs heard
   wren_sdn_timing_t carried_q;
@@ -284,7 +284,8 @@ module wren_sdn
       .heard_sync_i            (bcast_msg.sync),
       .taken_i                 (bcast_valid || query_valid),
       .query_i                 (query_valid),
-      .own_sync_acked_i        (own_sync_acked),
+      .epoch_valid_i           (epoch_valid),
+      .adopting_i              (adopting),
       .req_valid_o             (req_valid),
       .req_ready_i             (req_ready),
       .req_o                   (req_msg),
@@ -328,7 +329,7 @@ module wren_sdn
       .mark_done_i     (mark_done_i),
       .walk_hold_i     (walk_hold_i),
       .hold_o          (walk_held_o),
-      .own_sync_acked_o(own_sync_acked),
+      .adopting_o      (adopting),
       .cleaned_o       (cleaned)
   );
 

@@ -27,6 +27,7 @@ module wren_sdn_clean
     // Tile epoch
     output logic           [EpochWidth-1:0] epoch_o,
     output logic                            epoch_valid_o,
+    output logic                            adopting_o,
     // L1 cleaning window
     output logic                            l1_clean_valid_o,
     output logic                            l1_clean_start_o,
@@ -47,8 +48,6 @@ module wren_sdn_clean
     input  logic                            mark_done_i,
     input  logic                            walk_hold_i,
     output logic                            hold_o,
-    // First copy of this tile's own sync broadcast acknowledged
-    output logic                            own_sync_acked_o,
     // Events
     output logic                            cleaned_o
 );
@@ -83,7 +82,6 @@ module wren_sdn_clean
   wren_inv_op_t clean_op_q;
   logic clean_l1_q;
   logic clean_gap_q;
-  logic clean_own_sync_q;
   logic l2_done_q;
   logic pwc_done_q;
   logic hold_q;
@@ -185,7 +183,6 @@ module wren_sdn_clean
       clean_op_q <= '0;
       clean_l1_q <= 1'b0;
       clean_gap_q <= 1'b0;
-      clean_own_sync_q <= 1'b0;
       l2_done_q <= 1'b0;
       pwc_done_q <= 1'b0;
       hold_q <= 1'b0;
@@ -201,9 +198,6 @@ module wren_sdn_clean
         clean_gap_q <= start_gap;
         clean_l1_q <= !start_noop &&
             (start_gap || start_msg.global_inv || (start_msg.origin == tile_id_i));
-        clean_own_sync_q <= start_msg.bcast && start_msg.sync && !start_msg.op.full &&
-            (start_msg.origin == tile_id_i) && (start_msg.slot == SlotOriginator) &&
-            (tile_id_i != '0);
       end
 
       // Keep the newest waiting broadcast
@@ -327,7 +321,7 @@ module wren_sdn_clean
   assign pwc_inv_o = clean_op_q;
 
   assign cleaned_o = finish;
-  assign own_sync_acked_o = finish && clean_own_sync_q;
+  assign adopting_o = (state_q != CleanIdle) || pending_valid_q || bcast_valid_i;
 
   // Assertions
   // verilog_format: off

@@ -52,8 +52,6 @@ module wren_sdn_slots
     input  logic                               heard_sync_i,
     input  logic                               taken_i,
     input  logic                               query_i,
-    // First copy of this tile's own sync broadcast acknowledged
-    input  logic                               own_sync_acked_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a done is matched on its slot, number and sync
     input  inv_msg_t                           done_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -62,6 +60,8 @@ module wren_sdn_slots
     input  logic             [            1:0] req_ready_i,
     output inv_msg_t         [            1:0] req_o,
     // Tile state
+    input  logic                               epoch_valid_i,
+    input  logic                               adopting_i,
     output logic                               synced_o,
     // Events
     output logic                               start_event_o,
@@ -193,12 +193,12 @@ module wren_sdn_slots
     );
   end
 
-  // Complete a sync when the tile acknowledges the first copy of one of its own sync broadcasts,
-  // of any number. That copy reaches one life of the tile only, it leaves the sequencer after
-  // every done from before the reset, and its epoch is newer than every epoch the tile used
-  // before. A done of the sync that finds it still open means the first copy was lost, so the
-  // next sync goes out.
-  assign sync_complete = (state_q[Originator] == SlotSync) && own_sync_acked_i;
+  // Complete a sync on its done once the tile has adopted an epoch, failed or not, otherwise
+  // send the next sync. A failed status names other tiles, which the sequencer's fatal record
+  // already reports, and a new sync would fail at the same silent tile for as long as it is
+  // silent. A sync never has two dones, so a done from an earlier life of the tile never
+  // completes it.
+  assign sync_complete = done_match[Originator] && done_i.sync && (epoch_valid_i || adopting_i);
   assign sync_again = !sync_complete && (state_q[Originator] == SlotSync) &&
       ((done_match[Originator] && done_i.sync) || timeout[Originator]);
   assign take_sync = !synced_q && (state_q[Originator] == SlotIdle) && (tile_id_i != '0);

@@ -38,7 +38,7 @@ module wren_sdn_wait
   // which drops a copy of the broadcast in progress and answers a completed one from its kept
   // done, so it need not wait for the queue.
   localparam int unsigned ProbePeriods = 2;
-  localparam int unsigned ProbeWidth = $clog2(ProbePeriods + 1);
+  localparam int unsigned ProbeWidth = RetryWidth + 2;
 
   // Entry broadcasts that may start before a queued request's own one: every other entry and
   // its catch-up, and the one in progress
@@ -60,6 +60,7 @@ module wren_sdn_wait
 
   logic probe_end;
   logic probe_expired;
+  logic [ProbeWidth-1:0] probe_limit;
   logic silence_end;
   logic silence_expired;
   logic own_heard;
@@ -97,7 +98,11 @@ module wren_sdn_wait
   assign counted = passed || missed_done || too_many;
 
   assign probe_end = probe_timer_q >= timing_i.timeout;
-  assign probe_expired = probe_end && (32'(probe_periods_q) >= ProbePeriods - 1);
+  // A sync waits 2 * (retries + 2) periods instead, because a new sync while its own broadcast
+  // fails at a silent tile would fail again and cost two more fatal records
+  assign probe_limit = sync_i ? ProbeWidth'({timing_i.retries, 1'b0} + 3) :
+      ProbeWidth'(ProbePeriods - 1);
+  assign probe_expired = probe_end && (probe_periods_q >= probe_limit);
   assign silence_end = silence_timer_q >= timing_i.timeout;
   assign silence_expired = silence_end && (silence_periods_q >= silence_limit_q - 1'b1);
 
