@@ -34,11 +34,13 @@ module wren_sdn_queue
     // Done of the broadcast in progress, kept to answer its repeats
     input  logic                              complete_i,
     input  logic                              complete_failed_i,
+    input  logic            [ EpochWidth-1:0] complete_epoch_i,
     // Kept dones owed again
     output logic                              owed_valid_o,
     output logic            [ EntryWidth-1:0] owed_index_o,
     output logic            [ReqNumWidth-1:0] owed_reqnum_o,
     output logic                              owed_failed_o,
+    output logic            [ EpochWidth-1:0] owed_epoch_o,
     input  logic                              owed_take_i
 );
 
@@ -55,6 +57,7 @@ module wren_sdn_queue
   logic [NumEntries-1:0] kept_valid_q;
   logic [NumEntries-1:0][ReqNumWidth-1:0] kept_reqnum_q;
   logic [NumEntries-1:0] kept_failed_q;
+  logic [NumEntries-1:0][EpochWidth-1:0] kept_epoch_q;
   logic [NumEntries-1:0] owed_q;
   logic superseded_q;
 
@@ -148,6 +151,7 @@ module wren_sdn_queue
       kept_valid_q <= '0;
       kept_reqnum_q <= '0;
       kept_failed_q <= '0;
+      kept_epoch_q <= '0;
       owed_q <= '0;
       superseded_q <= 1'b0;
     end else begin
@@ -164,6 +168,7 @@ module wren_sdn_queue
         kept_valid_q[progress_index] <= 1'b1;
         kept_reqnum_q[progress_index] <= progress_reqnum;
         kept_failed_q[progress_index] <= complete_failed_i;
+        kept_epoch_q[progress_index] <= complete_epoch_i;
         owed_q[progress_index] <= 1'b0;
       end
       if (owed_take_i) begin
@@ -226,6 +231,7 @@ module wren_sdn_queue
   assign owed_valid_o = owed_q != '0;
   assign owed_reqnum_o = kept_reqnum_q[owed_index_o];
   assign owed_failed_o = kept_failed_q[owed_index_o];
+  assign owed_epoch_o = kept_epoch_q[owed_index_o];
 
   // Assertions
   // verilog_format: off

@@ -79,6 +79,7 @@ module wren_sdn_seq
   logic [EntryWidth-1:0] again_index;
   logic [ReqNumWidth-1:0] again_reqnum;
   logic again_failed;
+  logic [EpochWidth-1:0] again_epoch;
   logic again_take;
 
   // Broadcast in progress
@@ -188,10 +189,12 @@ module wren_sdn_seq
       .start_i          (start),
       .complete_i       (complete),
       .complete_failed_i(failed_q),
+      .complete_epoch_i (act_epoch_q),
       .owed_valid_o     (again_valid),
       .owed_index_o     (again_index),
       .owed_reqnum_o    (again_reqnum),
       .owed_failed_o    (again_failed),
+      .owed_epoch_o     (again_epoch),
       .owed_take_i      (again_take)
   );
 
@@ -395,7 +398,7 @@ module wren_sdn_seq
         tx_q.origin <= TileWidth'(again_index >> 1);
         tx_q.epoch_valid <= 1'b1;
         tx_q.status <= again_failed ? StatusFailed : StatusOk;
-        tx_q.epoch <= epoch_q;
+        tx_q.epoch <= again_epoch;
       end
 
       unique case (state_q)
@@ -676,7 +679,7 @@ module wren_sdn_seq
 
   DoneFollowsBroadcast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    tx_valid_o && (tx_o.msg == InvDone) |-> tx_o.epoch == epoch_q);
+    tx_valid_o && (tx_o.msg == InvDone) |-> !epoch_newer(tx_o.epoch, epoch_q));
 
   CancelledSendsNoDone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
