@@ -628,9 +628,9 @@ after reset, its own ``SDN_CTRL`` times its sync.
 The sequencer queues one request per slot per tile, and a request replaces
 the queued one of its slot. A request that repeats the broadcast in progress
 (same slot, number and tile) is dropped, because its done follows. The
-sequencer keeps the done of the last completed request of each slot, and
-answers a request with the resend flag and that number by sending the kept
-done again, without a broadcast. A sync of the tile, a request with another
+sequencer keeps the done of the last completed request of each slot, with
+its status and its broadcast's epoch, and answers a request with the resend
+flag and that number by sending the kept done again, without a broadcast. A sync of the tile, a request with another
 number for the same slot, or a cancel drops the kept done, and a done is not
 kept for a broadcast in progress that one of them has superseded. A cancel
 drops the queued request of its number, and a cancel of the broadcast in

@@ -349,13 +349,13 @@ the row says otherwise.
      - message
      - ``LOOKUPS=false``, no loss, two early timeouts, ``SLOT_RETRIES=1``,
        no liveness
-     - 232,991
-     - 6 s
+     - 260,299
+     - 7 s
    * - ``timing``
      - message
      - ``LOOKUPS=false``, ``TIMING_RAISED=true``, no loss, one reset of
-       tile 1
-     - see below
+       tile 1, no liveness
+     - not finished
      - see below
    * - ``slice``
      - slice
@@ -383,6 +383,26 @@ the slice model. The figures of ``slicediscard`` and ``sliceearly`` are from
 later runs of those two alone at a load average of about 20, after the model
 took the L1's reissue on a stale fill of an earlier generation, and
 ``sliceearly`` is then the closest of all to the five-minute limit.
+
+The message model was changed for the cancel, the kept dones, the carried
+timing and the resend flag, and ``make model`` was run again with rumur's
+default threads at a load average of about 18. ``loss`` (426,975 states,
+44 s), ``home`` (923,041 states, 20 s) and ``early`` (1,064,648 states, 19 s)
+passed. ``reset`` ran past the five-minute limit in its liveness proof, which
+it had passed in 113 s with 1,244,333 states on the model version just before
+the sync returned to its done, so ``make model`` stopped there and its later
+runs were not reached in the final version. Run alone on the final model,
+``sync`` passed (811,752 states, 23 s) and ``cancel`` passed (260,299 states,
+7 s). ``timing`` with liveness ran past the limit, and without liveness it did
+not finish before this document was written. The figures in the table for the
+other runs are from before the change. ``seqreset`` (6,383,280 states, 153 s)
+and ``earlyreset`` (11,812,141 states, 209 s) passed on the version just
+before the sync returned to its done. With ``RULE_CANCEL`` or
+``RULE_REPEAT_ANSWERED`` false the ``cancel`` constants, and with
+``RULE_CARRIED_TIMING`` false the ``timing`` constants with one fence from
+tile 1 and no liveness, failed with the counterexamples listed below on the
+first version of the changed model, and with ``RULE_SYNC_AT_DONE`` false the
+``sync`` constants fail on the final one.
 
 Finding of the slice model
 --------------------------
@@ -771,7 +791,7 @@ fields that a message does not use are zero.
    that repeats the broadcast in progress (its entry and number, not a sync),
    from the cycle in which that entry is picked, is dropped.
 
-   The sequencer keeps, per entry, the number and status of the last
+   The sequencer keeps, per entry, the number, status and epoch of the last
    completed request, written when its done is loaded, and sends that done
    again for a request with ``resend`` set and the same number, when its
    output register is free and not needed for a broadcast. A sync of the tile,

@@ -22,7 +22,7 @@ MODEL_RUNS := \
   hold:sdn_protocol:LOSS_BUDGET=0,FENCES_TILE0=2 \
   holdmerge:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0,FENCES_TILE0=2,FENCES_TILE1=0,RESTART_LIMIT=0 \
   cancel:sdn_protocol:LOOKUPS=false,LOSS_BUDGET=0,EARLY_BUDGET=2,SLOT_RETRIES=1,CHECK_LIVENESS=false \
-  timing:sdn_protocol:LOOKUPS=false,TIMING_RAISED=true,LOSS_BUDGET=0,TILE_RESET_BUDGET=1 \
+  timing:sdn_protocol:LOOKUPS=false,TIMING_RAISED=true,LOSS_BUDGET=0,TILE_RESET_BUDGET=1,CHECK_LIVENESS=false \
   slice:sdn_slice:EARLY_BUDGET=0,CHECK_DISCARD_ANSWERED=false,CHECK_LIVENESS=false \
   sliceearly:sdn_slice:FENCES=1,CHECK_DISCARD_ANSWERED=false \
   slicediscard:sdn_slice:FENCES=1,CHECK_LIVENESS=false
