@@ -354,7 +354,7 @@ the row says otherwise.
    * - ``timing``
      - message
      - ``LOOKUPS=false``, ``TIMING_RAISED=true``, no loss, one reset of
-       tile 1, no liveness
+       tile 1, one fence from tile 1 only, no liveness
      - not finished
      - see below
    * - ``slice``
@@ -393,8 +393,10 @@ it had passed in 113 s with 1,244,333 states on the model version just before
 the sync returned to its done, so ``make model`` stopped there and its later
 runs were not reached in the final version. Run alone on the final model,
 ``sync`` passed (811,752 states, 23 s) and ``cancel`` passed (260,299 states,
-7 s). ``timing`` with liveness ran past the limit, and without liveness it did
-not finish before this document was written. The figures in the table for the
+7 s). ``timing`` ran past the limit with liveness, and again without it (21
+million states after 178 s), so it is cut to one fence, from tile 1, and no
+liveness proof. The cut run was not finished before this document was
+written. The figures in the table for the
 other runs are from before the change. ``seqreset`` (6,383,280 states, 153 s)
 and ``earlyreset`` (11,812,141 states, 209 s) passed on the version just
 before the sync returned to its done. With ``RULE_CANCEL`` or
