@@ -198,6 +198,25 @@
     end
   endfunction
 
+  // Cycles from the first request of the watched invalidate leaving its origin to the first done for it
+  // that reaches the origin, leaving out a lost one, or 0 when either is missing from the trace
+  function automatic longint unsigned request_to_done(int origin, int lost_done);
+    int request = -1;
+    foreach (inv_trace[i]) begin
+      wren_inv_msg_t inv = inv_trace[i].inv;
+      if (request < 0) begin
+        if (inv.msg == InvRequest && int'(inv.src) == origin && inv.slot == SlotOriginator &&
+            inv.op.vpn == inv_drop_vpn) begin
+          request = i;
+        end
+      end else if (i != lost_done && inv_trace[i].tile == origin && inv.msg == InvDone && int'(inv.dst) == origin &&
+                   inv.slot == SlotOriginator && inv.reqnum == inv_trace[request].inv.reqnum) begin
+        return inv_trace[i].cycle - inv_trace[request].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic string inv_text(wren_inv_msg_t inv);
     return $sformatf("%s src %0d dst %0d slot %0d request %0d epoch %h", inv.msg.name(), inv.src, inv.dst,
                      inv.slot, inv.reqnum, inv.epoch);
@@ -1250,6 +1269,7 @@
     wren_inv_msg_e kinds [4] = '{InvRequest, InvBroadcast, InvAck, InvDone};
     string kind_names [4] = '{"request", "broadcast", "acknowledgement", "done"};
     string class_names [3] = '{"request", "response", "invalidation"};
+    logic [31:0] sdn_ctrl;
 
     // Lose a request or an acknowledgement on the link into the sequencer, which carries every one of them,
     // and a broadcast or done on the link into the originator, the last that the done crosses
@@ -1274,11 +1294,19 @@
     wait_idle("slice fill");
     measure_round_trips(load);
 
+    // Take the bounds of each lost message from the timing that tile 0's SDN_CTRL gives every broadcast
+    read_reg(0, RegSdnCtrl, sdn_ctrl);
+    note($sformatf("tile 0 SDN_CTRL %h: every broadcast carries timeout %0d and %0d retries", sdn_ctrl,
+                   sdn_ctrl[15:0], sdn_ctrl[19:16]));
+
     foreach (kinds[k]) begin
       longint unsigned retransmits_before = 0;
       longint unsigned retransmits_after = 0;
-      longint unsigned bound = repeat_bound(Cfg, kinds[k]);
+      lost_bound_t limits = lost_bound(longint'(sdn_ctrl[15:0]), longint'(sdn_ctrl[19:16]), longint'(NumTiles),
+                                       kinds[k], 1'b0);
+      longint unsigned bound = limits.repeat_within;
       longint unsigned wait_limit = 8 * bound + 4000;
+      longint unsigned completion;
       longint unsigned waited;
       int unsigned done_before = fences_done;
       int blocked = -1;
@@ -1292,8 +1320,8 @@
       step(50);
       inv_drop_cycle = 0;
       start_ring_tap();
-      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the link into tile %0d, bound %0d cycles",
-                     k, kind_names[k], origin, loss_link[k], bound));
+      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the link into tile %0d, repeat within %0d cycles, done within %0d",
+                     k, kind_names[k], origin, loss_link[k], bound, limits.complete_within));
 
       // Load every port and shootdown slot until the lost flit is sent again, for long enough
       // that the window before the loss lies inside the load
@@ -1452,6 +1480,21 @@
         pass_check();
         note($sformatf("the global invalidate of %h was accepted at cycle %0d and answered %0d cycles later",
                        moved_addr, moved_accepted, moved_answered - moved_accepted));
+      end
+
+      // The invalidate's done reaches it within the completion bound of the lost message
+      completion = request_to_done(origin, kinds[k] == InvDone ? lost : -1);
+      if (completion == 0) begin
+        fail($sformatf("the request or the done of the global invalidate of %h is missing from the ring trace",
+                       moved_addr), "done of the global invalidate within its bound");
+      end else if (completion > limits.complete_within) begin
+        fail($sformatf("the done of the global invalidate of %h reached tile %0d %0d cycles after its first request left it, later than the bound of %0d for a lost %s",
+                       moved_addr, origin, completion, limits.complete_within, kind_names[k]),
+             "done of the global invalidate within its bound");
+      end else begin
+        pass_check();
+        note($sformatf("the done of the global invalidate reached tile %0d %0d cycles after its first request left it, bound %0d",
+                       origin, completion, limits.complete_within));
       end
 
       // The receiver records the parity error and some tile retransmits

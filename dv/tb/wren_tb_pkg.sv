@@ -15,23 +15,56 @@ package wren_tb_pkg;
     return (miss_entries + token_cap - 1) / token_cap * miss_bound;
   endfunction
 
-  // Longest time from the loss of an invalidation message to the same message for the same request
-  // or broadcast crossing the same link again, with the reset values of SDN_CTRL (Interface
-  // specification, Shootdown). A slot probes the sequencer after ProbePeriods timeouts, and the
-  // ring's trip from a tile to tile 0 and back is 4 * num_tiles + 8 cycles. A release is never
-  // repeated, and its bound is 0.
-  localparam int unsigned ProbePeriods = 2;
+  // Bounds of one lost invalidation message under the heaviest legal shootdown load (Interface
+  // specification, Shootdown, Lost messages), from the timeout and retry limit that the broadcasts
+  // carry and the tile count. The repeat bound runs from the loss to the same message for the same
+  // request or broadcast crossing the same link again. The completion bound runs from the request's
+  // first send to its done, and for a query to the recovery flush. A message that is not repeated
+  // has no repeat bound.
+  typedef struct {
+    bit repeated;
+    longint unsigned repeat_within;
+    longint unsigned complete_within;
+  } lost_bound_t;
 
-  function automatic longint unsigned repeat_bound(wren_cfg_t cfg, wren_inv_msg_e msg);
-    longint unsigned timeout = longint'(cfg.sdn_timeout);
-    longint unsigned tiles = longint'(cfg.num_tiles);
+  function automatic lost_bound_t lost_bound(longint unsigned timeout, longint unsigned retries,
+                                             longint unsigned tiles, wren_inv_msg_e msg, bit sync);
+    longint unsigned queue = 2 * tiles;
     longint unsigned ring_trip = 4 * tiles + 8;
+    longint unsigned broadcast = timeout + 2 * tiles + 40;
+    longint unsigned between = broadcast + timeout;
+    longint unsigned sync_wait = 2 * (retries + 2) * timeout + ring_trip;
+    lost_bound_t bound;
+    bound.repeated = 1'b1;
     case (msg)
-      InvRequest, InvDone: return ProbePeriods * timeout + ring_trip;
-      InvBroadcast, InvAck: return timeout + 2 * tiles + ring_trip;
-      InvQuery: return timeout + ring_trip;
-      default: return 0;
+      InvRequest: begin
+        bound.repeat_within = sync ? sync_wait : 2 * timeout + ring_trip;
+        bound.complete_within = bound.repeat_within + queue * between + broadcast;
+      end
+      InvBroadcast, InvAck: begin
+        bound.repeat_within = timeout + 2 * tiles + ring_trip;
+        bound.complete_within = queue * between + timeout + broadcast;
+      end
+      InvDone: begin
+        bound.repeat_within = sync ? sync_wait : 2 * timeout + ring_trip;
+        bound.complete_within = queue * between + broadcast + bound.repeat_within;
+      end
+      InvQuery: begin
+        bound.repeat_within = timeout + ring_trip;
+        bound.complete_within = (retries + 1) * timeout;
+      end
+      InvRelease: begin
+        bound.repeated = 1'b0;
+        bound.repeat_within = 0;
+        bound.complete_within = queue * between + broadcast;
+      end
+      default: begin
+        bound.repeated = 1'b0;
+        bound.repeat_within = 0;
+        bound.complete_within = 0;
+      end
     endcase
+    return bound;
   endfunction
 
   // Number the ports of a core
