@@ -975,6 +975,13 @@ module wren_tb_tests
     for (int i = 0; i < 16; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
     wait_drain();
     short_sdn_timeout();
+
+    // Fence once, so that a broadcast carries the shorter timing to every tile's slots
+    note($sformatf("SDN_CTRL set to timeout %0d and %0d retries, a fence from tile 0 carries them to every tile",
+                   ShortTimeout, ShortRetries));
+    fence_q[0].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[0], 1'b1, sp.asid, '0));
+    wait_complete("fence after the SDN_CTRL write", 0, 1'b0, FailLimit, done);
+    if (done) expect_status("fence after the SDN_CTRL write", 0, fence_status[0], StatusOk);
     for (int i = 0; i < 16; i++) touch_all_ports(sp, i, PrivS);
     wait_idle("fill");
 
@@ -998,7 +1005,7 @@ module wren_tb_tests
     note("tile 0 reachable again");
     for (int t = 1; t < NumTiles; t++) inv_drop[t][InvRequest] = 1'b0;
     reset_sdn_timeout();
-    wait_idle("the fence and command repeated once tile 0 is reachable");
+    wait_idle("traffic once tile 0 is reachable");
     allow_failed_status = 1'b0;
     move_and_check(sp, "after the sequencer became reachable");
   endtask
