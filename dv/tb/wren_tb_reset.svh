@@ -538,6 +538,7 @@
   task automatic test_row45_reset_giveup();
     wren_tb_space load = rst_load_space(16'h2e1);
     wren_tb_space sp = new(TbSv39, 16'h2e2);
+    wren_tb_space held = new(TbSv39, 16'h2e3);
     int victim = 1;
     int origins[$];
     wren_fence_req_t fences[$];
@@ -548,7 +549,9 @@
     longint unsigned reset_start;
     longint unsigned reset_end;
     place(sp);
+    place(held);
     for (int i = 0; i < 8; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
+    for (int i = 0; i < 2; i++) void'(held.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
     origins.push_back(0);
     if (NumTiles > 2) origins.push_back(NumTiles - 1);
     wait_drain();
@@ -574,7 +577,8 @@
     rst_start_load(load, 600);
     step(1500);
 
-    // Hold the victim in reset past the give-up time, and fence from every origin while it is held
+    // Hold the victim in reset past the give-up time, and fence from every origin while it is held. The
+    // fences name pages of their own, so that no later fence repeats their operands.
     note($sformatf("tile %0d held in reset for %0d cycles, fences from tiles %p wait for it", victim, hold, origins));
     allow_failed_status = 1'b1;
     for (int t = 0; t < NumTiles; t++) cl_in_expect[t] = InStatusAny;
@@ -584,7 +588,7 @@
     join_none
     step(pick(4, 40));
     foreach (origins[i]) begin
-      wren_fence_req_t op = make_fence(FenceSfenceVma, 1'b1, sp.page_va[i], 1'b1, sp.asid, '0);
+      wren_fence_req_t op = make_fence(FenceSfenceVma, 1'b1, held.page_va[i], 1'b1, held.asid, '0);
       fences.push_back(op);
       rst_late_tiles.push_back(origins[i]);
       rst_late_ops.push_back(op);
