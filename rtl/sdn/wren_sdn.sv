@@ -166,6 +166,14 @@ module wren_sdn
   logic heard_valid;
   logic heard_entry;
   logic heard_recovery;
+  logic heard_valid_q;
+  logic heard_entry_q;
+  logic heard_recovery_q;
+  logic [EntryWidth-1:0] heard_index_q;
+  logic [ReqNumWidth-1:0] heard_reqnum_q;
+  logic heard_sync_q;
+  logic taken_q;
+  logic query_taken_q;
   logic l1_clean_valid;
   logic seq_retransmit;
   logic hold_timeout;
@@ -242,6 +250,30 @@ module wren_sdn
     end
   end
 
+  // Let the slots hear a broadcast or query in the cycle after the tile takes it. The register
+  // keeps the output arbiter and the epoch compare off the slots' paths to the fatal record.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heard_valid_q <= 1'b0;
+      heard_entry_q <= 1'b0;
+      heard_recovery_q <= 1'b0;
+      heard_index_q <= '0;
+      heard_reqnum_q <= '0;
+      heard_sync_q <= 1'b0;
+      taken_q <= 1'b0;
+      query_taken_q <= 1'b0;
+    end else begin
+      heard_valid_q <= heard_valid;
+      heard_entry_q <= heard_entry;
+      heard_recovery_q <= heard_valid && heard_recovery;
+      heard_index_q <= EntryWidth'({bcast_msg.origin, bcast_msg.slot});
+      heard_reqnum_q <= bcast_msg.reqnum;
+      heard_sync_q <= bcast_msg.sync;
+      taken_q <= bcast_valid || query_valid;
+      query_taken_q <= query_valid;
+    end
+  end
+
   wren_sdn_slots #(
       .Cfg        (Cfg),
       .fence_req_t(fence_req_t),
@@ -276,14 +308,14 @@ module wren_sdn
       .cluster_in_ack_failed_o (cluster_in_ack_failed_o),
       .done_valid_i            (done_valid),
       .done_i                  (done_msg),
-      .heard_valid_i           (heard_valid),
-      .heard_entry_i           (heard_entry),
-      .heard_recovery_i        (heard_valid && heard_recovery),
-      .heard_index_i           (EntryWidth'({bcast_msg.origin, bcast_msg.slot})),
-      .heard_reqnum_i          (bcast_msg.reqnum),
-      .heard_sync_i            (bcast_msg.sync),
-      .taken_i                 (bcast_valid || query_valid),
-      .query_i                 (query_valid),
+      .heard_valid_i           (heard_valid_q),
+      .heard_entry_i           (heard_entry_q),
+      .heard_recovery_i        (heard_recovery_q),
+      .heard_index_i           (heard_index_q),
+      .heard_reqnum_i          (heard_reqnum_q),
+      .heard_sync_i            (heard_sync_q),
+      .taken_i                 (taken_q),
+      .query_i                 (query_taken_q),
       .epoch_valid_i           (epoch_valid),
       .adopting_i              (adopting),
       .req_valid_o             (req_valid),
