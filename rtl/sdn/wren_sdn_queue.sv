@@ -155,10 +155,11 @@ module wren_sdn_queue
       owed_q <= '0;
       superseded_q <= 1'b0;
     end else begin
-      // Take the winner out of the queue, a same-cycle request below refills it
+      // Take the winner out of the queue, a same-cycle request below refills it. A sync or
+      // cancel in the pick cycle already supersedes the new broadcast.
       if (start_i) begin
         queue_valid_q[grant_index_o] <= 1'b0;
-        superseded_q <= 1'b0;
+        superseded_q <= supersede != '0;
       end else if (supersede != '0) begin
         superseded_q <= 1'b1;
       end

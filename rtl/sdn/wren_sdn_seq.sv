@@ -73,7 +73,9 @@ module wren_sdn_seq
   entry_t grant_entry;
   logic start;
   logic busy;
+  logic queue_cancel;
   logic busy_cancel;
+  logic cancel_q;
   logic complete;
   logic again_valid;
   logic [EntryWidth-1:0] again_index;
@@ -182,7 +184,7 @@ module wren_sdn_seq
       .busy_i           (busy),
       .busy_index_i     (EntryWidth'({act_origin_q, act_slot_q})),
       .busy_reqnum_i    (act_q.reqnum),
-      .busy_cancel_o    (busy_cancel),
+      .busy_cancel_o    (queue_cancel),
       .grant_valid_o    (grant_valid),
       .grant_index_o    (grant_index),
       .grant_entry_o    (grant_entry),
@@ -200,6 +202,11 @@ module wren_sdn_seq
 
   assign start_catchup = (state_q == SeqIdle) && catchup_q && tx_free;
   assign start = (state_q == SeqIdle) && !catchup_q && grant_valid && tx_free;
+
+  // Act on a cancel of the broadcast in progress in the cycle after it arrives, which also
+  // covers a cancel in the cycle in which its entry is picked. The register keeps the queue's
+  // compare off the path to the fatal record.
+  assign busy_cancel = cancel_q;
 
   // Send a kept done again when the output register is not needed for the broadcast
   assign again_slot = (state_q inside {SeqCollect, SeqHold}) ||
@@ -365,6 +372,7 @@ module wren_sdn_seq
       timer_q <= '0;
       failed_q <= 1'b0;
       cancelled_q <= 1'b0;
+      cancel_q <= 1'b0;
       act_timing_q <= '0;
       act_period_q <= '0;
       last_timeout_q <= TimeoutWidth'(Cfg.sdn_timeout);
@@ -382,6 +390,7 @@ module wren_sdn_seq
         tx_valid_q <= 1'b0;
       end
       timer_q <= unsent ? '0 : timer_q + 1'b1;
+      cancel_q <= queue_cancel;
       holders_q <= holders;
       announced_q <= announced;
       owed_q <= owed;
