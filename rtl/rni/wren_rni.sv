@@ -474,6 +474,20 @@ module wren_rni
   assign inv_rx_o = inv_rx_q;
 
   // Assertions
+  // The shootdown engine may rewrite a waiting copy of a cancelled broadcast into this form,
+  // which only moves a tile's epoch on
+  function automatic inv_msg_t catch_up(inv_msg_t msg);
+    inv_msg_t copy;
+    copy = msg;
+    copy.slot = SlotOriginator;
+    copy.reqnum = '0;
+    copy.origin = '0;
+    copy.global_inv = 1'b0;
+    copy.sync = 1'b1;
+    copy.op = '0;
+    return copy;
+  endfunction
+
   initial begin
     assert (Cfg.num_tiles >= 1 && Cfg.num_tiles <= MaxTiles)
     else $error("wren_rni: num_tiles out of range");
@@ -536,9 +550,13 @@ module wren_rni
   InvTxHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
       rst_ni && inv_tx_valid_i && !inv_tx_ready_o
-  ) || (inv_tx_valid_i && inv_tx_i == $past(
+  ) || (inv_tx_valid_i && ((inv_tx_i == $past(
       inv_tx_i
-  )));
+  )) || (($past(
+      inv_tx_i.msg
+  ) == InvBroadcast) && (inv_tx_i == catch_up(
+      $past(inv_tx_i)
+  ))))));
 
   InvTxAddressed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

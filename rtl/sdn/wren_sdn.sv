@@ -103,6 +103,7 @@ module wren_sdn
   logic [NumSources-1:0] source_ready;
   inv_msg_t [NumSources-1:0] source_msg;
   logic [NumSources-1:0] grant;
+  inv_msg_t picked;
   inv_msg_t granted;
   logic granted_valid;
   logic granted_local;
@@ -113,6 +114,9 @@ module wren_sdn
   inv_msg_t tx_q;
   logic tx_seq_q;
   logic tx_free;
+  logic tx_cancelled;
+  logic seq_cancelled;
+  logic [EpochWidth-1:0] seq_cancelled_epoch;
 
   logic rx_for_seq;
   logic rx_for_tile;
@@ -185,6 +189,27 @@ module wren_sdn
   logic cleaned;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Catch-up form of a broadcast copy, which only moves a tile's epoch on
+  function automatic inv_msg_t catch_up(inv_msg_t msg);
+    inv_msg_t copy;
+    copy = msg;
+    copy.slot = SlotOriginator;
+    copy.reqnum = '0;
+    copy.origin = '0;
+    copy.global_inv = 1'b0;
+    copy.sync = 1'b1;
+    copy.op = '0;
+    return copy;
+  endfunction
+
+  // Tell a copy of the cancelled broadcast that is not yet in catch-up form
+  /* verilator lint_off UNUSEDSIGNAL */  // a copy is told by its kind, epoch and origin
+  function automatic logic cancelled_copy(inv_msg_t msg);
+    return seq_cancelled && (msg.msg == InvBroadcast) && (msg.epoch == seq_cancelled_epoch) &&
+        !(msg.sync && (msg.origin == '0));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Sort received flits, the sequencer's own messages never return to it
   assign rx_own = inv_rx_i.src == tile_id_i;
   assign rx_for_seq = inv_rx_valid_i && (tile_id_i == '0) && !rx_own &&
@@ -198,10 +223,10 @@ module wren_sdn
 
   // Messages between the sequencer and this tile stay inside the tile
   assign local_valid = granted_valid && granted_local;
-  assign local_msg = granted;
-  assign local_for_seq = (tile_id_i == '0) && ((granted.msg == InvRequest) ||
-      (granted.msg == InvCancel) || (granted.msg == InvAck) || (granted.msg == InvRelease) ||
-      ((granted.msg == InvQuery) && !granted.bcast));
+  assign local_msg = picked;
+  assign local_for_seq = (tile_id_i == '0) && ((picked.msg == InvRequest) ||
+      (picked.msg == InvCancel) || (picked.msg == InvAck) || (picked.msg == InvRelease) ||
+      ((picked.msg == InvQuery) && !picked.bcast));
 
   // Tile-side inputs, from this tile's sequencer or from the ring
   always_comb begin
@@ -369,21 +394,23 @@ module wren_sdn
       .Cfg      (Cfg),
       .inv_msg_t(inv_msg_t)
   ) u_seq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_id_i     (tile_id_i),
-      .ctrl_i        (ctrl_i),
-      .ring_valid_i  (rx_for_seq),
-      .ring_i        (inv_rx_i),
-      .local_valid_i (local_valid && local_for_seq),
-      .local_i       (local_msg),
-      .tx_valid_o    (seq_tx_valid),
-      .tx_ready_i    (seq_tx_ready),
-      .tx_o          (seq_tx),
-      .tx_pending_i  (tx_valid_q && tx_seq_q),
-      .retransmit_o  (seq_retransmit),
-      .hold_timeout_o(hold_timeout),
-      .err_fatal_o   (seq_fatal)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_id_i        (tile_id_i),
+      .ctrl_i           (ctrl_i),
+      .ring_valid_i     (rx_for_seq),
+      .ring_i           (inv_rx_i),
+      .local_valid_i    (local_valid && local_for_seq),
+      .local_i          (local_msg),
+      .tx_valid_o       (seq_tx_valid),
+      .tx_ready_i       (seq_tx_ready),
+      .tx_o             (seq_tx),
+      .tx_pending_i     (tx_valid_q && tx_seq_q),
+      .cancelled_o      (seq_cancelled),
+      .cancelled_epoch_o(seq_cancelled_epoch),
+      .retransmit_o     (seq_retransmit),
+      .hold_timeout_o   (hold_timeout),
+      .err_fatal_o      (seq_fatal)
   );
 
   // Release the sequencer's hold for taken fills, counting them in count. A release of the
@@ -470,13 +497,16 @@ module wren_sdn
   );
 
   always_comb begin
-    granted = '0;
+    picked = '0;
     for (int source = 0; source < NumSources; source++) begin
       if (grant[source]) begin
-        granted = source_msg[source];
+        picked = source_msg[source];
       end
     end
   end
+
+  // Turn a copy of a cancelled broadcast into a catch-up as it leaves the sequencer
+  assign granted = cancelled_copy(picked) ? catch_up(picked) : picked;
 
   // A unicast to this tile is delivered at once, everything else goes through the output register
   assign tx_free = !tx_valid_q || inv_tx_ready_i;
@@ -499,9 +529,15 @@ module wren_sdn
         tx_valid_q <= 1'b1;
         tx_q <= granted;
         tx_seq_q <= grant[SrcSeq];
+      end else if (tx_cancelled) begin
+        tx_q <= catch_up(tx_q);
       end
     end
   end
+
+  // Rewrite a waiting copy of a cancelled broadcast in place. The ring interface samples the
+  // payload only in the cycle it takes the flit, and the handshake allows this one change.
+  assign tx_cancelled = tx_valid_q && !inv_tx_ready_i && cancelled_copy(tx_q);
 
   assign inv_tx_valid_o = tx_valid_q;
   assign inv_tx_o = tx_q;
@@ -546,7 +582,12 @@ module wren_sdn
   // verilog_format: off
   InvTxHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inv_tx_valid_o && !inv_tx_ready_i |=> inv_tx_valid_o && $stable(inv_tx_o));
+    inv_tx_valid_o && !inv_tx_ready_i |=> inv_tx_valid_o &&
+        ($stable(inv_tx_o) || ($past(tx_cancelled) && (inv_tx_o == catch_up($past(inv_tx_o))))));
+
+  CancelledCopyLeavesAsCatchUp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inv_tx_valid_o && inv_tx_ready_i && $past(seq_cancelled) |-> !cancelled_copy(inv_tx_o));
 
   OneTileInputPerCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,30 +6,33 @@ module wren_sdn_seq
     parameter wren_cfg_t Cfg = WrenCfgDefault,
     parameter type inv_msg_t = wren_inv_msg_t
 ) (
-    input  logic                       clk_i,
+    input  logic                        clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
-    input  logic                       rst_ni,
+    input  logic                        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic       [TileWidth-1:0] tile_id_i,
+    input  logic       [ TileWidth-1:0] tile_id_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the shootdown timeout and retry limit apply here
-    input  wren_ctrl_t                 ctrl_i,
+    input  wren_ctrl_t                  ctrl_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Requests, acknowledgements and query replies, from the ring and from this tile
-    input  logic                       ring_valid_i,
+    input  logic                        ring_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // routing fields are not needed past the receiver
-    input  inv_msg_t                   ring_i,
-    input  logic                       local_valid_i,
-    input  inv_msg_t                   local_i,
+    input  inv_msg_t                    ring_i,
+    input  logic                        local_valid_i,
+    input  inv_msg_t                    local_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Broadcasts, retransmissions, dones and queries
-    output logic                       tx_valid_o,
-    input  logic                       tx_ready_i,
-    output inv_msg_t                   tx_o,
-    input  logic                       tx_pending_i,
+    output logic                        tx_valid_o,
+    input  logic                        tx_ready_i,
+    output inv_msg_t                    tx_o,
+    input  logic                        tx_pending_i,
+    // Cancelled broadcast, whose copies not yet on the ring leave as a catch-up
+    output logic                        cancelled_o,
+    output logic       [EpochWidth-1:0] cancelled_epoch_o,
     // Events
-    output logic                       retransmit_o,
-    output logic                       hold_timeout_o,
-    output wren_err_t                  err_fatal_o
+    output logic                        retransmit_o,
+    output logic                        hold_timeout_o,
+    output wren_err_t                   err_fatal_o
 );
 
   localparam int unsigned NumTiles = Cfg.num_tiles;
@@ -205,7 +208,7 @@ module wren_sdn_seq
 
   // Act on a cancel of the broadcast in progress in the cycle after it arrives, which also
   // covers a cancel in the cycle in which its entry is picked. The register keeps the queue's
-  // compare off the path to the fatal record.
+  // compare off the paths to the fatal record and to the copies waiting in this tile.
   assign busy_cancel = cancel_q;
 
   // Send a kept done again when the output register is not needed for the broadcast
@@ -544,7 +547,8 @@ module wren_sdn_seq
 
         // Wait for every tile, repeating the broadcast to the missing ones. A cancel from the
         // originating slot, which has answered with a failed status, ends the broadcast as failed
-        // with no done, and the catch-up brings every tile that missed it into step.
+        // with no done, and the catch-up brings every tile that missed it into step. Its copies
+        // that have not reached the ring yet leave as catch-ups (see cancelled_o).
         SeqCollect, SeqRetx: begin
           acked_q <= acked_q | ack_set;
           if (hold_seen) begin
@@ -628,6 +632,8 @@ module wren_sdn_seq
 
   assign tx_valid_o = tx_valid_q;
   assign tx_o = tx_q;
+  assign cancelled_o = cancelled_q || ((state_q inside {SeqCollect, SeqRetx}) && busy_cancel);
+  assign cancelled_epoch_o = act_epoch_q;
   assign hold_timeout_o = (state_q == SeqHold) && !released && expired;
   assign retransmit_o = ((state_q == SeqRetx) && tx_free && ((retx_q & ~ack_set) != '0)) ||
       ((state_q == SeqQuery) && expired && !out_of_retries && !all_replied && tx_free);
@@ -689,6 +695,10 @@ module wren_sdn_seq
   DoneFollowsBroadcast :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tx_valid_o && (tx_o.msg == InvDone) |-> !epoch_newer(tx_o.epoch, epoch_q));
+
+  CancelEndsBroadcast :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cancelled_o && (state_q inside {SeqCollect, SeqRetx}) |=> (state_q == SeqDone) && cancelled_q);
 
   CancelledSendsNoDone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
