@@ -102,6 +102,7 @@ module wren_sdn
   logic [NumSources-1:0] source_valid;
   logic [NumSources-1:0] source_ready;
   inv_msg_t [NumSources-1:0] source_msg;
+  logic [NumSources-1:0] source_request;
   logic [NumSources-1:0] grant;
   inv_msg_t picked;
   inv_msg_t granted;
@@ -486,12 +487,19 @@ module wren_sdn
   assign release_ready = source_ready[SrcRelease];
   assign count_ready = source_ready[SrcCount];
 
+  // Let the other sources go ahead of the sequencer while the output register is taken. On tile
+  // 0 they all stay in the tile, so a stalled ring does not hold up this tile's acknowledgements
+  // and cancels to its own sequencer, and on other tiles the sequencer sends nothing.
+  assign source_request[SrcSeq] = source_valid[SrcSeq] &&
+      !(tx_valid_q && (source_valid[NumSources-1:SrcSeq+1] != '0));
+  assign source_request[NumSources-1:SrcSeq+1] = source_valid[NumSources-1:SrcSeq+1];
+
   wren_rr_arb #(
       .NumReq(NumSources)
   ) u_tx_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(source_valid),
+      .request_i(source_request),
       .grant_o  (grant),
       .advance_i(take_grant)
   );
@@ -510,7 +518,7 @@ module wren_sdn
 
   // A unicast to this tile is delivered at once, everything else goes through the output register
   assign tx_free = !tx_valid_q || inv_tx_ready_i;
-  assign granted_valid = source_valid != '0;
+  assign granted_valid = source_request != '0;
   assign granted_local = !granted.bcast && (granted.dst == tile_id_i);
   assign granted_ring = !granted_local;
   assign take_grant = granted_valid && (granted_local || tx_free);
@@ -588,6 +596,10 @@ module wren_sdn
   CancelledCopyLeavesAsCatchUp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     inv_tx_valid_o && inv_tx_ready_i && $past(seq_cancelled) |-> !cancelled_copy(inv_tx_o));
+
+  SequencerLastWhileOutputTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant[SrcSeq] && tx_valid_q |-> source_valid[NumSources-1:SrcSeq+1] == '0);
 
   OneTileInputPerCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
