@@ -448,7 +448,7 @@ module wren_sdn_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cluster_in_ack_failed_o |-> cluster_in_ack_o);
 
-  SyncEndsAtOwnBroadcast :
+  SyncEndsAtAdoptedDone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sync_complete |=> synced_q && (state_q[Originator] == SlotIdle) && !req_valid_o[Originator]);
 
