@@ -486,6 +486,7 @@ module wren_sdn_tb
     int tile;
     wren_inv_op_t op;
     longint unsigned accepted;
+    longint unsigned finished;
     bit done;
     bit ok;
   } work_t;
@@ -549,6 +550,7 @@ module wren_sdn_tb
     if (index < 0) return;
     works[index].done = 1'b1;
     works[index].ok   = ok;
+    works[index].finished = cycle;
     completions++;
     check(ok || failures_allowed, $sformatf("shootdown from tile %0d failed", tile));
     if (!ok || !check_all_tiles) return;
@@ -568,15 +570,15 @@ module wren_sdn_tb
       if (rst_n[tile]) begin
         if (fence_valid[tile] && fence_ready[tile]) begin
           works.push_back('{kind: KindFence, tile: tile, op: expected_op(fence_req[tile]),
-                          accepted: cycle, done: 1'b0, ok: 1'b0});
+                          accepted: cycle, finished: 0, done: 1'b0, ok: 1'b0});
         end
         if (cmd_valid[tile] && cmd_ready[tile]) begin
           works.push_back('{kind: KindCmd, tile: tile, op: expected_op(cmd_req[tile]),
-                          accepted: cycle, done: 1'b0, ok: 1'b0});
+                          accepted: cycle, finished: 0, done: 1'b0, ok: 1'b0});
         end
         if (cluster_in_valid[tile] && cluster_in_ready[tile]) begin
           works.push_back('{kind: KindInbound, tile: tile, op: expected_op(cluster_in[tile]),
-                          accepted: cycle, done: 1'b0, ok: 1'b0});
+                          accepted: cycle, finished: 0, done: 1'b0, ok: 1'b0});
         end
         if (fence_rsp_valid[tile] && fence_rsp_ready[tile]) begin
           complete(KindFence, tile, fence_rsp[tile].status == StatusOk);
@@ -586,6 +588,39 @@ module wren_sdn_tb
         end
         if (cluster_in_ack[tile]) begin
           complete(KindInbound, tile, !cluster_in_ack_failed[tile]);
+        end
+      end
+    end
+  end
+
+  // Copies of a broadcast that leave a tile's ring output after their request was answered failed,
+  // before the next request of the same slot. A copy in catch-up form only moves epochs on.
+  int unsigned late_copies;
+  always @(posedge clk) begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (rst_n[tile] && inv_tx_valid[tile] && inv_tx_ready[tile] &&
+          (inv_tx[tile].msg == InvBroadcast) &&
+          !(inv_tx[tile].sync && (inv_tx[tile].origin == '0))) begin
+        foreach (works[index]) begin
+          automatic int origin = int'(inv_tx[tile].origin);
+          automatic int slot = (works[index].kind == KindInbound) ? 1 : 0;
+          automatic bit superseded = 1'b0;
+          if (!works[index].done || works[index].ok || (works[index].tile != origin) ||
+              (int'(inv_tx[tile].slot) != slot) || (works[index].op != inv_tx[tile].op) ||
+              (cycle <= works[index].finished)) begin
+            continue;
+          end
+          for (int later = index + 1; later < works.size(); later++) begin
+            if ((works[later].tile == origin) &&
+                (((works[later].kind == KindInbound) ? 1 : 0) == slot)) begin
+              superseded = 1'b1;
+            end
+          end
+          if (!superseded) begin
+            late_copies++;
+            $display("case: cycle %0d, copy of tile %0d slot %0d's broadcast with epoch %0d leaves tile %0d after its failed answer at cycle %0d",
+                     cycle, origin, slot, inv_tx[tile].epoch, tile, works[index].finished);
+          end
         end
       end
     end
@@ -845,6 +880,7 @@ module wren_sdn_tb
     end
     works.delete();
     late_starts = 0;
+    late_copies = 0;
     lost_at = 0;
     repeat_seen = 1'b0;
     for (int tile = 0; tile < NumTiles; tile++) tile_timeout[tile] = 0;
@@ -1400,6 +1436,9 @@ module wren_sdn_tb
         repeat (value * Timeout) @(posedge clk);
       end else if (word == "nolate") begin
         check(late_starts == 0, $sformatf("%0d broadcasts started after their answer", late_starts));
+      end else if (word == "nolatecopy") begin
+        check(late_copies == 0, $sformatf("%0d copies of broadcasts left after their failed answer",
+              late_copies));
       end else if (word == "repeated") begin
         // Periods of the timeout, and the ring to tile 0 and back
         void'($sscanf(line, "%s %d", word, value));
