@@ -450,9 +450,9 @@ it stands is listed, with its reason, in the README's known issues.
        broadcast in progress ends it as failed with no done (row 56). The
        interface specification states the longest tile reset after which a
        waiting shootdown and a waiting miss still complete.
-     - ``test-sdn`` (cancel_after_give_up), ``make model`` (``cancel``, which
-       fails with ``RULE_CANCEL`` false), cluster test
-       ``row45_reset_giveup``
+     - ``test-sdn`` (cancel_after_give_up, cancelled_copy_at_output),
+       ``make model`` (``cancel``, which fails with ``RULE_CANCEL`` false),
+       cluster test ``row45_reset_giveup``
    * - 46
      - Software sets ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, and tile 3
        is then reset alone, so its timeout returns to 1,024. A fence from
@@ -607,7 +607,10 @@ it stands is listed, with its reason, in the README's known issues.
      - Major
      - A cancel of the broadcast in progress ends it as failed with no done
        and a fatal record naming the tiles that had not acknowledged, and the
-       catch-up brings those tiles into step. A copy already offered at the
-       tile's ring output still leaves, because a port's payload is held
-       until it is taken.
-     - ``test-sdn`` (cancel_after_give_up), ``make model`` (``cancel``)
+       catch-up brings those tiles into step. A copy of it that is still in
+       tile 0, in the sequencer or waiting in the ring output behind the
+       tile in reset, leaves in catch-up form and only moves each tile's
+       epoch on. A copy that went onto the ring before the sequencer took the
+       cancel is still delivered.
+     - ``test-sdn`` (cancel_after_give_up, cancelled_copy_at_output),
+       ``make model`` (``cancel``)

@@ -630,13 +630,29 @@ the queued one of its slot. A request that repeats the broadcast in progress
 (same slot, number and tile) is dropped, because its done follows. The
 sequencer keeps the done of the last completed request of each slot, with
 its status and its broadcast's epoch, and answers a request with the resend
-flag and that number by sending the kept done again, without a broadcast. A sync of the tile, a request with another
-number for the same slot, or a cancel drops the kept done, and a done is not
-kept for a broadcast in progress that one of them has superseded. A cancel
-drops the queued request of its number, and a cancel of the broadcast in
-progress ends that broadcast as failed, with no done and a fatal record
-naming the tiles that had not acknowledged, followed by the catch-up. A copy
-of it that the tile has already offered at its ring output still leaves.
+flag and that number by sending the kept done again, without a broadcast. A
+sync of the tile, a request with another number for the same slot, or a
+cancel drops the kept done, and a done is not kept for a broadcast in
+progress that one of them has superseded. A cancel drops the queued request
+of its number, and a cancel of the broadcast in progress ends that broadcast
+as failed, with no done and a fatal record naming the tiles that had not
+acknowledged, followed by the catch-up.
+
+The sequencer takes a cancel in the cycle after it reaches tile 0, also when
+it arrives in the cycle in which its request is picked. Every copy of the
+cancelled broadcast (first copy or repeat) that tile 0 sends onto the ring
+after that cycle is in catch-up form: ``sync`` set, ``origin`` tile 0 and no
+operands. This holds for a copy that was waiting in tile 0's ring output
+behind a stalled link and for one still in the sequencer, and tile 0 takes
+its own copy in that form too. A tile takes such a copy like the catch-up, so
+it only moves its epoch on, or flushes everything if it missed a broadcast. A
+copy that went onto the ring earlier is still delivered, including a copy
+held in the link buffers of the tiles ahead of a tile in reset. A slot
+answers before its cancel reaches the sequencer. A slot of tile 0 hands its
+cancel to the sequencer inside the tile, where messages that stay in the
+tile go ahead of the sequencer's while the ring output is taken, and a slot
+of another tile sends it over the ring, so a copy can still leave tile 0
+between the answer and the cancel's arrival.
 
 An originating slot sends its request, and sends it again with the resend
 flag set in these cases:
@@ -921,7 +937,8 @@ values and legal load.
        ok or failed.
      - The slot gives up with ``StatusFailed`` and a fatal record naming
        tile 0, and cancels its request. No broadcast of it starts after the
-       sequencer takes the cancel, and one under way ends with no done.
+       sequencer takes the cancel, and one under way ends with no done, its
+       copies still in tile 0 leaving as catch-ups (see Shootdown).
    * - A miss of another tile (every remote miss crosses every link)
      - ``miss_retries × miss_timeout - L`` (675,313) cycles after the miss
        took its token, where ``L`` is the service time under legal load

@@ -17,9 +17,10 @@ to the package types named below.
 
 A valid/ready pair transfers in a cycle where both are high. A ready never
 depends combinationally on the valid of the same interface. A valid, once
-raised, is held with its payload stable until the transfer. Interfaces
-described as "always accepted" have no ready and the receiver must take the
-transfer in the cycle it is offered.
+raised, is held with its payload stable until the transfer, with the one
+exception given under Ring interface for a copy of a cancelled broadcast.
+Interfaces described as "always accepted" have no ready and the receiver must
+take the transfer in the cycle it is offered.
 
 The tile epoch (``epoch``) is the epoch of the last invalidation whose cleaning
 has completed on this tile. ``epoch_valid`` is low from reset until the first
@@ -407,6 +408,13 @@ Routing and the ring:
 * Every class is ejected at its destination as soon as the flit reaches the
   head of the input buffer. The slice takes every request that it is
   offered (see Admission tokens).
+* While a broadcast copy offered on ``inv_tx_i`` waits, ``wren_sdn`` may
+  rewrite it once into its catch-up form (``sync`` set, ``origin`` and
+  operands zero, every other field unchanged), after the sequencer has taken
+  a cancel of that broadcast. This is the only change of an offered payload
+  in the tile, and ``InvTxHeld`` allows nothing else. The stop reads the flit
+  and computes its parity only in the cycle in which it injects it, so the
+  rewritten copy leaves with correct parity.
 * Fills and invalidation messages taken off the ring pass through an ejection
   register, so they reach the L1 or ``wren_sdn`` one cycle after the input
   buffer. A local fill passes from ``slice_rsp_i`` to the L1 without a
@@ -1224,8 +1232,30 @@ round-robin arbiter, the kept done of each entry with its owed bit, the
 drop of a repeat of the broadcast in progress (from the cycle in which its
 entry is picked) and the cancel. ``wren_sdn`` keeps the timing of the last
 broadcast taken and flags a broadcast of a new epoch (``heard_valid``) with
-its entry index, which ``wren_sdn_slots`` passes to one ``wren_sdn_wait``
-per slot.
+its entry index. It registers them (``heard_valid_q``), so that the slots
+hear a broadcast or query in the cycle after the tile takes it, and
+``wren_sdn_slots`` passes them to one ``wren_sdn_wait`` per slot. The
+register keeps the output arbiter and the epoch compare off the paths from
+the slots to the fatal record.
+
+The sequencer registers a cancel of the broadcast in progress (``cancel_q``)
+and acts on it in the next cycle, also for a cancel that arrived in the cycle
+in which its entry was picked. From that cycle ``cancelled_o`` is high, with
+the broadcast's epoch in ``cancelled_epoch_o``, until the next broadcast
+starts. ``wren_sdn`` then turns every copy of that broadcast into its
+catch-up form: a copy that leaves the sequencer at the output arbiter's
+grant, which also gives tile 0 its own copy, and a copy that waits in the
+tile's ring output register because the ring does not take it, which is
+rewritten in place. A copy that ``wren_rni`` has taken is on the link and is
+not changed.
+
+The seven message registers share the ring output register through a
+round-robin arbiter. A unicast to the tile itself is delivered at its grant
+without the output register. While the output register holds a flit, the
+sequencer's register is granted only when no other register is valid. On
+tile 0 every other register carries a message that stays in the tile, so a
+ring that does not take the output never holds up an acknowledgement or a
+cancel to tile 0's own sequencer. On other tiles the sequencer sends nothing.
 
 ``wren_sdn_wait`` counts probe periods from the latest send (two, or
 ``2 × (sdn_retries + 2)`` for a sync), follows the round-robin turn from a

@@ -668,6 +668,14 @@ testbench's ring model.
        on its way. The repeat was queued and broadcast after the fence's
        answer.
      - A slot that gives up cancels its request (rule 11)
+   * - ``cancelled_copy_at_output.case``
+     - cluster test ``row45_reset_giveup``
+     - A cancel ended tile 0's broadcast at the sequencer, but the copy that
+       waited in tile 0's ring output behind tile 1 in reset kept the fence's
+       operands and left after the fence was answered failed. The case holds
+       a first copy there, and then a repeat to a tile that does not answer.
+     - A copy of a cancelled broadcast still in tile 0 leaves in catch-up
+       form (rule 3)
    * - ``repeat_of_broadcast_in_progress.case``
      - message model, ``RULE_REPEAT_ANSWERED`` false, ``cancel`` run
      - A repeat of tile 1's request reached the sequencer while that request
@@ -802,7 +810,10 @@ fields that a message does not use are zero.
    broadcast is in progress, that broadcast is superseded and its done is not
    kept. A cancel drops the queued request of its number, and a cancel of the
    broadcast in progress ends it as failed: no done, a fatal event naming the
-   tiles that had not acknowledged, and a catch-up.
+   tiles that had not acknowledged, and a catch-up. Every copy of the ended
+   broadcast that has not yet gone onto the ring, in the sequencer or in
+   tile 0's ring output, leaves in catch-up form (``sync`` set, ``origin``
+   tile 0, no operands), so a tile only moves its epoch on with it.
 
 4. **Acknowledgements and repeats.** The sequencer counts an acknowledgement
    only when its epoch is the epoch of the broadcast in progress. Its timer
@@ -900,9 +911,9 @@ fields that a message does not use are zero.
     4-bit number. The tile keeps the timing of the last broadcast it took
     (first copy or repeat), and its own ``SDN_CTRL`` until the first one after
     reset. A period below is the kept timeout, and the limits use the kept
-    retry limit ``r``. A broadcast of a new epoch is *heard* when it reaches
-    the tile, before its pending register, whether or not it is later
-    replaced there.
+    retry limit ``r``. A broadcast of a new epoch is *heard* in the cycle
+    after it reaches the tile, whether or not it is later replaced in the
+    tile's pending register.
 
     A slot repeats its request, with the same number and ``resend`` set, two
     periods after the latest send or after its own broadcast was heard; at
