@@ -332,7 +332,8 @@ load allows.
        broadcast of it may leave tile 0 after its answer. Once tile 1 is
        back and the shootdowns that waited for it have ended, every tile
        fences and misses again with no failed status and no new
-       ``SDN_FATAL`` record
+       ``SDN_FATAL`` record. The test prints the first broadcast copies
+       that leave tile 0 once tile 1 is back
    * - ``row46_carried_timing``
      - raises ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, waits for a
        broadcast that carries it, resets tile 3 (tile 1 on two tiles) alone
@@ -398,8 +399,10 @@ tile keeps a local fence, a global invalidate and an inbound invalidate
 queued. These fences name one page under an ASID that the lookups do not
 use. The L1 miss entries of the load then take no invalidation epoch from
 them and keep their fills, and the slices stay warm. The load runs for 800
-cycles before the invalidate is queued, and until the lost message has
-crossed its link again.
+cycles and a further time of up to two shootdown timeouts, which the seed
+picks, before the invalidate is queued, so that each seed queues it at
+another point of the sequencer's round-robin turn. It then runs until the
+lost message has crossed its link again.
 
 A class of a link counts as full in a cycle in which its sender sends a flit
 on the link or holds no credit of the class. Before the rounds, the test

@@ -1323,14 +1323,15 @@
       note($sformatf("round %0d: losing an invalidation %s from tile %0d on the link into tile %0d, repeat within %0d cycles, done within %0d",
                      k, kind_names[k], origin, loss_link[k], bound, limits.complete_within));
 
-      // Load every port and shootdown slot until the lost flit is sent again, for long enough
-      // that the window before the loss lies inside the load
+      // Load every port and shootdown slot until the lost flit is sent again, for long enough that the
+      // window before the loss lies inside the load. The seed sets how much longer, so that each seed
+      // queues the invalidate at another point of the sequencer's round-robin turn.
       note("every core misses on remote homes, every tile fences, commands and takes inbound invalidates");
       ring_load_on = 1'b1;
       fork
         feed_ring_load(load);
       join_none
-      step(LossWindow + 300);
+      step(LossWindow + 300 + pick(0, 2 * int'(sdn_ctrl[15:0])));
 
       // Move a page and invalidate it globally with one flit of the chosen type lost
       ptb.who = "store";

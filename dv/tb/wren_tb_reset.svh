@@ -25,8 +25,19 @@
     logic [EpochWidth-1:0] epoch;
   } rst_bcast_t;
 
+  // One broadcast copy leaving tile 0, operands or not
+  typedef struct {
+    longint unsigned cycle;
+    logic [EpochWidth-1:0] epoch;
+    bit sync;
+    bit full;
+    int origin;
+  } rst_copy_t;
+
   bit rst_watch_on = 1'b0;
   bit rst_late_check_all = 1'b1;
+  bit rst_copy_log_on = 1'b0;
+  rst_copy_t rst_copy_log[$];
   rst_answer_t rst_answers[$];
   rst_bcast_t rst_bcasts[$];
   int unsigned rst_late_broadcasts;
@@ -130,6 +141,15 @@
       rst_bcast_any = 1'b1;
       rst_bcast_epoch = out.inv.epoch;
       rst_bcast_timing = out.inv.timing;
+      if (rst_copy_log_on) begin
+        rst_copy_t copy;
+        copy.cycle = cycle;
+        copy.epoch = out.inv.epoch;
+        copy.sync = out.inv.sync;
+        copy.full = out.inv.op.full;
+        copy.origin = int'(out.inv.origin);
+        rst_copy_log.push_back(copy);
+      end
       if (rst_watch_on && !out.inv.sync) begin
         seen.cycle = cycle;
         seen.origin = int'(out.inv.origin);
@@ -583,6 +603,8 @@
     allow_failed_status = 1'b1;
     for (int t = 0; t < NumTiles; t++) cl_in_expect[t] = InStatusAny;
     reset_start = cycle;
+    rst_copy_log.delete();
+    rst_copy_log_on = 1'b1;
     fork
       reset_tile(victim, 32'(hold));
     join_none
@@ -617,8 +639,18 @@
     reset_end = cycle;
     note($sformatf("tile %0d left reset after %0d cycles", victim, reset_end - reset_start));
 
-    // Let the shootdowns that waited for the victim end, then stop fencing and watch for late broadcasts
+    // Let the shootdowns that waited for the victim end, and show the first copies that left tile 0 once the
+    // link to the victim was back
     step(32'(4 * window));
+    rst_copy_log_on = 1'b0;
+    foreach (rst_copy_log[i]) begin
+      if (i >= 4) break;
+      note($sformatf("broadcast copy leaving tile 0 %0d cycles after tile %0d left reset: epoch %h, sync %0d, full %0d, origin %0d",
+                     rst_copy_log[i].cycle - reset_end, victim, rst_copy_log[i].epoch, rst_copy_log[i].sync,
+                     rst_copy_log[i].full, rst_copy_log[i].origin));
+    end
+
+    // Stop fencing and watch for late broadcasts
     for (int t = 0; t < NumTiles; t++) begin
       rst_fence_from[t] = 1'b0;
       rst_inbound_to[t] = 1'b0;
