@@ -235,6 +235,13 @@ What the models leave out
   run joins a reset of tile 1 with a lost request and a second fence from
   it, so that case (row 51 of the design review) is covered by the unit test
   ``kept_done_after_reset`` only.
+* When a broadcast ends, the model's sequencer drops the copies that it has
+  not sent yet, where ``wren_sdn`` sends the copies still in tile 0 of a
+  cancelled broadcast in catch-up form (rule 3). A tile that the model leaves
+  without the copy takes the catch-up as a gap, and in the hardware it moves
+  its epoch on twice. A copy on a channel keeps its operands in both, and no
+  property of the model checks copies after an answer. The unit test
+  ``cancelled_copy_at_output`` covers the catch-up form.
 * The recovery flush jumps 8 of the model's 32 epochs past the highest
   reply, against 256 of 65,536 in the hardware, and every run has at most
   one sequencer reset, so the model does not check the jump against several
