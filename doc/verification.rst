@@ -343,7 +343,12 @@ load allows.
        responses to it on the ring, requires a response from before the
        reset to reach an entry whose new miss is open, checks that every
        request after the reset carries an epoch newer than every one before
-       it, and checks every answer against the reference model
+       it, and checks every answer against the reference model. Before the
+       reset it waits for as many requests as the tile can have inside
+       other slices, which on each home is the number of its misses there
+       that get a miss entry, up to its tokens for that home (13 of the 14
+       tokens on eight tiles, because the instruction L1's four entries
+       leave one home with a single miss)
    * - ``reset_first_accesses``
      - resets each tile in turn in mid-traffic, with one of its fences taken
        and not yet answered, a lookup waiting at each lookup port, and a

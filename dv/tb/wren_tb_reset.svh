@@ -747,13 +747,31 @@
     int unsigned per_port = 6;
     longint unsigned waited;
 
-    // Requests the victim can hold inside other slices at once, its miss entries or its tokens there
-    int unsigned tokens = (NumTiles - 1) * (Cfg.mtq_entries / NumTiles);
-    int unsigned entries = Cfg.l1i_miss_entries + Cfg.l1d_miss_entries;
-    int unsigned room = (tokens < entries) ? tokens : entries;
+    int unsigned cap = Cfg.mtq_entries / NumTiles;
+    int unsigned inst_misses = 0;
+    int unsigned data_misses = 0;
+    int unsigned on_home[MaxTiles];
+    int unsigned room = 0;
     place(sp);
     for (int i = 0; i < 32 * NumTiles; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
     rst_remote_pages(sp, victim, pages);
+
+    // Count the requests the victim can hold inside other slices at once. On each home these are its misses
+    // there that get a miss entry, up to its tokens for that home, so the order of the pages decides the count.
+    for (int h = 0; h < NumTiles; h++) on_home[h] = 0;
+    for (int n = 0; n < per_port; n++) begin
+      for (int p = 0; p < NumPorts; p++) begin
+        int home = home_of(sp.page_va[pages[n * NumPorts + p]], '0);
+        if (p == PortInst) begin
+          if (inst_misses < Cfg.l1i_miss_entries) on_home[home]++;
+          inst_misses++;
+        end else begin
+          if (data_misses < Cfg.l1d_miss_entries) on_home[home]++;
+          data_misses++;
+        end
+      end
+    end
+    for (int h = 0; h < NumTiles; h++) room += (on_home[h] < cap) ? on_home[h] : cap;
     watchdog_limit = 600000;
     log_done = 1'b1;
     wait_drain();
