@@ -269,3 +269,86 @@
     log_done = 1'b0;
     if (rounds == 0) fail($sformatf("no guest page homed on tile %0d", walker));
   endtask
+
+  // Holds of the sequencer that ended at the timeout, as the sequencer ends them
+  int unsigned hold_timeouts;
+
+  always @(posedge clk_i) begin
+    if (tb_top.g_tile[0].u_tile.u_sdn.u_seq.hold_timeout_o) hold_timeouts++;
+  end
+
+  // A cold single-stage walk homed on tile 0 for a lookup of the last tile, with every read answered
+  // in 700 to 1,000 cycles, inside the memory's latency bound, and ASID fences looping from every tile.
+  // The walk restarts from the root at every broadcast until it holds the sequencer, and must then
+  // complete in the hold, so no hold may end at its timeout.
+  task automatic test_hold_slow_memory();
+    logic [AsidWidth-1:0] asid = 16'h3a;
+    wren_tb_space sp = new(TbSv39, asid);
+    int walker = 0;
+    int requester = NumTiles - 1;
+    int index = -1;
+    longint unsigned frame;
+    longint unsigned start;
+    longint unsigned broadcasts;
+    string verdict;
+    place(sp);
+    for (int i = 0; i < 64 && index < 0; i++) begin
+      longint unsigned ppn = data_ppn(Size4K);
+      int added = sp.add_next(ppn, Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      if (home_of(sp.page_va[added], '0) == walker) begin
+        index = added;
+        frame = ppn;
+      end
+    end
+    if (index < 0) begin
+      fail($sformatf("no page homed on tile %0d", walker));
+      return;
+    end
+
+    // Slow every read to near the memory's latency bound
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 700;
+      rd_lat_max[t] = 1000;
+    end
+    wait_drain();
+    check_hold_released(0);
+    log_done = 1'b1;
+    clear_logs();
+
+    // Loop fences until the lookup is answered or a hold has ended at its timeout
+    note($sformatf("page %h walked cold on tile %0d for tile %0d, reads in 700 to 1000 cycles, ASID %h fences looping from every tile",
+                   sp.page_va[index], walker, requester, asid));
+    hold_timeouts = 0;
+    start = cycle;
+    broadcasts = inv_seen_count[requester][int'(InvBroadcast)];
+    lookup(requester, PortData0, make_req(sp.addr_in(index), AccLoad, PrivS, sp.ctx()));
+    while (done_log[requester][PortData0].size() == 0 && hold_timeouts == 0 && cycle - start < ResponseBound + 2048) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        if (fence_q[t].size() == 0 && !fence_busy[t]) fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, asid, '0));
+      end
+      step(1);
+    end
+    verdict = (done_log[requester][PortData0].size() != 0) ? "answered" : "unanswered";
+    note($sformatf("lookup %s after %0d cycles with the fences looping, %0d broadcasts reached tile %0d, %0d holds ended at the timeout",
+                   verdict, cycle - start, inv_seen_count[requester][int'(InvBroadcast)] - broadcasts, requester,
+                   hold_timeouts));
+
+    // Stop the fences and let the walk finish, then check the translation and the hold record
+    wait_idle("fence stream");
+    if (done_log[requester][PortData0].size() != 1) begin
+      fail($sformatf("the lookup of %h logged %0d responses", sp.page_va[index], done_log[requester][PortData0].size()),
+           "hold slow memory");
+    end else begin
+      lookup_done_t entry = done_log[requester][PortData0][0];
+      if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != frame) begin
+        fail($sformatf("tile %0d va %h expected {ok ppn %h} seen %s after %0d cycles", requester, sp.page_va[index],
+                       frame, rsp_text(entry.rsp), entry.answered - entry.accepted), "hold slow memory");
+      end else begin
+        note($sformatf("answered with frame %h in %0d cycles", frame, entry.answered - entry.accepted));
+        pass_check();
+      end
+    end
+    clear_logs();
+    check_hold_released(1);
+    log_done = 1'b0;
+  endtask
