@@ -8,11 +8,11 @@ A second review of the plan added the cases at the end of the table, and the
 review of end-to-end admission added rows 37 to 42, and the review of the
 slot's restarting window added rows 43 to 46. Working that review's open
 points through the slots added rows 47 and 48, and row 49 was found by the
-slice model. Each row
+slice model. Row 50 was found by a cluster test with slow memory. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
-it stands is listed, with its reason, in the README's known issues. Rows 45
-and 46 give the proposed fix, which is not yet in the design, and their
+it stands is listed, with its reason, in the README's known issues. Rows 45,
+46 and 50 give the proposed fix, which is not yet in the design, and their
 cluster tests fail on the design as it stands.
 
 .. list-table::
@@ -518,3 +518,28 @@ cluster tests fail on the design as it stands.
        generation's response has left the home.
      - ``test-l1d`` and ``test-l1i`` (discarded_reissue), ``make model``
        (slicediscard)
+   * - 50
+     - Memory answers each read in 700 to 1,000 cycles, inside its latency
+       bound, while fences of one address space arrive about every 1,100
+       cycles. Each broadcast restarts every walk of that context from the
+       root, and a walk restarted ``walk_restart_limit`` times raises its
+       hold (row 19). The sequencer then holds the next broadcast for at
+       most ``sdn_timeout`` cycles (1,024 at reset), but a single-stage Sv39
+       walk from the root reads three entries, at least 2,100 cycles here
+       and up to 3,168 under legal load (25,344 for a nested walk). Every
+       hold ends at its timeout, the next broadcast restarts the walk, and
+       no walk completes while the fences last. In ``reset_stale_responses``
+       on eight tiles (seed 1) the first 60,000 cycles held 60 broadcasts
+       and 48 holds, 47 of which ended at the timeout with no release, every
+       walker was restarted at each broadcast, and no lookup of any tile was
+       answered in the first 165,000 cycles.
+     - Major
+     - A hold ends when the releases make up the count, and its timeout,
+       which only ends a hold whose count or releases were lost, is long
+       enough for one walk under legal load: the sequencer counts 32
+       timeout periods in the hold (32,768 cycles at reset) instead of
+       one. The review must also settle the originators' windows of 12
+       periods, which can run out while a request waits through such a
+       hold.
+     - cluster tests ``hold_slow_memory`` and ``reset_stale_responses``
+       (known failures)
