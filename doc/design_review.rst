@@ -528,11 +528,15 @@ cluster tests fail on the design as it stands.
        walk from the root reads three entries, at least 2,100 cycles here
        and up to 3,168 under legal load (25,344 for a nested walk). Every
        hold ends at its timeout, the next broadcast restarts the walk, and
-       no walk completes while the fences last. In ``reset_stale_responses``
-       on eight tiles (seed 1) the first 60,000 cycles held 60 broadcasts
-       and 48 holds, 47 of which ended at the timeout with no release, every
-       walker was restarted at each broadcast, and no lookup of any tile was
-       answered in the first 165,000 cycles.
+       a walk completes only when a gap between broadcasts happens to be
+       long enough. In ``reset_stale_responses`` on eight tiles (seeds 1 to
+       3) the 513 to 518 broadcasts of 600,000 cycles led to 493 to 501
+       holds, and every hold that ended did so at its timeout. On seed
+       1 no lookup of any tile was answered before cycle 150,000, at cycle
+       50,000 all 28 walkers of tiles 0 to 6 were waiting for a read in
+       walks begun about 48,900 cycles before, and the walks that completed
+       took 73,000 to 95,000 cycles on average in each slice, after up to
+       231 restarts.
      - Major
      - A hold ends when the releases make up the count, and its timeout,
        which only ends a hold whose count or releases were lost, is long
