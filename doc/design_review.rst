@@ -10,10 +10,12 @@ slot's restarting window added rows 43 to 46. Working that review's open
 points through the slots added rows 47 and 48, and row 49 was found by the
 slice model. Row 50 and the review of the cancel, the carried timing and the
 slots' repeats (rows 51 to 56) changed the shootdown protocol, and rows 45 and
-46 now give the fix that is in the design. Each row
-gives the failing case, its severity, the fix now in the design, and the test
-or run that covers it. A cluster test named here that fails on the design as
-it stands is listed, with its reason, in the README's known issues.
+46 now give the fix that is in the design. Row 57 was found by a cluster test
+with slow memory. Each row gives the failing case, its severity, the fix now
+in the design, and the test or run that covers it. A cluster test named here
+that fails on the design as it stands is listed, with its reason, in the
+README's known issues. Row 57 gives the proposed fix, which is not yet in the
+design, and its cluster tests fail on the design as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -614,3 +616,32 @@ it stands is listed, with its reason, in the README's known issues.
        cancel is still delivered.
      - ``test-sdn`` (cancel_after_give_up, cancelled_copy_at_output),
        ``make model`` (``cancel``)
+   * - 57
+     - Memory answers each read in 700 to 1,000 cycles, inside its latency
+       bound, while fences of one address space arrive about every 1,100
+       cycles. Each broadcast restarts every walk of that context from the
+       root, and a walk restarted ``walk_restart_limit`` times raises its
+       hold (row 19). The sequencer then holds the next broadcast for at
+       most ``sdn_timeout`` cycles (1,024 at reset), but a single-stage Sv39
+       walk from the root reads three entries, at least 2,100 cycles here
+       and up to 3,168 under legal load (25,344 for a nested walk). Every
+       hold ends at its timeout, the next broadcast restarts the walk, and
+       a walk completes only when a gap between broadcasts happens to be
+       long enough. In ``reset_stale_responses`` on eight tiles (seeds 1 to
+       3) the 513 to 518 broadcasts of 600,000 cycles led to 493 to 501
+       holds, and every hold that ended did so at its timeout. On seed
+       1 no lookup of any tile was answered before cycle 150,000, at cycle
+       50,000 all 28 walkers of tiles 0 to 6 were waiting for a read in
+       walks begun about 48,900 cycles before, and the walks that completed
+       took 73,000 to 95,000 cycles on average in each slice, after up to
+       231 restarts.
+     - Major
+     - A hold ends when the releases make up the count, and its timeout,
+       which only ends a hold whose count or releases were lost, is long
+       enough for one walk under legal load: the sequencer counts 32
+       timeout periods in the hold (32,768 cycles at reset) instead of
+       one. The review must also settle the originators' windows of 12
+       periods, which can run out while a request waits through such a
+       hold.
+     - cluster tests ``hold_slow_memory`` and ``reset_stale_responses``
+       (known failures)
