@@ -77,7 +77,8 @@ $(FORMAL_PROOF_RUNS): formal-proof-%:
 	echo "$$harness $$task ($$what): $$result in $$seconds s" > $(FORMAL_BUILD)/$$name.result; \
 	echo "formal: $$harness $$task: $$result in $$seconds s"; \
 	if [ "$$result" != PASS ]; then \
-	  grep -h "Assert failed\|Unreached cover\|ERROR\|TIMEOUT\|UNKNOWN" $(FORMAL_BUILD)/$$name.log \
+	  grep -h -e "Assert failed" -e "failed assertion" -e "Unreached cover" -e "unreached cover" \
+	    -e ERROR -e TIMEOUT -e UNKNOWN $(FORMAL_BUILD)/$$name.log \
 	    | sed 's/^SBY [0-9:]* /formal:   /' | head -5 || true; \
 	fi
 
