@@ -1149,6 +1149,14 @@ A bounded model check (bmc) proves that no trace of up to the stated depth
 violates the property, counting cycles from reset, or from the boot state in
 the shootdown tasks that start there. The miss tracker's pdr and k-induction
 proofs hold at every depth. The shootdown and ring proofs are all bounded.
+
+The shootdown bmc tasks join their assertions into one output with abc's
+``orpos`` before ``bmc3`` (engine ``abc orpos; bmc3``), which fails exactly
+when one of the assertions fails. Without it ``bmc3`` solves every assertion
+in every frame on its own, and on the present shootdown RTL the ``silent``
+task's solver took 90 s that way and 6 s with the joined output, on a lightly
+loaded machine. SymbiYosys simulates a failing trace again and names each
+assertion that fails in it, so the report loses nothing.
 The table lists one run of ``make formal FORMAL_JOBS=2`` on the present
 files, in the order in which the target starts them. The machine had 8 cores
 and was running other builds, layouts and simulations at the same time, at a

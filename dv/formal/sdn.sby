@@ -29,11 +29,11 @@ multiclock off
 vcd_sim on
 
 [engines]
-safety: abc bmc3
-recovery: abc bmc3
-answer: abc bmc3
-remote: abc bmc3
-silent: abc bmc3
+safety: abc orpos; bmc3
+recovery: abc orpos; bmc3
+answer: abc orpos; bmc3
+remote: abc orpos; bmc3
+silent: abc orpos; bmc3
 cover: smtbmc --nopresat yices
 remote_cover: smtbmc --nopresat yices
 silent_cover: smtbmc --nopresat yices
