@@ -123,15 +123,19 @@ module wren_formal_sdn
     end
   end
 
-  // Note a retransmission and a flit lost from tile 0 for the cover statements
+  // Note a retransmission and a flit lost from tile 0 for the cover statements. Only cycles after
+  // the boot count, because tile 1 sends its first sync again during the boot, which would meet
+  // the retransmission cover from the first step.
   logic retransmit_seen_q = 1'b0;
   logic lost_from_sequencer_q = 1'b0;
   always_ff @(posedge clk_i) begin
-    if (retransmit) begin
-      retransmit_seen_q <= 1'b1;
-    end
-    if (dropped[0]) begin
-      lost_from_sequencer_q <= 1'b1;
+    if (!booting) begin
+      if (retransmit) begin
+        retransmit_seen_q <= 1'b1;
+      end
+      if (dropped[0]) begin
+        lost_from_sequencer_q <= 1'b1;
+      end
     end
   end
 
