@@ -1000,16 +1000,22 @@ the boot is seen only by ``safety``, to its depth, and by ``cover``.
 Depths
 ~~~~~~
 
-The longest protocol sequence that a depth must cover at two tiles is a
-broadcast with one retransmission and the done: the request reaches the
-sequencer, the broadcast is sent, the timeout expires and the broadcast is
-repeated, and then either the tile cleans and acknowledges and the done ends
-the fence with ``StatusOk``, or the second timeout fails the broadcast and the
-done ends it with ``StatusFailed``. The failed case is the longer, because it
-waits for two timeouts. The covers reach a fence of tile 1 with a
-retransmission, and one whose broadcast was lost, at the same step as a
-fence with neither. The cover tasks reach these answers at the steps
-given, counted from the boot state, which shows that the depth covers each.
+Two protocol sequences set the depths at two tiles. The first is a broadcast
+with one retransmission and the done: the request reaches the sequencer, the
+broadcast is sent, the timeout expires and the broadcast is repeated, and then
+either the tile cleans and acknowledges and the done ends the fence with
+``StatusOk``, or the second timeout fails the broadcast and the done ends it
+with ``StatusFailed``. The failed case is the longer, because it waits for two
+timeouts. With a timeout of 6 cycles every broadcast to tile 1 is repeated
+once, because its acknowledgement takes longer than a period. The second is
+the repeat of a lost request or done of tile 1: its slot sends the request
+again with the resend flag two periods after its send, or after its own
+broadcast reached the tile, and the sequencer broadcasts the request, or sends
+its kept done again without a broadcast. A lost request is answered last,
+because its broadcast starts only after the repeat. Tile 0's requests and
+dones do not cross the ring, so only tile 1 has the second sequence. The
+cover tasks reach these answers at the steps given, counted from the boot
+state, which shows that the depth covers each.
 
 .. list-table::
    :header-rows: 1
@@ -1020,18 +1026,28 @@ given, counted from the boot state, which shows that the depth covers each.
    * - Fence on tile 1, answered with ``StatusOk``, with a retransmission,
        and with a broadcast of the sequencer lost
      - 22 (``remote_cover``)
-     - 26 (``remote``)
+     - 38 (``remote``)
+   * - Fence on tile 1 whose done was lost (step 21), sent again two periods
+       after its broadcast reached the tile (step 22), and answered from the
+       kept done
+     - 30 (``remote_cover``)
+     - 38 (``remote``)
+   * - Fence on tile 1 whose request was lost (step 4), sent again after two
+       periods (step 15), broadcast with a retransmission and answered
+     - 36 (``remote_cover``)
+     - 38 (``remote``)
    * - Fence on tile 0 with tile 1 silent: broadcast, repeat, failure and the
        sequencer's fatal record (step 22), done and answer with
        ``StatusFailed``
      - 25 (``silent_cover``)
      - 26 (``silent``, ``answer``)
 
-The ``answer`` task runs the bench of ``silent`` with a loss in place of the
-silence, so the same sequence at tile 0 ends by step 25 too. The ``safety``
-task (depth 24) ends before tile 1's sync completes, so it checks the boot,
-the recovery flush, the first sync and the fences of tile 0 that the
-sequencer takes meanwhile, with every handshake free. The ``cover`` task
+The ``remote`` task's depth of 38 checks one step past the latest of these
+answers. The ``answer`` task runs the bench of ``silent`` with a loss in place
+of the silence, so the same sequence at tile 0 ends by step 25 too. The
+``safety`` task (depth 24) ends before tile 1's sync completes, so it checks
+the boot, the recovery flush, the first sync and the fences of tile 0 that
+the sequencer takes meanwhile, with every handshake free. The ``cover`` task
 (depth 20) and ``recovery`` (depth 30) cover their own statements, as listed
 below. ``AnswerWithinBound`` is longer than every depth, so no bounded proof
 sees a request reach the bound, and only the twin checks it.
@@ -1364,7 +1380,8 @@ these.
      - shootdown ``cover``
      - none
    * - Cover: a fence on tile 1 answered with ``StatusOk``, after a
-       retransmission, and after its broadcast was lost
+       retransmission, after its broadcast was lost, after its request was
+       lost and sent again, and from its kept done sent again
      - shootdown ``remote_cover``
      - none
    * - Cover: the sequencer's fatal record, and a fence answered with

@@ -18,9 +18,9 @@ answer: depth 26
 cover: mode cover
 cover: depth 20
 remote: mode bmc
-remote: depth 26
+remote: depth 38
 remote_cover: mode cover
-remote_cover: depth 26
+remote_cover: depth 38
 silent: mode bmc
 silent: depth 26
 silent_cover: mode cover

@@ -47,6 +47,9 @@ module wren_formal_sdn
   logic [1:0] fence_ok;
   logic [1:0] dropped;
   logic retransmit;
+  logic [1:0] request_lost;
+  logic [1:0] resent;
+  logic kept_done;
 
   // Start the tasks after the boot from the state that a run with prompt handshakes and no
   // request, loss or hold reaches after the sequencer's boot and tile 1's sync. The proof script
@@ -107,6 +110,9 @@ module wren_formal_sdn
       .fence_failed_o      (fence_failed),
       .dropped_o           (dropped),
       .retransmit_o        (retransmit),
+      .request_lost_o      (request_lost),
+      .resent_o            (resent),
+      .kept_done_o         (kept_done),
       .inbound_ok_o        (inbound_ok),
       .silenced_o          (silenced),
       .seq_failed_o        (seq_failed)
@@ -123,11 +129,15 @@ module wren_formal_sdn
     end
   end
 
-  // Note a retransmission and a flit lost from tile 0 for the cover statements. Only cycles after
-  // the boot count, because tile 1 sends its first sync again during the boot, which would meet
-  // the retransmission cover from the first step.
+  // Note a retransmission, a flit lost from tile 0, a request of tile 1 sent again after one was
+  // lost, and a kept done sent again, for the cover statements. Only cycles after the boot count,
+  // because tile 1 sends its first sync again during the boot, which would meet the
+  // retransmission cover from the first step.
   logic retransmit_seen_q = 1'b0;
   logic lost_from_sequencer_q = 1'b0;
+  logic request_lost_q = 1'b0;
+  logic resent_after_loss_q = 1'b0;
+  logic kept_done_seen_q = 1'b0;
   always_ff @(posedge clk_i) begin
     if (!booting) begin
       if (retransmit) begin
@@ -135,6 +145,15 @@ module wren_formal_sdn
       end
       if (dropped[0]) begin
         lost_from_sequencer_q <= 1'b1;
+      end
+      if (request_lost[1]) begin
+        request_lost_q <= 1'b1;
+      end
+      if (request_lost_q && resent[1]) begin
+        resent_after_loss_q <= 1'b1;
+      end
+      if (kept_done) begin
+        kept_done_seen_q <= 1'b1;
       end
     end
   end
@@ -206,6 +225,8 @@ module wren_formal_sdn
       RemoteFenceOk : cover (fence_ok[1]);
       RemoteFenceRetransmitted : cover (fence_ok[1] && retransmit_seen_q);
       RemoteFenceBroadcastLost : cover (fence_ok[1] && lost_from_sequencer_q);
+      RemoteFenceRequestLost : cover (fence_ok[1] && resent_after_loss_q);
+      RemoteFenceKeptDone : cover (fence_ok[1] && kept_done_seen_q);
 `elsif SILENT_COVER
       SequencerFailed : cover (seq_failed);
       FenceFailed : cover (fence_failed[0]);

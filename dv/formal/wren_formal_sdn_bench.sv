@@ -57,6 +57,9 @@ module wren_formal_sdn_bench
     output logic            [           1:0] fence_failed_o,
     output logic            [           1:0] dropped_o,
     output logic                             retransmit_o,
+    output logic            [           1:0] request_lost_o,
+    output logic            [           1:0] resent_o,
+    output logic                             kept_done_o,
     output logic            [           1:0] inbound_ok_o,
     output logic            [           1:0] silenced_o,
     output logic                             seq_failed_o
@@ -1012,6 +1015,11 @@ module wren_formal_sdn_bench
 
   assign dropped_o = link_drop;
   assign retransmit_o = retransmit != '0;
+  assign request_lost_o[0] = link_drop[0] && (link_q[0].msg == InvRequest);
+  assign request_lost_o[1] = link_drop[1] && (link_q[1].msg == InvRequest);
+  assign resent_o[0] = gen_tile[0].u_sdn.u_slots.retransmit_o[Originator];
+  assign resent_o[1] = gen_tile[1].u_sdn.u_slots.retransmit_o[Originator];
+  assign kept_done_o = gen_tile[0].u_sdn.u_seq.again_take;
   assign silenced_o = silent_q;
   assign seq_failed_o = seq_fatal.valid;
 

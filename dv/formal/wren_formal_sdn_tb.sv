@@ -30,6 +30,9 @@ module wren_formal_sdn_tb
   int unsigned sequencer_failures = 0;
   int unsigned inbound_ok_count = 0;
   int unsigned remote_ok = 0;
+  int unsigned requests_lost = 0;
+  int unsigned resends = 0;
+  int unsigned kept_dones = 0;
   int unsigned silent_at = 0;
   int unsigned longest_answer = 0;
   int unsigned longest_failed_done = 0;
@@ -57,6 +60,9 @@ module wren_formal_sdn_tb
   logic [1:0] fence_ok;
   logic [1:0] fence_failed;
   logic [1:0] dropped;
+  logic [1:0] request_lost;
+  logic [1:0] resent;
+  logic kept_done;
 
   wren_formal_sdn_bench #(
       .Timeout       (Timeout),
@@ -104,6 +110,9 @@ module wren_formal_sdn_tb
       .fence_failed_o       (fence_failed),
       .dropped_o            (dropped),
       .retransmit_o         (),
+      .request_lost_o       (request_lost),
+      .resent_o             (resent),
+      .kept_done_o          (kept_done),
       .inbound_ok_o         (inbound_ok),
       .silenced_o           (silenced),
       .seq_failed_o         (seq_failed)
@@ -148,6 +157,9 @@ module wren_formal_sdn_tb
     sequencer_failures <= sequencer_failures + int'(seq_failed);
     inbound_ok_count <= inbound_ok_count + int'(inbound_ok[0]) + int'(inbound_ok[1]);
     remote_ok <= remote_ok + int'(fence_ok[1]);
+    requests_lost <= requests_lost + int'(request_lost[0]) + int'(request_lost[1]);
+    resends <= resends + int'(resent[0]) + int'(resent[1]);
+    kept_dones <= kept_dones + int'(kept_done);
     if (rst_n && u_bench.failed_wait_q && (int'(u_bench.failed_age_q) > longest_failed_done)) begin
       longest_failed_done <= int'(u_bench.failed_age_q);
     end
@@ -168,6 +180,9 @@ module wren_formal_sdn_tb
                fences_ok, remote_ok, fences_failed, drops);
       $display("wren_formal_sdn_tb: %0d silent tiles, %0d broadcasts failed, %0d inbound ok",
                silences, sequencer_failures, inbound_ok_count);
+      $display("wren_formal_sdn_tb: %0d requests lost, %0d fences or commands sent again",
+               requests_lost, resends);
+      $display("wren_formal_sdn_tb: %0d kept dones sent again", kept_dones);
       $display("wren_formal_sdn_tb: longest wait for an answer %0d cycles", longest_answer);
       $display("wren_formal_sdn_tb: longest wait for the done of a failed broadcast %0d cycles",
                longest_failed_done);
