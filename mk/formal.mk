@@ -10,9 +10,9 @@ FORMAL_TWIN_CYCLES := 20000
 # Each proof is a harness and a task of its .sby file, which states the mode and depth. The
 # longest proofs come first, so that two jobs finish close together. Each twin is a harness and
 # the file list of the unit that it checks.
-FORMAL_PROOFS := sdn:answer sdn:safety sdn:remote mtq:outstanding mtq:answers mtq:epochs \
-  sdn:silent sdn:silent_cover sdn:cover sdn:remote_cover rni:safety sdn:recovery mtq:progress \
-  mtq:cover mtq:entries rni:cover mtq:ports
+FORMAL_PROOFS := sdn:remote sdn:safety sdn:remote_cover rni:safety sdn:answer mtq:progress \
+  sdn:silent sdn:recovery sdn:silent_cover sdn:cover mtq:outstanding mtq:entries mtq:answers \
+  mtq:epochs mtq:cover rni:cover mtq:ports
 FORMAL_TWINS := sdn:sdn rni:rni mtq:l2
 
 FORMAL_PROOF_RUNS := $(addprefix formal-proof-,$(subst :,.,$(FORMAL_PROOFS)))
