@@ -1173,16 +1173,18 @@ in every frame on its own, and on the present shootdown RTL the ``silent``
 task's solver took 90 s that way and 6 s with the joined output, on a lightly
 loaded machine. SymbiYosys simulates a failing trace again and names each
 assertion that fails in it, so the report loses nothing.
+
 The table lists one run of ``make formal FORMAL_JOBS=2`` on the present
 files, in the order in which the target starts them. The machine had 8 cores
 and was running other builds, layouts and simulations at the same time, at a
-load average of 17 to 20, so each proof process had about half a core. Each
-time is that of the whole task, front end and, for a twin, its Verilator
-build included. Every task and twin passed, and the whole target took 638 s.
-The miss tracker's seven tasks and its twin were run again on their own, one
-at a time, after its takeover of a merge slot by a reissue was removed, at a
-load average of 17 to 30. Each passed, in 381 s (``answers``), 523 s
-(``outstanding``), 113 s (``epochs``), 37 s (``ports``), 439 s
+load average of 26 to 35, so each proof process had about a quarter of a
+core. Each time is that of the whole task, front end and, for a twin, its
+Verilator build included. The front end of a shootdown task took about 55 s
+of each time in this run. Every task and twin passed, and the whole target
+took 721 s. The miss tracker's seven tasks and its twin were run again on
+their own, one at a time, after its takeover of a merge slot by a reissue was
+removed, at a load average of 17 to 30. Each passed, in 381 s (``answers``),
+523 s (``outstanding``), 113 s (``epochs``), 37 s (``ports``), 439 s
 (``entries``), 798 s (``progress``), 111 s (``cover``) and 203 s (twin). The
 table keeps the times of the full run.
 
@@ -1190,125 +1192,153 @@ table keeps the times of the full run.
    :header-rows: 1
 
    * - Task
+     - Engine
      - Mode and depth
      - Start
      - Result
      - Time
-   * - shootdown ``answer``
-     - bmc, 26
+   * - shootdown ``remote``
+     - ``abc orpos; bmc3``
+     - bmc, 38
      - boot state
      - pass
-     - 116 s
+     - 258 s
    * - shootdown ``safety``
+     - ``abc orpos; bmc3``
      - bmc, 24
      - reset
      - pass
-     - 107 s
-   * - shootdown ``remote``
-     - bmc, 26
-     - boot state
-     - pass
-     - 87 s
-   * - miss tracker ``outstanding``
-     - bmc, 16
-     - reset
-     - pass
-     - 78 s
-   * - miss tracker ``answers``
-     - bmc, 14
-     - reset
-     - pass
-     - 43 s
-   * - miss tracker ``epochs``
-     - bmc, 14
-     - reset
-     - pass
-     - 23 s
-   * - shootdown ``silent``
-     - bmc, 26
-     - boot state
-     - pass
-     - 84 s
-   * - shootdown ``silent_cover``
-     - cover, 26
-     - boot state
-     - reached
-     - 56 s
-   * - shootdown ``cover``
-     - cover, 20
-     - boot state
-     - reached
-     - 52 s
+     - 145 s
    * - shootdown ``remote_cover``
-     - cover, 26
+     - ``smtbmc --nopresat yices``
+     - cover, 38
      - boot state
      - reached
-     - 47 s
+     - 82 s
    * - ring ``safety``
+     - ``smtbmc --nopresat yices``
      - bmc, 22
      - reset
      - pass
-     - 107 s
-   * - shootdown ``recovery``
-     - bmc, 30
-     - reset
+     - 102 s
+   * - shootdown ``answer``
+     - ``abc orpos; bmc3``
+     - bmc, 26
+     - boot state
      - pass
-     - 44 s
+     - 90 s
    * - miss tracker ``progress``
+     - ``abc bmc3``
      - bmc, 42
      - reset
      - pass
-     - 141 s
-   * - miss tracker ``cover``
-     - cover, 16
+     - 95 s
+   * - shootdown ``silent``
+     - ``abc orpos; bmc3``
+     - bmc, 26
+     - boot state
+     - pass
+     - 69 s
+   * - shootdown ``recovery``
+     - ``abc orpos; bmc3``
+     - bmc, 30
      - reset
+     - pass
+     - 74 s
+   * - shootdown ``silent_cover``
+     - ``smtbmc --nopresat yices``
+     - cover, 26
+     - boot state
      - reached
-     - 27 s
+     - 69 s
+   * - shootdown ``cover``
+     - ``smtbmc --nopresat yices``
+     - cover, 20
+     - boot state
+     - reached
+     - 68 s
+   * - miss tracker ``outstanding``
+     - ``abc bmc3``
+     - bmc, 16
+     - reset
+     - pass
+     - 86 s
    * - miss tracker ``entries``
+     - ``abc pdr``
      - pdr, unbounded
      - reset
      - pass
+     - 46 s
+   * - miss tracker ``answers``
+     - ``abc bmc3``
+     - bmc, 14
+     - reset
+     - pass
+     - 44 s
+   * - miss tracker ``epochs``
+     - ``abc bmc3``
+     - bmc, 14
+     - reset
+     - pass
      - 32 s
+   * - miss tracker ``cover``
+     - ``smtbmc --nopresat yices``
+     - cover, 16
+     - reset
+     - reached
+     - 15 s
    * - ring ``cover``
+     - ``smtbmc --nopresat yices``
      - cover, 20
      - reset
      - reached
-     - 14 s
+     - 9 s
    * - miss tracker ``ports``
+     - ``smtbmc yices``
      - k-induction, 8
      - reset
      - pass
-     - 14 s
+     - 8 s
    * - shootdown twin
+     - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 94 s
+     - 69 s
    * - ring twin
+     - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 51 s
+     - 39 s
    * - miss tracker twin
+     - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 48 s
+     - 35 s
 
 The covers were reached in these steps: ``cover`` a dropped flit in step 6, a
 retransmission in step 13 and a fence answered with ``StatusOk`` in step 18,
-``remote_cover`` all three of its statements in step 22, ``silent_cover`` the
-sequencer's fatal record in step 22 and the failed fence's answer in step 25,
-and the miss tracker's ``cover`` every answer of the tracked miss by step 9
-and five misses waiting in step 14. In the shootdown twin, 216 fences were
-answered with ``StatusOk`` (87 on tile 1) and 15 with ``StatusFailed``, 104
-broadcasts failed while tile 1 was silent three times, 10 flits were dropped
-and 439 inbound invalidates ended with ``StatusOk``. The longest wait for an
-answer was 507 cycles, against the bound of 928, and the longest wait for the
-done of a failed broadcast 5 cycles. ``GiveUpOnlyWhenUnreachable`` and
-``RecoveryCleanedOnce`` did not fail, and no other property failed. The same
-twin build was also run with seeds 2 to 9 outside ``make formal``, with no
-failure and a longest wait of 521 cycles.
+``remote_cover`` a fence of tile 1 answered with ``StatusOk``, after a
+retransmission and after a lost broadcast in step 22, from its kept done in
+step 30 and after its lost request was sent again in step 36,
+``silent_cover`` the sequencer's fatal record in step 22 and the failed
+fence's answer in step 25, the miss tracker's ``cover`` every answer of the
+tracked miss by step 9 and five misses waiting in step 14, and the ring's
+``cover`` a request in step 10, a response and an invalidation in step 11 and
+the last token turning to the L1D in step 2. In the shootdown twin, 212
+fences were answered with ``StatusOk`` (100 on tile 1) and 21 with
+``StatusFailed``, 112 broadcasts failed while tile 1 was silent three times,
+10 flits were dropped (no request among them) and 426 inbound invalidates
+ended with ``StatusOk``. The slots sent a fence or command request again
+2,320 times, and the sequencer sent a kept done again 412 times. The longest
+wait for an answer was 242 cycles, against the bound of 928, and the longest
+wait for the done of a failed broadcast 5 cycles.
+``GiveUpOnlyWhenUnreachable`` and ``RecoveryCleanedOnce`` did not fail, and
+no other property failed. The same twin build was also run with seeds 2 to 9
+outside ``make formal``. None failed, each lost one to four requests, and the
+longest wait for an answer was 249 cycles.
 
 The properties, the tasks that check them and their concurrent twins are
 these.
