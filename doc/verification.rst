@@ -991,8 +991,8 @@ bench reaches 42 cycles after reset with prompt handshakes and no request,
 loss or hold. The proof script simulates those cycles with Yosys and takes
 their final state as the initial state. In that state the sequencer has
 queried both tiles and cleaned its recovery flush, tile 1 has completed its
-sync (its second, because the first times out before its done arrives), and
-every register of the ring is empty. ``safety`` explores every trace of the
+sync (its second, because it sends a new sync when it hears the epoch
+query), and every register of the ring is empty. ``safety`` explores every trace of the
 boot itself, with every handshake free, and the other tasks reach further
 into the protocol at the same cost. A trace that needs a slow handshake after
 the boot is seen only by ``safety``, to its depth, and by ``cover``.
