@@ -1028,9 +1028,9 @@ state, which shows that the depth covers each.
      - 22 (``remote_cover``)
      - 38 (``remote``)
    * - Fence on tile 1 whose done was lost (step 21), sent again two periods
-       after its broadcast reached the tile (step 22), and answered from the
+       after its broadcast reached the tile (step 23), and answered from the
        kept done
-     - 30 (``remote_cover``)
+     - 31 (``remote_cover``)
      - 38 (``remote``)
    * - Fence on tile 1 whose request was lost (step 4), sent again after two
        periods (step 15), broadcast with a retransmission and answered
@@ -1169,24 +1169,24 @@ proofs hold at every depth. The shootdown and ring proofs are all bounded.
 The shootdown bmc tasks join their assertions into one output with abc's
 ``orpos`` before ``bmc3`` (engine ``abc orpos; bmc3``), which fails exactly
 when one of the assertions fails. Without it ``bmc3`` solves every assertion
-in every frame on its own, and on the present shootdown RTL the ``silent``
-task's solver took 90 s that way and 6 s with the joined output, on a lightly
-loaded machine. SymbiYosys simulates a failing trace again and names each
+in every frame on its own. On the present shootdown RTL, at a load average
+of about 30, the solver took 31 s that way and 13 s with the joined output
+for ``silent``, and 189 s and 138 s for ``remote``. SymbiYosys simulates a failing trace again and names each
 assertion that fails in it, so the report loses nothing.
 
 The table lists one run of ``make formal FORMAL_JOBS=2`` on the present
 files, in the order in which the target starts them. The machine had 8 cores
 and was running other builds, layouts and simulations at the same time, at a
-load average of 26 to 35, so each proof process had about a quarter of a
+load average of 28 to 31, so each proof process had about a quarter of a
 core. Each time is that of the whole task, front end and, for a twin, its
-Verilator build included. The front end of a shootdown task took about 55 s
-of each time in this run. Every task and twin passed, and the whole target
-took 721 s. The miss tracker's seven tasks and its twin were run again on
-their own, one at a time, after its takeover of a merge slot by a reissue was
-removed, at a load average of 17 to 30. Each passed, in 381 s (``answers``),
-523 s (``outstanding``), 113 s (``epochs``), 37 s (``ports``), 439 s
-(``entries``), 798 s (``progress``), 111 s (``cover``) and 203 s (twin). The
-table keeps the times of the full run.
+Verilator build included. The front end of a shootdown bmc task took 38 s to
+70 s of each time in this run. Every task and twin passed, and the whole
+target took 629 s. The miss tracker's seven tasks and its twin were run again
+on their own, one at a time, after its takeover of a merge slot by a reissue
+was removed, at a load average of 17 to 30. Each passed, in 381 s
+(``answers``), 523 s (``outstanding``), 113 s (``epochs``), 37 s
+(``ports``), 439 s (``entries``), 798 s (``progress``), 111 s (``cover``)
+and 203 s (twin). The table keeps the times of the full run.
 
 .. list-table::
    :header-rows: 1
@@ -1202,143 +1202,143 @@ table keeps the times of the full run.
      - bmc, 38
      - boot state
      - pass
-     - 258 s
+     - 208 s
    * - shootdown ``safety``
      - ``abc orpos; bmc3``
      - bmc, 24
      - reset
      - pass
-     - 145 s
+     - 141 s
    * - shootdown ``remote_cover``
      - ``smtbmc --nopresat yices``
      - cover, 38
      - boot state
      - reached
-     - 82 s
+     - 85 s
    * - ring ``safety``
      - ``smtbmc --nopresat yices``
      - bmc, 22
      - reset
      - pass
-     - 102 s
+     - 64 s
    * - shootdown ``answer``
      - ``abc orpos; bmc3``
      - bmc, 26
      - boot state
      - pass
-     - 90 s
+     - 56 s
    * - miss tracker ``progress``
      - ``abc bmc3``
      - bmc, 42
      - reset
      - pass
-     - 95 s
+     - 97 s
    * - shootdown ``silent``
      - ``abc orpos; bmc3``
      - bmc, 26
      - boot state
      - pass
-     - 69 s
+     - 74 s
    * - shootdown ``recovery``
      - ``abc orpos; bmc3``
      - bmc, 30
      - reset
      - pass
-     - 74 s
+     - 81 s
    * - shootdown ``silent_cover``
      - ``smtbmc --nopresat yices``
      - cover, 26
      - boot state
      - reached
-     - 69 s
+     - 76 s
    * - shootdown ``cover``
      - ``smtbmc --nopresat yices``
      - cover, 20
      - boot state
      - reached
-     - 68 s
+     - 63 s
    * - miss tracker ``outstanding``
      - ``abc bmc3``
      - bmc, 16
      - reset
      - pass
-     - 86 s
+     - 84 s
    * - miss tracker ``entries``
      - ``abc pdr``
      - pdr, unbounded
      - reset
      - pass
-     - 46 s
+     - 52 s
    * - miss tracker ``answers``
      - ``abc bmc3``
      - bmc, 14
      - reset
      - pass
-     - 44 s
+     - 28 s
    * - miss tracker ``epochs``
      - ``abc bmc3``
      - bmc, 14
      - reset
      - pass
-     - 32 s
+     - 22 s
    * - miss tracker ``cover``
      - ``smtbmc --nopresat yices``
      - cover, 16
      - reset
      - reached
-     - 15 s
+     - 10 s
    * - ring ``cover``
      - ``smtbmc --nopresat yices``
      - cover, 20
      - reset
      - reached
-     - 9 s
+     - 6 s
    * - miss tracker ``ports``
      - ``smtbmc yices``
      - k-induction, 8
      - reset
      - pass
-     - 8 s
+     - 6 s
    * - shootdown twin
      - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 69 s
+     - 48 s
    * - ring twin
      - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 39 s
+     - 25 s
    * - miss tracker twin
      - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 35 s
+     - 19 s
 
 The covers were reached in these steps: ``cover`` a dropped flit in step 6, a
 retransmission in step 13 and a fence answered with ``StatusOk`` in step 18,
 ``remote_cover`` a fence of tile 1 answered with ``StatusOk``, after a
 retransmission and after a lost broadcast in step 22, from its kept done in
-step 30 and after its lost request was sent again in step 36,
+step 31 and after its lost request was sent again in step 36,
 ``silent_cover`` the sequencer's fatal record in step 22 and the failed
 fence's answer in step 25, the miss tracker's ``cover`` every answer of the
 tracked miss by step 9 and five misses waiting in step 14, and the ring's
 ``cover`` a request in step 10, a response and an invalidation in step 11 and
 the last token turning to the L1D in step 2. In the shootdown twin, 212
-fences were answered with ``StatusOk`` (100 on tile 1) and 21 with
-``StatusFailed``, 112 broadcasts failed while tile 1 was silent three times,
-10 flits were dropped (no request among them) and 426 inbound invalidates
+fences were answered with ``StatusOk`` (102 on tile 1) and 21 with
+``StatusFailed``, 104 broadcasts failed while tile 1 was silent three times,
+10 flits were dropped (one request among them) and 427 inbound invalidates
 ended with ``StatusOk``. The slots sent a fence or command request again
-2,320 times, and the sequencer sent a kept done again 412 times. The longest
-wait for an answer was 242 cycles, against the bound of 928, and the longest
+2,327 times, and the sequencer sent a kept done again 371 times. The longest
+wait for an answer was 231 cycles, against the bound of 928, and the longest
 wait for the done of a failed broadcast 5 cycles.
 ``GiveUpOnlyWhenUnreachable`` and ``RecoveryCleanedOnce`` did not fail, and
 no other property failed. The same twin build was also run with seeds 2 to 9
-outside ``make formal``. None failed, each lost one to four requests, and the
-longest wait for an answer was 249 cycles.
+outside ``make formal``. None failed, they lost up to five requests each
+(none with seed 3), and the longest wait for an answer was 250 cycles.
 
 The properties, the tasks that check them and their concurrent twins are
 these.
