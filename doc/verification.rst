@@ -1331,10 +1331,10 @@ the last token turning to the L1D in step 2. In the shootdown twin, 212
 fences were answered with ``StatusOk`` (102 on tile 1) and 21 with
 ``StatusFailed``, 104 broadcasts failed while tile 1 was silent three times,
 10 flits were dropped (one request among them) and 427 inbound invalidates
-ended with ``StatusOk``. The slots sent a fence or command request again
-2,327 times, and the sequencer sent a kept done again 371 times. The longest
-wait for an answer was 231 cycles, against the bound of 928, and the longest
-wait for the done of a failed broadcast 5 cycles.
+ended with ``StatusOk``. The originating slots sent a fence, command or sync
+request again 2,327 times, and the sequencer sent a kept done again 371
+times. The longest wait for an answer was 231 cycles, against the bound of
+928, and the longest wait for the done of a failed broadcast 5 cycles.
 ``GiveUpOnlyWhenUnreachable`` and ``RecoveryCleanedOnce`` did not fail, and
 no other property failed. The same twin build was also run with seeds 2 to 9
 outside ``make formal``. None failed, they lost up to five requests each

@@ -180,7 +180,7 @@ module wren_formal_sdn_tb
                fences_ok, remote_ok, fences_failed, drops);
       $display("wren_formal_sdn_tb: %0d silent tiles, %0d broadcasts failed, %0d inbound ok",
                silences, sequencer_failures, inbound_ok_count);
-      $display("wren_formal_sdn_tb: %0d requests lost, %0d fences or commands sent again",
+      $display("wren_formal_sdn_tb: %0d requests lost, %0d originating requests sent again",
                requests_lost, resends);
       $display("wren_formal_sdn_tb: %0d kept dones sent again", kept_dones);
       $display("wren_formal_sdn_tb: longest wait for an answer %0d cycles", longest_answer);
