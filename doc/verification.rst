@@ -959,13 +959,16 @@ sequencer never starts a broadcast of a request that its slot has already
 answered or given up, unless a flit was lost or the slot's tile fell silent
 (``NoBroadcastAfterAnswer``). Every request is answered within
 ``(retries + 1) × (4 × 2 + 3) × 2 × (retries + 2) × (timeout + 1) + 4``
-cycles of its acceptance (``AnswerWithinBound``, 928 cycles). That is when
-its slot gives up at the latest under the protocol's rule on request numbers
-and timeouts: every send waits for at most 11 windows of
-``2 × (retries + 2)`` periods, and the last one ends with the give-up. The 4
-cycles are the wait for the response to be taken. The twin alone checks that
-a slot gives up only when its tile is silent (``GiveUpOnlyWhenUnreachable``),
-because a window is longer than every depth.
+cycles of its acceptance (``AnswerWithinBound``, 928 cycles). The 4 cycles
+are the wait for the response to be taken. The figure is a target that the
+twin checks, not the latest give-up of the slot's present rule. A slot gives
+up after ``(retries + 1) × 2 × (retries + 2)`` periods without a broadcast or
+query, or at its ``retries + 1``-th failure, and a failure can wait for
+``4 × 2 + 2`` broadcasts of other requests. While such broadcasts and their
+catch-ups keep coming less than that silence apart, the rule lets a slot wait
+longer than 928 cycles. The twin alone checks that a slot gives up only when
+its tile is silent (``GiveUpOnlyWhenUnreachable``), because a window is
+longer than every depth.
 
 The tasks differ in what they leave free and where they start:
 
