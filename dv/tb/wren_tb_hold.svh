@@ -270,12 +270,24 @@
     if (rounds == 0) fail($sformatf("no guest page homed on tile %0d", walker));
   endtask
 
-  // Holds of the sequencer that ended at the timeout, as the sequencer ends them
-  int unsigned hold_timeouts;
-
-  always @(posedge clk_i) begin
-    if (tb_top.g_tile[0].u_tile.u_sdn.u_seq.hold_timeout_o) hold_timeouts++;
-  end
+  // Read tile 0's retry record, and clear it when its first event was another retransmission. A hold that
+  // ends at its timeout raises a corrected event with bit 3 of the information set, but the record keeps only
+  // the first event's information, so a slot's repeat recorded first would hide a later hold timeout.
+  task automatic poll_hold_record(output bit timed_out, inout int unsigned others);
+    logic [31:0] status;
+    logic [31:0] info;
+    bit err;
+    timed_out = 1'b0;
+    apb_access(0, 1'b0, 12'(12'h100 + 8 * int'(ErrInvRetry)), '0, status, err);
+    if (!status[0]) return;
+    apb_access(0, 1'b0, 12'(12'h104 + 8 * int'(ErrInvRetry)), '0, info, err);
+    if (info[3]) begin
+      timed_out = 1'b1;
+    end else begin
+      others += status[31:16];
+      apb_access(0, 1'b1, 12'(12'h100 + 8 * int'(ErrInvRetry)), 32'h1, status, err);
+    end
+  endtask
 
   // A cold single-stage walk homed on tile 0 for a lookup of the last tile, with every read answered
   // in 700 to 1,000 cycles, inside the memory's latency bound, and ASID fences looping from every tile.
@@ -291,6 +303,8 @@
     longint unsigned start;
     longint unsigned broadcasts;
     string verdict;
+    bit timed_out = 1'b0;
+    int unsigned others = 0;
     place(sp);
     for (int i = 0; i < 64 && index < 0; i++) begin
       longint unsigned ppn = data_ppn(Size4K);
@@ -318,20 +332,21 @@
     // Loop fences until the lookup is answered or a hold has ended at its timeout
     note($sformatf("page %h walked cold on tile %0d for tile %0d, reads in 700 to 1000 cycles, ASID %h fences looping from every tile",
                    sp.page_va[index], walker, requester, asid));
-    hold_timeouts = 0;
     start = cycle;
     broadcasts = inv_seen_count[requester][int'(InvBroadcast)];
     lookup(requester, PortData0, make_req(sp.addr_in(index), AccLoad, PrivS, sp.ctx()));
-    while (done_log[requester][PortData0].size() == 0 && hold_timeouts == 0 && cycle - start < ResponseBound + 2048) begin
+    while (done_log[requester][PortData0].size() == 0 && !timed_out && cycle - start < ResponseBound + 2048) begin
       for (int t = 0; t < NumTiles; t++) begin
         if (fence_q[t].size() == 0 && !fence_busy[t]) fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, asid, '0));
       end
       step(1);
+      if ((cycle - start) % 16 == 0) poll_hold_record(timed_out, others);
     end
     verdict = (done_log[requester][PortData0].size() != 0) ? "answered" : "unanswered";
-    note($sformatf("lookup %s after %0d cycles with the fences looping, %0d broadcasts reached tile %0d, %0d holds ended at the timeout",
+    note($sformatf("lookup %s after %0d cycles with the fences looping, %0d broadcasts reached tile %0d, %s, %0d other retransmissions recorded on tile 0 first",
                    verdict, cycle - start, inv_seen_count[requester][int'(InvBroadcast)] - broadcasts, requester,
-                   hold_timeouts));
+                   timed_out ? string'("a hold ended at the timeout") : string'("no hold ended at the timeout"),
+                   others));
 
     // Stop the fences and let the walk finish, then check the translation and the hold record
     wait_idle("fence stream");
