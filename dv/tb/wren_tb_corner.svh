@@ -222,6 +222,31 @@
                      inv.slot, inv.reqnum, inv.epoch);
   endfunction
 
+  // Print every invalidation flit on every link, and every 1,000 cycles the state of each tile's ports, when
+  // +trace_inv is given
+  bit trace_inv = 1'b0;
+  initial trace_inv = $test$plusargs("trace_inv");
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_trace
+    always @(posedge clk_i) begin
+      if (trace_inv) begin
+        wren_ring_flits_t flits;
+        flits = tb_top.ring_flits[(t + NumTiles - 1) % NumTiles];
+        if (flits.inv_valid) begin
+          $display("[%0d] inv into tile %0d: %s resend %0d sync %0d origin %0d hold %0d count %0d status %0d full %0d",
+                   cycle, t, inv_text(flits.inv), flits.inv.resend, flits.inv.sync, flits.inv.origin,
+                   flits.inv.hold, flits.inv.count, flits.inv.status, flits.inv.op.full);
+        end
+        if (cycle % 1000 == 0) begin
+          $display("[%0d] tile %0d: reset %0d, link ready %0d, lookup ready %0d %0d %0d, outstanding %0d %0d %0d, fence busy %0d, command busy %0d, inbound busy %0d",
+                   cycle, t, !rst_no[t], tb_top.link_ready[t], tb_top.g_tile[t].ilookup_ready,
+                   tb_top.g_tile[t].dlookup_ready[0], tb_top.g_tile[t].dlookup_ready[1], outstanding[t][0],
+                   outstanding[t][1], outstanding[t][2], fence_busy[t], cmd_busy[t], cl_in_busy[t]);
+        end
+      end
+    end
+  end
+
   function automatic void clear_logs();
     for (int t = 0; t < NumTiles; t++) begin
       for (int p = 0; p < NumPorts; p++) done_log[t][p].delete();
