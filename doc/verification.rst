@@ -284,8 +284,13 @@ load allows.
        latency bound, loops ASID fences from every tile against a cold
        single-stage walk on tile 0 for the last tile until the lookup is
        answered or a hold ends at its timeout, and then checks the
-       translation and that no hold ended at its timeout. It fails on the
-       design as it stands (design review row 57)
+       translation and that no hold ended at its timeout. A hold that ends
+       at its timeout sets bit 3 of the information of tile 0's
+       ``INV_RETRY`` record, which keeps only its first event's
+       information. The test therefore reads the record every 16 cycles
+       while the fences loop and clears it whenever its first event was
+       another retransmission, such as a repeat of tile 0's own fence. It
+       fails on the design as it stands (design review row 57)
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every
@@ -339,8 +344,13 @@ load allows.
        broadcast of it may leave tile 0 after its answer. Once tile 1 is
        back and the shootdowns that waited for it have ended, every tile
        fences and misses again with no failed status and no new
-       ``SDN_FATAL`` record. The test prints the first broadcast copies
-       that leave tile 0 once tile 1 is back
+       ``SDN_FATAL`` record. The misses that other tiles had inside tile
+       1's slice when it was reset are lost there and are reissued only at
+       their miss timeout (65,535 cycles), so on seed 19 tile 0's miss
+       entries stayed full, and its lookup ports not ready, from before the
+       reset until about cycle 68,000 on both ring sizes, and the test
+       waits for those answers too. The test prints the first broadcast
+       copies that leave tile 0 once tile 1 is back
    * - ``row46_carried_timing``
      - raises ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, waits for a
        broadcast that carries it, resets tile 3 (tile 1 on two tiles) alone
@@ -395,7 +405,10 @@ invalidation flits.
 To replay a failure, run the test with its seed and add ``+trace_page=<hex>``
 with the failing address's 4 KiB page number, which prints every lookup of
 that page with its answer, and ``+show_spaces``, which prints every page of
-each random address space as it is built.
+each random address space as it is built. ``+trace_inv`` prints every
+invalidation flit on every link and, every 1,000 cycles, each tile's reset,
+link and lookup port readiness and the lookups, fences, commands and inbound
+invalidates that it has outstanding.
 
 A full ring
 ~~~~~~~~~~~
@@ -578,18 +591,19 @@ link printed at 75 % can have missed the target.
    * - broadcast
      - 1,028 (1,044)
      - 1,105 (10,460)
-     - 64 to 66 %
-     - 66 % for the misses homed on tile 0, 1 % for those homed on tile 1
+     - 65 to 66 %
+     - 66 to 67 % for the misses homed on tile 0, 1 % for those homed on
+       tile 1
    * - acknowledgement
      - 1,019 (1,044)
      - 1,096 (10,460)
      - 64 to 66 %
-     - 66 %
+     - 66 to 67 %
    * - done
      - 13 (2,064)
      - 90 (11,500)
      - 64 to 66 %
-     - 62 to 69 %
+     - 54 to 69 %
 
 .. list-table:: Eight tiles
    :header-rows: 1
@@ -602,23 +616,23 @@ link printed at 75 % can have missed the target.
    * - request
      - 585 (2,088)
      - 1,202 (36,832)
-     - 72 to 82 %
-     - 73 to 81 %
+     - 70 to 80 %
+     - 72 to 81 %
    * - broadcast
      - 1,028 (1,080)
      - 1,639 (35,768)
-     - 73 to 80 %
-     - 29 to 75 %
+     - 72 to 82 %
+     - 37 to 76 %
    * - acknowledgement
      - 1,019 (1,080)
      - 1,630 (35,768)
-     - 70 to 79 %
-     - 74 to 79 %
+     - 57 to 80 %
+     - 72 to 79 %
    * - done
      - 25 (2,088)
      - 642 (36,832)
-     - 73 to 78 %
-     - 56 to 92 %
+     - 72 to 79 %
+     - 44 to 92 %
 
 The invalidation class was busy in 4 to 36 % of the cycles on eight tiles
 and 6 to 15 % on two while a lost request or done was recovered, and in at
@@ -627,12 +641,16 @@ acknowledgement. It never ran short of credits.
 
 On two tiles every seed passes. On eight tiles every seed fails only the
 ``TARGET`` of a full ring, and is listed in the known failures with that
-check: in three or four rounds of each seed, one to twelve of the 16
-request and response classes of the links were full in 70 % to just under
-75 % of the 500 cycles before the loss, with the tokens allowing every
-cycle. On two tiles the
-figures lie below the 73 % that the tokens allow when held for the whole
-miss.
+check. In every round of seeds 1 and 2 and in the round of the lost
+broadcast of seed 3, one to eleven of the 16 request and response classes
+of the links were full in 70 % to just under 75 % of the 500 cycles before
+the loss, with the tokens allowing every cycle. On seed 3,
+in the 500 cycles before the lost acknowledgement, the response class of
+every link was full in only 57 to 62 % and the request class held no credit
+in 16 to 18 % of the cycles, so requests waited at the stops while fewer
+responses came back. The cause of that window has not been analysed. On two
+tiles the figures lie below the 73 % that the tokens allow when held for the
+whole miss.
 
 Walk rate
 ~~~~~~~~~
