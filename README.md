@@ -143,41 +143,25 @@ Each check that fails in a cluster test is listed with its reason in
 that failed matches its entries, and `make test` prints each failed check as
 known or unexpected. A cycle watchdog matches only an entry that names it.
 
-- `corner_inv_drop` misses the repeat bound of a lost request or done
-  (interface specification, Lost messages). On seeds 1 to 3 a lost request
-  is sent again about 12,500 cycles after the loss on two tiles and 13,600 on
-  eight, against 2,064 and 2,088, and a lost done is followed by a done for
-  the same request after about the same time, because an originator repeats
-  only when its wait runs out and the wait restarts at each broadcast. A lost
-  broadcast or acknowledgement is repeated within its bound (1,028 and 1,019
-  cycles). On eight tiles, traffic at the ports alone keeps the request or
-  response class of some links full in only 70 to 74% of the 500 cycles
-  before the loss, against the test's own 75%, although the tokens would
-  allow every cycle. The recovery, ordering, record and moved-page checks
-  pass. Each failing check is listed in `dv/tb/known_failures.txt`.
-- `row45_reset_giveup` (two and eight tiles): a tile held in reset stops the
-  ring, and nothing restarts the window of a slot waiting on another tile.
-  After five windows (61,440 cycles at the shipped values) such a fence ends
-  with the failed status and a fatal record naming tile 0, and once the tile
-  is back the fence is still broadcast after its answer, followed by its
-  queued repeat (design review row 45). No wrong translation is returned,
-  and the interface specification does not yet state the longest reset that
-  a shootdown survives.
-- `row46_carried_timing` (two and eight tiles): `SDN_CTRL` is reset with its
-  tile, so after a lone reset its slots size their windows from the reset
-  values while the sequencer times broadcasts with tile 0's. With the
-  timeout raised to 65,535 on every tile and one acknowledgement lost, the
-  reset tile's fence gives up after about 61,500 cycles with the failed
-  status (design review row 46). Software must write the same `SDN_CTRL` to a
-  tile after its reset as to the others.
-- `reset_stale_responses` fails on eight tiles (seed 21) since the data miss
-  buffer has 16 entries, and passed with 8. With memory answering in 700 to
-  1,000 cycles and fences from every other tile throughout, only 110 of 261
-  lookups were answered in 600,000 cycles and the test's cycle watchdog
-  expired, and tile 7 sent 13 of the 14 requests the test expects before its
-  reset. Answers kept arriving, so the cluster was not stopped, but whether
-  fences starve the walks under slow memory, which would be a forward
-  progress fault, has not been analysed. It passes on two tiles.
+- `corner_inv_drop` fails on eight tiles only the test's own figure of a
+  full ring. Traffic at the ports alone keeps the request or response class
+  of some links full in only 70 to 74% of the 500 cycles before the loss,
+  against 75%, although the tokens would allow every cycle, and on seed 3
+  the window before the lost acknowledgement reached only 57 to 62% on the
+  response class. Every lost message is sent again within its bound of the
+  interface specification (Lost messages) on both ring sizes, and the
+  recovery, ordering, record and moved-page checks pass.
+- `hold_slow_memory` (two and eight tiles) and `reset_stale_responses`
+  (eight tiles, seed 21) fail on a forward progress fault (design review
+  row 57). With memory answering in 700 to 1,000 cycles, every broadcast
+  restarts a walk from the root, and the starvation hold ends at the
+  shootdown timeout of 1,024 cycles before the restarted walk has read its
+  three entries, so under a stream of fences almost no walk completes. The
+  fix is proposed and not yet in the design.
+- `registers`, `reach_retry_l1i` and `reach_retry_l1d` (two and eight
+  tiles): after a fault-free power-on every tile other than tile 0 holds an
+  `INV_RETRY` record before any fence has been sent, so `RAS_STATUS` shows
+  bit 9.
 - `make synth-unit UNIT=wren_l1d` misses 2500 ps at WC with the 16-entry
   data miss buffer. Its register-to-register slack is 227.0 ps, but the path
   from the input `clean_i`, with the input delay of the constraints, through
