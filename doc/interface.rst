@@ -674,6 +674,16 @@ which leaves after the request. So a broadcast whose entry lies after the
 reference and not before the slot's own entry shows that the request was
 lost. A turn from an entry back to itself is a whole turn.
 
+A repeat on an epoch query is not a retransmission, and it raises no
+``INV_RETRY`` record and no ``RETRANSMIT`` count. It belongs to every reset of
+the sequencer, power-on included, because a slot cannot tell whether its
+request reached the sequencer before that reset. At power-on every tile other
+than tile 0 therefore sends a new sync when it hears the query. The
+sequencer serves its queue only after the recovery flush, so the new sync
+takes the place of the first one and costs no broadcast. Every other repeat
+of a slot, and every repeat of a broadcast or query by the sequencer, is a
+retransmission.
+
 A slot gives up when its tile has taken no broadcast or query for
 ``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` periods since the later of its
 first send and the last one taken, or when ``sdn_retries + 1`` failures have

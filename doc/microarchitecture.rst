@@ -1262,7 +1262,9 @@ cancel to tile 0's own sequencer. On other tiles the sequencer sends nothing.
 reference broadcast heard after the send, detects the own broadcast and a
 missed done, counts entry broadcasts without the own one, and counts the
 periods in which the tile took no broadcast or query. A probe keeps the
-reference, and a counted repeat clears it. After ``sdn_retries`` counted
+reference, and a counted repeat clears it. ``retransmit_o`` marks the repeats
+that follow a sign of loss, which are all but the repeat on an epoch query,
+and only those raise ``err_retry_o`` and ``retransmit_event_o``. After ``sdn_retries`` counted
 repeats, or after the silence limit, the slot gives up: the fence or command
 completes with ``StatusFailed``, an inbound invalidate is acknowledged with
 ``cluster_in_ack_failed_o`` high, ``err_fatal_o`` names tile 0 in bit 0 of

@@ -926,7 +926,9 @@ fields that a message does not use are zero.
     periods after the latest send or after its own broadcast was heard; at
     once when a broadcast is heard after its own one without its done; at
     once when the round-robin turn passes its entry; and at once on an epoch
-    query. The turn is followed from a *reference*, the first broadcast of a
+    query. Every repeat but the one on an epoch query raises a corrected
+    retransmission event, because that one follows every sequencer reset,
+    power-on included, whether or not a message was lost. The turn is followed from a *reference*, the first broadcast of a
     queued request heard after the send. A later broadcast whose entry lies
     after the reference and not before the slot's entry, or any other entry
     when the reference is the slot's entry itself, passes it. This is exact

@@ -391,6 +391,12 @@ in the next cycle returns it.
 ``REC_INFO[n]`` holds the information word that the source attached to the
 first event.
 
+``INV_RETRY`` is a corrected event of a slot or the sequencer that sends an
+invalidation message again after a sign of loss. The repeat of a request on
+an epoch query, which follows every sequencer reset and power-on, is not
+recorded (see Shootdown in the interface specification), so a fault-free
+power-on leaves ``RAS_STATUS`` at zero.
+
 ``RAS_STATUS`` collects the records. Bit n of ``VALID`` (bits 13:0) is the
 ``VALID`` bit of record n, and ``IRQ`` (bit 16) is the level of the interrupt.
 
@@ -517,7 +523,7 @@ The snapshot is not changed by a clear. Counters wrap to zero after
      - one per shootdown
    * - 16
      - ``RETRANSMIT``
-     - one per invalidation retransmission
+     - one per invalidation retransmission, as recorded in ``INV_RETRY``
 
 ``WALK_CYCLES`` divided by ``WALK`` gives the mean time a walk holds a
 walker.

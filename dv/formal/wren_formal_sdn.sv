@@ -131,8 +131,7 @@ module wren_formal_sdn
 
   // Note a retransmission, a flit lost from tile 0, a request of tile 1 sent again after one was
   // lost, and a kept done sent again, for the cover statements. Only cycles after the boot count,
-  // because tile 1 sends its first sync again during the boot, which would meet the
-  // retransmission cover from the first step.
+  // so that the boot state meets none of the covers.
   logic retransmit_seen_q = 1'b0;
   logic lost_from_sequencer_q = 1'b0;
   logic request_lost_q = 1'b0;

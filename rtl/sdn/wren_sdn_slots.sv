@@ -105,6 +105,7 @@ module wren_sdn_slots
   logic orig_free;
   logic [NumSlots-1:0] done_match;
   logic [NumSlots-1:0] timeout;
+  logic [NumSlots-1:0] retransmit;
   logic [NumSlots-1:0] give_up;
   logic [NumSlots-1:0] waiting;
   logic [NumSlots-1:0] sent;
@@ -189,6 +190,7 @@ module wren_sdn_slots
         .query_i         (query_i),
         .timing_i        (timing_i),
         .again_o         (timeout[slot]),
+        .retransmit_o    (retransmit[slot]),
         .give_up_o       (give_up[slot])
     );
   end
@@ -390,7 +392,7 @@ module wren_sdn_slots
   assign cluster_in_ack_failed_o = cluster_in_ack_q && cluster_in_ack_failed_q;
   assign start_event_o = take_fence || take_cmd || take_inbound;
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_retransmit
-    assign retransmit_o[slot] = timeout[slot] && !give_up[slot];
+    assign retransmit_o[slot] = retransmit[slot];
     assign give_up_o[slot] = give_up[slot];
   end
 

@@ -31,6 +31,7 @@ module wren_sdn_wait
     input  wren_sdn_timing_t                   timing_i,
     // Send again, or end the wait
     output logic                               again_o,
+    output logic                               retransmit_o,
     output logic                               give_up_o
 );
 
@@ -69,6 +70,7 @@ module wren_sdn_wait
   logic too_many;
   logic counted;
   logic again;
+  logic retransmit;
   logic give_up;
 
   // Tell whether index i lies after j up to k in round-robin order, a whole turn when k is j
@@ -111,6 +113,11 @@ module wren_sdn_wait
       ((counted && (failures_q >= {1'b0, timing_i.retries})) || (silence_expired && !taken_i));
   assign again = waiting_i && !answered_i && !start_i && !give_up &&
       (counted || query_i || (probe_expired && !own_heard));
+
+  // Record a repeat only on a sign of loss. The repeat on an epoch query is part of every
+  // sequencer reset, power-on included, because the slot cannot tell whether its request
+  // reached the sequencer before that reset.
+  assign retransmit = again && (counted || (probe_expired && !own_heard));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,6 +204,7 @@ module wren_sdn_wait
   end
 
   assign again_o = again;
+  assign retransmit_o = retransmit;
   assign give_up_o = give_up;
 
   // Assertions
@@ -207,6 +215,9 @@ module wren_sdn_wait
   AgainOnlyWaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     again_o || give_up_o |-> waiting_i && !answered_i);
+
+  RetransmitIsRepeat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retransmit_o |-> again_o);
 
   NotBothAgainAndGiveUp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(again_o && give_up_o));
