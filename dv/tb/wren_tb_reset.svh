@@ -582,8 +582,11 @@
       end
     end
 
-    // Fences and misses again, with no failure anywhere
+    // Fences and misses again, with no failure anywhere. Drop the answers watched so far first,
+    // because the fences below carry the same operands as the failed ones.
     note($sformatf("tile %0d back: records cleared, fences from every tile under load, none may fail", victim));
+    rst_answers.delete();
+    rst_bcasts.delete();
     rst_set_sdn_ctrl(victim, GiveUpRetries, GiveUpTimeout);
     clear_records();
     allow_failed_status = 1'b0;

@@ -975,6 +975,12 @@ module wren_tb_tests
     for (int i = 0; i < 16; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0));
     wait_drain();
     short_sdn_timeout();
+
+    // Carry the short timing to every tile in a broadcast, because a slot sizes its windows from
+    // the last broadcast that its tile took
+    note("a fence from tile 0 carries the short shootdown timing to every tile");
+    fence_q[0].push_back(full_fence());
+    wait_idle("the fence that carries the short timing");
     for (int i = 0; i < 16; i++) touch_all_ports(sp, i, PrivS);
     wait_idle("fill");
 
