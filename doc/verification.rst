@@ -1180,16 +1180,10 @@ assertion that fails in it, so the report loses nothing.
 The table lists one run of ``make formal FORMAL_JOBS=2`` on the present
 files, in the order in which the target starts them. The machine had 8 cores
 and was running other builds, layouts and simulations at the same time, at a
-load average of 28 to 31, so each proof process had about a quarter of a
-core. Each time is that of the whole task, front end and, for a twin, its
-Verilator build included. The front end of a shootdown bmc task took 38 s to
-70 s of each time in this run. Every task and twin passed, and the whole
-target took 629 s. The miss tracker's seven tasks and its twin were run again
-on their own, one at a time, after its takeover of a merge slot by a reissue
-was removed, at a load average of 17 to 30. Each passed, in 381 s
-(``answers``), 523 s (``outstanding``), 113 s (``epochs``), 37 s
-(``ports``), 439 s (``entries``), 798 s (``progress``), 111 s (``cover``)
-and 203 s (twin). The table keeps the times of the full run.
+load average of 18 to 27. Each time is that of the whole task, front end
+and, for a twin, its Verilator build included. The front end of a shootdown
+bmc task took 45 s to 65 s of each time in this run. Every task and twin
+passed, and the whole target took 868 s.
 
 .. list-table::
    :header-rows: 1
@@ -1205,121 +1199,121 @@ and 203 s (twin). The table keeps the times of the full run.
      - bmc, 38
      - boot state
      - pass
-     - 208 s
+     - 258 s
    * - shootdown ``safety``
      - ``abc orpos; bmc3``
      - bmc, 24
      - reset
      - pass
-     - 141 s
+     - 160 s
    * - shootdown ``remote_cover``
      - ``smtbmc --nopresat yices``
      - cover, 38
      - boot state
      - reached
-     - 85 s
+     - 96 s
    * - ring ``safety``
      - ``smtbmc --nopresat yices``
      - bmc, 22
      - reset
      - pass
-     - 64 s
+     - 94 s
    * - shootdown ``answer``
      - ``abc orpos; bmc3``
      - bmc, 26
      - boot state
      - pass
-     - 56 s
+     - 70 s
    * - miss tracker ``progress``
      - ``abc bmc3``
      - bmc, 42
      - reset
      - pass
-     - 97 s
+     - 112 s
    * - shootdown ``silent``
      - ``abc orpos; bmc3``
      - bmc, 26
      - boot state
      - pass
-     - 74 s
+     - 76 s
    * - shootdown ``recovery``
      - ``abc orpos; bmc3``
      - bmc, 30
      - reset
      - pass
-     - 81 s
+     - 105 s
    * - shootdown ``silent_cover``
      - ``smtbmc --nopresat yices``
      - cover, 26
      - boot state
      - reached
-     - 76 s
+     - 111 s
    * - shootdown ``cover``
      - ``smtbmc --nopresat yices``
      - cover, 20
      - boot state
      - reached
-     - 63 s
+     - 95 s
    * - miss tracker ``outstanding``
      - ``abc bmc3``
      - bmc, 16
      - reset
      - pass
-     - 84 s
+     - 111 s
    * - miss tracker ``entries``
      - ``abc pdr``
      - pdr, unbounded
      - reset
      - pass
-     - 52 s
+     - 95 s
    * - miss tracker ``answers``
      - ``abc bmc3``
      - bmc, 14
      - reset
      - pass
-     - 28 s
+     - 66 s
    * - miss tracker ``epochs``
      - ``abc bmc3``
      - bmc, 14
      - reset
      - pass
-     - 22 s
+     - 44 s
    * - miss tracker ``cover``
      - ``smtbmc --nopresat yices``
      - cover, 16
      - reset
      - reached
-     - 10 s
+     - 24 s
    * - ring ``cover``
      - ``smtbmc --nopresat yices``
      - cover, 20
      - reset
      - reached
-     - 6 s
+     - 14 s
    * - miss tracker ``ports``
      - ``smtbmc yices``
      - k-induction, 8
      - reset
      - pass
-     - 6 s
+     - 10 s
    * - shootdown twin
      - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 48 s
+     - 96 s
    * - ring twin
      - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 25 s
+     - 50 s
    * - miss tracker twin
      - Verilator
      - 20,000 cycles
      - reset
      - pass
-     - 19 s
+     - 43 s
 
 The covers were reached in these steps: ``cover`` a dropped flit in step 6, a
 retransmission in step 13 and a fence answered with ``StatusOk`` in step 18,
@@ -1335,8 +1329,9 @@ fences were answered with ``StatusOk`` (102 on tile 1) and 21 with
 ``StatusFailed``, 104 broadcasts failed while tile 1 was silent three times,
 10 flits were dropped (one request among them) and 427 inbound invalidates
 ended with ``StatusOk``. The originating slots sent a fence, command or sync
-request again 2,327 times, and the sequencer sent a kept done again 371
-times. The longest wait for an answer was 231 cycles, against the bound of
+request again 2,311 times on a sign of loss (a repeat on an epoch query is
+not a retransmission and is not counted), and the sequencer sent a kept done
+again 371 times. The longest wait for an answer was 231 cycles, against the bound of
 928, and the longest wait for the done of a failed broadcast 5 cycles.
 ``GiveUpOnlyWhenUnreachable`` and ``RecoveryCleanedOnce`` did not fail, and
 no other property failed. The same twin build was also run with seeds 2 to 9
