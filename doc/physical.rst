@@ -154,9 +154,13 @@ registered walk cache ports. The rows marked "current" were run on the RTL
 before that change and also before the starvation hold's release path and
 the held-walk count (``wren_sdn``, ``wren_ptw``, ``wren_mtq`` and
 ``wren_l1_miss``) and the repeated recovery flush (``wren_sdn``) were
-changed. The rows marked "16-entry data miss buffer" were run on the present
-RTL, with the data TLB's 16 miss entries, the four-bit requester entry field
-and the miss tracker without its takeover of a merge slot.
+changed. The rows marked "16-entry data miss buffer" were run on the RTL
+with the data TLB's 16 miss entries, the four-bit requester entry field and
+the miss tracker without its takeover of a merge slot. The rows marked
+"shootdown cancel" were run on the present RTL, in which a slot that gives up
+cancels its request, every broadcast carries the sequencer's timing, lost
+requests and dones are repeated within two periods, and the unit ports are
+timed from a flop of the unit's own clock tree.
 
 .. list-table::
    :header-rows: 1
@@ -183,12 +187,12 @@ and the miss tracker without its takeover of a merge slot.
      - 533
      - current
    * - ``wren_rni``
-     - 23,541
-     - 3,981
-     - 3,293
-     - 1,703
-     - 841
-     - 16-entry data miss buffer
+     - 23,983
+     - 4,157
+     - 3,429
+     - 1,617
+     - 914
+     - shootdown cancel
    * - ``wren_l2s`` (4 macros)
      - 88,709
      - 14,616
@@ -225,12 +229,12 @@ and the miss tracker without its takeover of a merge slot.
      - 1,542
      - current
    * - ``wren_sdn``
-     - 13,166
-     - 2,315
-     - 1,899
-     - 1,295
-     - 597
-     - current
+     - 23,212
+     - 3,030
+     - 3,029
+     - 567
+     - 229
+     - shootdown cancel
    * - ``wren_csr``
      - 7,658
      - 1,257
@@ -250,6 +254,16 @@ Every run in the table meets 2500 ps register to register on its own before
 placement. The deepest register to register paths have 23 to 35 cells and run through
 the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
 guest table register.
+
+On the present RTL, ``make synth-unit UNIT=wren_sdn`` gives 23,212 cells,
+3,030 flops and 3,029 um2, against 13,166 cells and 2,315 flops on the RTL
+of the rows marked "current". Its worst setup slack is 567.3 ps in the
+``clk_i`` group, over 41 levels from the originator's request valid register
+to its request register, and 229.0 ps in the ``input`` and ``output`` groups,
+on one path of 31 levels from ``tile_id_i`` to ``err_fatal_o``.
+``make synth-unit UNIT=wren_rni`` gives 1,617.3 ps in the ``clk_i`` group,
+in the response stop's buffer count, and 913.9 ps in the ``input`` and
+``output`` groups, from ``dmiss_i`` to ``ring_req_valid_o`` over 14 levels.
 
 The first run of ``wren_l1d`` with 16 data miss entries missed the clock by
 406 ps register to register and by 805 ps from the cleaning input, with
