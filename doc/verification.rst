@@ -496,20 +496,21 @@ its delay.
 Results
 ^^^^^^^
 
-The test was run with seeds 1 to 3 on both ring sizes, by
-``dv/tb/run_tests.sh`` as ``make test-top2`` and ``make test-top8`` run it.
-On the idle ring the round trip at the ring ports was 6 cycles on two tiles
-and 18 on eight, to every home, and the whole miss 11 and 23 cycles. The
-tokens therefore allow a flit in every cycle on every link, except on two
-tiles with a token held for the whole miss (73 %), and through the recovery
-of a lost broadcast on the two links to and from the tile that lost it on
-two tiles (2 %). The three seeds gave the same repeat times. In every round
-no lookup port or shootdown slot went more than two cycles without load,
-each slot held an accepted invalidate in 98 to 100 % of the cycles, the
-global invalidate completed with ``StatusOk``, and every record, fence,
-ordering and moved-page check passed. The shares below are taken over all
-links of the class pair, rounded to whole percent, so a link printed at
-75 % can have missed the target.
+The test was run with seeds 1 to 3 on both ring sizes, each as
+``dv/tb/run_tests.sh`` runs it, on the RTL with the cancel of a given-up
+request and the timing carried in every broadcast. On the idle ring the
+round trip at the ring ports was 6 cycles on two tiles and 18 on eight, to
+every home, and the whole miss 11 and 23 cycles. The tokens therefore allow
+a flit in every cycle on every link, except on two tiles with a token held
+for the whole miss (73 %), and through the recovery of a lost broadcast on
+the two links to and from the tile that lost it on two tiles (2 %). The
+three seeds gave the same repeat times. In every round no lookup port or
+shootdown slot went more than two cycles without load, each slot held an
+accepted invalidate in 98 to 100 % of the cycles, the global invalidate
+completed with ``StatusOk``, and every record, fence, ordering and
+moved-page check passed. The shares below are taken over all links of the
+class pair, rounded to whole percent, so a link printed at 75 % can have
+missed the target.
 
 .. list-table:: Two tiles
    :header-rows: 1
@@ -522,28 +523,28 @@ links of the class pair, rounded to whole percent, so a link printed at
      - Invalidate answered after
    * - request
      - 2,064
-     - 12,509
-     - 69 to 72 %
-     - 70 to 71 %
-     - 12,558
+     - 63
+     - 64 to 66 %
+     - 62 to 67 %
+     - 147
    * - broadcast
      - 1,044
      - 1,028
-     - 70 to 71 %
-     - 72 % away from tile 1, 1 % to and from it
+     - 64 to 66 %
+     - 66 to 67 % away from tile 1, 1 % to and from it
      - 1,112
    * - acknowledgement
      - 1,044
      - 1,019
-     - 69 to 72 %
-     - 71 to 72 %
+     - 64 to 66 %
+     - 66 %
      - 1,103
    * - done
      - 2,064
-     - 12,495
-     - 68 to 72 %
-     - 70 to 71 %
-     - 12,579
+     - 13
+     - 64 to 67 %
+     - 62 to 69 %
+     - 97
 
 .. list-table:: Eight tiles
    :header-rows: 1
@@ -556,43 +557,42 @@ links of the class pair, rounded to whole percent, so a link printed at
      - Invalidate answered after
    * - request
      - 2,088
-     - 13,625
-     - 72 to 82 %
-     - 76 to 78 %
-     - 14,080
+     - 585
+     - 69 to 79 %
+     - 71 to 77 %
+     - 1,209
    * - broadcast
      - 1,080
      - 1,028
-     - 74 to 81 %
-     - 18 to 57 %
+     - 66 to 80 %
+     - 37 to 77 %
      - 1,646
    * - acknowledgement
      - 1,080
      - 1,019
-     - 71 to 82 %
-     - 74 to 80 %
+     - 68 to 80 %
+     - 70 to 78 %
      - 1,637
    * - done
      - 2,088
-     - 13,495
-     - 70 to 81 %
-     - 76 to 78 %
-     - 14,119
+     - 25
+     - 66 to 80 %
+     - 32 to 92 %
+     - 649
 
-The invalidation class was busy in 5 to 23 % of the cycles on eight tiles
-and 6 to 11 % on two while a lost request or done was recovered, and in at
+The invalidation class was busy in 4 to 36 % of the cycles on eight tiles
+and 6 to 15 % on two while a lost request or done was recovered, and in at
 most 1 % while the sequencer waited for a lost broadcast or
 acknowledgement. It never ran short of credits.
 
-Every seed fails on both ring sizes, and is listed in the known failures
-with its checks. The lost request is sent again, and the lost done is
-followed by a done for the same request, about six times later than their
-bounds on both sizes, while the broadcast and the acknowledgement meet
-theirs. On eight tiles the request or response
-class of some links, in one to four rounds of each seed, was full in 70 to
-74 % of the 500 cycles before the loss, against 75 %, with the tokens
-allowing every cycle. On two tiles the figures lie just below the 73 % that
-the tokens allow when held for the whole miss.
+Every repeat meets its bound on both ring sizes. A lost request is sent
+again when the next broadcast shows that the round-robin turn passed its
+entry, and a lost done is followed by a repeat when the next broadcast
+reaches the tile, so both come well inside the two periods of the bound. The
+test passes on two tiles. On eight tiles every seed misses the testbench's
+75 % target before the loss on some links of the request or response class,
+at 66 to 75 % in 18 to 39 of the link checks of a seed, with the tokens
+allowing every cycle, and is listed in the known failures with that check.
 
 Walk rate
 ~~~~~~~~~
