@@ -653,7 +653,10 @@ the loss, with the tokens allowing every cycle. On seed 3,
 in the 500 cycles before the lost acknowledgement, the response class of
 every link was full in only 57 to 62 % and the request class held no credit
 in 16 to 18 % of the cycles, so requests waited at the stops while fewer
-responses came back. The cause of that window has not been analysed. On two
+responses came back. The sequencer started 13 broadcasts in that window, as
+in the windows before the other two losses of the seed, and no tile's lookup
+ports or shootdown slots looked different at the ports (``+trace_inv``), so
+the cause of that window has not been found. On two
 tiles the figures lie below the 73 % that the tokens allow when held for the
 whole miss.
 
