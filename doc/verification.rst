@@ -346,10 +346,10 @@ load allows.
        fences and misses again with no failed status and no new
        ``SDN_FATAL`` record. The misses that other tiles had inside tile
        1's slice when it was reset are lost there and are reissued only at
-       their miss timeout (65,535 cycles), so on seed 19 tile 0's miss
-       entries stayed full, and its lookup ports not ready, from before the
-       reset until about cycle 68,000 on both ring sizes, and the test
-       waits for those answers too. The test prints the first broadcast
+       their miss timeout (65,535 cycles). On seed 19 the miss entries of
+       tile 0 (and of tiles 4 and 7 on eight tiles) stayed full, with their
+       lookup ports not ready, from before the reset until about cycle
+       68,000, and the test waits for those answers too. The test prints the first broadcast
        copies that leave tile 0 once tile 1 is back
    * - ``row46_carried_timing``
      - raises ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, waits for a

@@ -158,10 +158,6 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   shootdown timeout of 1,024 cycles before the restarted walk has read its
   three entries, so under a stream of fences almost no walk completes. The
   fix is proposed and not yet in the design.
-- `registers`, `reach_retry_l1i` and `reach_retry_l1d` (two and eight
-  tiles): after a fault-free power-on every tile other than tile 0 holds an
-  `INV_RETRY` record before any fence has been sent, so `RAS_STATUS` shows
-  bit 9.
 - `make synth-unit UNIT=wren_l1d` misses 2500 ps at WC with the 16-entry
   data miss buffer. Its register-to-register slack is 227.0 ps, but the path
   from the input `clean_i`, with the input delay of the constraints, through
