@@ -349,8 +349,8 @@ load allows.
        their miss timeout (65,535 cycles). On seed 19 the miss entries of
        tile 0 (and of tiles 4 and 7 on eight tiles) stayed full, with their
        lookup ports not ready, from before the reset until about cycle
-       68,000, and the test waits for those answers too. The test prints the first broadcast
-       copies that leave tile 0 once tile 1 is back
+       68,000, and the test waits for those answers too. The test prints
+       the first broadcast copies that leave tile 0 once tile 1 is back
    * - ``row46_carried_timing``
      - raises ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, waits for a
        broadcast that carries it, resets tile 3 (tile 1 on two tiles) alone
