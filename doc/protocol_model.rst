@@ -712,6 +712,13 @@ testbench's ring model.
        L1 dropped as older than its latest matching invalidation.
      - Every tagged answer is released, against the home tile's count
        (rule 10)
+   * - ``query_repeat_unrecorded.case``
+     - cluster test ``registers``
+     - After a fault-free power-on every tile other than 0 held an
+       ``INV_RETRY`` record, because the repeat of its sync on the
+       sequencer's epoch query was recorded like a repeat after a loss. The
+       case resets tile 0 while a fence of tile 3 waits for its done.
+     - A repeat on an epoch query raises no retransmission event (rule 11)
 
 The ``earlyreset`` constants once ended in a deadlock that was an error of the
 model, not of the protocol. The model let a newer broadcast start at an idle
