@@ -253,12 +253,24 @@ the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
    * - ``SDN_CTRL``
      - 15:0
      - ``TIMEOUT``
-     - cycles the shootdown engine waits for an acknowledgement or a done
-       before it repeats the message
+     - on tile 0, the sequencer's timeout in cycles. A broadcast latches it
+       when it starts and carries it, repeats to the tiles that have not
+       acknowledged after the smaller of it and the previous broadcast's
+       value, and holds the next broadcast for at most this long. It also
+       times the epoch query after a reset of tile 0. Every tile's slots,
+       tile 0's included, count their periods in the value carried by the
+       last broadcast that the tile took, and in the tile's own value only
+       until the tile takes its first broadcast after reset, which on a tile
+       other than 0 times its sync. Written on a tile other than 0, the field
+       has no effect once that tile has taken a broadcast.
    * - ``SDN_CTRL``
      - 19:16
      - ``RETRIES``
-     - broadcast repeats before a shootdown completes with a failed status
+     - on tile 0, the repeats of a broadcast before it completes with a
+       failed status, latched and carried like ``TIMEOUT``, and the repeats
+       of the epoch query. The slots take their limits from the carried
+       value, or from the tile's own value until its first broadcast, like
+       ``TIMEOUT`` (see Shootdown in the interface specification).
    * - ``WALK_CTRL``
      - 3:0
      - ``RESTART_LIMIT``
@@ -378,6 +390,12 @@ in the next cycle returns it.
 
 ``REC_INFO[n]`` holds the information word that the source attached to the
 first event.
+
+``INV_RETRY`` is a corrected event of a slot or the sequencer that sends an
+invalidation message again after a sign of loss. The repeat of a request on
+an epoch query, which follows every sequencer reset and power-on, is not
+recorded (see Shootdown in the interface specification), so a fault-free
+power-on leaves ``RAS_STATUS`` at zero.
 
 ``RAS_STATUS`` collects the records. Bit n of ``VALID`` (bits 13:0) is the
 ``VALID`` bit of record n, and ``IRQ`` (bit 16) is the level of the interrupt.
@@ -505,7 +523,7 @@ The snapshot is not changed by a clear. Counters wrap to zero after
      - one per shootdown
    * - 16
      - ``RETRANSMIT``
-     - one per invalidation retransmission
+     - one per invalidation retransmission, as recorded in ``INV_RETRY``
 
 ``WALK_CYCLES`` divided by ``WALK`` gives the mean time a walk holds a
 walker.

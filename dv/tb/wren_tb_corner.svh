@@ -198,10 +198,54 @@
     end
   endfunction
 
+  // Cycles from the first request of the watched invalidate leaving its origin to the first done for it
+  // that reaches the origin, leaving out a lost one, or 0 when either is missing from the trace
+  function automatic longint unsigned request_to_done(int origin, int lost_done);
+    int request = -1;
+    foreach (inv_trace[i]) begin
+      wren_inv_msg_t inv = inv_trace[i].inv;
+      if (request < 0) begin
+        if (inv.msg == InvRequest && int'(inv.src) == origin && inv.slot == SlotOriginator &&
+            inv.op.vpn == inv_drop_vpn) begin
+          request = i;
+        end
+      end else if (i != lost_done && inv_trace[i].tile == origin && inv.msg == InvDone && int'(inv.dst) == origin &&
+                   inv.slot == SlotOriginator && inv.reqnum == inv_trace[request].inv.reqnum) begin
+        return inv_trace[i].cycle - inv_trace[request].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic string inv_text(wren_inv_msg_t inv);
     return $sformatf("%s src %0d dst %0d slot %0d request %0d epoch %h", inv.msg.name(), inv.src, inv.dst,
                      inv.slot, inv.reqnum, inv.epoch);
   endfunction
+
+  // Print every invalidation flit on every link, and every 1,000 cycles the state of each tile's ports, when
+  // +trace_inv is given
+  bit trace_inv = 1'b0;
+  initial trace_inv = $test$plusargs("trace_inv");
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_trace
+    always @(posedge clk_i) begin
+      if (trace_inv) begin
+        wren_ring_flits_t flits;
+        flits = tb_top.ring_flits[(t + NumTiles - 1) % NumTiles];
+        if (flits.inv_valid) begin
+          $display("[%0d] inv into tile %0d: %s resend %0d sync %0d origin %0d hold %0d count %0d status %0d full %0d",
+                   cycle, t, inv_text(flits.inv), flits.inv.resend, flits.inv.sync, flits.inv.origin,
+                   flits.inv.hold, flits.inv.count, flits.inv.status, flits.inv.op.full);
+        end
+        if (cycle % 1000 == 0) begin
+          $display("[%0d] tile %0d: reset %0d, link ready %0d, lookup ready %0d %0d %0d, outstanding %0d %0d %0d, fence busy %0d, command busy %0d, inbound busy %0d",
+                   cycle, t, !rst_no[t], tb_top.link_ready[t], tb_top.g_tile[t].ilookup_ready,
+                   tb_top.g_tile[t].dlookup_ready[0], tb_top.g_tile[t].dlookup_ready[1], outstanding[t][0],
+                   outstanding[t][1], outstanding[t][2], fence_busy[t], cmd_busy[t], cl_in_busy[t]);
+        end
+      end
+    end
+  end
 
   function automatic void clear_logs();
     for (int t = 0; t < NumTiles; t++) begin
@@ -1250,6 +1294,7 @@
     wren_inv_msg_e kinds [4] = '{InvRequest, InvBroadcast, InvAck, InvDone};
     string kind_names [4] = '{"request", "broadcast", "acknowledgement", "done"};
     string class_names [3] = '{"request", "response", "invalidation"};
+    logic [31:0] sdn_ctrl;
 
     // Lose a request or an acknowledgement on the link into the sequencer, which carries every one of them,
     // and a broadcast or done on the link into the originator, the last that the done crosses
@@ -1274,11 +1319,19 @@
     wait_idle("slice fill");
     measure_round_trips(load);
 
+    // Take the bounds of each lost message from the timing that tile 0's SDN_CTRL gives every broadcast
+    read_reg(0, RegSdnCtrl, sdn_ctrl);
+    note($sformatf("tile 0 SDN_CTRL %h: every broadcast carries timeout %0d and %0d retries", sdn_ctrl,
+                   sdn_ctrl[15:0], sdn_ctrl[19:16]));
+
     foreach (kinds[k]) begin
       longint unsigned retransmits_before = 0;
       longint unsigned retransmits_after = 0;
-      longint unsigned bound = repeat_bound(Cfg, kinds[k]);
+      lost_bound_t limits = lost_bound(longint'(sdn_ctrl[15:0]), longint'(sdn_ctrl[19:16]), longint'(NumTiles),
+                                       kinds[k], 1'b0);
+      longint unsigned bound = limits.repeat_within;
       longint unsigned wait_limit = 8 * bound + 4000;
+      longint unsigned completion;
       longint unsigned waited;
       int unsigned done_before = fences_done;
       int blocked = -1;
@@ -1292,17 +1345,18 @@
       step(50);
       inv_drop_cycle = 0;
       start_ring_tap();
-      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the link into tile %0d, bound %0d cycles",
-                     k, kind_names[k], origin, loss_link[k], bound));
+      note($sformatf("round %0d: losing an invalidation %s from tile %0d on the link into tile %0d, repeat within %0d cycles, done within %0d",
+                     k, kind_names[k], origin, loss_link[k], bound, limits.complete_within));
 
-      // Load every port and shootdown slot until the lost flit is sent again, for long enough
-      // that the window before the loss lies inside the load
+      // Load every port and shootdown slot until the lost flit is sent again, for long enough that the
+      // window before the loss lies inside the load. The seed sets how much longer, so that each seed
+      // queues the invalidate at another point of the sequencer's round-robin turn.
       note("every core misses on remote homes, every tile fences, commands and takes inbound invalidates");
       ring_load_on = 1'b1;
       fork
         feed_ring_load(load);
       join_none
-      step(LossWindow + 300);
+      step(LossWindow + 300 + pick(0, 2 * int'(sdn_ctrl[15:0])));
 
       // Move a page and invalidate it globally with one flit of the chosen type lost
       ptb.who = "store";
@@ -1452,6 +1506,21 @@
         pass_check();
         note($sformatf("the global invalidate of %h was accepted at cycle %0d and answered %0d cycles later",
                        moved_addr, moved_accepted, moved_answered - moved_accepted));
+      end
+
+      // The invalidate's done reaches it within the completion bound of the lost message
+      completion = request_to_done(origin, kinds[k] == InvDone ? lost : -1);
+      if (completion == 0) begin
+        fail($sformatf("the request or the done of the global invalidate of %h is missing from the ring trace",
+                       moved_addr), "done of the global invalidate within its bound");
+      end else if (completion > limits.complete_within) begin
+        fail($sformatf("the done of the global invalidate of %h reached tile %0d %0d cycles after its first request left it, later than the bound of %0d for a lost %s",
+                       moved_addr, origin, completion, limits.complete_within, kind_names[k]),
+             "done of the global invalidate within its bound");
+      end else begin
+        pass_check();
+        note($sformatf("the done of the global invalidate reached tile %0d %0d cycles after its first request left it, bound %0d",
+                       origin, completion, limits.complete_within));
       end
 
       // The receiver records the parity error and some tile retransmits

@@ -97,11 +97,14 @@ module wren_sdn
   localparam int unsigned SrcCount = 6;
   localparam int unsigned NumSources = 7;
   localparam logic [HoldCountWidth-1:0] CountLimit = '1;
+  localparam int unsigned EntryWidth = $clog2(2 * Cfg.num_tiles);
 
   logic [NumSources-1:0] source_valid;
   logic [NumSources-1:0] source_ready;
   inv_msg_t [NumSources-1:0] source_msg;
+  logic [NumSources-1:0] source_request;
   logic [NumSources-1:0] grant;
+  inv_msg_t picked;
   inv_msg_t granted;
   logic granted_valid;
   logic granted_local;
@@ -112,6 +115,9 @@ module wren_sdn
   inv_msg_t tx_q;
   logic tx_seq_q;
   logic tx_free;
+  logic tx_cancelled;
+  logic seq_cancelled;
+  logic [EpochWidth-1:0] seq_cancelled_epoch;
 
   logic rx_for_seq;
   logic rx_for_tile;
@@ -153,8 +159,26 @@ module wren_sdn
   logic count_ready;
 
   logic epoch_valid;
-  logic adopting;
   logic synced;
+  logic adopting;
+
+  // Timing carried by the last broadcast taken, and the new epochs heard
+  wren_sdn_timing_t carried_q;
+  logic carried_valid_q;
+  wren_sdn_timing_t timing;
+  logic [EpochWidth-1:0] heard_epoch_q;
+  logic heard_epoch_valid_q;
+  logic heard_valid;
+  logic heard_entry;
+  logic heard_recovery;
+  logic heard_valid_q;
+  logic heard_entry_q;
+  logic heard_recovery_q;
+  logic [EntryWidth-1:0] heard_index_q;
+  logic [ReqNumWidth-1:0] heard_reqnum_q;
+  logic heard_sync_q;
+  logic taken_q;
+  logic query_taken_q;
   logic l1_clean_valid;
   logic seq_retransmit;
   logic hold_timeout;
@@ -166,11 +190,33 @@ module wren_sdn
   logic cleaned;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Catch-up form of a broadcast copy, which only moves a tile's epoch on
+  function automatic inv_msg_t catch_up(inv_msg_t msg);
+    inv_msg_t copy;
+    copy = msg;
+    copy.slot = SlotOriginator;
+    copy.reqnum = '0;
+    copy.origin = '0;
+    copy.global_inv = 1'b0;
+    copy.sync = 1'b1;
+    copy.op = '0;
+    return copy;
+  endfunction
+
+  // Tell a copy of the cancelled broadcast that is not yet in catch-up form
+  /* verilator lint_off UNUSEDSIGNAL */  // a copy is told by its kind, epoch and origin
+  function automatic logic cancelled_copy(inv_msg_t msg);
+    return seq_cancelled && (msg.msg == InvBroadcast) && (msg.epoch == seq_cancelled_epoch) &&
+        !(msg.sync && (msg.origin == '0));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Sort received flits, the sequencer's own messages never return to it
   assign rx_own = inv_rx_i.src == tile_id_i;
   assign rx_for_seq = inv_rx_valid_i && (tile_id_i == '0) && !rx_own &&
-      ((inv_rx_i.msg == InvRequest) || (inv_rx_i.msg == InvAck) ||
-       (inv_rx_i.msg == InvRelease) || ((inv_rx_i.msg == InvQuery) && !inv_rx_i.bcast));
+      ((inv_rx_i.msg == InvRequest) || (inv_rx_i.msg == InvCancel) ||
+       (inv_rx_i.msg == InvAck) || (inv_rx_i.msg == InvRelease) ||
+       ((inv_rx_i.msg == InvQuery) && !inv_rx_i.bcast));
   assign rx_for_tile = inv_rx_valid_i && !rx_own &&
       ((inv_rx_i.msg == InvBroadcast) || (inv_rx_i.msg == InvDone) ||
        ((inv_rx_i.msg == InvQuery) && inv_rx_i.bcast));
@@ -178,10 +224,10 @@ module wren_sdn
 
   // Messages between the sequencer and this tile stay inside the tile
   assign local_valid = granted_valid && granted_local;
-  assign local_msg = granted;
-  assign local_for_seq = (tile_id_i == '0) && ((granted.msg == InvRequest) ||
-      (granted.msg == InvAck) || (granted.msg == InvRelease) ||
-      ((granted.msg == InvQuery) && !granted.bcast));
+  assign local_msg = picked;
+  assign local_for_seq = (tile_id_i == '0) && ((picked.msg == InvRequest) ||
+      (picked.msg == InvCancel) || (picked.msg == InvAck) || (picked.msg == InvRelease) ||
+      ((picked.msg == InvQuery) && !picked.bcast));
 
   // Tile-side inputs, from this tile's sequencer or from the ring
   always_comb begin
@@ -203,6 +249,57 @@ module wren_sdn
     end
   end
 
+  // Keep the sequencer's timing from every broadcast taken. Until the first one after reset the
+  // tile's own register applies, which only times its sync.
+  assign timing = carried_valid_q ? carried_q : '{
+          timeout: ctrl_i.sdn_timeout,
+          retries: ctrl_i.sdn_retries
+      };
+
+  // A broadcast of an epoch not heard before. A catch-up or recovery flush has the sync flag
+  // and tile 0 as its origin, which no queued request has, because tile 0 sends no sync.
+  assign heard_valid = bcast_valid && (!heard_epoch_valid_q || (bcast_msg.epoch != heard_epoch_q));
+  assign heard_entry = !(bcast_msg.sync && (bcast_msg.origin == '0));
+  assign heard_recovery = bcast_msg.sync && bcast_msg.op.full && (bcast_msg.origin == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      carried_q <= '0;
+      carried_valid_q <= 1'b0;
+      heard_epoch_q <= '0;
+      heard_epoch_valid_q <= 1'b0;
+    end else if (bcast_valid) begin
+      carried_q <= bcast_msg.timing;
+      carried_valid_q <= 1'b1;
+      heard_epoch_q <= bcast_msg.epoch;
+      heard_epoch_valid_q <= 1'b1;
+    end
+  end
+
+  // Let the slots hear a broadcast or query in the cycle after the tile takes it. The register
+  // keeps the output arbiter and the epoch compare off the slots' paths to the fatal record.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      heard_valid_q <= 1'b0;
+      heard_entry_q <= 1'b0;
+      heard_recovery_q <= 1'b0;
+      heard_index_q <= '0;
+      heard_reqnum_q <= '0;
+      heard_sync_q <= 1'b0;
+      taken_q <= 1'b0;
+      query_taken_q <= 1'b0;
+    end else begin
+      heard_valid_q <= heard_valid;
+      heard_entry_q <= heard_entry;
+      heard_recovery_q <= heard_valid && heard_recovery;
+      heard_index_q <= EntryWidth'({bcast_msg.origin, bcast_msg.slot});
+      heard_reqnum_q <= bcast_msg.reqnum;
+      heard_sync_q <= bcast_msg.sync;
+      taken_q <= bcast_valid || query_valid;
+      query_taken_q <= query_valid;
+    end
+  end
+
   wren_sdn_slots #(
       .Cfg        (Cfg),
       .fence_req_t(fence_req_t),
@@ -212,7 +309,7 @@ module wren_sdn
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .tile_id_i               (tile_id_i),
-      .ctrl_i                  (ctrl_i),
+      .timing_i                (timing),
       .fence_valid_i           (fence_valid_i),
       .fence_ready_o           (fence_ready_o),
       .fence_i                 (fence_i),
@@ -237,12 +334,19 @@ module wren_sdn
       .cluster_in_ack_failed_o (cluster_in_ack_failed_o),
       .done_valid_i            (done_valid),
       .done_i                  (done_msg),
-      .heard_i                 (bcast_valid && bcast_msg.bcast),
+      .heard_valid_i           (heard_valid_q),
+      .heard_entry_i           (heard_entry_q),
+      .heard_recovery_i        (heard_recovery_q),
+      .heard_index_i           (heard_index_q),
+      .heard_reqnum_i          (heard_reqnum_q),
+      .heard_sync_i            (heard_sync_q),
+      .taken_i                 (taken_q),
+      .query_i                 (query_taken_q),
+      .epoch_valid_i           (epoch_valid),
+      .adopting_i              (adopting),
       .req_valid_o             (req_valid),
       .req_ready_i             (req_ready),
       .req_o                   (req_msg),
-      .epoch_valid_i           (epoch_valid),
-      .adopting_i              (adopting),
       .synced_o                (synced),
       .start_event_o           (start_event),
       .retransmit_o            (slot_retransmit),
@@ -267,7 +371,6 @@ module wren_sdn
       .reply_o         (reply_msg),
       .epoch_o         (epoch_o),
       .epoch_valid_o   (epoch_valid),
-      .adopting_o      (adopting),
       .l1_clean_valid_o(l1_clean_valid),
       .l1_clean_start_o(l1_clean_start_o),
       .l1_clean_o      (l1_clean_o),
@@ -284,6 +387,7 @@ module wren_sdn
       .mark_done_i     (mark_done_i),
       .walk_hold_i     (walk_hold_i),
       .hold_o          (walk_held_o),
+      .adopting_o      (adopting),
       .cleaned_o       (cleaned)
   );
 
@@ -291,21 +395,23 @@ module wren_sdn
       .Cfg      (Cfg),
       .inv_msg_t(inv_msg_t)
   ) u_seq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .tile_id_i     (tile_id_i),
-      .ctrl_i        (ctrl_i),
-      .ring_valid_i  (rx_for_seq),
-      .ring_i        (inv_rx_i),
-      .local_valid_i (local_valid && local_for_seq),
-      .local_i       (local_msg),
-      .tx_valid_o    (seq_tx_valid),
-      .tx_ready_i    (seq_tx_ready),
-      .tx_o          (seq_tx),
-      .tx_pending_i  (tx_valid_q && tx_seq_q),
-      .retransmit_o  (seq_retransmit),
-      .hold_timeout_o(hold_timeout),
-      .err_fatal_o   (seq_fatal)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .tile_id_i        (tile_id_i),
+      .ctrl_i           (ctrl_i),
+      .ring_valid_i     (rx_for_seq),
+      .ring_i           (inv_rx_i),
+      .local_valid_i    (local_valid && local_for_seq),
+      .local_i          (local_msg),
+      .tx_valid_o       (seq_tx_valid),
+      .tx_ready_i       (seq_tx_ready),
+      .tx_o             (seq_tx),
+      .tx_pending_i     (tx_valid_q && tx_seq_q),
+      .cancelled_o      (seq_cancelled),
+      .cancelled_epoch_o(seq_cancelled_epoch),
+      .retransmit_o     (seq_retransmit),
+      .hold_timeout_o   (hold_timeout),
+      .err_fatal_o      (seq_fatal)
   );
 
   // Release the sequencer's hold for taken fills, counting them in count. A release of the
@@ -381,28 +487,38 @@ module wren_sdn
   assign release_ready = source_ready[SrcRelease];
   assign count_ready = source_ready[SrcCount];
 
+  // Let the other sources go ahead of the sequencer while the output register is taken. On tile
+  // 0 they all stay in the tile, so a stalled ring does not hold up this tile's acknowledgements
+  // and cancels to its own sequencer, and on other tiles the sequencer sends nothing.
+  assign source_request[SrcSeq] = source_valid[SrcSeq] &&
+      !(tx_valid_q && (source_valid[NumSources-1:SrcSeq+1] != '0));
+  assign source_request[NumSources-1:SrcSeq+1] = source_valid[NumSources-1:SrcSeq+1];
+
   wren_rr_arb #(
       .NumReq(NumSources)
   ) u_tx_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .request_i(source_valid),
+      .request_i(source_request),
       .grant_o  (grant),
       .advance_i(take_grant)
   );
 
   always_comb begin
-    granted = '0;
+    picked = '0;
     for (int source = 0; source < NumSources; source++) begin
       if (grant[source]) begin
-        granted = source_msg[source];
+        picked = source_msg[source];
       end
     end
   end
 
+  // Turn a copy of a cancelled broadcast into a catch-up as it leaves the sequencer
+  assign granted = cancelled_copy(picked) ? catch_up(picked) : picked;
+
   // A unicast to this tile is delivered at once, everything else goes through the output register
   assign tx_free = !tx_valid_q || inv_tx_ready_i;
-  assign granted_valid = source_valid != '0;
+  assign granted_valid = source_request != '0;
   assign granted_local = !granted.bcast && (granted.dst == tile_id_i);
   assign granted_ring = !granted_local;
   assign take_grant = granted_valid && (granted_local || tx_free);
@@ -421,9 +537,15 @@ module wren_sdn
         tx_valid_q <= 1'b1;
         tx_q <= granted;
         tx_seq_q <= grant[SrcSeq];
+      end else if (tx_cancelled) begin
+        tx_q <= catch_up(tx_q);
       end
     end
   end
+
+  // Rewrite a waiting copy of a cancelled broadcast in place. The ring interface samples the
+  // payload only in the cycle it takes the flit, and the handshake allows this one change.
+  assign tx_cancelled = tx_valid_q && !inv_tx_ready_i && cancelled_copy(tx_q);
 
   assign inv_tx_valid_o = tx_valid_q;
   assign inv_tx_o = tx_q;
@@ -468,7 +590,16 @@ module wren_sdn
   // verilog_format: off
   InvTxHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    inv_tx_valid_o && !inv_tx_ready_i |=> inv_tx_valid_o && $stable(inv_tx_o));
+    inv_tx_valid_o && !inv_tx_ready_i |=> inv_tx_valid_o &&
+        ($stable(inv_tx_o) || ($past(tx_cancelled) && (inv_tx_o == catch_up($past(inv_tx_o))))));
+
+  CancelledCopyLeavesAsCatchUp :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inv_tx_valid_o && inv_tx_ready_i && $past(seq_cancelled) |-> !cancelled_copy(inv_tx_o));
+
+  SequencerLastWhileOutputTaken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    grant[SrcSeq] && tx_valid_q |-> source_valid[NumSources-1:SrcSeq+1] == '0);
 
   OneTileInputPerCycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

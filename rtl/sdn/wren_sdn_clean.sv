@@ -291,7 +291,6 @@ module wren_sdn_clean
   assign epoch_o = epoch_q;
   assign hold_o = hold_q;
   assign epoch_valid_o = epoch_valid_q;
-  assign adopting_o = (state_q != CleanIdle) || pending_valid_q || bcast_valid_i;
 
   // Keep the window open through the acknowledgement cycle, because the epoch advances only at
   // its end and a miss allocated in between would otherwise miss both the window and the epoch
@@ -322,6 +321,7 @@ module wren_sdn_clean
   assign pwc_inv_o = clean_op_q;
 
   assign cleaned_o = finish;
+  assign adopting_o = (state_q != CleanIdle) || pending_valid_q || bcast_valid_i;
 
   // Assertions
   // verilog_format: off
