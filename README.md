@@ -72,7 +72,10 @@ testbench runs every test on two tiles and on eight.
   failed status in both directions, originator and inbound slots with a
   retry limit, the sequencer on tile 0 with retransmission, failure
   reporting, 16-bit epochs, sync after a tile reset and recovery after a
-  sequencer reset. The protocol was model-checked with rumur first.
+  sequencer reset. A slot that gives up cancels its queued request, every
+  broadcast carries the sequencer's timeout and retry limit to the slots, and
+  a lost request or done is sent again within two timeout periods. The
+  protocol was model-checked with rumur first.
 - Memory port (`wren_axi`): AXI4 with eight IDs, exclusive pairs, error
   responses, a drain interval after reset, and an interconnect port that is
   reset with the tile.
@@ -129,7 +132,7 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit before the 16-entry data miss buffer; worst register-to-register slack 293.5 ps (`wren_ptw`, from the check response through the answer arbitration to the next walk's start). After the 16-entry data miss buffer: `wren_mtq` 679.5 ps, `wren_l2s` 600.9 ps, `wren_rni` 841.3 ps and `wren_l1i` 397.1 ps worst slack; `wren_l1d` 227.0 ps register to register but -172.4 ps from its input `clean_i`, a miss listed in the known issues | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 229.0 ps (input to output) and `wren_l1i` 507.1 ps; worst register-to-register slack 567.3 ps (`wren_sdn`), `wren_l1d` 629.8 ps and `wren_ptw` 779.2 ps | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc` with its registered ports (21,854 cells at most, 172 ps setup and 29 ps hold slack at worst); `wren_ptw` being laid out, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_l2s` not routed | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
@@ -158,17 +161,14 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   shootdown timeout of 1,024 cycles before the restarted walk has read its
   three entries, so under a stream of fences almost no walk completes. The
   fix is proposed and not yet in the design.
-- `make synth-unit UNIT=wren_l1d` misses 2500 ps at WC with the 16-entry
-  data miss buffer. Its register-to-register slack is 227.0 ps, but the path
-  from the input `clean_i`, with the input delay of the constraints, through
-  the miss entries' cleaning match to the token ledger's `token_wanted`
-  register has -172.4 ps over 48 levels. Two attempts were made: the first
-  gave -805 ps from `clean_i` and -406 ps register to register, and the
-  ledger now counts its registered token bits. The fix still to be made is in
-  the RTL, by registering the cleaning match before it reaches the ledger.
-  `wren_l1i` meets it with 397.1 ps worst slack. `wren_ptw`, `wren_sdn` and
-  `wren_csr` changed only in a width or a reset value and have not been
-  synthesized again.
+- `wren_csr` has not been synthesized on its own since a reset value changed
+  with the 16-entry data miss buffer, and `make synth` (the full tile) was
+  last run before the walker start change, the registered recall of the L1s
+  and the shootdown cancel. Each unit that changed since meets 2500 ps on its
+  own (`make synth-unit`).
+- A power-on in which tile 0 leaves reset before another tile has not been
+  tested. Its epoch query could then reach a tile still in reset, and tile 0
+  would send the query again and record it as a retransmission.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
