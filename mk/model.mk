@@ -5,6 +5,7 @@ MODEL_DIR := dv/model
 RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_LIMIT := 300
+MODEL_SELECT ?=
 
 # Each run is a name, a model and the constants it overrides. Liveness is left out of the
 # runs whose proof phase alone would pass the time limit.
@@ -38,6 +39,7 @@ model:
 	@known_seen=0; \
 	for run in $(MODEL_RUNS); do \
 	  name=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; overrides=$${rest#*:}; \
+	  if [ -n "$(MODEL_SELECT)" ] && ! echo " $(MODEL_SELECT) " | grep -q " $$name "; then continue; fi; \
 	  known=0; for entry in $(MODEL_KNOWN_FAILURES); do [ "$$entry" = "$$name" ] && known=1; done; \
 	  echo "model: $$name ($$model $${overrides//,/ })"; \
 	  cp $(MODEL_DIR)/$$model.m $(MODEL_BUILD)/$$name.m; \
@@ -50,9 +52,10 @@ model:
 	    $(MODEL_BUILD)/$$name.m || exit 1; \
 	  $(MODEL_CC) -std=gnu11 -O2 -mcx16 -o $(MODEL_BUILD)/$$name $(MODEL_BUILD)/$$name.c -lpthread \
 	    || exit 1; \
-	  status=0; \
+	  status=0; start=$$(date +%s); \
 	  timeout $(MODEL_LIMIT) $(MODEL_BUILD)/$$name > $(MODEL_BUILD)/$$name.log 2>&1 || status=$$?; \
 	  grep "states, " $(MODEL_BUILD)/$$name.log | tail -1 || true; \
+	  echo "model: $$name took $$(( $$(date +%s) - start )) s"; \
 	  if [ $$status -eq 124 ]; then echo "model: $$name ran past $(MODEL_LIMIT) s"; exit 1; fi; \
 	  if [ $$status -ne 0 ] || ! grep -q "No error found" $(MODEL_BUILD)/$$name.log; then \
 	    grep -A2 "error trace for" $(MODEL_BUILD)/$$name.log | head -3 || true; \
