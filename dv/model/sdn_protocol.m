@@ -21,8 +21,13 @@ const
   RESTART_LIMIT: 1;
   LOSS_BUDGET: 1;
   EARLY_BUDGET: 0;
+  EARLY_KIND: 0;
+  SHORT_BUDGET: 2;
   TILE_RESET_BUDGET: 0;
   SEQ_RESET_BUDGET: 0;
+  RESET_FIRST: 0;
+  RESET_LAST: 12;
+  RESET_DURING: 0;
   FENCES_TILE0: 1;
   FENCES_TILE1: 1;
   INBOUND_TILE1: 0;
@@ -232,6 +237,7 @@ var
   required: Ver;
   losses: 0..LOSS_BUDGET;
   early: 0..EARLY_BUDGET;
+  shorts: 0..SHORT_BUDGET;
   tile_resets: 0..TILE_RESET_BUDGET;
   seq_resets: 0..SEQ_RESET_BUDGET;
   bcasts: 0..MAX_BCASTS;
@@ -409,6 +415,18 @@ begin
   m.life := lf;
   m.hold := false;
   return m;
+end;
+
+-- Budgets of timeouts that fire while their answer is on its way
+
+-- A run may allow the early timeouts only at the slots (EARLY_KIND 1) or only at the
+-- sequencer (2), so that two runs cover every place of them between them
+function EarlyAllowed(at_slot: boolean): boolean;
+begin
+  if early >= EARLY_BUDGET then
+    return false;
+  endif;
+  return EARLY_KIND = 0 | (EARLY_KIND = 1 & at_slot) | (EARLY_KIND = 2 & !at_slot);
 end;
 
 -- Progress checks that enable a timeout without the early budget
@@ -825,6 +843,7 @@ begin
   required := 0;
   losses := 0;
   early := 0;
+  shorts := 0;
   tile_resets := 0;
   seq_resets := 0;
   bcasts := 0;
@@ -853,13 +872,14 @@ ruleset t: Tile; s: Slot do
 
   rule "request timeout"
     tiles[t].slot[s].st = SlotWait &
-    (early < EARLY_BUDGET | !ReqInFlight(t, s) | ShortWindow(t))
+    (EarlyAllowed(true) | !ReqInFlight(t, s) | (ShortWindow(t) & shorts < SHORT_BUDGET))
   ==>
   var short: boolean;
   begin
     short := false;
-    if ReqInFlight(t, s) & ShortWindow(t) then
+    if ReqInFlight(t, s) & ShortWindow(t) & shorts < SHORT_BUDGET then
       short := true;
+      shorts := shorts + 1;
     elsif ReqInFlight(t, s) then
       early := early + 1;
     endif;
@@ -1612,7 +1632,7 @@ endruleset;
 
 rule "broadcast timeout"
   seq.st = SeqBcast &
-  (early < EARLY_BUDGET | exists u: Tile do !seq.acked[u] & !BcastInFlight(u) endexists)
+  (EarlyAllowed(false) | exists u: Tile do !seq.acked[u] & !BcastInFlight(u) endexists)
 ==>
 begin
   if !exists u: Tile do !seq.acked[u] & !BcastInFlight(u) endexists then
@@ -1646,7 +1666,7 @@ end;
 
 rule "query timeout"
   seq.st = SeqQuery &
-  (early < EARLY_BUDGET | exists u: Tile do !seq.replied[u] & !QueryInFlight(u) endexists)
+  (EarlyAllowed(false) | exists u: Tile do !seq.replied[u] & !QueryInFlight(u) endexists)
 ==>
 begin
   if !exists u: Tile do !seq.replied[u] & !QueryInFlight(u) endexists then
@@ -1684,8 +1704,20 @@ ruleset t: Tile; i: ChanIdx do
   end;
 endruleset;
 
+-- A run may allow the resets only after RESET_FIRST and up to RESET_LAST broadcasts have
+-- started, and only while the sequencer collects a broadcast (RESET_DURING 1) or only while
+-- it does not (2), so that runs with complementary ranges cover every place of the resets
+function ResetAllowed(): boolean;
+begin
+  if bcasts < RESET_FIRST | bcasts > RESET_LAST then
+    return false;
+  endif;
+  return RESET_DURING = 0 | (RESET_DURING = 1 & seq.st = SeqBcast) |
+         (RESET_DURING = 2 & seq.st != SeqBcast);
+end;
+
 rule "tile 1 resets"
-  tile_resets < TILE_RESET_BUDGET
+  tile_resets < TILE_RESET_BUDGET & ResetAllowed()
 ==>
 begin
   tile_resets := tile_resets + 1;
@@ -1699,7 +1731,7 @@ begin
 end;
 
 rule "sequencer tile resets"
-  seq_resets < SEQ_RESET_BUDGET
+  seq_resets < SEQ_RESET_BUDGET & ResetAllowed()
 ==>
 begin
   seq_resets := seq_resets + 1;
