@@ -16,6 +16,7 @@ const
   GENS: 4;
   RING_CAP: 2;
   EARLY_BUDGET: 1;
+  EARLY_PHASE: 0;
   CHECK_DISCARD_ANSWERED: true;
   CHECK_LIVENESS: true;
 
@@ -410,6 +411,17 @@ begin
   fences_left := FENCES;
 end;
 
+-- A run may allow the early timeout only before the first fence (EARLY_PHASE 1) or only
+-- from it on (2), so that two runs cover every place of it between them
+function EarlyAllowed(): boolean;
+begin
+  if early = 0 then
+    return false;
+  endif;
+  return EARLY_PHASE = 0 | (EARLY_PHASE = 1 & fences_left = FENCES) |
+         (EARLY_PHASE = 2 & fences_left < FENCES);
+end;
+
 ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean; leave: boolean;
         deliver: boolean; glookup: boolean; expire: boolean; ev: EnvEv do
   rule "clock"
@@ -421,7 +433,7 @@ ruleset new_miss: boolean; ring_arrive: boolean; walk_return: boolean; leave: bo
     (!walk_return | walk_busy) &
     (!leave | ring_rsp.valid) &
     (!deliver | rsp_ring.cnt > 0) &
-    (!expire | (l1[1].miss & l1[1].sent & !deliver & (!RemoteInFlight() | early > 0))) &
+    (!expire | (l1[1].miss & l1[1].sent & !deliver & (!RemoteInFlight() | EarlyAllowed()))) &
     (!new_miss | (!l1[0].miss & !l1[0].valid))
   ==>
   var grant: Op;
