@@ -8,14 +8,22 @@ MODEL_LIMIT := 300
 MODEL_SELECT ?=
 
 # Each run is a name, a model and the constants it overrides. Liveness is left out of the
-# runs whose proof phase alone would pass the time limit.
+# runs whose proof phase alone would pass the time limit. A run that passed the limit is split
+# into runs that allow its reset or early timeout in complementary ranges, which together
+# reach every state that it reached.
 MODEL_RUNS := \
   loss:sdn_protocol: \
   home:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0,CHECK_LIVENESS=false \
   early:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,CHECK_LIVENESS=false \
-  reset:sdn_protocol:LOSS_BUDGET=0,TILE_RESET_BUDGET=1 \
-  seqreset:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,CHECK_LIVENESS=false \
-  earlyreset:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,SEQ_RESET_BUDGET=1,FENCES_TILE0=0,CHECK_LIVENESS=false \
+  reset0:sdn_protocol:LOSS_BUDGET=0,TILE_RESET_BUDGET=1,RESET_LAST=0 \
+  reset1:sdn_protocol:LOSS_BUDGET=0,TILE_RESET_BUDGET=1,RESET_FIRST=1 \
+  seqreset0:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,RESET_LAST=0,CHECK_LIVENESS=false \
+  seqreset1:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,RESET_FIRST=1,RESET_LAST=1,CHECK_LIVENESS=false \
+  seqreset2:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,RESET_FIRST=2,CHECK_LIVENESS=false \
+  earlyreset0:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,SEQ_RESET_BUDGET=1,RESET_LAST=0,FENCES_TILE0=0,CHECK_LIVENESS=false \
+  earlyresetidle:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,SEQ_RESET_BUDGET=1,RESET_FIRST=1,RESET_DURING=2,FENCES_TILE0=0,CHECK_LIVENESS=false \
+  earlyresetslot:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,EARLY_KIND=1,SEQ_RESET_BUDGET=1,RESET_FIRST=1,RESET_DURING=1,FENCES_TILE0=0,CHECK_LIVENESS=false \
+  earlyresetseq:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,EARLY_KIND=2,SEQ_RESET_BUDGET=1,RESET_FIRST=1,RESET_DURING=1,FENCES_TILE0=0,CHECK_LIVENESS=false \
   sync:sdn_protocol:LOOKUPS=false,LOSS_BUDGET=0,EARLY_BUDGET=1,TILE_RESET_BUDGET=2,FENCES_TILE0=0,FENCES_TILE1=2,CHECK_LIVENESS=false \
   silent:sdn_protocol:LOSS_BUDGET=2,FENCES_TILE1=0 \
   silent2:sdn_protocol:LOSS_BUDGET=2,CHECK_LIVENESS=false \
@@ -23,9 +31,10 @@ MODEL_RUNS := \
   hold:sdn_protocol:LOSS_BUDGET=0,FENCES_TILE0=2 \
   holdmerge:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0,FENCES_TILE0=2,FENCES_TILE1=0,RESTART_LIMIT=0 \
   cancel:sdn_protocol:LOOKUPS=false,LOSS_BUDGET=0,EARLY_BUDGET=2,SLOT_RETRIES=1,CHECK_LIVENESS=false \
-  timing:sdn_protocol:LOOKUPS=false,TIMING_RAISED=true,LOSS_BUDGET=0,TILE_RESET_BUDGET=1,FENCES_TILE0=0,CHECK_LIVENESS=false \
+  timing:sdn_protocol:LOOKUPS=false,TIMING_RAISED=true,LOSS_BUDGET=0,TILE_RESET_BUDGET=1 \
   slice:sdn_slice:EARLY_BUDGET=0,CHECK_DISCARD_ANSWERED=false,CHECK_LIVENESS=false \
-  sliceearly:sdn_slice:FENCES=1,CHECK_DISCARD_ANSWERED=false \
+  sliceearly0:sdn_slice:FENCES=1,EARLY_PHASE=1,CHECK_DISCARD_ANSWERED=false \
+  sliceearly1:sdn_slice:FENCES=1,EARLY_PHASE=2,CHECK_DISCARD_ANSWERED=false \
   slicediscard:sdn_slice:FENCES=1,CHECK_LIVENESS=false
 
 # Runs that find a known fault of the design. Each must fail with a counterexample, and a
@@ -36,6 +45,10 @@ MODEL_KNOWN_FAILURES :=
 model:
 	@command -v $(RUMUR) > /dev/null || (echo "model: $(RUMUR) is not on PATH (Debian package rumur)"; exit 1)
 	@mkdir -p $(MODEL_BUILD)
+	@for name in $(MODEL_SELECT); do \
+	  echo " $(foreach run,$(MODEL_RUNS),$(firstword $(subst :, ,$(run)))) " | grep -q " $$name " \
+	    || (echo "model: no run named $$name"; exit 1) || exit 1; \
+	done
 	@known_seen=0; \
 	for run in $(MODEL_RUNS); do \
 	  name=$${run%%:*}; rest=$${run#*:}; model=$${rest%%:*}; overrides=$${rest#*:}; \
