@@ -959,13 +959,16 @@ sequencer never starts a broadcast of a request that its slot has already
 answered or given up, unless a flit was lost or the slot's tile fell silent
 (``NoBroadcastAfterAnswer``). Every request is answered within
 ``(retries + 1) × (4 × 2 + 3) × 2 × (retries + 2) × (timeout + 1) + 4``
-cycles of its acceptance (``AnswerWithinBound``, 928 cycles). That is when
-its slot gives up at the latest under the protocol's rule on request numbers
-and timeouts: every send waits for at most 11 windows of
-``2 × (retries + 2)`` periods, and the last one ends with the give-up. The 4
-cycles are the wait for the response to be taken. The twin alone checks that
-a slot gives up only when its tile is silent (``GiveUpOnlyWhenUnreachable``),
-because a window is longer than every depth.
+cycles of its acceptance (``AnswerWithinBound``, 928 cycles). The 4 cycles
+are the wait for the response to be taken. The figure is a target that the
+twin checks, not the latest give-up of the slot's present rule. A slot gives
+up after ``(retries + 1) × 2 × (retries + 2)`` periods without a broadcast or
+query, or at its ``retries + 1``-th failure, and a failure can wait for
+``4 × 2 + 2`` broadcasts of other requests. While such broadcasts and their
+catch-ups keep coming less than that silence apart, the rule lets a slot wait
+longer than 928 cycles. The twin alone checks that a slot gives up only when
+its tile is silent (``GiveUpOnlyWhenUnreachable``), because a window is
+longer than every depth.
 
 The tasks differ in what they leave free and where they start:
 
@@ -991,8 +994,8 @@ bench reaches 42 cycles after reset with prompt handshakes and no request,
 loss or hold. The proof script simulates those cycles with Yosys and takes
 their final state as the initial state. In that state the sequencer has
 queried both tiles and cleaned its recovery flush, tile 1 has completed its
-sync (its second, because the first times out before its done arrives), and
-every register of the ring is empty. ``safety`` explores every trace of the
+sync (its second, because it sends a new sync when it hears the epoch
+query), and every register of the ring is empty. ``safety`` explores every trace of the
 boot itself, with every handshake free, and the other tasks reach further
 into the protocol at the same cost. A trace that needs a slow handshake after
 the boot is seen only by ``safety``, to its depth, and by ``cover``.
@@ -1000,16 +1003,22 @@ the boot is seen only by ``safety``, to its depth, and by ``cover``.
 Depths
 ~~~~~~
 
-The longest protocol sequence that a depth must cover at two tiles is a
-broadcast with one retransmission and the done: the request reaches the
-sequencer, the broadcast is sent, the timeout expires and the broadcast is
-repeated, and then either the tile cleans and acknowledges and the done ends
-the fence with ``StatusOk``, or the second timeout fails the broadcast and the
-done ends it with ``StatusFailed``. The failed case is the longer, because it
-waits for two timeouts. The covers reach a fence of tile 1 with a
-retransmission, and one whose broadcast was lost, at the same step as a
-fence with neither. The cover tasks reach these answers at the steps
-given, counted from the boot state, which shows that the depth covers each.
+Two protocol sequences set the depths at two tiles. The first is a broadcast
+with one retransmission and the done: the request reaches the sequencer, the
+broadcast is sent, the timeout expires and the broadcast is repeated, and then
+either the tile cleans and acknowledges and the done ends the fence with
+``StatusOk``, or the second timeout fails the broadcast and the done ends it
+with ``StatusFailed``. The failed case is the longer, because it waits for two
+timeouts. With a timeout of 6 cycles every broadcast to tile 1 is repeated
+once, because its acknowledgement takes longer than a period. The second is
+the repeat of a lost request or done of tile 1: its slot sends the request
+again with the resend flag two periods after its send, or after its own
+broadcast reached the tile, and the sequencer broadcasts the request, or sends
+its kept done again without a broadcast. A lost request is answered last,
+because its broadcast starts only after the repeat. Tile 0's requests and
+dones do not cross the ring, so only tile 1 has the second sequence. The
+cover tasks reach these answers at the steps given, counted from the boot
+state, which shows that the depth covers each.
 
 .. list-table::
    :header-rows: 1
@@ -1020,18 +1029,28 @@ given, counted from the boot state, which shows that the depth covers each.
    * - Fence on tile 1, answered with ``StatusOk``, with a retransmission,
        and with a broadcast of the sequencer lost
      - 22 (``remote_cover``)
-     - 26 (``remote``)
+     - 38 (``remote``)
+   * - Fence on tile 1 whose done was lost (step 21), sent again two periods
+       after its broadcast reached the tile (step 23), and answered from the
+       kept done
+     - 31 (``remote_cover``)
+     - 38 (``remote``)
+   * - Fence on tile 1 whose request was lost (step 4), sent again after two
+       periods (step 15), broadcast with a retransmission and answered
+     - 36 (``remote_cover``)
+     - 38 (``remote``)
    * - Fence on tile 0 with tile 1 silent: broadcast, repeat, failure and the
        sequencer's fatal record (step 22), done and answer with
        ``StatusFailed``
      - 25 (``silent_cover``)
      - 26 (``silent``, ``answer``)
 
-The ``answer`` task runs the bench of ``silent`` with a loss in place of the
-silence, so the same sequence at tile 0 ends by step 25 too. The ``safety``
-task (depth 24) ends before tile 1's sync completes, so it checks the boot,
-the recovery flush, the first sync and the fences of tile 0 that the
-sequencer takes meanwhile, with every handshake free. The ``cover`` task
+The ``remote`` task's depth of 38 checks one step past the latest of these
+answers. The ``answer`` task runs the bench of ``silent`` with a loss in place
+of the silence, so the same sequence at tile 0 ends by step 25 too. The
+``safety`` task (depth 24) ends before tile 1's sync completes, so it checks
+the boot, the recovery flush, the first sync and the fences of tile 0 that
+the sequencer takes meanwhile, with every handshake free. The ``cover`` task
 (depth 20) and ``recovery`` (depth 30) cover their own statements, as listed
 below. ``AnswerWithinBound`` is longer than every depth, so no bounded proof
 sees a request reach the bound, and only the twin checks it.
@@ -1149,142 +1168,180 @@ A bounded model check (bmc) proves that no trace of up to the stated depth
 violates the property, counting cycles from reset, or from the boot state in
 the shootdown tasks that start there. The miss tracker's pdr and k-induction
 proofs hold at every depth. The shootdown and ring proofs are all bounded.
+
+The shootdown bmc tasks join their assertions into one output with abc's
+``orpos`` before ``bmc3`` (engine ``abc orpos; bmc3``), which fails exactly
+when one of the assertions fails. Without it ``bmc3`` solves every assertion
+in every frame on its own. On the present shootdown RTL, at a load average
+of about 30, the solver took 31 s that way and 13 s with the joined output
+for ``silent``, and 189 s and 138 s for ``remote``. SymbiYosys simulates a failing trace again and names each
+assertion that fails in it, so the report loses nothing.
+
 The table lists one run of ``make formal FORMAL_JOBS=2`` on the present
 files, in the order in which the target starts them. The machine had 8 cores
 and was running other builds, layouts and simulations at the same time, at a
-load average of 17 to 20, so each proof process had about half a core. Each
-time is that of the whole task, front end and, for a twin, its Verilator
-build included. Every task and twin passed, and the whole target took 638 s.
-The miss tracker's seven tasks and its twin were run again on their own, one
-at a time, after its takeover of a merge slot by a reissue was removed, at a
-load average of 17 to 30. Each passed, in 381 s (``answers``), 523 s
-(``outstanding``), 113 s (``epochs``), 37 s (``ports``), 439 s
-(``entries``), 798 s (``progress``), 111 s (``cover``) and 203 s (twin). The
-table keeps the times of the full run.
+load average of 28 to 31, so each proof process had about a quarter of a
+core. Each time is that of the whole task, front end and, for a twin, its
+Verilator build included. The front end of a shootdown bmc task took 38 s to
+70 s of each time in this run. Every task and twin passed, and the whole
+target took 629 s. The miss tracker's seven tasks and its twin were run again
+on their own, one at a time, after its takeover of a merge slot by a reissue
+was removed, at a load average of 17 to 30. Each passed, in 381 s
+(``answers``), 523 s (``outstanding``), 113 s (``epochs``), 37 s
+(``ports``), 439 s (``entries``), 798 s (``progress``), 111 s (``cover``)
+and 203 s (twin). The table keeps the times of the full run.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
+     - Engine
      - Mode and depth
      - Start
      - Result
      - Time
-   * - shootdown ``answer``
-     - bmc, 26
+   * - shootdown ``remote``
+     - ``abc orpos; bmc3``
+     - bmc, 38
      - boot state
      - pass
-     - 116 s
+     - 208 s
    * - shootdown ``safety``
+     - ``abc orpos; bmc3``
      - bmc, 24
      - reset
      - pass
-     - 107 s
-   * - shootdown ``remote``
-     - bmc, 26
-     - boot state
-     - pass
-     - 87 s
-   * - miss tracker ``outstanding``
-     - bmc, 16
-     - reset
-     - pass
-     - 78 s
-   * - miss tracker ``answers``
-     - bmc, 14
-     - reset
-     - pass
-     - 43 s
-   * - miss tracker ``epochs``
-     - bmc, 14
-     - reset
-     - pass
-     - 23 s
-   * - shootdown ``silent``
-     - bmc, 26
-     - boot state
-     - pass
-     - 84 s
-   * - shootdown ``silent_cover``
-     - cover, 26
-     - boot state
-     - reached
-     - 56 s
-   * - shootdown ``cover``
-     - cover, 20
-     - boot state
-     - reached
-     - 52 s
+     - 141 s
    * - shootdown ``remote_cover``
-     - cover, 26
+     - ``smtbmc --nopresat yices``
+     - cover, 38
      - boot state
      - reached
-     - 47 s
+     - 85 s
    * - ring ``safety``
+     - ``smtbmc --nopresat yices``
      - bmc, 22
      - reset
      - pass
-     - 107 s
-   * - shootdown ``recovery``
-     - bmc, 30
-     - reset
+     - 64 s
+   * - shootdown ``answer``
+     - ``abc orpos; bmc3``
+     - bmc, 26
+     - boot state
      - pass
-     - 44 s
+     - 56 s
    * - miss tracker ``progress``
+     - ``abc bmc3``
      - bmc, 42
      - reset
      - pass
-     - 141 s
-   * - miss tracker ``cover``
-     - cover, 16
+     - 97 s
+   * - shootdown ``silent``
+     - ``abc orpos; bmc3``
+     - bmc, 26
+     - boot state
+     - pass
+     - 74 s
+   * - shootdown ``recovery``
+     - ``abc orpos; bmc3``
+     - bmc, 30
      - reset
+     - pass
+     - 81 s
+   * - shootdown ``silent_cover``
+     - ``smtbmc --nopresat yices``
+     - cover, 26
+     - boot state
      - reached
-     - 27 s
+     - 76 s
+   * - shootdown ``cover``
+     - ``smtbmc --nopresat yices``
+     - cover, 20
+     - boot state
+     - reached
+     - 63 s
+   * - miss tracker ``outstanding``
+     - ``abc bmc3``
+     - bmc, 16
+     - reset
+     - pass
+     - 84 s
    * - miss tracker ``entries``
+     - ``abc pdr``
      - pdr, unbounded
      - reset
      - pass
-     - 32 s
+     - 52 s
+   * - miss tracker ``answers``
+     - ``abc bmc3``
+     - bmc, 14
+     - reset
+     - pass
+     - 28 s
+   * - miss tracker ``epochs``
+     - ``abc bmc3``
+     - bmc, 14
+     - reset
+     - pass
+     - 22 s
+   * - miss tracker ``cover``
+     - ``smtbmc --nopresat yices``
+     - cover, 16
+     - reset
+     - reached
+     - 10 s
    * - ring ``cover``
+     - ``smtbmc --nopresat yices``
      - cover, 20
      - reset
      - reached
-     - 14 s
+     - 6 s
    * - miss tracker ``ports``
+     - ``smtbmc yices``
      - k-induction, 8
      - reset
      - pass
-     - 14 s
+     - 6 s
    * - shootdown twin
-     - 20,000 cycles
-     - reset
-     - pass
-     - 94 s
-   * - ring twin
-     - 20,000 cycles
-     - reset
-     - pass
-     - 51 s
-   * - miss tracker twin
+     - Verilator
      - 20,000 cycles
      - reset
      - pass
      - 48 s
+   * - ring twin
+     - Verilator
+     - 20,000 cycles
+     - reset
+     - pass
+     - 25 s
+   * - miss tracker twin
+     - Verilator
+     - 20,000 cycles
+     - reset
+     - pass
+     - 19 s
 
 The covers were reached in these steps: ``cover`` a dropped flit in step 6, a
 retransmission in step 13 and a fence answered with ``StatusOk`` in step 18,
-``remote_cover`` all three of its statements in step 22, ``silent_cover`` the
-sequencer's fatal record in step 22 and the failed fence's answer in step 25,
-and the miss tracker's ``cover`` every answer of the tracked miss by step 9
-and five misses waiting in step 14. In the shootdown twin, 216 fences were
-answered with ``StatusOk`` (87 on tile 1) and 15 with ``StatusFailed``, 104
-broadcasts failed while tile 1 was silent three times, 10 flits were dropped
-and 439 inbound invalidates ended with ``StatusOk``. The longest wait for an
-answer was 507 cycles, against the bound of 928, and the longest wait for the
-done of a failed broadcast 5 cycles. ``GiveUpOnlyWhenUnreachable`` and
-``RecoveryCleanedOnce`` did not fail, and no other property failed. The same
-twin build was also run with seeds 2 to 9 outside ``make formal``, with no
-failure and a longest wait of 521 cycles.
+``remote_cover`` a fence of tile 1 answered with ``StatusOk``, after a
+retransmission and after a lost broadcast in step 22, from its kept done in
+step 31 and after its lost request was sent again in step 36,
+``silent_cover`` the sequencer's fatal record in step 22 and the failed
+fence's answer in step 25, the miss tracker's ``cover`` every answer of the
+tracked miss by step 9 and five misses waiting in step 14, and the ring's
+``cover`` a request in step 10, a response and an invalidation in step 11 and
+the last token turning to the L1D in step 2. In the shootdown twin, 212
+fences were answered with ``StatusOk`` (102 on tile 1) and 21 with
+``StatusFailed``, 104 broadcasts failed while tile 1 was silent three times,
+10 flits were dropped (one request among them) and 427 inbound invalidates
+ended with ``StatusOk``. The originating slots sent a fence, command or sync
+request again 2,327 times, and the sequencer sent a kept done again 371
+times. The longest wait for an answer was 231 cycles, against the bound of
+928, and the longest wait for the done of a failed broadcast 5 cycles.
+``GiveUpOnlyWhenUnreachable`` and ``RecoveryCleanedOnce`` did not fail, and
+no other property failed. The same twin build was also run with seeds 2 to 9
+outside ``make formal``. None failed, they lost up to five requests each
+(none with seed 3), and the longest wait for an answer was 250 cycles.
 
 The properties, the tasks that check them and their concurrent twins are
 these.
@@ -1356,7 +1413,8 @@ these.
      - shootdown ``cover``
      - none
    * - Cover: a fence on tile 1 answered with ``StatusOk``, after a
-       retransmission, and after its broadcast was lost
+       retransmission, after its broadcast was lost, after its request was
+       lost and sent again, and from its kept done sent again
      - shootdown ``remote_cover``
      - none
    * - Cover: the sequencer's fatal record, and a fence answered with
