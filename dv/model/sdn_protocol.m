@@ -55,6 +55,7 @@ const
   RULE_REPEAT_ANSWERED: true;
   RULE_CARRIED_TIMING: true;
   RULE_SYNC_AT_DONE: true;
+  RULE_CANCELLED_CATCH_UP: true;
 
 type
   Tile: 0..NUM_TILES-1;
@@ -715,6 +716,23 @@ begin
   seq.st := SeqBcast;
 end;
 
+-- A copy of a cancelled broadcast that has not reached the ring leaves in catch-up form, which
+-- only moves a tile's epoch on. As first built it kept the request's operands.
+function CancelledCopy(m: InvMsg): InvMsg;
+var c: InvMsg;
+begin
+  c := m;
+  if RULE_CANCELLED_CATCH_UP then
+    c.origin := 0;
+    c.sync := true;
+    c.noop := true;
+    c.first := false;
+    undefine c.slot;
+    undefine c.num;
+  endif;
+  return c;
+end;
+
 procedure FinishBcast(failed: boolean; cancelled: boolean);
 begin
   -- Follow a failed broadcast with one catch-up broadcast, which cleans nothing at
@@ -759,8 +777,10 @@ begin
   undefine seq.act_superseded;
   for t: Tile do
     undefine seq.acked[t];
-    seq.obc_v[t] := false;
-    undefine seq.obc[t];
+    if !(cancelled & seq.obc_v[t]) then
+      seq.obc_v[t] := false;
+      undefine seq.obc[t];
+    endif;
   endfor;
   undefine seq.retries;
 end;
@@ -1424,9 +1444,15 @@ end;
 
 -- Sequencer
 
+-- A copy of a cancelled broadcast leaves before the next broadcast is loaded
+function CopyWaiting(): boolean;
+begin
+  return exists t: Tile do seq.obc_v[t] endexists;
+end;
+
 ruleset t: Tile; s: Slot do
   rule "sequencer starts broadcast"
-    seq.st = SeqIdle & seq.queue[t][s].valid & !seq.odone_v & !seq.catchup
+    seq.st = SeqIdle & seq.queue[t][s].valid & !seq.odone_v & !seq.catchup & !CopyWaiting()
   ==>
   begin
     if !seq.queue[t][s].sync & losses = 0 & tile_resets = 0 & seq_resets = 0 then
@@ -1451,7 +1477,7 @@ ruleset t: Tile; s: Slot do
 endruleset;
 
 rule "sequencer starts catch-up broadcast"
-  seq.st = SeqIdle & seq.catchup & !seq.odone_v
+  seq.st = SeqIdle & seq.catchup & !seq.odone_v & !CopyWaiting()
 ==>
 begin
   seq.catchup := false;
@@ -1501,31 +1527,6 @@ ruleset t: Tile do
       seq.queue[t][m.slot].ver := m.ver;
       undefine seq.done_store[t][m.slot];
       seq.done_store[t][m.slot].valid := false;
-    endif;
-  end;
-
-  rule "sequencer takes cancel"
-    up[t].cnt > 0 & up[t].m[0].kind = MsgCancel
-  ==>
-  var m: InvMsg;
-  begin
-    m := up[t].m[0];
-    Remove(up[t], 0);
-    if seq.queue[t][m.slot].valid & !seq.queue[t][m.slot].sync &
-       seq.queue[t][m.slot].num = m.num then
-      seq.queue[t][m.slot].valid := false;
-      undefine seq.queue[t][m.slot].num;
-      undefine seq.queue[t][m.slot].sync;
-      undefine seq.queue[t][m.slot].ver;
-    endif;
-    if seq.done_store[t][m.slot].valid & seq.done_store[t][m.slot].num = m.num then
-      undefine seq.done_store[t][m.slot];
-      seq.done_store[t][m.slot].valid := false;
-    endif;
-    -- A cancel of the broadcast in progress ends it as failed, with no done and a catch-up
-    if RULE_CANCEL & seq.st = SeqBcast & !seq.act_recov & !seq.act_catchup & !seq.act_sync &
-       seq.act_tile = t & seq.act_slot = m.slot & seq.act_num = m.num then
-      FinishBcast(true, true);
     endif;
   end;
 
@@ -1627,6 +1628,50 @@ ruleset t: Tile do
   ==>
   begin
     error "sequencer received a message that only a tile takes";
+  end;
+endruleset;
+
+-- A cancel of the broadcast in progress ends it as failed, with no done and a catch-up
+function CancelEndsBroadcast(t: Tile; m: InvMsg): boolean;
+begin
+  return RULE_CANCEL & seq.st = SeqBcast & !seq.act_recov & !seq.act_catchup & !seq.act_sync &
+         seq.act_tile = t & seq.act_slot = m.slot & seq.act_num = m.num;
+end;
+
+-- The sequencer may have loaded the copy of each tile that has not left when it takes the
+-- cancel, in which case that copy still leaves, or may not have, in which case it is never sent
+ruleset t: Tile; keep0: boolean; keep1: boolean do
+  rule "sequencer takes cancel"
+    up[t].cnt > 0 & up[t].m[0].kind = MsgCancel &
+    ((!keep0 & !keep1) |
+     (CancelEndsBroadcast(t, up[t].m[0]) & (keep0 -> seq.obc_v[0]) & (keep1 -> seq.obc_v[1])))
+  ==>
+  var m: InvMsg;
+  begin
+    m := up[t].m[0];
+    Remove(up[t], 0);
+    if seq.queue[t][m.slot].valid & !seq.queue[t][m.slot].sync &
+       seq.queue[t][m.slot].num = m.num then
+      seq.queue[t][m.slot].valid := false;
+      undefine seq.queue[t][m.slot].num;
+      undefine seq.queue[t][m.slot].sync;
+      undefine seq.queue[t][m.slot].ver;
+    endif;
+    if seq.done_store[t][m.slot].valid & seq.done_store[t][m.slot].num = m.num then
+      undefine seq.done_store[t][m.slot];
+      seq.done_store[t][m.slot].valid := false;
+    endif;
+    if CancelEndsBroadcast(t, m) then
+      for u: Tile do
+        if seq.obc_v[u] & (u = 0 ? keep0 : keep1) then
+          seq.obc[u] := CancelledCopy(seq.obc[u]);
+        else
+          seq.obc_v[u] := false;
+          undefine seq.obc[u];
+        endif;
+      endfor;
+      FinishBcast(true, true);
+    endif;
   end;
 endruleset;
 
