@@ -81,7 +81,7 @@ it stands is listed, with its reason, in the README's known issues.
        dones, a sync request after reset, and every done dropped until the
        sync's done arrives.
      - ``test-sdn`` (reset tests, case sync_number_reuse), ``make model``
-       (reset, sync), cluster test ``dr_fence_after_reset``
+       (``reset0``, ``reset1``, ``sync``), cluster test ``dr_fence_after_reset``
    * - 7
      - A tile reset to epoch 0 holds requests stamped 300 forever, and after
        a sequencer reset epochs restart and compare wrongly.
@@ -89,8 +89,8 @@ it stands is listed, with its reason, in the README's known issues.
      - An epoch-valid bit, a sync request after a tile reset, and an epoch
        query followed by a full-flush broadcast after a sequencer reset.
      - ``test-sdn`` (sequencer reset, case recovery_epoch_collision),
-       ``make model`` (seqreset), cluster tests ``dr_epoch_reset`` and
-       ``sequencer_reset``
+       ``make model`` (``seqreset0`` to ``seqreset2``), cluster tests
+       ``dr_epoch_reset`` and ``sequencer_reset``
    * - 8
      - The receiver's buffer holds flits of a sender that was reset alone,
        whose credit returns are lost or counted twice.
@@ -204,7 +204,8 @@ it stands is listed, with its reason, in the README's known issues.
      - Critical
      - Lookups are accepted only after the sync's done, responses echo the
        request's issue epoch, and a response whose echo differs is dropped.
-     - ``test-l1d`` (fill_across_reset), ``make model`` (reset)
+     - ``test-l1d`` (fill_across_reset), ``make model`` (``reset0``,
+       ``reset1``)
    * - 21
      - A tile reset between an accepted write address and its data beat
        leaves the memory pairing the next write's data with the old address.
