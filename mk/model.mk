@@ -8,30 +8,32 @@ MODEL_LIMIT := 300
 MODEL_SELECT ?=
 
 # Each run is a name, a model and the constants it overrides. Liveness is left out of the
-# runs whose proof phase alone would pass the time limit. A run that passed the limit is split
-# into runs that allow its reset or early timeout in complementary ranges, which together
-# reach every state that it reached.
+# runs whose proof phase alone would pass the time limit, and timinglookups repeats timing
+# with lookups for that reason. A run that passed the limit is split into runs that allow its
+# reset or early timeout in complementary ranges, which together reach every state that it
+# reached.
 MODEL_RUNS := \
   loss:sdn_protocol: \
-  home:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0,CHECK_LIVENESS=false \
-  early:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,CHECK_LIVENESS=false \
+  home:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0 \
+  early:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1 \
   reset0:sdn_protocol:LOSS_BUDGET=0,TILE_RESET_BUDGET=1,RESET_LAST=0 \
   reset1:sdn_protocol:LOSS_BUDGET=0,TILE_RESET_BUDGET=1,RESET_FIRST=1 \
-  seqreset0:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,RESET_LAST=0,CHECK_LIVENESS=false \
+  seqreset0:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,RESET_LAST=0 \
   seqreset1:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,RESET_FIRST=1,RESET_LAST=1,CHECK_LIVENESS=false \
-  seqreset2:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,RESET_FIRST=2,CHECK_LIVENESS=false \
+  seqreset2:sdn_protocol:LOSS_BUDGET=0,SEQ_RESET_BUDGET=1,RESET_FIRST=2 \
   earlyreset0:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,SEQ_RESET_BUDGET=1,RESET_LAST=0,FENCES_TILE0=0,CHECK_LIVENESS=false \
   earlyresetidle:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,SEQ_RESET_BUDGET=1,RESET_FIRST=1,RESET_DURING=2,FENCES_TILE0=0,CHECK_LIVENESS=false \
   earlyresetslot:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,EARLY_KIND=1,SEQ_RESET_BUDGET=1,RESET_FIRST=1,RESET_DURING=1,FENCES_TILE0=0,CHECK_LIVENESS=false \
   earlyresetseq:sdn_protocol:LOSS_BUDGET=0,EARLY_BUDGET=1,EARLY_KIND=2,SEQ_RESET_BUDGET=1,RESET_FIRST=1,RESET_DURING=1,FENCES_TILE0=0,CHECK_LIVENESS=false \
-  sync:sdn_protocol:LOOKUPS=false,LOSS_BUDGET=0,EARLY_BUDGET=1,TILE_RESET_BUDGET=2,FENCES_TILE0=0,FENCES_TILE1=2,CHECK_LIVENESS=false \
+  sync:sdn_protocol:LOOKUPS=false,LOSS_BUDGET=0,EARLY_BUDGET=1,TILE_RESET_BUDGET=2,FENCES_TILE0=0,FENCES_TILE1=2 \
   silent:sdn_protocol:LOSS_BUDGET=2,FENCES_TILE1=0 \
-  silent2:sdn_protocol:LOSS_BUDGET=2,CHECK_LIVENESS=false \
+  silent2:sdn_protocol:LOSS_BUDGET=2 \
   inbound:sdn_protocol:LOSS_BUDGET=0,INBOUND_TILE1=1 \
   hold:sdn_protocol:LOSS_BUDGET=0,FENCES_TILE0=2 \
   holdmerge:sdn_protocol:LOOKUPS_TILE1=true,LOSS_BUDGET=0,FENCES_TILE0=2,FENCES_TILE1=0,RESTART_LIMIT=0 \
-  cancel:sdn_protocol:LOOKUPS=false,LOSS_BUDGET=0,EARLY_BUDGET=2,SLOT_RETRIES=1,CHECK_LIVENESS=false \
+  cancel:sdn_protocol:LOOKUPS=false,LOSS_BUDGET=0,EARLY_BUDGET=2,SLOT_RETRIES=1 \
   timing:sdn_protocol:LOOKUPS=false,TIMING_RAISED=true,LOSS_BUDGET=0,TILE_RESET_BUDGET=1 \
+  timinglookups:sdn_protocol:TIMING_RAISED=true,LOSS_BUDGET=0,TILE_RESET_BUDGET=1,CHECK_LIVENESS=false \
   slice:sdn_slice:EARLY_BUDGET=0,CHECK_DISCARD_ANSWERED=false,CHECK_LIVENESS=false \
   sliceearly0:sdn_slice:FENCES=1,EARLY_PHASE=1,CHECK_DISCARD_ANSWERED=false \
   sliceearly1:sdn_slice:FENCES=1,EARLY_PHASE=2,CHECK_DISCARD_ANSWERED=false \
