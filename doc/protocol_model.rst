@@ -20,11 +20,19 @@ For each run it copies a model into ``build/model``, overrides the constants
 that the run names, generates the verifier, compiles it with ``cc -O2
 -mcx16`` and runs it with a limit of five minutes. A run fails on any error,
 invariant, assertion, deadlock or liveness failure, and on reaching the time
-limit. The trace of a failed run is in ``build/model/NAME.log``. A run that
-is listed as a known issue in ``mk/model.mk`` (``MODEL_KNOWN_FAILURES``) must
-fail with a counterexample. It is reported and the target goes on, and the
+limit. The target prints each run's state count and wall time, and the trace
+of a failed run is in ``build/model/NAME.log``. A run that is listed as a
+known issue in ``mk/model.mk`` (``MODEL_KNOWN_FAILURES``) must fail with a
+counterexample. It is reported and the target goes on, and the
 target fails if such a run passes or reaches the limit. The target is not
 part of ``make test``.
+
+You can give a list of run names in ``MODEL_SELECT`` to make only those runs,
+for example ``make model MODEL_SELECT="reset0 reset1"``. The verifiers use
+every core, so on a shared machine you run the target under ``nice`` and
+never two verifiers at once. The five-minute limit applies to every run, and
+a run that needs more is cut down or split into runs that cover
+complementary cases (see What the models leave out).
 
 Each model has switches named ``RULE_...``. With a switch at ``true`` the
 model follows the rule described below, and with it at ``false`` it follows
@@ -66,7 +74,8 @@ version, just before each fence.
    * - Sequencer
      - the queue of one request per slot per tile, the kept done of each
        entry with its done owed again, the drop of a repeat of the broadcast
-       in progress, the cancel, one broadcast at a time
+       in progress, the cancel with the catch-up form of the copies that
+       have not left, one broadcast at a time
        with acknowledgements, timeout, repeats to missing tiles, the retry
        limit and the catch-up broadcast after a failure, the hold with its
        balance of counted and released answers, and the
@@ -104,7 +113,11 @@ lost or its holder was reset), and also once per run while the answer is on
 its way, so that late answers and duplicates are explored. A slot's timeout
 is also enabled while its answer is on its way when the slot's window is
 short and the sequencer times long, which is how a window sized from the
-wrong register runs out before the sequencer's repeats. Epochs are kept
+wrong register runs out before the sequencer's repeats. At most two windows
+run out that way in a run (``SHORT_BUDGET``), which is enough for a fence to
+repeat and then give up. Without that bound a sync with a short window is
+sent again with a new number at every step of its broadcast, and the
+``timing`` run did not finish. Epochs are kept
 modulo 32 and compared by serial-number arithmetic over a window of 16,
 starting at 29 so that they wrap during a run. Request numbers are 4 bits, as
 in the hardware. A message that its receiver does not expect stops the run
@@ -219,9 +232,11 @@ What the models leave out
 * The ``loss`` run loses at most one invalidation message, and the
   ``silent`` runs at most two, which is what it takes for a tile to miss a
   broadcast and its repeat. The other runs lose none. At most one timeout
-  fires early in the ``early``, ``earlyreset`` and ``sync`` runs. The sequencer and each
-  originator slot give up after one repeat. The ``sync`` run has two resets of tile 1 and no
-  lookups, and every other run has at most one reset.
+  fires early in the ``early``, ``earlyreset`` and ``sync`` runs, and two in
+  the ``cancel`` run. At most two slot windows run out because they are
+  short, which only the ``timing`` runs reach. The sequencer and each
+  originator slot give up after one repeat. The ``sync`` run has two resets of
+  tile 1 and no lookups, and every other run has at most one reset.
 * The cluster port and the fabric are not modelled. The inbound slot is
   modelled as a second originator on tile 1.
 * Timers are not counted. A timeout is a rule, so starting the sequencer's
@@ -235,25 +250,53 @@ What the models leave out
   run joins a reset of tile 1 with a lost request and a second fence from
   it, so that case (row 51 of the design review) is covered by the unit test
   ``kept_done_after_reset`` only.
-* When a broadcast ends, the model's sequencer drops the copies that it has
-  not sent yet, where ``wren_sdn`` sends the copies still in tile 0 of a
-  cancelled broadcast in catch-up form (rule 3). A tile that the model leaves
-  without the copy takes the catch-up as a gap, and in the hardware it moves
-  its epoch on twice. A copy on a channel keeps its operands in both, and no
-  property of the model checks copies after an answer. The unit test
-  ``cancelled_copy_at_output`` covers the catch-up form.
+* When the sequencer takes a cancel of the broadcast in progress, each copy
+  that has not left for its tile is either never sent or sent in catch-up
+  form (rule 3), and the model explores both, because ``wren_sdn`` sends the
+  copy it has loaded into its output register and never sends a repeat that
+  it has not loaded yet. The next broadcast waits until the copies have left.
+  When a broadcast ends with every acknowledgement or at its timeout, the
+  model drops the repeats that it has not sent, where ``wren_sdn`` sends the
+  one in its output register ahead of the done. That copy is a duplicate,
+  which its tile acknowledges at once. No property of the model checks a
+  copy after its request was answered, so the ``cancel`` run with
+  ``RULE_CANCELLED_CATCH_UP`` false, which keeps the request's operands in
+  the copy, finds nothing (260,613 states). The unit test
+  ``cancelled_copy_at_output`` checks the catch-up form.
 * The recovery flush jumps 8 of the model's 32 epochs past the highest
   reply, against 256 of 65,536 in the hardware, and every run has at most
   one sequencer reset, so the model does not check the jump against several
   resets in a row.
 * Liveness is checked in the rumur sense: from every reachable state a
   completion state is reachable. Fairness, and so a bound on the number of
-  retries that a miss may see, is not checked. The ``early``, ``seqreset``,
-  ``earlyreset`` and ``sync`` runs skip the liveness proof, which alone would
-  pass the time limit.
-* The ``earlyreset`` run, which joins an early timeout with a sequencer
-  reset, has one fence from tile 1 and none from tile 0. With tile 0's fence
-  as well it had not finished after ten minutes and 19 million states.
+  retries that a miss may see, is not checked. The ``seqreset1``,
+  ``earlyreset``, ``timinglookups``, ``slice`` and ``slicediscard`` runs
+  skip the liveness proof. The proof of ``seqreset1`` had settled fewer than
+  10,000 of its 3.3 million liveness constraints 50 s after its search
+  ended. Liveness
+  was not tried in the ``earlyreset`` runs, whose searches are the largest.
+  ``slicediscard`` explores the states whose liveness the ``sliceearly``
+  runs prove.
+* A run that passed the time limit is split into runs that allow its reset
+  or its early timeout only in complementary places, counted by the
+  broadcasts started before the reset (``RESET_FIRST`` and ``RESET_LAST``),
+  by whether the sequencer is collecting a broadcast (``RESET_DURING``), and
+  by whether the early timeout is a slot's or the sequencer's
+  (``EARLY_KIND``) or comes before the first fence or after it
+  (``EARLY_PHASE``). Every state of the whole run is reached by one run of
+  its set, and each run's steps are steps of the whole run, so the set
+  checks everything that the whole run would, liveness included.
+* The ``earlyreset`` runs, which join an early timeout with a sequencer
+  reset, have one fence from tile 1 and none from tile 0. With tile 0's fence
+  as well the whole run had not finished after ten minutes and 19 million
+  states.
+* The ``timing``, ``cancel`` and ``sync`` runs have no lookups. With the
+  lookups of tile 0, ``timing`` explored 11.4 million states in 103 s and
+  then reached the time limit with 10.3 million of them still to prove for
+  liveness, so ``timinglookups`` runs it without the liveness proof.
+  ``cancel`` with those lookups passed without liveness in 189 s and 18.1
+  million states, too close to the limit, and ``sync`` had passed 34.9
+  million states when it reached the limit.
 * The message model has one L1 a tile, so a release always carries one
   answer and a held walk tags at most two. The ``holdmerge`` run has lookups
   from both tiles, so that a held walk answers a remote and a local
@@ -269,21 +312,24 @@ What the models leave out
   local L1 never times out.
 * The ``slice`` run has two fences and no early timeout, so no reissue
   arrives while an earlier generation is inside, and it skips the liveness
-  proof. The ``sliceearly`` run has one early timeout and one fence. Both
-  together, with the ring channels two deep, had passed 1.6 million states
-  after 362 s without finishing, and the liveness proof of the ``slice``
-  run still had 595,000 of its 615,000 states to go after 30 s.
+  proof. The ``sliceearly0`` and ``sliceearly1`` runs have one fence and one
+  early timeout, before the fence and from the fence on. Two fences with an
+  early timeout, with the ring channels two deep, had passed 1.6 million
+  states after 362 s without finishing, and the liveness proof of the
+  ``slice`` run still had 595,000 of its 615,000 states to go after 30 s.
 
 Results
 -------
 
-The table lists the runs of ``make model`` and their results, with the
-constants that each run overrides in its model. Liveness is checked unless
-the row says otherwise.
+The table lists the runs of ``make model`` with the constants that each run
+overrides in its model, the number of states that it explored and the wall
+time of its verifier. Liveness is checked unless the row says otherwise. The
+broadcasts that a reset is placed after or before include the recovery flush
+and the catch-ups.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 10 48 14 10
+   :widths: 14 10 46 14 10
 
    * - Run
      - Model
@@ -292,126 +338,157 @@ the row says otherwise.
      - Time
    * - ``loss``
      - message
-     - none (the file's defaults: one loss, fences from both tiles)
-     - 482,830
-     - 35 s
+     - none (the defaults: one loss, a fence from each tile)
+     - 426,975
+     - 18 s
    * - ``home``
      - message
-     - ``LOOKUPS_TILE1=true``, no loss, no liveness
+     - ``LOOKUPS_TILE1=true``, no loss
      - 923,041
-     - 37 s
+     - 41 s
    * - ``early``
      - message
-     - no loss, one early timeout, no liveness
-     - 1,226,058
-     - 43 s
-   * - ``reset``
+     - no loss, one early timeout
+     - 1,064,648
+     - 47 s
+   * - ``reset0``
      - message
-     - no loss, one reset of tile 1
-     - 1,190,821
-     - 87 s
-   * - ``seqreset``
+     - no loss, one reset of tile 1 before the first broadcast
+     - 344,357
+     - 14 s
+   * - ``reset1``
      - message
-     - no loss, one reset of the sequencer, no liveness
-     - 6,356,827
-     - 182 s
-   * - ``earlyreset``
+     - no loss, one reset of tile 1 after the first broadcast started
+     - 1,063,855
+     - 45 s
+   * - ``seqreset0``
      - message
-     - no loss, one early timeout, one reset of the sequencer, one fence from
-       tile 1 only, no liveness
-     - 8,590,632
-     - 233 s
+     - no loss, one sequencer reset before the first broadcast
+     - 1,240,057
+     - 54 s
+   * - ``seqreset1``
+     - message
+     - no loss, one sequencer reset after the first broadcast started
+       and before the second, no liveness
+     - 3,313,021
+     - 42 s
+   * - ``seqreset2``
+     - message
+     - no loss, one sequencer reset after the second broadcast started
+     - 1,919,362
+     - 84 s
+   * - ``earlyreset0``
+     - message
+     - no loss, one early timeout, one sequencer reset before the first
+       broadcast, one fence from tile 1 only, no liveness
+     - 3,320,379
+     - 36 s
+   * - ``earlyresetidle``
+     - message
+     - as ``earlyreset0``, with the reset after the first broadcast
+       started and while none is collected
+     - 6,147,243
+     - 57 s
+   * - ``earlyresetslot``
+     - message
+     - as ``earlyreset0``, with the reset after the first broadcast
+       started and while one is collected, and the early timeout at a
+       slot
+     - 5,793,293
+     - 49 s
+   * - ``earlyresetseq``
+     - message
+     - as ``earlyresetslot``, with the early timeout at the sequencer
+     - 5,906,906
+     - 50 s
    * - ``sync``
      - message
-     - no lookups, no loss, one early timeout, two resets of tile 1, two fences from tile 1 only, no liveness
-     - 827,808
-     - 27 s
+     - ``LOOKUPS=false``, no loss, one early timeout, two resets of
+       tile 1, two fences from tile 1 only
+     - 811,752
+     - 36 s
    * - ``silent``
      - message
-     - two losses, one fence from tile 0
-     - 39,572
-     - 3 s
+     - two losses, one fence from tile 0 only
+     - 40,088
+     - 2 s
    * - ``silent2``
      - message
-     - two losses, no liveness
-     - 3,421,202
-     - 94 s
+     - two losses
+     - 2,773,143
+     - 122 s
    * - ``inbound``
      - message
      - no loss, an inbound invalidate on tile 1
      - 1,450,264
-     - 114 s
+     - 60 s
    * - ``hold``
      - message
      - no loss, two fences from tile 0
      - 228,186
-     - 16 s
+     - 9 s
    * - ``holdmerge``
      - message
      - ``LOOKUPS_TILE1=true``, no loss, two fences from tile 0 only,
        ``RESTART_LIMIT=0``
      - 238,550
-     - 19 s
+     - 10 s
    * - ``cancel``
      - message
-     - ``LOOKUPS=false``, no loss, two early timeouts, ``SLOT_RETRIES=1``,
-       no liveness
-     - 260,299
-     - 7 s
+     - ``LOOKUPS=false``, no loss, two early timeouts,
+       ``SLOT_RETRIES=1``
+     - 272,835
+     - 11 s
    * - ``timing``
      - message
      - ``LOOKUPS=false``, ``TIMING_RAISED=true``, no loss, one reset of
-       tile 1, one fence from tile 1 only, no liveness
-     - not finished
-     - see below
+       tile 1
+     - 189,771
+     - 9 s
+   * - ``timinglookups``
+     - message
+     - ``TIMING_RAISED=true``, no loss, one reset of tile 1, no
+       liveness
+     - 11,361,096
+     - 109 s
    * - ``slice``
      - slice
-     - two fences, no early timeout, ``CHECK_DISCARD_ANSWERED=false``, no
-       liveness
+     - two fences, no early timeout, ``CHECK_DISCARD_ANSWERED=false``,
+       no liveness
      - 626,895
-     - 108 s
-   * - ``sliceearly``
+     - 28 s
+   * - ``sliceearly0``
      - slice
-     - one fence, one early timeout, ``CHECK_DISCARD_ANSWERED=false``
-     - 417,633
-     - 255 s
+     - one fence, one early timeout before it,
+       ``CHECK_DISCARD_ANSWERED=false``
+     - 323,073
+     - 69 s
+   * - ``sliceearly1``
+     - slice
+     - one fence, one early timeout from the fence on,
+       ``CHECK_DISCARD_ANSWERED=false``
+     - 358,267
+     - 80 s
    * - ``slicediscard``
      - slice
      - one fence, one early timeout, no liveness
      - 417,633
-     - 80 s
+     - 16 s
 
-Every run ended with no error found. The times are the verifiers' own, from
-one ``make model`` with ``RUMUR="rumur --threads 2"`` on a shared eight-core
-machine under a load average of about 25, which took 39 minutes in all, most
-of it in compiling the generated verifiers. No verifier used more than
-1.9 GB. ``slicediscard`` failed in that run, with the trace under Finding of
-the slice model. The figures of ``slicediscard`` and ``sliceearly`` are from
-later runs of those two alone at a load average of about 20, after the model
-took the L1's reissue on a stale fill of an earlier generation, and
-``sliceearly`` is then the closest of all to the five-minute limit.
+Every run ended with no error found. The figures are from one ``make model``
+under ``nice``, with rumur's default threads, on the shared eight-core
+machine at a load average of 10 to 26. The target took 39 minutes, of which
+the 25 verifiers took 18 minutes and generating and compiling them the rest.
+The longest run, ``silent2``, took 122 s.
 
-The message model was changed for the cancel, the kept dones, the carried
-timing and the resend flag, and ``make model`` was run again with rumur's
-default threads at a load average of about 18. ``loss`` (426,975 states,
-44 s), ``home`` (923,041 states, 20 s) and ``early`` (1,064,648 states, 19 s)
-passed. ``reset`` ran past the five-minute limit in its liveness proof, which
-it had passed in 113 s with 1,244,333 states on the model version just before
-the sync returned to its done, so ``make model`` stopped there and its later
-runs were not reached in the final version. Run alone on the final model,
-``sync`` passed (811,752 states, 23 s) and ``cancel`` passed (260,299 states,
-7 s). ``timing`` ran past the limit with liveness, and again without it (21
-million states after 178 s), so it is cut to one fence, from tile 1, and no
-liveness proof. The cut run was not finished before this document was
-written. The figures in the table for the
-other runs are from before the change. ``seqreset`` (6,383,280 states, 153 s)
-and ``earlyreset`` (11,812,141 states, 209 s) passed on the version just
-before the sync returned to its done. With ``RULE_CANCEL`` or
-``RULE_REPEAT_ANSWERED`` false the ``cancel`` constants, and with
-``RULE_CARRIED_TIMING`` false the ``timing`` constants with one fence from
-tile 1 and no liveness, failed with the counterexamples listed below on the
-first version of the changed model, and with ``RULE_SYNC_AT_DONE`` false the
-``sync`` constants fail on the final one.
+The counterexamples listed below were found on the model version of their
+finding. On this version, with one switch at ``false`` and every other
+constant of the run kept, ``cancel`` fails with ``RULE_CANCEL`` or
+``RULE_REPEAT_ANSWERED`` (a broadcast of a request that its slot has already
+answered), ``sync`` fails with ``RULE_SYNC_AT_DONE`` (a done that completes
+a request it was not sent for), and ``timing`` without liveness fails with
+``RULE_CARRIED_TIMING`` (a slot that gives up while the sequencer still
+works on its request).
 
 Finding of the slice model
 --------------------------
@@ -713,15 +790,15 @@ testbench's ring model.
      - Every tagged answer is released, against the home tile's count
        (rule 10)
 
-The ``earlyreset`` constants once ended in a deadlock that was an error of the
-model, not of the protocol. The model let a newer broadcast start at an idle
+The ``earlyreset`` constants, before they were split into four runs, once
+ended in a deadlock that was an error of the model, not of the protocol. The model let a newer broadcast start at an idle
 tile ahead of the one in the tile's pending register. After an early timeout
 the sequencer's repeat of its recovery flush waited in tile 1's pending
 register, the next broadcast passed it, and the flush, started afterwards, was
 taken as a gap that moved tile 1's epoch back, so a miss held in tile 1's slice
 waited for ever. The ring and the pending register of ``wren_sdn`` keep the
-order, and the model now does too. With the old order the same constants reach
-the deadlock after 4.0 million states.
+order, and the model now does too. With the old order the constants of the
+whole run reached the deadlock after 4.0 million states.
 
 The first two findings of the design review (a read during cleaning stamped
 with the new epoch, and a queued fill written after the probe) are
@@ -1034,7 +1111,19 @@ Open points
   held at once, the answers of the lowest held walker are tagged first, and
   the next one is tagged once it answers (see the microarchitecture
   document, L2 slice and miss tracker). The models have one walker.
-* The interface specification describes the epoch query as one flit that
-  circulates and collects the highest epoch. ``wren_rni`` forwards broadcast
-  flits unchanged, so ``wren_sdn`` sends the query as a broadcast and each
-  tile replies on its own (rule 14).
+* The interface specification, under Reset of one tile alone, describes the
+  epoch query as one flit that circulates and collects the highest epoch,
+  and gives the recovery flush the next epoch. ``wren_rni`` forwards
+  broadcast flits unchanged, so ``wren_sdn`` sends the query as a broadcast
+  and each tile replies on its own, and the flush jumps 257 past the newest
+  reply (rule 14), as the message model and the specification's Shootdown
+  section do.
+* The specification lists slot, request number and status as the content of
+  ``InvDone``. A done also completes a slot only when its sync flag matches
+  (rule 11), and the message model checks that flag.
+* The specification completes a sync at its done once the tile has adopted a
+  broadcast. ``wren_sdn`` (rule 12) also completes it while the tile cleans
+  a broadcast, holds one in its pending register or takes one in the cycle
+  of the done, and the message model does so in the first two cases.
+* The specification says that a cancel drops the kept done. Rule 3 and the
+  message model drop it only when the cancel carries the kept number.
