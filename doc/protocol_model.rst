@@ -273,8 +273,8 @@ What the models leave out
   ``earlyreset``, ``timinglookups``, ``slice`` and ``slicediscard`` runs
   skip the liveness proof. The proof of ``seqreset1`` had settled fewer than
   10,000 of its 3.3 million liveness constraints 50 s after its search
-  ended. Liveness
-  was not tried in the ``earlyreset`` runs, whose searches are the largest.
+  ended. Liveness was not tried in the ``earlyreset`` runs, whose searches
+  are the largest.
   ``slicediscard`` explores the states whose liveness the ``sliceearly``
   runs prove.
 * A run that passed the time limit is split into runs that allow its reset
