@@ -21,8 +21,13 @@ const
   RESTART_LIMIT: 1;
   LOSS_BUDGET: 1;
   EARLY_BUDGET: 0;
+  EARLY_KIND: 0;
+  SHORT_BUDGET: 2;
   TILE_RESET_BUDGET: 0;
   SEQ_RESET_BUDGET: 0;
+  RESET_FIRST: 0;
+  RESET_LAST: 12;
+  RESET_DURING: 0;
   FENCES_TILE0: 1;
   FENCES_TILE1: 1;
   INBOUND_TILE1: 0;
@@ -50,6 +55,7 @@ const
   RULE_REPEAT_ANSWERED: true;
   RULE_CARRIED_TIMING: true;
   RULE_SYNC_AT_DONE: true;
+  RULE_CANCELLED_CATCH_UP: true;
 
 type
   Tile: 0..NUM_TILES-1;
@@ -232,6 +238,7 @@ var
   required: Ver;
   losses: 0..LOSS_BUDGET;
   early: 0..EARLY_BUDGET;
+  shorts: 0..SHORT_BUDGET;
   tile_resets: 0..TILE_RESET_BUDGET;
   seq_resets: 0..SEQ_RESET_BUDGET;
   bcasts: 0..MAX_BCASTS;
@@ -409,6 +416,18 @@ begin
   m.life := lf;
   m.hold := false;
   return m;
+end;
+
+-- Budgets of timeouts that fire while their answer is on its way
+
+-- A run may allow the early timeouts only at the slots (EARLY_KIND 1) or only at the
+-- sequencer (2), so that two runs cover every place of them between them
+function EarlyAllowed(at_slot: boolean): boolean;
+begin
+  if early >= EARLY_BUDGET then
+    return false;
+  endif;
+  return EARLY_KIND = 0 | (EARLY_KIND = 1 & at_slot) | (EARLY_KIND = 2 & !at_slot);
 end;
 
 -- Progress checks that enable a timeout without the early budget
@@ -697,6 +716,23 @@ begin
   seq.st := SeqBcast;
 end;
 
+-- A copy of a cancelled broadcast that has not reached the ring leaves in catch-up form, which
+-- only moves a tile's epoch on. As first built it kept the request's operands.
+function CancelledCopy(m: InvMsg): InvMsg;
+var c: InvMsg;
+begin
+  c := m;
+  if RULE_CANCELLED_CATCH_UP then
+    c.origin := 0;
+    c.sync := true;
+    c.noop := true;
+    c.first := false;
+    undefine c.slot;
+    undefine c.num;
+  endif;
+  return c;
+end;
+
 procedure FinishBcast(failed: boolean; cancelled: boolean);
 begin
   -- Follow a failed broadcast with one catch-up broadcast, which cleans nothing at
@@ -741,8 +777,10 @@ begin
   undefine seq.act_superseded;
   for t: Tile do
     undefine seq.acked[t];
-    seq.obc_v[t] := false;
-    undefine seq.obc[t];
+    if !(cancelled & seq.obc_v[t]) then
+      seq.obc_v[t] := false;
+      undefine seq.obc[t];
+    endif;
   endfor;
   undefine seq.retries;
 end;
@@ -825,6 +863,7 @@ begin
   required := 0;
   losses := 0;
   early := 0;
+  shorts := 0;
   tile_resets := 0;
   seq_resets := 0;
   bcasts := 0;
@@ -853,13 +892,14 @@ ruleset t: Tile; s: Slot do
 
   rule "request timeout"
     tiles[t].slot[s].st = SlotWait &
-    (early < EARLY_BUDGET | !ReqInFlight(t, s) | ShortWindow(t))
+    (EarlyAllowed(true) | !ReqInFlight(t, s) | (ShortWindow(t) & shorts < SHORT_BUDGET))
   ==>
   var short: boolean;
   begin
     short := false;
-    if ReqInFlight(t, s) & ShortWindow(t) then
+    if ReqInFlight(t, s) & ShortWindow(t) & shorts < SHORT_BUDGET then
       short := true;
+      shorts := shorts + 1;
     elsif ReqInFlight(t, s) then
       early := early + 1;
     endif;
@@ -1404,9 +1444,15 @@ end;
 
 -- Sequencer
 
+-- A copy of a cancelled broadcast leaves before the next broadcast is loaded
+function CopyWaiting(): boolean;
+begin
+  return exists t: Tile do seq.obc_v[t] endexists;
+end;
+
 ruleset t: Tile; s: Slot do
   rule "sequencer starts broadcast"
-    seq.st = SeqIdle & seq.queue[t][s].valid & !seq.odone_v & !seq.catchup
+    seq.st = SeqIdle & seq.queue[t][s].valid & !seq.odone_v & !seq.catchup & !CopyWaiting()
   ==>
   begin
     if !seq.queue[t][s].sync & losses = 0 & tile_resets = 0 & seq_resets = 0 then
@@ -1431,7 +1477,7 @@ ruleset t: Tile; s: Slot do
 endruleset;
 
 rule "sequencer starts catch-up broadcast"
-  seq.st = SeqIdle & seq.catchup & !seq.odone_v
+  seq.st = SeqIdle & seq.catchup & !seq.odone_v & !CopyWaiting()
 ==>
 begin
   seq.catchup := false;
@@ -1481,31 +1527,6 @@ ruleset t: Tile do
       seq.queue[t][m.slot].ver := m.ver;
       undefine seq.done_store[t][m.slot];
       seq.done_store[t][m.slot].valid := false;
-    endif;
-  end;
-
-  rule "sequencer takes cancel"
-    up[t].cnt > 0 & up[t].m[0].kind = MsgCancel
-  ==>
-  var m: InvMsg;
-  begin
-    m := up[t].m[0];
-    Remove(up[t], 0);
-    if seq.queue[t][m.slot].valid & !seq.queue[t][m.slot].sync &
-       seq.queue[t][m.slot].num = m.num then
-      seq.queue[t][m.slot].valid := false;
-      undefine seq.queue[t][m.slot].num;
-      undefine seq.queue[t][m.slot].sync;
-      undefine seq.queue[t][m.slot].ver;
-    endif;
-    if seq.done_store[t][m.slot].valid & seq.done_store[t][m.slot].num = m.num then
-      undefine seq.done_store[t][m.slot];
-      seq.done_store[t][m.slot].valid := false;
-    endif;
-    -- A cancel of the broadcast in progress ends it as failed, with no done and a catch-up
-    if RULE_CANCEL & seq.st = SeqBcast & !seq.act_recov & !seq.act_catchup & !seq.act_sync &
-       seq.act_tile = t & seq.act_slot = m.slot & seq.act_num = m.num then
-      FinishBcast(true, true);
     endif;
   end;
 
@@ -1610,9 +1631,53 @@ ruleset t: Tile do
   end;
 endruleset;
 
+-- A cancel of the broadcast in progress ends it as failed, with no done and a catch-up
+function CancelEndsBroadcast(t: Tile; m: InvMsg): boolean;
+begin
+  return RULE_CANCEL & seq.st = SeqBcast & !seq.act_recov & !seq.act_catchup & !seq.act_sync &
+         seq.act_tile = t & seq.act_slot = m.slot & seq.act_num = m.num;
+end;
+
+-- The sequencer may have loaded the copy of each tile that has not left when it takes the
+-- cancel, in which case that copy still leaves, or may not have, in which case it is never sent
+ruleset t: Tile; keep0: boolean; keep1: boolean do
+  rule "sequencer takes cancel"
+    up[t].cnt > 0 & up[t].m[0].kind = MsgCancel &
+    ((!keep0 & !keep1) |
+     (CancelEndsBroadcast(t, up[t].m[0]) & (keep0 -> seq.obc_v[0]) & (keep1 -> seq.obc_v[1])))
+  ==>
+  var m: InvMsg;
+  begin
+    m := up[t].m[0];
+    Remove(up[t], 0);
+    if seq.queue[t][m.slot].valid & !seq.queue[t][m.slot].sync &
+       seq.queue[t][m.slot].num = m.num then
+      seq.queue[t][m.slot].valid := false;
+      undefine seq.queue[t][m.slot].num;
+      undefine seq.queue[t][m.slot].sync;
+      undefine seq.queue[t][m.slot].ver;
+    endif;
+    if seq.done_store[t][m.slot].valid & seq.done_store[t][m.slot].num = m.num then
+      undefine seq.done_store[t][m.slot];
+      seq.done_store[t][m.slot].valid := false;
+    endif;
+    if CancelEndsBroadcast(t, m) then
+      for u: Tile do
+        if seq.obc_v[u] & (u = 0 ? keep0 : keep1) then
+          seq.obc[u] := CancelledCopy(seq.obc[u]);
+        else
+          seq.obc_v[u] := false;
+          undefine seq.obc[u];
+        endif;
+      endfor;
+      FinishBcast(true, true);
+    endif;
+  end;
+endruleset;
+
 rule "broadcast timeout"
   seq.st = SeqBcast &
-  (early < EARLY_BUDGET | exists u: Tile do !seq.acked[u] & !BcastInFlight(u) endexists)
+  (EarlyAllowed(false) | exists u: Tile do !seq.acked[u] & !BcastInFlight(u) endexists)
 ==>
 begin
   if !exists u: Tile do !seq.acked[u] & !BcastInFlight(u) endexists then
@@ -1646,7 +1711,7 @@ end;
 
 rule "query timeout"
   seq.st = SeqQuery &
-  (early < EARLY_BUDGET | exists u: Tile do !seq.replied[u] & !QueryInFlight(u) endexists)
+  (EarlyAllowed(false) | exists u: Tile do !seq.replied[u] & !QueryInFlight(u) endexists)
 ==>
 begin
   if !exists u: Tile do !seq.replied[u] & !QueryInFlight(u) endexists then
@@ -1684,8 +1749,20 @@ ruleset t: Tile; i: ChanIdx do
   end;
 endruleset;
 
+-- A run may allow the resets only after RESET_FIRST and up to RESET_LAST broadcasts have
+-- started, and only while the sequencer collects a broadcast (RESET_DURING 1) or only while
+-- it does not (2), so that runs with complementary ranges cover every place of the resets
+function ResetAllowed(): boolean;
+begin
+  if bcasts < RESET_FIRST | bcasts > RESET_LAST then
+    return false;
+  endif;
+  return RESET_DURING = 0 | (RESET_DURING = 1 & seq.st = SeqBcast) |
+         (RESET_DURING = 2 & seq.st != SeqBcast);
+end;
+
 rule "tile 1 resets"
-  tile_resets < TILE_RESET_BUDGET
+  tile_resets < TILE_RESET_BUDGET & ResetAllowed()
 ==>
 begin
   tile_resets := tile_resets + 1;
@@ -1699,7 +1776,7 @@ begin
 end;
 
 rule "sequencer tile resets"
-  seq_resets < SEQ_RESET_BUDGET
+  seq_resets < SEQ_RESET_BUDGET & ResetAllowed()
 ==>
 begin
   seq_resets := seq_resets + 1;
