@@ -186,9 +186,17 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   closed the epoch properties in 595 s outside the target). The miss
   tracker's progress bound holds only without stalls and with at most two
   later misses.
-- The protocol model run with both an early timeout and a sequencer reset
-  (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
-  fence as well it ran past the models' five-minute limit without an error.
+- `make model` checks the shootdown protocol with rumur in 25 runs, 21 of
+  the message model and 4 of the slice model, each within the five-minute
+  limit. The longest run (`silent2`) took 122 s and the target about 39
+  minutes on the shared machine. Runs that passed the limit are split by
+  where their reset or early timeout happens, into sets that together reach
+  every state of the whole run. Eight runs (`seqreset1`, the four
+  `earlyreset` runs, `timinglookups`, `slice` and `slicediscard`) skip the
+  liveness proof. The models leave out more than two tiles, pages and
+  walkers, lost lookups, any lookups in the `timing`, `cancel` and `sync`
+  runs, tile 0's fence in the `earlyreset` runs, more than two losses or one
+  reset (two in `sync`), and counted timers.
 - The mutant table has 32 rows. M12 and M13 left it when the walk cache
   entries moved into their own blocks, although their logic stayed. They are
   back with their original faults on the lines that now do those jobs, and
