@@ -176,11 +176,14 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   test that fails stops on its check before Verilator writes its coverage
   data, so a known failure leaves none, and `make coverage` names it and
   goes on.
-- `make formal` passes in CI: 17 proofs and 3 twins in 9 min 55 s. Most of
+- `make formal` passes in CI: 17 proofs and 3 twins in 9 min 58 s. Most of
   its proofs are bounded. The shootdown tasks after the boot reach a fence
-  with one retransmission and its done, and a failed one, within their depth
-  of 26, but the response bound of a shootdown (928 cycles) and a slot's
-  give-up lie past every depth, so only the Verilator twin checks them. The
+  with one retransmission and its done, and a failed one, within their
+  depths (38 for the remote task), but the response bound of a shootdown (928
+  cycles, a target that the twin checks) and a slot's give-up lie past every
+  depth, so only the Verilator twin checks them. While broadcasts of other
+  requests keep coming, the slot's give-up rule lets a request wait longer
+  than 928 cycles. The
   miss tracker's answer and epoch properties run as bounded proofs (depths 14
   and 16) because pdr did not close the answer properties within 900 s (it
   closed the epoch properties in 595 s outside the target). The miss
