@@ -637,12 +637,17 @@ design, and its cluster tests fail on the design as it stands.
        took 73,000 to 95,000 cycles on average in each slice, after up to
        231 restarts.
      - Major
-     - A hold ends when the releases make up the count, and its timeout,
-       which only ends a hold whose count or releases were lost, is long
-       enough for one walk under legal load: the sequencer counts 32
-       timeout periods in the hold (32,768 cycles at reset) instead of
-       one. The review must also settle the originators' windows of 12
-       periods, which can run out while a request waits through such a
-       hold.
+     - Proposed, not yet in the design. A hold ends when the releases make
+       up the count, and its limit, which only ends a hold whose count or
+       releases were lost, becomes a build constant sized from the memory
+       latency bound (64 accesses at the longest legal latency, 67,584
+       cycles), which the slots add to their silence limit. A limit of 32
+       timeout periods was rejected, because it is shorter than the longest
+       held nested walk with A/D updates and follows ``SDN_CTRL``. The
+       review of the proposal found that a hold can be asked for a walk
+       that is never restarted, that a walk tagged during a hold can end it
+       early, that the tag does not move at a restart limit of 0, and that
+       a miss past its seventh reissue can still end in an access fault on
+       a mapped page, and these must be settled before the RTL.
      - cluster tests ``hold_slow_memory`` and ``reset_stale_responses``
        (known failures)
