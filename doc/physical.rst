@@ -561,6 +561,15 @@ macro.
      - 992.0
      - 35.1
      - ``make pnr-unit UNIT=wren_sdn``
+   * - ``wren_l1i``
+     - 25,684
+     - 3,745
+     - 0
+     - 150.3
+     - 73.9
+     - 1,045.7
+     - 32.5
+     - ``make pnr-unit UNIT=wren_l1i``
 
 Every net of these units is routed and the router reports no violation.
 Utilization is the cell area over the core. Run time covers the flow's steps
@@ -612,6 +621,12 @@ from synthesis to detailed route, and peak memory is the largest of any step.
      - 65,282
      - 209 min
      - 6.0 GB
+   * - ``wren_l1i``
+     - 41.2%
+     - 0
+     - 142,902
+     - 66 min
+     - 9.6 GB
 
 The ``wren_pwc`` row comes from the walk cache with its lookup and fill
 ports registered, laid out from the RTL of commit ``a2cc526`` at a load
@@ -622,13 +637,20 @@ hold path at BC from ``req_valid_q`` to ``rsp_valid_o``. Before the ports were
 registered, the same unit gave 21,482 cells, 509.9 ps of setup slack at WC
 and 37.0 ps of hold slack at BC.
 
-``wren_sdn`` was laid out from the RTL of commit ``7dd103f``. Its detailed
+``wren_sdn`` was laid out from the RTL of commit ``7dd103f``, before the
+shootdown cancel, the carried timing and the repeats within two periods, so
+it must be laid out again. Its detailed
 router needed four iterations (4,761 violations after the first), and the
 run took 209 minutes because other builds filled the machine's memory (load
 average up to 44). The worst setup path at WC starts at ``rst_ni`` and ends
 at a pending bit of the cleaning stage (``u_clean/pending_q``).
 
-The other five units have no routed result of the current RTL, so ``make
+``wren_l1i`` was laid out from the RTL of commit ``8c6ba8b``, with the
+registered recall, at a load average of 7 to 28. The units of the L1 have
+not changed since, and the package changed only in shootdown message types
+that the L1 does not use. Its detailed router needed 3,972 s of the run.
+
+The other four units have no routed result of the current RTL, so ``make
 pnr`` as a whole has not been run to its end. The table below gives how far
 each had come when it was last read. The flow's synthesis step at the layout
 configuration, with ``syn/config.mk``, maps each unit to the cell count
@@ -652,21 +674,28 @@ cells.
      - 23,235
      - 0
      - global routing, with two threads, not run again
-   * - ``wren_l1i``
-     - 23,806
-     - 0
-     - not started
    * - ``wren_l1d``
      - 30,888
      - 0
-     - not started
+     - being laid out from the RTL of commit ``8c6ba8b``
    * - ``wren_l2s``
      - 34,059
      - 4
-     - not started
+     - detailed routing, stopped by the machine's memory
 
-The counts of ``wren_l1i``, ``wren_l1d`` and ``wren_l2s`` come from an earlier
+The counts of ``wren_l1d`` and ``wren_l2s`` come from an earlier
 synthesis step and were not measured on the current RTL.
+
+``make pnr-unit UNIT=wren_l2s`` was run twice with four threads. In the
+first run, timed from ideal clocks at the ports, hold repair during clock
+tree synthesis reached the flow's limit of buffers (9,808) with -147 ps
+left, because the unit's clock insertion delay of about 610 ps exceeds the
+200 ps minimum input delay. With the ports timed from a flop of the unit's
+own clock tree, the second run passed clock tree synthesis and global
+routing, and its detailed router reported 11,934 violations after its first
+iteration and was at 6,068 in its second when the machine ran out of memory
+and the router, at 19.5 GB, was stopped. It needs a machine with more free
+memory, or fewer threads.
 
 ``make pnr-unit UNIT=wren_ptw`` was started again on the walker before its
 start change, from the RTL of commit ``a2cc526`` with three threads. Its

@@ -134,10 +134,10 @@ that the ones it uses are present.
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 229.0 ps (input to output) and `wren_l1i` 507.1 ps; worst register-to-register slack 567.3 ps (`wren_sdn`), `wren_l1d` 629.8 ps and `wren_ptw` 779.2 ps | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc` with its registered ports (21,854 cells at most, 172 ps setup and 29 ps hold slack at worst); `wren_ptw` being laid out, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_l2s` not routed | `make pnr-unit` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports and `wren_l1i` (25,684 cells at most, 150.3 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni`, `wren_l1d` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
-| Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.6% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
-| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 42 min 40 s, on the code before the two reset-test fixes of the last commits, where the test stage failed on those two tests and coverage with it; not timed again since | `.ci/run` |
+| Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.5% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
+| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 33 min 57 s, every stage passed (test 33 min 37 s, mutants 21 min 56 s, formal 9 min 58 s) | `.ci/run` |
 
 ## Known issues
 
@@ -213,18 +213,17 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   6 proved).
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
-  config and SDC.
-  `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc`
-  (with its registered ports) were routed with no DRC violation and no
-  negative slack at WC and BC. The layouts of `wren_csr` and `wren_mtq`
-  predate the 16-entry data miss buffer, which changed a reset value in
-  `wren_csr` and removed logic from `wren_mtq`, so both must be laid out
-  again. `wren_ptw` is being laid out on the current walker. After global
-  routing the flow estimated -7.3 ps of setup slack at WC at
-  `g_walker[1].u_walker/u_control/fault_q[0]`, on a path from the check
-  stage's response valid through the walker, and the check after routing
-  has not run. `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_l2s` have no
-  routed result (the state each reached is in the physical design document).
+  config and SDC. `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn`,
+  `wren_pwc` (with its registered ports) and `wren_l1i` were routed with no
+  DRC violation and no negative slack at WC and BC. Only `wren_l1i` was laid
+  out with the present SDC, whose port delays count from a flop of the
+  unit's own clock tree, so the others must be laid out again. `wren_csr`
+  and `wren_mtq` also predate the 16-entry data miss buffer, and `wren_sdn`
+  the shootdown cancel. `wren_ptw` and `wren_rni` have no routed result of
+  the present RTL, and `wren_l1d` is being laid out. The detailed router of
+  `wren_l2s` was stopped by the machine's memory at 19.5 GB in its second
+  iteration (the physical design document gives the state each unit
+  reached).
 - The synthesized tile is tested at gate level in two ways, and both passed
   when last run, which was before the shorter walker, the sync fix, the L1
   reissue on a stale fill and the 16-entry data miss buffer were added to
