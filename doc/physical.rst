@@ -98,37 +98,63 @@ Results
 -------
 
 ``make synth`` on the full tile at the shipped configuration gave the
-figures below. It was run on the RTL with the registered walk cache ports
-and with the link reset synchronizer fed from its own copy of the tile
-reset. Synthesis took 76 minutes and timing a few more, with Yosys at
-1.3 GB at its peak, on a machine shared with other builds.
+figures below. The present column was run on the RTL of commit ``f8c8efa``,
+with the registered recall of the L1s, the walker start change and the
+shootdown cancel, in about 75 minutes on a machine shared with other builds. The
+earlier column was run on the RTL with the registered walk cache ports and
+with the link reset synchronizer fed from its own copy of the tile reset,
+before the 16-entry data miss buffer, and took 76 minutes with Yosys at
+1.3 GB at its peak.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Full tile
+     - Present
+     - Earlier
    * - Cells
+     - 585,276
      - 515,419
    * - Flops
+     - 77,858
      - 70,945
    * - Macros
      - 4
+     - 4
    * - Area (um2)
+     - 93,247
      - 84,123
    * - Worst ``clk_i`` (register to register) slack
-     - 389 ps (an invalidation operand of the shootdown engine through the
-       S-stage walk cache compares to the answer register)
+     - -52.2 ps over 61 levels
+     - 389 ps
    * - Worst ``input`` slack
+     - -27.8 ps over 48 levels (``tile_id_i`` to an L1D token register)
      - 628 ps (``down_link_ready_i`` to the MTQ request register)
    * - Worst ``output`` slack
+     - 1,011.1 ps (L1D miss buffer state to ``dlookup_ready_o``)
      - 1,246 ps (L1D miss buffer state to ``dlookup_ready_o``)
    * - Total negative slack
+     - -988.1 ps
      - 0 ps
 
-Every path group meets 2500 ps before placement. The worst register to
-register path has 30 cells. Its invalidation operand drives the 128 entries'
-invalidation compares through one buffer with 132 loads, which takes 440 ps.
+The present RTL misses 2500 ps before placement. Its worst register to
+register path starts at the token count of the instruction L1's ledger
+(``u_l1i.u_l1/u_miss/u_ledger/tokens_used_o``), passes the ring interface's
+token turn, the data L1's miss entries, the request stop of the ring
+interface and the slice's admission, and ends at the miss tracker's free
+entry register (``u_mtq/free_q``), so a local miss is decided, admitted and
+given a tracker entry in one cycle across five units. The worst input path
+runs from ``tile_id_i``, with the 500 ps input delay of the constraints,
+through the home compare of the ring interface into the data L1's token
+logic. Each unit meets 2500 ps on its own, because the unit constraints
+budget 500 ps at each port and this path crosses several ports in one
+cycle. The fix is in the RTL, by a register on the local request between
+the ring interface and the slice or on the token turn, and it has not been
+made.
+
+On the earlier RTL the worst register to register path had 30 cells. Its
+invalidation operand drove the 128 entries' invalidation compares through one
+buffer with 132 loads, which took 440 ps.
 
 Two path families failed on the RTL before these changes, which gave 511,467
 cells, 70,250 flops, 83,538 um2, -58,211 ps register to register and

@@ -133,7 +133,7 @@ that the ones it uses are present.
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 229.0 ps (input to output) and `wren_l1i` 507.1 ps; worst register-to-register slack 567.3 ps (`wren_sdn`), `wren_l1d` 629.8 ps and `wren_ptw` 779.2 ps | `make synth-unit` |
-| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | missed by 52.2 ps register to register and 27.8 ps from `tile_id_i` (-988.1 ps in all), on a local miss path across the L1s, the ring interface, the slice's admission and the miss tracker; 585,276 cells, 77,858 flops, 93,247 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports and `wren_l1i` (25,684 cells at most, 150.3 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni`, `wren_l1d` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.5% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
@@ -161,17 +161,19 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   shootdown timeout of 1,024 cycles before the restarted walk has read its
   three entries, so under a stream of fences almost no walk completes. The
   fix is proposed and not yet in the design.
-- `wren_csr` has not been synthesized on its own since a reset value changed
-  with the 16-entry data miss buffer, and `make synth` (the full tile) was
-  last run before the walker start change, the registered recall of the L1s
-  and the shootdown cancel. Each unit that changed since meets 2500 ps on its
-  own (`make synth-unit`).
+- `make synth` misses 2500 ps on the full tile by 52.2 ps register to
+  register and by 27.8 ps from the input `tile_id_i`. The paths decide a
+  local miss, admit it at the slice and give it a miss tracker entry in one
+  cycle across five units, which each meet the clock on their own. The fix,
+  a register on the local request or on the token turn, is to be made in
+  the RTL. `wren_csr` has not been synthesized on its own since a reset
+  value changed with the 16-entry data miss buffer.
 - A power-on in which tile 0 leaves reset before another tile has not been
   tested. Its epoch query could then reach a tile still in reset, and tile 0
   would send the query again and record it as a retransmission.
-- Full-tile timing is met before placement, with ideal clocks and no wire
-  parasitics (`make synth`). Whether it holds after placement and routing at
-  full size is not known.
+- Full-tile timing is measured before placement, with ideal clocks and no
+  wire parasitics (`make synth`). How it holds after placement and routing
+  at full size is not known.
 - Coverage is measured without the data of the known failures. A cluster
   test that fails stops on its check before Verilator writes its coverage
   data, so a known failure leaves none, and `make coverage` names it and
