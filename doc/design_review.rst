@@ -10,7 +10,8 @@ slot's restarting window added rows 43 to 46. Working that review's open
 points through the slots added rows 47 and 48, and row 49 was found by the
 slice model. Row 50 and the review of the cancel, the carried timing and the
 slots' repeats (rows 51 to 56) changed the shootdown protocol, and rows 45 and
-46 now give the fix that is in the design. Each row
+46 now give the fix that is in the design. Row 57 was found by a cluster test
+with slow memory, and the review of its fix added rows 58 to 65. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues.
@@ -614,3 +615,136 @@ it stands is listed, with its reason, in the README's known issues.
        cancel is still delivered.
      - ``test-sdn`` (cancel_after_give_up, cancelled_copy_at_output),
        ``make model`` (``cancel``)
+   * - 57
+     - Memory answers each read in 700 to 1,000 cycles, inside its latency
+       bound, while fences of one address space arrive about every 1,100
+       cycles. Each broadcast restarts every walk of that context from the
+       root, and a walk restarted ``walk_restart_limit`` times raises its
+       hold (row 19). The sequencer then holds the next broadcast for at
+       most ``sdn_timeout`` cycles (1,024 at reset), but a single-stage Sv39
+       walk from the root reads three entries, at least 2,100 cycles here
+       and up to 3,168 under legal load (25,344 for a nested walk). Every
+       hold ends at its timeout, the next broadcast restarts the walk, and
+       a walk completes only when a gap between broadcasts happens to be
+       long enough. In ``reset_stale_responses`` on eight tiles (seeds 1 to
+       3) the 513 to 518 broadcasts of 600,000 cycles led to 493 to 501
+       holds, and every hold that ended did so at its timeout. On seed
+       1 no lookup of any tile was answered before cycle 150,000, at cycle
+       50,000 all 28 walkers of tiles 0 to 6 were waiting for a read in
+       walks begun about 48,900 cycles before, and the walks that completed
+       took 73,000 to 95,000 cycles on average in each slice, after up to
+       231 restarts.
+     - Major
+     - A hold ends at its releases, and only a hold whose count or releases
+       cannot arrive ends at ``sdn_hold_limit`` (67,584 cycles, 64 walk
+       accesses at the longest latency), a build constant that outlasts the
+       longest walk with every A/D update. The limit counts from the done's
+       departure, and kept dones sent again do not restart it. A slot gives
+       up for silence only after its periods and then the hold limit, so a
+       hold never ends a wait. One walk of each asking tile is tagged per
+       hold, the walk that the broadcast restarted, and the slice names its
+       held walkers in round-robin order (rows 58 to 60). The release and
+       count registers add numbers of one epoch, keep the newer epoch and
+       drop an older one.
+     - cluster tests ``hold_slow_memory`` and ``reset_stale_responses``,
+       ``test-sdn`` (hold_outlasts_walk, hold_times_out, kept_done_in_hold,
+       release_keeps_newest), the message model with
+       ``RULE_HOLD_OUTLASTS_WALK`` false
+   * - 58
+     - Tile 2's named held walk, a single-stage store walk whose leaf has D
+       clear, waits for its exclusive write when broadcast ``e`` marks it.
+       The acknowledgement asks for the hold, but the write succeeds and the
+       walk answers without a restart, with its older start epoch. No count
+       of epoch ``e`` comes, and the hold runs to its limit with nothing
+       lost. A walk waiting for the result port, or releasing an exclusive
+       read before its answer, did the same.
+     - Major
+     - A marked walk restarts after a successful exclusive write and in
+       place of the release of an exclusive read. A mark counts for the
+       hold only when the walk's next state is not its answer, so a walk
+       whose answer is offered or taken in the mark's cycle asks nothing.
+     - ``test-ptw`` (hold_marked_write, hold_marked_answer),
+       ``MarkedWalkRestarts`` in ``wren_ptw``
+   * - 59
+     - Tile 2's named walk X and tile 4's walk Y are both restarted by
+       broadcast ``e``, and only tile 2 asks. Y becomes named on tile 4
+       while tile 4's tag enable is still set from an earlier hold, so the
+       miss tracker tags Y as well. Y's release reaches the sequencer while
+       its count waits at tile 4, X's count then closes the balance, and
+       the next broadcast overtakes X's answer on its way to tile 1, whose
+       L1 drops it. The same happens on one holder tile when the name moves
+       to a second walk during the hold.
+     - Major
+     - One walk of each asking tile is tagged per hold. The named walk's
+       requester is sampled when the cleaning hits it, and the tag enable
+       is set by an asking cleaning and cleared by a cleaning that does not
+       ask, by the count with the asking epoch and when no walker is held.
+     - ``test-ptw`` (hold_requester_sampled), ``test-sdn``
+       (hold_other_context)
+   * - 60
+     - At ``WALK_CTRL.RESTART_LIMIT`` 0 walker 0 takes a new walk in the
+       cycle that its answer is taken, so its hold never falls, and a name
+       that moves only when the hold falls stays on walker 0 for good.
+       Walker 3's nested walk is never named, every broadcast restarts it,
+       and its misses end in access faults.
+     - Major
+     - The name moves when the named walk's answer is taken, when a walk
+       starts on its walker or when its hold falls.
+     - ``test-ptw`` (held_walker_round_robin), ``NamedChangesAtWalkEnd`` in
+       ``wren_ptw``
+   * - 61
+     - Under a fence stream at slow memory a single-stage miss with A and D
+       set is dispatched behind 15 entries. After its seventh reissue
+       (458,745 cycles) the L1 takes only the current generation, so the
+       walk that answers later is ignored and every later service must end
+       within one miss timeout. The miss is answered with an access fault at
+       its retry limit on a mapped page. The plan had taken nested misses as
+       the only ones exposed.
+     - Major
+     - No change to the L1, whose 3-bit generation is why it stops taking
+       late generations. The interface specification (Longest answer under
+       legal load) states the threshold and that it applies to every walk
+       kind under a sustained fence stream, and the README lists it as a
+       known issue.
+     - none, the cluster test with 16 queued misses is not written
+   * - 62
+     - The longest walk was counted at 42 accesses, leaving out exclusive
+       writes that fail because another walker set a bit of a shared table
+       entry, which the interface specification treats as normal. With
+       those it makes 53, and the release can wait behind two probes and a
+       count at the tile's output, so the longest hold that ends at its
+       releases is 59,682 cycles, not 47,977.
+     - Minor
+     - The figures are stated with 53 accesses and a 2,658-cycle tail. The
+       hold limit stays at 64 accesses, and a build must have
+       ``mem_latency_bound`` of at least 234.
+     - arithmetic only, no test counts the 53 accesses
+   * - 63
+     - ``SDN_CTRL`` is (``TIMEOUT`` 64, ``RETRIES`` 0) and a hold runs to its
+       limit. Tile 7 takes the broadcast early and the next one late, so its
+       silence is 67,946 cycles against a limit of four periods plus the
+       hold limit (67,840), and its slot gives up during a healthy fence.
+     - Minor
+     - The slot's allowance after its silence periods is ``sdn_hold_limit +
+       34 × num_tiles + 72`` cycles, which covers the ring and broadcast
+       times at every timeout.
+     - ``test-sdn`` (short_timeout_hold)
+   * - 64
+     - Under a fence stream a tile leaves reset during a hold. Its sync waits
+       for the hold and for up to 15 other queue entries, each followed by a
+       hold, so its lookup ports open up to 980,094 cycles after the hold's
+       done, not within the hold limit as first stated.
+     - Minor
+     - The interface specification (Longest reset) gives ``L_h + (Q - 1) ×
+       D + B`` under a fence stream, and ``L_h + B`` after a hold with
+       nothing else queued.
+     - none, the cluster test of a tile reset in a hold is not written
+   * - 65
+     - Tile 2's cleaning of ``e`` hit its named walk, so its acknowledgement
+       asked. The next broadcast is tile 6's sync, which tile 2 takes without
+       marking, and its acknowledgement repeated the bit. A hold followed
+       the sync, no walk carried its epoch, and the hold ran to its limit.
+     - Minor
+     - The ask bit is cleared when every cleaning starts, set at
+       ``mark_done`` and repeated only by duplicates of the same epoch.
+     - ``test-sdn`` (sync_after_held)

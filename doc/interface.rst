@@ -81,6 +81,12 @@ Configuration
    * - ``mem_latency_bound``
      - 1024
      - longest AXI response latency the memory system must meet
+   * - ``sdn_hold_limit``
+     - 67584
+     - cycles after which a starvation hold ends without its releases. It
+       must be at least ``64 × (mem_latency_bound + 32)``, and
+       ``mem_latency_bound`` at least 234, so that it outlasts the longest
+       hold that ends at its releases (see Lost messages)
 
 Lookup ports
 ------------
@@ -320,6 +326,22 @@ and a merged requester is walked again more than once only when the walk of
 another requester of its entry faults before it reaches a translation, or
 when its page tables change while it waits. Neither is covered by these
 figures.
+
+Under this legal load no walk restarts often enough to be held. Under a
+sustained stream of fences that mark every walk, which breaks the fence rate
+above, every walk still completes within ``L × (W_ad + C) + walkers × N_w``
+cycles of its dispatch, where ``L`` is ``WALK_CTRL.RESTART_LIMIT``, ``C`` =
+2,080 the time from a marking to the restart, ``N_w = W_ad + 2C + B + H``
+and ``W_ad``, ``B`` and ``H`` are as under Lost messages. That is 715,752
+cycles at the shipped values for nested walks with every update, and 353,082
+for such a walk with no other held walk in its slice. The miss that waits
+for the walk is not bounded in the same way. An L1 takes the answer of an
+earlier generation of a miss only during its first seven reissues (458,745
+cycles at the shipped miss timeout) and then only the current generation,
+so after that the miss is answered only by a walk that is dispatched and
+served within one miss timeout. Under such a stream a miss of any walk kind
+can therefore reach its retry limit and be answered with an access fault and
+a fatal record. It never hangs.
 
 Latency
 ~~~~~~~
@@ -685,9 +707,12 @@ of a slot, and every repeat of a broadcast or query by the sequencer, is a
 retransmission.
 
 A slot gives up when its tile has taken no broadcast or query for
-``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` periods since the later of its
-first send and the last one taken, or when ``sdn_retries + 1`` failures have
-been counted. A failure is a pass over its entry, a missed done, or
+``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` periods and then
+``sdn_hold_limit + 34 × num_tiles + 72`` cycles (67,928 shipped) since the
+later of its first send and the last one taken, or when ``sdn_retries + 1``
+failures have been counted. The cycles past the periods cover one hold that
+runs to its limit, in which no broadcast is sent, together with the ring and
+broadcast times around it at any ``SDN_CTRL`` value. A failure is a pass over its entry, a missed done, or
 ``4 × num_tiles + 2`` broadcasts of other requests since the last failure
 without its own, and each of them but the last sends the request again. Its
 fence, command or
@@ -716,15 +741,26 @@ flush's epoch. In that case the flush is a repeat of one the tile has already
 cleaned, and the tile only acknowledges it. The sequencer takes requests and
 cancels during its query and recovery flush.
 
-A walk that keeps being restarted by fences asks the sequencer, in its tile's
-acknowledgements, to hold the next broadcast. Every answer of the held walk,
-to its first requester and to each requester merged behind it, carries the
-hold bit. The home tile tells the sequencer how many answers it tagged, and
-each tile whose L1 takes a tagged answer sends ``InvRelease``. The sequencer
-starts the next broadcast only when the releases make up the count, so that
-broadcast cannot reach any of those L1s ahead of its answer. A hold that the
-releases do not end lasts the shootdown timeout. The detailed protocol rules
-are in the protocol model document.
+A walk that keeps being restarted by fences asks the sequencer to hold the
+next broadcast. A walk is held once it has restarted ``WALK_CTRL.RESTART_LIMIT``
+times, and each slice names one of its held walks at a time. The name passes
+to the next held walker in round-robin order when the named walk ends or is
+no longer held. A tile's acknowledgement asks for the hold only when the
+cleaning of that broadcast marked the named walk and will restart it, so the
+walk then starts again with that broadcast's epoch. Every answer of that one
+walk, to its first requester and to each requester merged behind it, carries
+the hold bit, and no other walk of the tile is tagged for the same hold. The
+home tile tells the sequencer how many answers it tagged, and each tile whose
+L1 takes a tagged answer sends ``InvRelease``, both with the walk's start
+epoch. The sequencer starts the next broadcast only when every tile that
+asked has sent its count and the releases make up the counts, so that
+broadcast cannot reach any of those L1s ahead of its answer.
+
+A hold that the releases do not end lasts ``sdn_hold_limit`` cycles from the
+cycle in which the broadcast's done leaves the sequencer, and then raises a
+corrected record. Done messages sent again during the hold do not restart
+that count, and ``SDN_CTRL`` does not time the hold. The detailed protocol
+rules are in the protocol model document.
 
 Lost messages
 ^^^^^^^^^^^^^
@@ -733,13 +769,31 @@ The table gives, for the loss of one invalidation message, the longest time
 from the loss to the repeat of the same message, and the longest time in
 which the fence or command then completes. Legal load for these figures is
 the heaviest the protocol allows: every slot of every tile busy and
-broadcasts back to back, with no other loss or reset. ``T`` is the timeout,
-``r`` the retry limit, ``N = num_tiles``, ``Q = 2N`` the queue entries, ``R =
-4N + 8`` the ring from a tile to tile 0 and back, ``B = T + 2N + 40`` the
-longest broadcast on a healthy cluster, ``H = T`` the longest hold and ``D =
-B + H`` the longest time between two broadcast starts. The figures are for
-the shipped values (``T`` = 1,024, ``r`` = 4, ``N`` = 8) and assume that a
-tile cleans any broadcast within ``T`` cycles.
+broadcasts back to back, every broadcast marks every walk, memory answers at
+``mem_latency_bound``, and every walk is a nested Sv48 over Sv48x4 walk with
+every A/D update, with no other loss or reset. ``T`` is the timeout, ``r``
+the retry limit, ``N = num_tiles``, ``Q = 2N`` the queue entries, ``R = 4N +
+8`` the ring from a tile to tile 0 and back, ``B = T + 2N + 40`` the longest
+broadcast on a healthy cluster, ``H`` the longest hold that ends at its
+releases, ``L_h`` = ``sdn_hold_limit`` and ``D = B + H`` the longest time
+between two broadcast starts. The figures are for the shipped values (``T`` =
+1,024, ``r`` = 4, ``N`` = 8, ``L_h`` = 67,584) and assume that a tile cleans
+any broadcast within ``T`` cycles.
+
+``H`` is ``A + W_ad + E`` (59,682 shipped). ``A`` = ``mem_latency_bound`` +
+32 is one walk access (1,056), and the restart of the held walk waits for at
+most one. ``W_ad`` is 53 accesses (55,968): the 24 reads of the nested walk,
+two more for each of the 7 A or D updates that it can need (five G-stage
+leaves, the VS-stage leaf and the G-stage leaf of its update), the 4
+reads that translate the VS-stage leaf's address for its update, and 11
+exclusive reads and writes again after another walker's update of a shared
+entry made one fail. ``E`` is the tail of the last answer (2,658): the MTQ
+answers ahead of it and the core (2,048), the ring to the requester and from
+it to tile 0 (512), the L1 and its release register (2), and the wait at the
+tile's ring output behind two slot probes and a count (96). A hold that does
+not end at its releases ends ``L_h`` after its done left the sequencer, so a
+fence always completes within ``Q × (B + L_h) + B`` (1,099,704) cycles plus
+the loss terms below.
 
 .. list-table::
    :header-rows: 1
@@ -751,31 +805,33 @@ tile cleans any broadcast within ``T`` cycles.
    * - ``InvRequest`` (also a resend)
      - ``2T + R``
      - 2,088
-     - ``2T + R + Q × D + B``
+     - ``2T + R + Q × D + B`` (975,360)
    * - ``InvRequest`` of a sync
      - ``2 × (r + 2) × T + R``, or at once on a pass over its entry
      - 12,328
      - the sync completes within ``2 × (r + 2) × T + R + Q × D + B``
+       (985,600)
    * - ``InvBroadcast`` (first copy or repeat)
      - ``T + 2N + R``
      - 1,080
-     - ``Q × D + T + B``
+     - ``Q × D + T + B`` (974,296)
    * - ``InvAck``
      - ``T + 2N + R``, as the acknowledgement of the repeat
      - 1,080
-     - ``Q × D + T + B``
+     - ``Q × D + T + B`` (974,296)
    * - ``InvDone``
      - ``2T + R``, as the kept done sent again
      - 2,088
-     - ``Q × D + B + 2T + R``
+     - ``Q × D + B + 2T + R`` (975,360)
    * - ``InvDone`` of a sync
      - at the next broadcast, or ``2 × (r + 2) × T + R``, as a new sync
      - 12,328
      - the sync completes within ``Q × D + B + 2 × (r + 2) × T + R``
+       (985,600)
    * - ``InvRelease`` (release or count)
-     - not repeated, the hold ends ``T`` after the done
+     - not repeated, the hold ends ``L_h`` after its done left the sequencer
      - none
-     - ``Q × D + B``
+     - ``Q × D + B + L_h - H`` (981,174)
    * - ``InvQuery`` or its reply
      - ``T + R``, as the next query
      - 1,064
@@ -786,9 +842,11 @@ tile cleans any broadcast within ``T`` cycles.
      - at most one broadcast of the cancelled request after its answer,
        whose done is dropped
 
-With the shipped values ``D`` is 2,104 cycles, so a fence that loses one
-request completes within 36,832 cycles, and within 20,448 when no broadcast is
-followed by a hold.
+With the shipped values ``D`` is 60,762 cycles, so a fence that loses one
+request completes within 975,360 cycles, and within 20,448 when no broadcast
+is followed by a hold. A hold starts after the done of the broadcast that
+asked for it, so it never lengthens that shootdown, and the shootdown time
+of a single invalidate is not affected.
 
 AXI4 master
 -----------
@@ -942,7 +1000,8 @@ values and legal load.
        reset tile, and a catch-up follows. Requests queued behind it are
        then broadcast and may fail the same way while the tile is in reset.
    * - A fence, command or inbound invalidate
-     - ``(sdn_retries + 1) × 2 × (sdn_retries + 2) × T`` (61,440) cycles in
+     - ``(sdn_retries + 1) × 2 × (sdn_retries + 2) × T`` cycles and then
+       ``sdn_hold_limit + 34 × num_tiles + 72`` cycles (129,368 in all) in
        which its tile takes no broadcast. It then completes with its done,
        ok or failed.
      - The slot gives up with ``StatusFailed`` and a fatal record naming
@@ -957,12 +1016,22 @@ values and legal load.
      - The miss is answered with an access fault and a fatal record at its
        retry limit, ``(miss_retries + 1) × miss_timeout`` (1,048,560) cycles
        after it took its token.
+   * - The reset tile's own sync, when the reset ends during a hold under a
+       fence stream (Lost messages)
+     - The sync is broadcast after the hold, and after the queue entries
+       ahead of it with their holds, so it completes within ``L_h + (Q - 1)
+       × D + B`` (980,094) cycles of the done that started the hold, and the
+       tile's lookup ports wait for it. After a hold with no other request
+       queued the wait is at most ``L_h + B`` (68,664).
+     - The sync is never given up. It is sent again with a new number, as
+       after any reset.
 
 The reset tile's own lookups, fences, commands and inbound invalidates are
 dropped without a response.
 
-Tile 0's ``SDN_CTRL`` times every broadcast, its repeats, its retry limit and
-the hold after it, and the epoch query, and it travels in every broadcast.
+Tile 0's ``SDN_CTRL`` times every broadcast, its repeats and its retry limit,
+and the epoch query, and it travels in every broadcast. The hold after a
+broadcast is timed by ``sdn_hold_limit``, which no register changes.
 Every tile's slots, tile 0's included, use the values of the last broadcast
 that the tile took. A tile's own ``SDN_CTRL`` times only its sync after a
 reset, until the tile takes its first broadcast, so writing it on a tile

@@ -595,8 +595,9 @@ slice, except ``wren_l2s_way``, which is instantiated once per way.
    * - ``hold_valid_i``, ``hold_requester_i``
      - in
      - ``logic``, ``wren_requester_t``
-     - a walk holds the sequencer (``walk_hold_o`` of ``wren_ptw`` and
-       ``walk_held_o`` of ``wren_sdn``), and its dispatching requester
+     - tag enable (``walk_hold_o`` of ``wren_ptw`` and ``walk_held_o`` of
+       ``wren_sdn``), and the dispatching requester of the walk to tag,
+       sampled at the asking cleaning
    * - ``held_valid_o``, ``held_count_o``, ``held_epoch_o``
      - out
      - ``logic``, ``logic [HoldCountWidth-1:0]``, ``logic [EpochWidth-1:0]``
@@ -704,19 +705,16 @@ sends to the sequencer. The count's 5 bits (``HoldCountWidth``) cover the
 dispatching requester and every merge slot of one entry. Array responses
 never have ``hold`` set.
 
-``hold_requester_i`` names one walker at a time, the lowest that is held, so
-while two walks of one slice are held only the lower one is tagged. The other
-cannot starve. Its walker keeps ``walk_hold_o`` high until it answers, so
-every acknowledgement of the tile asks for a hold and every broadcast that
-restarts it is followed by a hold in which no broadcast starts. When the
-lower walk answers, ``hold_requester_i`` moves to the other walk while the
-tile's hold is still in force, and the MTQ marks that entry at once, so its
-answers are tagged from then on. A walk is therefore restarted at most once
-per broadcast and is tagged, at the latest, in the hold that follows its
-restart after the lower walk has answered. If a tagged count arrives after the
-sequencer has already ended the hold, the worst outcome is an answer that a
-later broadcast overtakes. The L1 drops it and reissues the miss, and the
-reissue is served by a new walk under the same rules.
+``hold_requester_i`` names one walk, which ``wren_ptw`` samples when a
+cleaning marks its named held walker and will restart it. It does not change
+until the next such mark, so only the walk that the asking broadcast
+restarted is tagged, and its count and releases carry that broadcast's epoch.
+The tag enable falls at a cleaning that does not ask, at that walk's count
+and when no walker is held. A held walk that is not named is restarted by
+every broadcast that marks it, with no hold for it, until the name reaches
+it. The name moves only when the named walk ends, so it reaches every held
+walker of the slice after at most ``walkers - 1`` named walks, each of which
+answers in the hold that follows its restart.
 Admission:
 
 * The slice keeps one inside bit for every miss-buffer entry of every tile,
@@ -918,8 +916,13 @@ Walkers (wren_ptw)
    * - ``hold_requester_o``
      - out
      - ``wren_requester_t``
-     - first requester of the lowest walker that raises the hold, valid with
-       ``walk_hold_o``
+     - first requester of the named held walk, sampled at the last mark that
+       hit it and will restart it
+   * - ``hold_marked_o``
+     - out
+     - ``logic``
+     - valid with ``mark_done_o``: the mark hit the named held walker and
+       will restart it
    * - ``epoch_i``, ``ctrl_i``
      - in
      -
@@ -950,10 +953,20 @@ cleaning cannot have removed an entry that they could hit.
 Marks ignore the fence address, so a fence of an unrelated page of the same
 context restarts a walk too. This is bounded rather than narrowed. A walk is
 restarted at most once per broadcast, and after ``walk_restart_limit``
-restarts (4 at reset) its walker raises ``walk_hold_o`` until it answers. Every
-acknowledgement of the tile then asks the sequencer to hold the next broadcast
-until the walk's answers have been taken, so the walk completes in the hold
-after its last restart. ``test-ptw`` runs a stream of address fences for
+restarts (4 at reset) its walker raises ``walk_hold_o`` until it answers.
+``wren_ptw`` names one held walker in ``named_q``. The name stays until that
+walk's answer is taken, a walk starts on the walker or its hold falls, and
+then passes to the next held walker after it in round-robin order. The name
+therefore moves also at a restart limit of 0, where a walker that takes a new
+walk in its answer cycle never lowers its hold. ``hold_marked_o`` is
+registered from the mark and the named walker's ``mark_restart`` output,
+which is high when the mark hits the walk and the walk's next state is not
+its answer. A marked walk restarts from every state but its answer: after a
+successful exclusive write (the bit written is read back by the restarted
+walk) and in place of the release of an exclusive read. The acknowledgement
+of a cleaning that hit the named walk then asks the sequencer to hold the
+next broadcast until the walk's answers have been taken, so the walk
+completes in that hold. ``test-ptw`` runs a stream of address fences for
 another page of the walk's context and checks that the walk restarts exactly
 ``walk_restart_limit`` times, that ``walk_hold_o`` rises, and that the walk
 then answers within one walk time.
@@ -1241,10 +1254,14 @@ Shootdown engine (wren_sdn)
      - ``wren_inv_op_t``
      - no-fill marking of walks and queued fills with the epoch of the
        marking broadcast, and the starvation hold
+   * - ``hold_marked_i``
+     - in
+     - ``logic``
+     - valid with ``mark_done_i``: the mark restarts the named held walk
    * - ``walk_held_o``
      - out
      - ``logic``
-     - the tile's acknowledgements ask for a hold
+     - tag enable for the miss tracker, set by an asking cleaning
    * - ``irelease_valid_i``, ``irelease_epoch_i``, ``drelease_valid_i``,
        ``drelease_epoch_i``
      - in
@@ -1321,7 +1338,12 @@ cancel to tile 0's own sequencer. On other tiles the sequencer sends nothing.
 ``2 × (sdn_retries + 2)`` for a sync), follows the round-robin turn from a
 reference broadcast heard after the send, detects the own broadcast and a
 missed done, counts entry broadcasts without the own one, and counts the
-periods in which the tile took no broadcast or query. A probe keeps the
+periods in which the tile took no broadcast or query. Once those periods
+reach the silence limit, the period count stops and a second counter
+(``allowance_q``, 17 bits shipped) counts ``sdn_hold_limit + 34 × num_tiles
++ 72`` more cycles before the slot gives up for silence. Both clear when the
+tile takes a broadcast or query, for a new request and while the slot is
+idle. A probe keeps the
 reference, and a counted repeat clears it. ``retransmit_o`` marks the repeats
 that follow a sign of loss, which are all but the repeat on an epoch query,
 and only those raise ``err_retry_o`` and ``retransmit_event_o``. After ``sdn_retries`` counted
@@ -1336,14 +1358,22 @@ ends it whatever its status once ``epoch_valid`` or ``adopting`` is high.
 A release from an L1 is loaded into a release register and leaves through
 the ring output as an ``InvRelease`` to tile 0, or inside the tile on tile
 0, with the number of releases it carries in ``count``. Releases of both
-L1s in one cycle with the same epoch count two. A release with the epoch of
-the one waiting in the register adds to its number, saturating at 31, and a
-release with another epoch replaces it. A held walk's count from
-``wren_mtq`` is loaded into a count register and leaves the same way as an
-``InvRelease`` with ``hold`` set and the number in ``count``. The release
-and count registers are the sixth and seventh sources of the output
-arbiter. The cleaning logic sends no message when ``walk_hold_i`` falls,
-and its hold flag then only stops setting ``hold`` in acknowledgements.
+L1s in one cycle with the same epoch count two, and with different epochs
+the newer one is kept. A release with the epoch of the one waiting in the
+register adds to its number, saturating at 31, a release with a newer epoch
+replaces it, and one with an older epoch is dropped. A held walk's count
+from ``wren_mtq`` is loaded into a count register under the same rule and
+leaves the same way as an ``InvRelease`` with ``hold`` set and the number in
+``count``. The release and count registers are the sixth and seventh sources
+of the output arbiter.
+
+The cleaning logic clears its ask bit when a cleaning starts and sets it at
+``mark_done_i`` to ``walk_hold_i && hold_marked_i``. The acknowledgement
+carries the bit, and a duplicate repeats it only for the epoch of that
+cleaning. An asking cleaning sets the tag enable (``walk_held_o``) and keeps
+its epoch, and the enable falls at a cleaning that does not ask, at a count
+with that epoch and when ``walk_hold_i`` falls. No message is sent when it
+falls.
 
 The sequencer keeps, for the broadcast in progress or held after, the set
 of tiles whose acknowledgements asked for the hold, the set of tiles whose
@@ -1352,12 +1382,17 @@ release lowers by its ``count``. Only messages with the broadcast's epoch
 are counted, and all three are cleared when the next broadcast starts. The
 hold is released when every tile that asked for it has sent its count and
 the balance is zero or below. The done of a broadcast leads to the hold
-only if it is not released by then.
+only if it is not released by then. In ``SeqHold`` a separate
+``hold_timer_q`` of ``$clog2(sdn_hold_limit + 1)`` bits stays at zero until
+the done has left the sequencer's output register and then counts every
+cycle, unaffected by kept dones that leave later. The hold ends as released
+or when the timer reaches ``sdn_hold_limit``, which raises the hold
+timeout. ``timer_q`` keeps its role for broadcasts and the query.
 
 ``err_retry_o`` is a corrected event. Bits 1:0 of its information mark a
 repeat from the originator and inbound slots, bit 2 a repeat from the
-sequencer and bit 3 a starvation hold that ended at the timeout without a
-release.
+sequencer and bit 3 a starvation hold that ended at ``sdn_hold_limit``
+without its releases.
 
 Errors and registers (wren_ras, wren_csr)
 -----------------------------------------

@@ -661,6 +661,13 @@ testbench's ring model.
      - A hold that no release ended left the sequencer silently at the
        timeout, so a lost release could not be seen.
      - A hold timeout raises a corrected event (rule 10)
+   * - ``hold_outlasts_walk.case``
+     - cluster test ``hold_slow_memory``, rule 10 as first built
+     - A hold ended at the shootdown timeout while the held walk, restarted
+       from the root at slow memory, was still reading, so the next broadcast
+       restarted it again and no hold did its job.
+     - The hold ends at ``sdn_hold_limit``, which outlasts every walk
+       (rule 10)
    * - ``release_after_delivery.case``
      - message model, ``RULE_RELEASE_AT_REQUESTER`` false, ``hold`` run
      - The home tile released the hold when its walk answered. The release
@@ -880,39 +887,68 @@ fields that a message does not use are zero.
    every L1 that has cleaned would drop its answer.
 
 10. **Starvation hold.** ``wren_ptw`` raises ``walk_hold`` while a walk that
-    has restarted ``walk_restart_limit`` times is busy. The tile samples it
-    at ``mark_done`` and sets ``hold`` in that cleaning's acknowledgement and
-    in every later acknowledgement until ``walk_hold`` falls. After the done
-    of a broadcast whose acknowledgements asked for a hold, the sequencer
-    starts nothing until every answer of the held walk has been released or
-    ``sdn_timeout`` cycles have passed.
+    has restarted ``walk_restart_limit`` times is busy, and names one held
+    walker (``hold_requester``). The name stays on its walker until that
+    walk's answer is taken, a new walk starts on the walker or its hold
+    falls, and then passes to the next held walker in round-robin order, so
+    a held walk waits for at most ``walkers - 1`` named walks. With
+    ``mark_done`` the walkers report whether the mark hit the named walker
+    and will restart it (``hold_marked``). A walk whose answer is being
+    offered or taken in the mark's cycle is not restarted and does not
+    count. A walk marked no-fill restarts from every other state, also after
+    a successful exclusive write and in place of the release of an exclusive
+    read, so the report means that the walk starts again with the epoch of
+    this broadcast.
 
-    The releases come from the requesters, not from the home tile, so they
-    cannot overtake the answers. While the tile's hold is in force, the home
-    tile marks the miss entry of the held walk and sets ``hold`` in every
-    answer of that walk, to its first requester and to each requester merged
-    behind it. After the last answer the home tile sends a count
-    (``InvRelease`` with ``hold`` set) with the number of answers it tagged
-    in ``count``. The L1 that takes a response with ``hold`` set, by
-    installing it or answering the core from it, has its tile send a release
+    The tile clears its ask bit when it starts a cleaning and sets it at
+    ``mark_done`` to ``walk_hold && hold_marked``. The acknowledgement of
+    that cleaning carries the bit in ``hold``, a duplicate of the same epoch
+    repeats it and any other duplicate carries 0, so a sync or catch-up that
+    marks nothing never asks. An asking cleaning samples the named walk's
+    requester and sets the tag enable. The enable is cleared by a cleaning
+    that does not ask, by the count of the walk's own epoch, and when
+    ``walk_hold`` falls. While the enable is set, the home tile marks the
+    miss entry of the sampled requester and sets ``hold`` in every answer of
+    that walk, to its first requester and to each requester merged behind
+    it. So one walk of each asking tile is tagged per hold, and its start
+    epoch is the epoch of the broadcast that asked.
+
+    After the last answer the home tile sends a count (``InvRelease`` with
+    ``hold`` set) with the number of answers it tagged and the walk's start
+    epoch. The L1 that takes a response with ``hold`` set, by installing it
+    or answering the core from it, has its tile send a release
     (``InvRelease``) with the response's ``epoch`` and the number of such
-    responses in ``count``, one unless both L1s of the tile release at once
-    or a second release joins one that has not left. That epoch is the
-    walk's start epoch, which is the epoch of the broadcast that asked for
-    the hold, because the walk restarted only once the home tile had adopted
-    it. The count carries the same epoch.
+    responses in ``count``. The releases come from the requesters, not from
+    the home tile, so they cannot overtake the answers. A tile keeps one
+    unsent release and one unsent count. A new one of the same epoch adds
+    its number to the unsent one (saturating at 31), one of a newer epoch
+    replaces it, and one of an older epoch is dropped, because during a
+    hold no broadcast is newer than the held one.
 
     The sequencer takes a count or release only when its epoch is the epoch
     of the broadcast it holds after or is collecting, so one left from an
     earlier hold ends nothing. It adds each count to a balance and subtracts
-    each release, and the hold ends once every tile that asked for it has
-    sent its count and the balance is zero or below. Counts and releases may
-    arrive in any order, and before the done.
+    each release. After the done of a broadcast that every tile acknowledged
+    and whose acknowledgements asked for a hold, it starts nothing until
+    every tile that asked has sent its count and the balance is zero or
+    below, or until ``sdn_hold_limit`` cycles have passed since the done
+    left its output register. The hold timer starts once, and the kept dones
+    that it sends again during the hold do not restart it. Counts and
+    releases may arrive in any order, and before the done. ``SDN_CTRL``
+    does not time the hold.
 
-    A release or count that is lost, an answer that its L1 drops, and a
-    requester that is reset leave the hold to the timeout. A hold that ends
-    at the timeout raises a corrected event (bit 3 of the retry record's
-    information). The hold is lost in a reset of the sequencer.
+    A release or count that is lost, an answer that its L1 drops or ignores,
+    and a requester or home tile that is reset leave the hold to its limit.
+    A hold that ends at its limit raises a corrected event (bit 3 of the
+    retry record's information). The hold is lost in a reset of the
+    sequencer, and the recovery flush then marks the walk and asks again.
+    ``sdn_hold_limit`` must outlast the longest hold that ends at its
+    releases (interface specification, Lost messages). The model counts no
+    time, so there it is the guard of the rule "hold timeout", which is
+    enabled only while no held answer is on its way. With
+    ``RULE_HOLD_OUTLASTS_WALK`` false the rule is also enabled once per run
+    while the held answer is on its way, which is the hold that ended at the
+    shootdown timeout before this rule.
 
 11. **Request numbers and repeats.** Each slot counts its requests in a
     4-bit number. The tile keeps the timing of the last broadcast it took
@@ -941,7 +977,13 @@ fields that a message does not use are zero.
 
     The slot gives up when a failure is counted after ``r`` of them, or when
     its tile has taken no broadcast or query for ``(r + 1) × 2 × (r + 2)``
-    periods since the later of its send and the last one taken. Its fence,
+    periods and then ``sdn_hold_limit + 34 × num_tiles + 72`` cycles since
+    the later of its send and the last one taken. The period count stops at
+    its limit while the cycles run. Only a broadcast that every tile
+    acknowledged is followed by a hold, so the slot's tile took it shortly
+    before the hold began, and the cycles past the periods cover one hold at
+    its limit, the done's wait at tile 0's output and the next broadcast's
+    way round the ring at every timeout and retry limit. Its fence,
     command or inbound invalidate completes with ``StatusFailed``, the tile
     raises a fatal event whose bitmap names tile 0, with the tile epoch in the
     top 16 bits, and the slot sends ``InvCancel`` from its request register.
@@ -1032,10 +1074,11 @@ fields that a message does not use are zero.
 Open points
 -----------
 
-* The home tile keeps one held requester. When walks on several walkers are
-  held at once, the answers of the lowest held walker are tagged first, and
-  the next one is tagged once it answers (see the microarchitecture
-  document, L2 slice and miss tracker). The models have one walker.
+* The home tile names one held walker at a time and passes the name
+  round-robin (rule 10). The models have one walker, one L1 per tile and no
+  time, so the naming, the sampled requester, the release and count
+  registers and both timers are not modelled, and a walk tagged in the
+  middle of a hold, which rule 10 excludes, is not explored.
 * The interface specification describes the epoch query as one flit that
   circulates and collects the highest epoch. ``wren_rni`` forwards broadcast
   flits unchanged, so ``wren_sdn`` sends the query as a broadcast and each

@@ -256,7 +256,8 @@ the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
      - on tile 0, the sequencer's timeout in cycles. A broadcast latches it
        when it starts and carries it, repeats to the tiles that have not
        acknowledged after the smaller of it and the previous broadcast's
-       value, and holds the next broadcast for at most this long. It also
+       value. It does not time the starvation hold, which ends at
+       ``sdn_hold_limit`` of the configuration at the latest. It also
        times the epoch query after a reset of tile 0. Every tile's slots,
        tile 0's included, count their periods in the value carried by the
        last broadcast that the tile took, and in the tile's own value only
@@ -275,7 +276,9 @@ the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
      - 3:0
      - ``RESTART_LIMIT``
      - restarts of one walk after which the walker asks the sequencer to hold
-       the next broadcast
+       the next broadcast. A larger value lengthens the walk bound under a
+       fence stream (interface specification, Longest answer under legal
+       load)
    * - ``ENABLE``
      - 0
      - ``PWC``

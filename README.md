@@ -178,6 +178,16 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   reset. Answers kept arriving, so the cluster was not stopped, but whether
   fences starve the walks under slow memory, which would be a forward
   progress fault, has not been analysed. It passes on two tiles.
+- Under a sustained stream of fences that mark every walk, at memory near
+  its latency bound, a miss of any walk kind can reach its retry limit and be
+  answered with an access fault and a fatal record, because after its
+  seventh reissue the L1 takes only an answer of the current generation
+  (interface specification, Longest answer under legal load). The walk
+  itself completes within its stated bound. No test reaches this yet.
+- While a tile never acknowledges, every broadcast fails and no starvation
+  hold follows a failed broadcast, so a nested walk at the longest latency
+  under a fence stream can starve until the stream ends. Its misses end at
+  the retry limit with an access fault and a fatal record.
 - `make synth-unit UNIT=wren_l1d` misses 2500 ps at WC with the 16-entry
   data miss buffer. Its register-to-register slack is 227.0 ps, but the path
   from the input `clean_i`, with the input delay of the constraints, through
