@@ -48,6 +48,7 @@ module tb_ptw;
   logic mark_done;
   logic walk_hold;
   wren_requester_t hold_requester;
+  logic hold_marked;
   logic [EpochWidth-1:0] epoch;
   wren_ctrl_t ctrl;
   logic walk_event;
@@ -92,6 +93,7 @@ module tb_ptw;
       .mark_done_o        (mark_done),
       .walk_hold_o        (walk_hold),
       .hold_requester_o   (hold_requester),
+      .hold_marked_o      (hold_marked),
       .epoch_i            (epoch),
       .ctrl_i             (ctrl),
       .walk_event_o       (walk_event),
@@ -2161,6 +2163,249 @@ module tb_ptw;
     finish_test("directed sizes and faults", start_errors);
   endtask
 
+
+  // Latest walk result, for the hold tests that follow one walk to its answer
+  logic [EpochWidth-1:0] last_rsp_epoch;
+  logic last_rsp_nofill;
+  always @(posedge clk) begin
+    if (walk_rsp_valid) begin
+      last_rsp_epoch  <= walk_rsp.epoch;
+      last_rsp_nofill <= walk_rsp.nofill;
+    end
+  end
+
+  task automatic wait_walks(int limit);
+    int n;
+    n = 0;
+    while ((pending.size() > 0 || walk_valid || busy_any()) && n < limit) begin
+      @(posedge clk);
+      n++;
+    end
+    @(posedge clk);
+    if (n >= limit) fail("the walk did not answer");
+  endtask
+
+  task automatic set_restart_limit(logic [3:0] limit);
+    // Change the control between edges, as a register write does
+    @(negedge clk);
+    ctrl.walk_restart_limit = limit;
+  endtask
+
+  // Clean like the shootdown engine and sample what the walkers report with mark_done
+  task automatic marked_shootdown(wren_inv_op_t op, output bit marked,
+                                  output wren_requester_t named);
+    send_mark(op);
+    while (!mark_done) @(posedge clk);
+    marked = hold_marked;
+    named  = hold_requester;
+    pwc_invalidate(op);
+    if (op.full || op.kind == FenceHfenceGvma) gstage_table.delete();
+    repeat ($urandom_range(0, 4)) @(posedge clk);
+    epoch <= epoch + 1'b1;
+    @(posedge clk);
+  endtask
+
+  function automatic wren_inv_op_t full_op();
+    wren_inv_op_t op;
+    op = '0;
+    op.kind = FenceSfenceVma;
+    op.full = 1'b1;
+    return op;
+  endfunction
+
+  function automatic walk_t tagged_walk(int ci, logic [VpnWidth-1:0] vpn, wren_access_e access,
+                                        int tile, int entry);
+    walk_t w;
+    wren_needs_t n;
+    n = '0;
+    n.access = access;
+    n.priv = PrivS;
+    w.ci = ci;
+    w.req = make_req(ci, vpn, n);
+    w.req.req.requester.tile = TileWidth'(tile);
+    w.req.req.requester.port = PortD;
+    w.req.req.requester.entry = MissIndexWidth'(entry);
+    w.req.req.requester.gen = '0;
+    return w;
+  endfunction
+
+  // At a restart limit of 0 a walker that takes a new walk in its answer cycle stays held, and
+  // the name must still reach the other held walkers in turn
+  task automatic test_held_walker_round_robin();
+    int unsigned start_errors;
+    int marks;
+    int others;
+    int next_entry;
+    bit marked;
+    bit found;
+    wren_requester_t named;
+    wren_requester_t last_named;
+    walk_t long_walk;
+    start_errors = errors;
+    setup_contexts(1);
+    for (int k = 0; k < 8; k++) void'(map_page(0, 38'h50 + 38'(k), 0, 0, 44'h900 + 44'(k), 10'h0c3,
+                                             2'd0, 0));
+    void'(map_page(5, 38'h51, 0, 0, 44'h950, 10'h0c3, 2'd0, 0));
+    set_restart_limit(4'd0);
+    lat_min = 20;
+    lat_max = 30;
+    next_entry = 0;
+    for (int k = 0; k < 3; k++) begin
+      pending.push_back(tagged_walk(0, 38'h50 + 38'(k), AccLoad, 1, next_entry));
+      next_entry++;
+    end
+    long_walk = tagged_walk(5, 38'h51, AccLoad, 7, 0);
+    pending.push_back(long_walk);
+    marks = 0;
+    others = 0;
+    found = 0;
+    last_named = '1;
+    while (marks < 40 && !found) begin
+      // Keep fresh walks waiting, so that each answer cycle starts the next walk
+      repeat (300) begin
+        while (pending.size() < 2) begin
+          pending.push_back(tagged_walk(0, 38'h50 + 38'(next_entry % 8), AccLoad, 1,
+                                        1 + (next_entry % 6)));
+          next_entry++;
+        end
+        @(posedge clk);
+      end
+      marked_shootdown(full_op(), marked, named);
+      marks++;
+      if (marked && (named == long_walk.req.req.requester)) begin
+        found = 1;
+      end else if (marked && (named != last_named)) begin
+        others++;
+        last_named = named;
+      end
+    end
+    $display("[%0d] round robin: the long walk named after %0d marks and %0d other names", cycle,
+             marks, others);
+    if (!found) fail("the long walk on the last walker was never named");
+    if (others > int'(Walkers) - 1) begin
+      fail($sformatf("%0d other walks named before the long one, at most %0d", others,
+                     Walkers - 1));
+    end
+    set_restart_limit(4'd4);
+    lat_min = 2;
+    lat_max = 60;
+    wait_idle(40000);
+    finish_test("held walkers named round-robin at restart limit 0", start_errors);
+  endtask
+
+  // A mark while the named walk's exclusive write is outstanding restarts the walk, and one
+  // while its answer waits for the result port leaves it alone and is not reported
+  task automatic test_hold_marked_write();
+    int unsigned start_errors;
+    bit marked;
+    wren_requester_t named;
+    logic [EpochWidth-1:0] marked_epoch;
+    walk_t w;
+    start_errors = errors;
+    setup_contexts(1);
+    // Writable leaf with A set and D clear, so that a store sets D
+    void'(map_page(0, 38'h61, 0, 0, 44'h961, 10'h047, 2'd0, 0));
+    set_restart_limit(4'd0);
+    lat_min = 20;
+    lat_max = 30;
+    w = tagged_walk(0, 38'h61, AccStore, 2, 5);
+    pending.push_back(w);
+    do @(posedge clk);
+    while (!(mem_req_valid && mem_req_ready && (mem_req.op == MemWriteExcl)));
+    @(posedge clk);
+    marked_shootdown(context_op(0), marked, named);
+    marked_epoch = epoch;
+    if (!marked) fail("a mark during the exclusive write was not reported");
+    if (named != w.req.req.requester) fail("hold_requester is not the marked walk's requester");
+    wait_walks(20000);
+    if (last_rsp_nofill || (last_rsp_epoch != marked_epoch)) begin
+      fail($sformatf("the walk answered with epoch %0d and no-fill %0d, not restarted at %0d",
+                     last_rsp_epoch, last_rsp_nofill, marked_epoch));
+    end
+    wait_idle(4000);
+    finish_test("mark during the exclusive write restarts the named walk", start_errors);
+  endtask
+
+  task automatic test_hold_marked_answer();
+    int unsigned start_errors;
+    int unsigned sink_before;
+    bit marked;
+    wren_requester_t named;
+    logic [EpochWidth-1:0] start_epoch;
+    walk_t w;
+    start_errors = errors;
+    setup_contexts(1);
+    for (int k = 0; k < 5; k++) void'(map_page(0, 38'h70 + 38'(k), 0, 0, 44'h970 + 44'(k), 10'h0c3,
+                                             2'd0, 0));
+    set_restart_limit(4'd0);
+    lat_min = 20;
+    lat_max = 30;
+    // Fill the L2 fill queue, so that the last walk waits in its answer
+    sink_before = sink_pct;
+    sink_pct = 0;
+    for (int k = 0; k < 4; k++) pending.push_back(tagged_walk(0, 38'h70 + 38'(k), AccLoad, 3, k));
+    repeat (1500) @(posedge clk);
+    start_epoch = epoch;
+    w = tagged_walk(0, 38'h74, AccLoad, 3, 4);
+    pending.push_back(w);
+    repeat (1500) @(posedge clk);
+    if (!busy_any()) fail("the last walk did not wait for the fill queue");
+    marked_shootdown(context_op(0), marked, named);
+    if (marked) fail("a mark of a walk waiting in its answer was reported as a restart");
+    sink_pct = sink_before;
+    wait_walks(20000);
+    if (last_rsp_epoch != start_epoch) begin
+      fail($sformatf("the answering walk restarted, epoch %0d, started at %0d", last_rsp_epoch,
+                     start_epoch));
+    end
+    set_restart_limit(4'd4);
+    lat_min = 2;
+    lat_max = 60;
+    wait_idle(4000);
+    finish_test("mark of an answering walk is not reported", start_errors);
+  endtask
+
+  // The tagged requester is the one sampled at the last counting mark, also after the name
+  // has moved to another walker
+  task automatic test_hold_requester_sampled();
+    int unsigned start_errors;
+    bit marked;
+    wren_requester_t named;
+    walk_t short_walk;
+    walk_t long_walk;
+    start_errors = errors;
+    setup_contexts(1);
+    void'(map_page(0, 38'h80, 0, 0, 44'h980, 10'h0c3, 2'd0, 0));
+    void'(map_page(5, 38'h81, 0, 0, 44'h981, 10'h0c3, 2'd0, 0));
+    set_restart_limit(4'd0);
+    lat_min = 20;
+    lat_max = 30;
+    short_walk = tagged_walk(0, 38'h80, AccLoad, 4, 1);
+    long_walk = tagged_walk(5, 38'h81, AccLoad, 5, 2);
+    pending.push_back(short_walk);
+    pending.push_back(long_walk);
+    repeat (40) @(posedge clk);
+    marked_shootdown(full_op(), marked, named);
+    if (!marked || (named != short_walk.req.req.requester)) begin
+      fail("the first mark did not name the walk on the lowest walker");
+    end
+    // Let the short walk answer, which moves the name, with no mark in between
+    while (busy_count != 1) @(posedge clk);
+    repeat (4) @(posedge clk);
+    if (hold_requester != short_walk.req.req.requester) begin
+      fail("hold_requester moved without a mark");
+    end
+    marked_shootdown(full_op(), marked, named);
+    if (!marked || (named != long_walk.req.req.requester)) begin
+      fail("the next mark did not name the remaining held walk");
+    end
+    set_restart_limit(4'd4);
+    lat_min = 2;
+    lat_max = 60;
+    wait_idle(20000);
+    finish_test("tagged requester sampled at the counting mark", start_errors);
+  endtask
+
   // A stream of marks restarts one walk until the hold
   task automatic test_restart_hold();
     int unsigned start_errors;
@@ -2196,10 +2441,20 @@ module tb_ptw;
     $display("[%0d] walk_hold after %0d marks, limit %0d", cycle, marks, ctrl.walk_restart_limit);
     if (!walk_hold) fail("walk_hold never rose");
     if (marks != ctrl.walk_restart_limit) fail("walk_hold did not rise at the restart limit");
-    if (walk_hold && (hold_requester != w.req.req.requester)) begin
-      fail($sformatf("hold_requester %h is not the held walk's requester %h", hold_requester,
-                     w.req.req.requester));
-    end    // The engine holds the next broadcast, so the walk finishes
+    // The next mark restarts the named walk and names its requester for tagging
+    if (walk_hold) begin
+      bit marked;
+      wren_requester_t named;
+      do @(posedge clk); while (!(mem_req_valid && mem_req_ready));
+      repeat (2) @(posedge clk);
+      marked_shootdown(context_op(0), marked, named);
+      if (!marked) fail("the mark of the held walk did not report hold_marked");
+      if (named != w.req.req.requester) begin
+        fail($sformatf("hold_requester %h is not the held walk's requester %h", named,
+                       w.req.req.requester));
+      end
+    end
+    // The engine holds the next broadcast, so the walk finishes
     while (busy_any()) begin
       if (!walk_hold && !walk_rsp_valid) fail("walk_hold fell before the walk answered");
       @(posedge clk);
@@ -2481,6 +2736,10 @@ module tb_ptw;
     test_restart_hold();
     test_unrelated_fences();
     test_restart_after_epoch();
+    test_held_walker_round_robin();
+    test_hold_marked_write();
+    test_hold_marked_answer();
+    test_hold_requester_sampled();
     test_reset();
 
     $display("tb_ptw: %0d walks, faults none/page/guest/access %0d/%0d/%0d/%0d", walks_done,

@@ -63,8 +63,9 @@ module wren_ptw
     output logic                     mark_done_o,
     output logic                     walk_hold_o,
 
-    // First requester of the held walk
+    // Held walk to tag, and whether the mark just done restarts it
     output wren_requester_t hold_requester_o,
+    output logic            hold_marked_o,
 
     input logic       [EpochWidth-1:0] epoch_i,
     input wren_ctrl_t                  ctrl_i,
@@ -88,6 +89,7 @@ module wren_ptw
   logic [Walkers-1:0] free;
   logic [WalkerSlots-1:0] busy_slots;
   logic [Walkers-1:0] hold;
+  logic [Walkers-1:0] mark_restart;
   logic [Walkers-1:0] pwc_request;
   logic [Walkers-1:0] pwc_grant;
   logic [Walkers-1:0] pwc_fill_offer;
@@ -151,6 +153,17 @@ module wren_ptw
   inv_op_t window_op_q;
   logic [EpochWidth-1:0] epoch_seen_q;
   wren_requester_t walker_requester_q[Walkers];
+
+  // Named held walker, passed round-robin when its walk ends
+  logic named_valid_q;
+  logic [WalkerIndexWidth-1:0] named_q;
+  logic named_end;
+  logic [Walkers-1:0] candidates;
+  logic next_valid;
+  logic [WalkerIndexWidth-1:0] next_named;
+  logic named_marked;
+  logic hold_marked_q;
+  wren_requester_t tag_requester_q;
 
   // Busy walkers by memory-port index, for the response check
   assign busy_slots = WalkerSlots'(busy);
@@ -224,6 +237,7 @@ module wren_ptw
         .window_i(window_q),
         .window_op_i(window_op_q),
         .hold_o(hold[w]),
+        .mark_restart_o(mark_restart[w]),
         .epoch_i(epoch_i),
         .ctrl_i(ctrl_i)
     );
@@ -517,15 +531,59 @@ module wren_ptw
     end
   end
 
-  // Name the requester of the lowest held walker
+  // Move the name when the named walk ends or is no longer held. A walker that takes a new
+  // walk in its answer cycle keeps its hold at a restart limit of 0, so the end of the walk
+  // moves the name too.
+  assign named_end  = !named_valid_q || !hold[named_q] || releasing[named_q] || start[named_q];
+  assign candidates = hold & ~releasing & ~start;
+
+  // Pick the first candidate after the named walker, itself last
   always_comb begin
-    hold_requester_o = '0;
-    for (int w = Walkers - 1; w >= 0; w--) begin
-      if (hold[w]) begin
-        hold_requester_o = walker_requester_q[w];
+    int index;
+    next_valid = 1'b0;
+    next_named = named_q;
+    for (int step = Walkers; step >= 1; step--) begin
+      index = int'(named_q) + step;
+      if (index >= int'(Walkers)) begin
+        index = index - int'(Walkers);
+      end
+      if (candidates[index]) begin
+        next_valid = 1'b1;
+        next_named = WalkerIndexWidth'(index);
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      named_valid_q <= 1'b0;
+      named_q <= '0;
+    end else if (named_end) begin
+      named_valid_q <= next_valid;
+      named_q <= next_valid ? next_named : named_q;
+    end
+  end
+
+  // Sample the named walk's requester when a mark will restart it, so that only the walk that
+  // the asking broadcast restarted is tagged
+  assign named_marked = mark_valid_i && named_valid_q && hold[named_q] && mark_restart[named_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_marked_q <= 1'b0;
+    end else begin
+      hold_marked_q <= named_marked;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (named_marked) begin
+      tag_requester_q <= walker_requester_q[named_q];
+    end
+  end
+
+  assign hold_marked_o = hold_marked_q;
+  assign hold_requester_o = tag_requester_q;
 
   // Assertions
   initial begin
@@ -576,6 +634,20 @@ module wren_ptw
 
   FillPushHasSpace :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !fill_push || fill_space);
+
+  NamedIsHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) named_valid_q |-> ($past(
+      hold
+  ) & (Walkers'(1) << named_q)) != '0);
+
+  NamedChangesAtWalkEnd :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    named_valid_q && !named_end |=> named_valid_q && $stable(
+      named_q
+  ));
+
+  MarkedOnlyWithDone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_marked_o |-> mark_done_o);
 
   MarkDoneFollowsMark :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(mark_valid_i) || mark_done_o);

@@ -82,6 +82,7 @@ module wren_ptw_walker
     input  logic                          window_i,
     input  wren_inv_op_t                  window_op_i,
     output logic                          hold_o,
+    output logic                          mark_restart_o,
 
     input logic       [EpochWidth-1:0] epoch_i,
     /* verilator lint_off UNUSEDSIGNAL */  // other controls belong to other units
@@ -113,6 +114,9 @@ module wren_ptw_walker
   logic restart_bypass;
   logic epoch_wait;
   logic restart;
+  logic answering;
+  logic mark_hit;
+  logic counted_q;
 
   // G-stage translation
   logic guest_begin;
@@ -178,6 +182,7 @@ module wren_ptw_walker
       .epoch_wait_i       (epoch_wait),
       .nofill_i           (nofill_q),
       .restart_o          (restart),
+      .answering_o        (answering),
       .lookup_ok_i        (lookup_ok),
       .purpose_i          (purpose_q),
       .guest_ppn_i        (guest_ppn_q),
@@ -253,8 +258,22 @@ module wren_ptw_walker
       .walk_epoch_o    (epoch_q),
       .nofill_o        (nofill_q),
       .epoch_wait_o    (epoch_wait),
+      .mark_hit_o      (mark_hit),
       .hold_o          (hold_o)
   );
+
+  // Count a mark for the hold only when it will restart the walk
+  assign mark_restart_o = mark_hit && !answering;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counted_q <= 1'b0;
+    end else if (start_i || restart) begin
+      counted_q <= 1'b0;
+    end else if (mark_restart_o) begin
+      counted_q <= 1'b1;
+    end
+  end
 
   // G-stage translation
   wren_ptw_walker_guest #(
@@ -355,5 +374,11 @@ module wren_ptw_walker
     (!mem_grant_i || mem_req_valid_o) && (!pwc_grant_i || pwc_req_valid_o)
     && (!check_grant_i || check_valid_o) && (!finish_grant_i || finish_valid_o)
     && (!glookup_grant_i || glookup_valid_o));
+
+  MarkedWalkRestarts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) counted_q |-> !finish_answer_o);
+
+  CountedMarkNotAnswering :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mark_restart_o |-> !finish_answer_o);
 
 endmodule

@@ -50,6 +50,7 @@ module wren_ptw_walker_control
     input  logic epoch_wait_i,
     input  logic nofill_i,
     output logic restart_o,
+    output logic answering_o,
 
     // G-stage translation
     input  logic                                  lookup_ok_i,
@@ -469,9 +470,15 @@ module wren_ptw_walker_control
       end
 
       // Settle the exclusive write
+      // A marked walk restarts whatever the write's outcome, so that a mark always restarts it.
+      // A bit that was written is read back by the restarted walk.
       StateWriteWait: begin
         if (mem_rsp_here) begin
-          if (mem_error) begin
+          if (nofill_i) begin
+            exclusive_d = 1'b0;
+            after_d = AfterRestart;
+            state_d = StateRead;
+          end else if (mem_error) begin
             fault_d = FaultAccess;
             exclusive_d = 1'b0;
             state_d = StateAnswer;
@@ -490,18 +497,19 @@ module wren_ptw_walker_control
               xlate_d.s1.d = pte_q[PteDirtyBit];
               state_d = StateAnswer;
             end
-          end else if (nofill_i) begin
-            exclusive_d = 1'b0;
-            after_d = AfterRestart;
-            state_d = StateRead;
           end else begin
             state_d = StateRead;
           end
         end
       end
 
+      // Release the exclusive read, restarting a marked walk in place of its next step
       StateRelease: begin
-        if (mem_grant_i) begin
+        if (mem_grant_i && nofill_i) begin
+          exclusive_d = 1'b0;
+          after_d = AfterRestart;
+          state_d = StateRead;
+        end else if (mem_grant_i) begin
           exclusive_d = 1'b0;
           unique case (after_q)
             AfterAnswer: state_d = StateAnswer;
@@ -730,6 +738,9 @@ module wren_ptw_walker_control
 
   // Drive the step events
   assign restart_o = restart;
+
+  // The walk answers next without looking at its mark again
+  assign answering_o = (state_d == StateAnswer) || (state_d == StateIdle);
   assign guest_begin_o = guest_begin;
   assign begin_purpose_o = begin_purpose;
   assign begin_ppn_o = begin_ppn;

@@ -38,6 +38,7 @@ module wren_ptw_walker_restart
     output logic         [EpochWidth-1:0] walk_epoch_o,
     output logic                          nofill_o,
     output logic                          epoch_wait_o,
+    output logic                          mark_hit_o,
     output logic                          hold_o
 );
 
@@ -146,6 +147,7 @@ module wren_ptw_walker_restart
   );
   assign walk_epoch_o = epoch_q;
   assign nofill_o = nofill_q;
+  assign mark_hit_o = mark_hit;
   assign hold_o = busy && (restarts_q >= ctrl_i.walk_restart_limit);
 
   // Assertions
