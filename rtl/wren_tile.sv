@@ -236,6 +236,7 @@ module wren_tile
   logic walk_hold;
   logic walk_held;
   wren_requester_t hold_requester;
+  logic hold_marked;
   logic irelease_valid;
   logic [EpochWidth-1:0] irelease_epoch;
   logic drelease_valid;
@@ -514,6 +515,7 @@ module wren_tile
       .mark_done_o        (mark_done),
       .walk_hold_o        (walk_hold),
       .hold_requester_o   (hold_requester),
+      .hold_marked_o      (hold_marked),
       .epoch_i            (epoch),
       .ctrl_i             (ctrl),
       .walk_event_o       (events.walk),
@@ -628,6 +630,7 @@ module wren_tile
       .mark_epoch_o            (mark_epoch),
       .mark_done_i             (mark_done),
       .walk_hold_i             (walk_hold),
+      .hold_marked_i           (hold_marked),
       .walk_held_o             (walk_held),
       .irelease_valid_i        (irelease_valid),
       .irelease_epoch_i        (irelease_epoch),

@@ -241,6 +241,7 @@ module wren_formal_sdn_bench
         .mark_epoch_o            (mark_epoch[tile]),
         .mark_done_i             (mark_done[tile]),
         .walk_hold_i             (walk_hold[tile]),
+        .hold_marked_i           (walk_hold[tile]),
         .walk_held_o             (),
         .irelease_valid_i        (release_valid[tile]),
         .irelease_epoch_i        (epoch[tile]),

@@ -9,11 +9,13 @@ module wren_sdn_tb
   localparam int unsigned HopCycles = 2;
   localparam int unsigned Timeout = 32 * NumTiles;
   localparam int unsigned Retries = 2;
+  localparam int unsigned HoldLimit = 32 * Timeout;
 
   function automatic wren_cfg_t tb_cfg();
     wren_cfg_t cfg;
     cfg = WrenCfgDefault;
     cfg.num_tiles = NumTiles;
+    cfg.sdn_hold_limit = HoldLimit;
     return cfg;
   endfunction
 
@@ -86,6 +88,7 @@ module wren_sdn_tb
   logic [EpochWidth-1:0] mark_epoch[NumTiles];
   logic mark_done[NumTiles];
   logic walk_hold[NumTiles];
+  logic hold_marked[NumTiles];
   logic [1:0] release_valid[NumTiles];
   logic [1:0][EpochWidth-1:0] release_epoch[NumTiles];
   logic held_valid[NumTiles];
@@ -150,6 +153,7 @@ module wren_sdn_tb
         .mark_epoch_o            (mark_epoch[tile]),
         .mark_done_i             (mark_done[tile]),
         .walk_hold_i             (walk_hold[tile]),
+        .hold_marked_i           (hold_marked[tile] && mark_done[tile]),
         .walk_held_o             (),
         .irelease_valid_i        (release_valid[tile][0]),
         .irelease_epoch_i        (release_epoch[tile][0]),
@@ -867,6 +871,7 @@ module wren_sdn_tb
       tx_blocked[tile] = 1'b0;
       fatal_missing_at[tile] = '0;
       walk_hold[tile] <= 1'b0;
+      hold_marked[tile] <= 1'b1;
       release_valid[tile] <= '0;
       release_epoch[tile] <= '0;
       held_valid[tile] <= 1'b0;
@@ -1357,12 +1362,25 @@ module wren_sdn_tb
       end else if (word == "hold") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         walk_hold[tile] <= value[0];
+      end else if (word == "marked") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        hold_marked[tile] <= value[0];
       end else if (word == "release") begin
         void'($sscanf(line, "%s %d %d %d", word, tile, src, value));
         send_release(tile, 1, epoch[src] - EpochWidth'(value));
       end else if (word == "count") begin
         void'($sscanf(line, "%s %d %d %d %d", word, tile, src, value, count));
         send_count(tile, count, epoch[src] - EpochWidth'(value));
+      end else if (word == "timing") begin
+        // A timeout of 0 returns to the testbench's own timing
+        void'($sscanf(line, "%s %d %d", word, value, count));
+        ctrl.sdn_timeout = TimeoutWidth'((value == 0) ? Timeout : value);
+        ctrl.sdn_retries = RetryWidth'((value == 0) ? Retries : count);
+      end else if (word == "completed") begin
+        void'($sscanf(line, "%s %s %d", word, msg_name, tile));
+        kind = msg_name == "fence" ? KindFence : msg_name == "command" ? KindCmd : KindInbound;
+        check((open_work(kind, tile) < 0) && (last_work(kind, tile) >= 0), $sformatf(
+              "%s from tile %0d completed by cycle %0d", msg_name, tile, cycle));
       end else if ((word == "pending") || (word == "settle")) begin
         void'($sscanf(line, "%s %s %d", word, msg_name, tile));
         kind = msg_name == "fence" ? KindFence : msg_name == "command" ? KindCmd : KindInbound;
@@ -1583,6 +1601,7 @@ module wren_sdn_tb
       cmd_req[tile] = '0;
       cluster_in[tile] = '0;
       walk_hold[tile] = 1'b0;
+      hold_marked[tile] = 1'b1;
       release_valid[tile] = '0;
       release_epoch[tile] = '0;
       held_valid[tile] = 1'b0;

@@ -62,6 +62,7 @@ package wren_pkg;
     int unsigned walk_restart_limit;
     int unsigned axi_drain;
     int unsigned mem_latency_bound;
+    int unsigned sdn_hold_limit;
   } wren_cfg_t;
 
   // Shipped build
@@ -87,7 +88,8 @@ package wren_pkg;
       sdn_retries: 4,
       walk_restart_limit: 4,
       axi_drain: 1100,
-      mem_latency_bound: 1024
+      mem_latency_bound: 1024,
+      sdn_hold_limit: 67584
   };
 
   // Layout build, under the router's cell budget
@@ -112,7 +114,8 @@ package wren_pkg;
       sdn_retries: 4,
       walk_restart_limit: 4,
       axi_drain: 1100,
-      mem_latency_bound: 1024
+      mem_latency_bound: 1024,
+      sdn_hold_limit: 67584
   };
 
   // Formal build, two tiles and small tables
@@ -137,7 +140,8 @@ package wren_pkg;
       sdn_retries: 2,
       walk_restart_limit: 2,
       axi_drain: 40,
-      mem_latency_bound: 32
+      mem_latency_bound: 32,
+      sdn_hold_limit: 6
   };
   /* verilator lint_on UNUSEDPARAM */
 

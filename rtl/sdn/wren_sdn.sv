@@ -68,6 +68,7 @@ module wren_sdn
     output logic           [    EpochWidth-1:0] mark_epoch_o,
     input  logic                                mark_done_i,
     input  logic                                walk_hold_i,
+    input  logic                                hold_marked_i,
     output logic                                walk_held_o,
     // Taken answers of held walks, from the instruction and data L1s
     input  logic                                irelease_valid_i,
@@ -153,10 +154,14 @@ module wren_sdn
   logic [HoldCountWidth-1:0] release_taken;
   logic [HoldCountWidth:0] release_sum;
   logic release_join;
+  logic release_older;
   logic drelease_newer;
   logic count_valid_q;
   inv_msg_t count_q;
   logic count_ready;
+  logic count_join;
+  logic count_older;
+  logic [HoldCountWidth:0] count_sum;
 
   logic epoch_valid;
   logic synced;
@@ -386,7 +391,10 @@ module wren_sdn
       .mark_epoch_o    (mark_epoch_o),
       .mark_done_i     (mark_done_i),
       .walk_hold_i     (walk_hold_i),
+      .hold_marked_i   (hold_marked_i),
       .hold_o          (walk_held_o),
+      .held_valid_i    (held_valid_i),
+      .held_epoch_i    (held_epoch_i),
       .adopting_o      (adopting),
       .cleaned_o       (cleaned)
   );
@@ -415,7 +423,8 @@ module wren_sdn
   );
 
   // Release the sequencer's hold for taken fills, counting them in count. A release of the
-  // same epoch joins an unsent one, and a newer release replaces it.
+  // same epoch joins an unsent one, a newer release replaces it and an older one is dropped,
+  // because no broadcast is newer than the one held after.
   assign drelease_newer = drelease_valid_i && (!irelease_valid_i || epoch_newer(
       drelease_epoch_i, irelease_epoch_i
   ));
@@ -424,6 +433,9 @@ module wren_sdn
       (irelease_valid_i && drelease_valid_i && (irelease_epoch_i == drelease_epoch_i)) ?
       HoldCountWidth'(2) : HoldCountWidth'(1);
   assign release_join = release_valid_q && !release_ready && (release_q.epoch == release_epoch);
+  assign release_older = release_valid_q && !release_ready && epoch_newer(
+      release_q.epoch, release_epoch
+  );
   assign release_sum = {1'b0, release_q.count} + {1'b0, release_taken};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -434,7 +446,7 @@ module wren_sdn
       if (release_valid_q && release_ready) begin
         release_valid_q <= 1'b0;
       end
-      if (irelease_valid_i || drelease_valid_i) begin
+      if ((irelease_valid_i || drelease_valid_i) && !release_older) begin
         release_valid_q <= 1'b1;
         release_q <= '0;
         release_q.msg <= InvRelease;
@@ -450,7 +462,12 @@ module wren_sdn
     end
   end
 
-  // Give the sequencer the number of tagged answers of a held walk of this tile's slice
+  // Give the sequencer the number of tagged answers of a held walk of this tile's slice, under
+  // the release register's rule
+  assign count_join  = count_valid_q && !count_ready && (count_q.epoch == held_epoch_i);
+  assign count_older = count_valid_q && !count_ready && epoch_newer(count_q.epoch, held_epoch_i);
+  assign count_sum   = {1'b0, count_q.count} + {1'b0, held_count_i};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_valid_q <= 1'b0;
@@ -459,7 +476,7 @@ module wren_sdn
       if (count_valid_q && count_ready) begin
         count_valid_q <= 1'b0;
       end
-      if (held_valid_i) begin
+      if (held_valid_i && !count_older) begin
         count_valid_q <= 1'b1;
         count_q <= '0;
         count_q.msg <= InvRelease;
@@ -467,7 +484,8 @@ module wren_sdn
         count_q.src <= tile_id_i;
         count_q.origin <= tile_id_i;
         count_q.hold <= 1'b1;
-        count_q.count <= held_count_i;
+        count_q.count <= !count_join ? held_count_i :
+            (count_sum[HoldCountWidth] ? CountLimit : count_sum[HoldCountWidth-1:0]);
         count_q.epoch_valid <= 1'b1;
         count_q.status <= StatusOk;
         count_q.epoch <= held_epoch_i;
@@ -611,6 +629,16 @@ module wren_sdn
 
   AcceptNeedsEpoch :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept_o |-> epoch_valid_o);
+
+  ReleaseKeepsNewest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    release_valid_q && !release_ready |=> release_valid_q &&
+        !epoch_newer($past(release_q.epoch), release_q.epoch));
+
+  CountKeepsNewest :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_valid_q && !count_ready |=> count_valid_q &&
+        !epoch_newer($past(count_q.epoch), count_q.epoch));
 
   SequencerOnlyOnTileZero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -47,7 +47,11 @@ module wren_sdn_clean
     output logic           [EpochWidth-1:0] mark_epoch_o,
     input  logic                            mark_done_i,
     input  logic                            walk_hold_i,
+    input  logic                            hold_marked_i,
     output logic                            hold_o,
+    // Count of the tagged walk
+    input  logic                            held_valid_i,
+    input  logic           [EpochWidth-1:0] held_epoch_i,
     // Events
     output logic                            cleaned_o
 );
@@ -85,6 +89,9 @@ module wren_sdn_clean
   logic l2_done_q;
   logic pwc_done_q;
   logic hold_q;
+  logic ask_q;
+  logic [EpochWidth-1:0] ask_epoch_q;
+  logic ask;
 
   logic pending_valid_q;
   inv_msg_t pending_q;
@@ -131,7 +138,9 @@ module wren_sdn_clean
       (bcast_i.epoch == clean_epoch_q);
 
   assign finish = (state_q == CleanAck);
-  assign hold_end = hold_q && !walk_hold_i && (state_q == CleanIdle) && !start_valid;
+  // Ask for a hold only when this cleaning restarts the named held walk
+  assign ask = walk_hold_i && hold_marked_i;
+  assign hold_end = hold_q && (!walk_hold_i || (held_valid_i && (held_epoch_i == ask_epoch_q)));
 
   // Newest epoch received, for the sequencer's query
   always_comb begin
@@ -186,6 +195,8 @@ module wren_sdn_clean
       l2_done_q <= 1'b0;
       pwc_done_q <= 1'b0;
       hold_q <= 1'b0;
+      ask_q <= 1'b0;
+      ask_epoch_q <= '0;
       pending_valid_q <= 1'b0;
       pending_q <= '0;
     end else begin
@@ -221,10 +232,20 @@ module wren_sdn_clean
         pwc_done_q <= 1'b0;
       end
 
-      // Take the starvation hold when the walks are marked. The requester that takes the
-      // held walk's answer releases the sequencer, so the hold ends here without a message.
+      // Decide the hold when the walks are marked. The tag enable falls at a cleaning that does
+      // not ask, at the tagged walk's count and when no walker is held, and the requesters
+      // release the sequencer, so nothing is sent here when it falls.
+      if (start_valid && !start_duplicate) begin
+        ask_q <= 1'b0;
+      end
       if ((state_q == CleanMarkWait) && mark_done_i) begin
-        hold_q <= hold_q || walk_hold_i;
+        ask_q  <= ask;
+        hold_q <= ask;
+        if (ask) begin
+          ask_epoch_q <= clean_epoch_q;
+        end
+      end else if (start_valid && !start_duplicate && start_noop) begin
+        hold_q <= 1'b0;
       end else if (hold_end) begin
         hold_q <= 1'b0;
       end
@@ -255,7 +276,7 @@ module wren_sdn_clean
         ack_q.origin <= tile_id_i;
         ack_q.epoch_valid <= 1'b1;
         ack_q.status <= StatusOk;
-        ack_q.hold <= hold_q;
+        ack_q.hold <= ask_q && (finish || (start_msg.epoch == epoch_q));
         ack_q.epoch <= finish ? clean_epoch_q : start_msg.epoch;
       end
     end
@@ -340,6 +361,15 @@ module wren_sdn_clean
   ReplyHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     reply_valid_o && !reply_ready_i |=> reply_valid_o);
+
+  HoldSetOnlyByAskingMark :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(hold_q) || $rose(ask_q) |->
+        $past((state_q == CleanMarkWait) && mark_done_i && walk_hold_i && hold_marked_i));
+
+  AckAsksOnlyForItsCleaning :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(ack_valid_q) && ack_q.hold |-> $past(ask_q));
 
   EpochMovesOnlyAtAck :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -42,6 +42,8 @@ module wren_sdn_seq
   localparam logic [EpochWidth-1:0] EpochOne = EpochWidth'(1);
   localparam logic [EpochWidth-1:0] RecoveryJump = EpochWidth'(256);
   localparam int unsigned OwedWidth = HoldCountWidth + TileWidth + 1;
+  localparam int unsigned HoldLimit = Cfg.sdn_hold_limit;
+  localparam int unsigned HoldTimerWidth = $clog2(HoldLimit + 1);
 
   typedef enum logic [2:0] {
     SeqBoot    = 3'd0,
@@ -119,6 +121,12 @@ module wren_sdn_seq
   logic [NumTiles-1:0] holders_q;
   logic [NumTiles-1:0] announced_q;
   logic signed [OwedWidth-1:0] owed_q;
+
+  // Hold limit, counted once the done has left and never restarted in the hold
+  logic [HoldTimerWidth-1:0] hold_timer_q;
+  logic hold_started_q;
+  logic hold_running;
+  logic hold_expired;
 
   // Query after reset
   logic [NumTiles-1:0] replied_q;
@@ -295,7 +303,12 @@ module wren_sdn_seq
   assign all_acked = ((acked_q | ack_set) & present) == present;
   assign all_replied = ((replied_q | reply_set) & present) == present;
   assign expired = (state_q == SeqQuery) ? (timer_q >= ctrl_i.sdn_timeout) :
-      (state_q == SeqHold) ? (timer_q >= act_timing_q.timeout) : (timer_q >= act_period_q);
+      (timer_q >= act_period_q);
+
+  // Start the hold limit when the done leaves the output register. A kept done sent later
+  // only follows it, so it must not restart the count.
+  assign hold_running = hold_started_q || !tx_valid_q || tx_ready_i;
+  assign hold_expired = 32'(hold_timer_q) >= HoldLimit;
   assign out_of_retries = (state_q == SeqQuery) ? (retries_q >= ctrl_i.sdn_retries) :
       (retries_q >= act_timing_q.retries);
 
@@ -388,6 +401,8 @@ module wren_sdn_seq
       query_max_q <= '0;
       tx_valid_q <= 1'b0;
       tx_q <= '0;
+      hold_timer_q <= '0;
+      hold_started_q <= 1'b0;
     end else begin
       if (tx_valid_q && tx_ready_i) begin
         tx_valid_q <= 1'b0;
@@ -397,6 +412,17 @@ module wren_sdn_seq
       holders_q <= holders;
       announced_q <= announced;
       owed_q <= owed;
+
+      // Count the hold from the done's departure
+      if (state_q != SeqHold) begin
+        hold_timer_q   <= '0;
+        hold_started_q <= 1'b0;
+      end else if (hold_running) begin
+        hold_started_q <= 1'b1;
+        if (!hold_expired) begin
+          hold_timer_q <= hold_timer_q + 1'b1;
+        end
+      end
 
       // Send a kept done again, the broadcast's own messages below take precedence
       if (again_take) begin
@@ -617,7 +643,7 @@ module wren_sdn_seq
 
         // Hold the next broadcast until a starved walk has answered
         SeqHold: begin
-          if (released || expired) begin
+          if (released || hold_expired) begin
             hold_req_q <= 1'b0;
             state_q <= SeqIdle;
           end
@@ -634,7 +660,7 @@ module wren_sdn_seq
   assign tx_o = tx_q;
   assign cancelled_o = cancelled_q || ((state_q inside {SeqCollect, SeqRetx}) && busy_cancel);
   assign cancelled_epoch_o = act_epoch_q;
-  assign hold_timeout_o = (state_q == SeqHold) && !released && expired;
+  assign hold_timeout_o = (state_q == SeqHold) && !released && hold_expired;
   assign retransmit_o = ((state_q == SeqRetx) && tx_free && ((retx_q & ~ack_set) != '0)) ||
       ((state_q == SeqQuery) && expired && !out_of_retries && !all_replied && tx_free);
 
@@ -656,6 +682,8 @@ module wren_sdn_seq
   initial begin
     assert (NumEntries <= Cfg.seq_queue_depth)
     else $error("wren_sdn_seq: two queue entries per tile exceed seq_queue_depth");
+    assert (Cfg.sdn_hold_limit >= 1)
+    else $error("wren_sdn_seq: sdn_hold_limit must be at least 1");
   end
 
   TxHeld :
@@ -687,6 +715,23 @@ module wren_sdn_seq
 
   AckedOnlyPresent :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (acked_q & ~present) == '0);
+
+  HoldWithinLimit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SeqHold) |-> 32'(hold_timer_q) <= HoldLimit);
+
+  HoldEndsAtLimit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SeqHold) && hold_expired |=> (state_q == SeqIdle));
+
+  NoStartInHold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SeqHold) |-> !start && !start_catchup);
+
+  HoldTimerMonotonic :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (state_q == SeqHold) && $past(state_q == SeqHold) && $past(hold_started_q) |->
+        hold_timer_q >= $past(hold_timer_q));
 
   HoldOnlyAfterRequest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

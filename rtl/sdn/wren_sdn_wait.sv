@@ -47,11 +47,17 @@ module wren_sdn_wait
   localparam int unsigned HeardWidth = $clog2(HeardLimit + 2);
   localparam int unsigned SilenceWidth = 10;
 
+  // Silence past the periods that covers one hold at its limit, the done's wait at tile 0's
+  // output and the ring and broadcast times around it at every timeout
+  localparam int unsigned Allowance = Cfg.sdn_hold_limit + 34 * Cfg.num_tiles + 72;
+  localparam int unsigned AllowanceWidth = $clog2(Allowance + 1);
+
   logic [TimeoutWidth-1:0] probe_timer_q;
   logic [ProbeWidth-1:0] probe_periods_q;
   logic [TimeoutWidth-1:0] silence_timer_q;
   logic [SilenceWidth-1:0] silence_periods_q;
   logic [SilenceWidth-1:0] silence_limit_q;
+  logic [AllowanceWidth-1:0] allowance_q;
   logic sent_q;
   logic own_q;
   logic ref_valid_q;
@@ -63,6 +69,7 @@ module wren_sdn_wait
   logic probe_expired;
   logic [ProbeWidth-1:0] probe_limit;
   logic silence_end;
+  logic silence_periods_done;
   logic silence_expired;
   logic own_heard;
   logic passed;
@@ -106,7 +113,8 @@ module wren_sdn_wait
       ProbeWidth'(ProbePeriods - 1);
   assign probe_expired = probe_end && (probe_periods_q >= probe_limit);
   assign silence_end = silence_timer_q >= timing_i.timeout;
-  assign silence_expired = silence_end && (silence_periods_q >= silence_limit_q - 1'b1);
+  assign silence_periods_done = silence_periods_q >= silence_limit_q;
+  assign silence_expired = silence_periods_done && (32'(allowance_q) >= Allowance);
 
   // Let a matching done win over every trigger in the same cycle
   assign give_up = waiting_i && !sync_i && !answered_i && !start_i &&
@@ -126,6 +134,7 @@ module wren_sdn_wait
       silence_timer_q <= '0;
       silence_periods_q <= '0;
       silence_limit_q <= '0;
+      allowance_q <= '0;
       sent_q <= 1'b0;
       own_q <= 1'b0;
       ref_valid_q <= 1'b0;
@@ -143,6 +152,7 @@ module wren_sdn_wait
         probe_periods_q <= '0;
         silence_timer_q <= '0;
         silence_periods_q <= '0;
+        allowance_q <= '0;
         sent_q <= 1'b0;
         own_q <= 1'b0;
         ref_valid_q <= 1'b0;
@@ -160,10 +170,17 @@ module wren_sdn_wait
           probe_timer_q <= probe_timer_q + 1'b1;
         end
 
-        // Count the periods in which this tile has taken no broadcast
+        // Count the periods in which this tile has taken no broadcast, then the allowance. The
+        // period count stops at its limit, because at a short timeout the allowance alone
+        // spans more periods than the count holds.
         if (taken_i) begin
           silence_timer_q   <= '0;
           silence_periods_q <= '0;
+          allowance_q       <= '0;
+        end else if (silence_periods_done) begin
+          if (32'(allowance_q) < Allowance) begin
+            allowance_q <= allowance_q + 1'b1;
+          end
         end else if (silence_end) begin
           silence_timer_q   <= '0;
           silence_periods_q <= silence_periods_q + 1'b1;
@@ -221,6 +238,10 @@ module wren_sdn_wait
 
   NotBothAgainAndGiveUp :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(again_o && give_up_o));
+
+  NoSilenceGiveUpBeforeAllowance :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    give_up_o && !counted |-> silence_periods_done && (32'(allowance_q) >= Allowance));
 
   OwnClearedWhenIdle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !waiting_i |=> !own_q);
