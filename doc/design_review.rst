@@ -664,7 +664,7 @@ it stands is listed, with its reason, in the README's known issues.
        hold only when the walk's next state is not its answer, so a walk
        whose answer is offered or taken in the mark's cycle asks nothing.
      - ``test-ptw`` (hold_marked_write, hold_marked_answer),
-       ``MarkedWalkRestarts`` in ``wren_ptw``
+       ``MarkedWalkRestarts`` in ``wren_ptw_walker``
    * - 59
      - Tile 2's named walk X and tile 4's walk Y are both restarted by
        broadcast ``e``, and only tile 2 asks. Y becomes named on tile 4

@@ -63,8 +63,10 @@ test a modified copy.
      - walks of every page size and fault case against a reference walk,
        A/D updates with failed exclusive writes, bus errors, no-fill marking,
        other accesses to the page judged against every result as the MTQ
-       judges a merged requester, and address fences for another page of a
-       walk's context up to the restart hold
+       judges a merged requester, address fences for another page of a
+       walk's context up to the restart hold, the round-robin naming of held
+       walkers at a restart limit of 0, and which marks restart the named
+       walk and are reported for the hold
    * - ``test-pwc``
      - ``dv/pwc``
      - walk cache lookups, fills, parity and invalidation against a model
@@ -75,8 +77,10 @@ test a modified copy.
        request in the first cycle after reset
    * - ``test-sdn``
      - ``dv/sdn``
-     - the shootdown engine on a ring model, and each counterexample of the
-       protocol models
+     - the shootdown engine on a ring model, each counterexample of the
+       protocol models, and the starvation hold's limit, requests, release
+       and count registers and the slots' allowance through a hold, with a
+       hold limit of 32 periods
    * - ``test-csr``
      - ``dv/csr``
      - every register, counter snapshots, error records, injection, and the
