@@ -282,6 +282,13 @@ load allows.
        its guest, and checks every translation, that each L1 of the other
        tiles sends its request to the home slice once (a dropped answer is
        asked again), and that no hold ends at its timeout
+   * - ``hold_slow_memory``
+     - answers every read in 700 to 1,000 cycles, inside the memory's
+       latency bound, loops ASID fences from every tile against a cold
+       single-stage walk on tile 0 for the last tile until the lookup is
+       answered or a hold ends at its timeout, and then checks the
+       translation and that no hold ended at its timeout. It fails on the
+       design as it stands (design review row 57)
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every
@@ -347,7 +354,12 @@ load allows.
        responses to it on the ring, requires a response from before the
        reset to reach an entry whose new miss is open, checks that every
        request after the reset carries an epoch newer than every one before
-       it, and checks every answer against the reference model
+       it, and checks every answer against the reference model. Before the
+       reset it waits for as many requests as the tile can have inside
+       other slices, which on each home is the number of its misses there
+       that get a miss entry, up to its tokens for that home (13 of the 14
+       tokens on eight tiles, because the instruction L1's four entries
+       leave one home with a single miss)
    * - ``reset_first_accesses``
      - resets each tile in turn in mid-traffic, with one of its fences taken
        and not yet answered, a lookup waiting at each lookup port, and a
