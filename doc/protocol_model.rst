@@ -259,6 +259,11 @@ What the models leave out
   from both tiles, so that a held walk answers a remote and a local
   requester, and a restart limit of 0, so that its two fences are enough to
   reach a hold and a broadcast after it.
+* A tile of the message model asks for a hold in every acknowledgement while
+  its walk is held, where ``wren_sdn`` asks only in the cleaning that restarts
+  the named walk and in duplicates of that epoch (rule 10). With one walker
+  and every fence matching the page, the two differ only for a broadcast that
+  cleans nothing, and the model's holds then last longer, never shorter.
 * The slice model has one way, one walker and two requesters, no SECDED
   replay slot, no PLRU, and G-stage lookups only as arbitration bubbles.
 * Each tile has one miss entry and a cap of one in the slice model, so a
@@ -412,6 +417,15 @@ before the sync returned to its done. With ``RULE_CANCEL`` or
 tile 1 and no liveness, failed with the counterexamples listed below on the
 first version of the changed model, and with ``RULE_SYNC_AT_DONE`` false the
 ``sync`` constants fail on the final one.
+
+The hold rule of rule 10 was then given its switch, ``RULE_HOLD_OUTLASTS_WALK``.
+With it false, the ``hold`` constants with one early timeout (``EARLY_BUDGET=1``)
+and no liveness fail the invariant that a walk restarts at most the restart
+limit plus one times, after 1,584,460 states in 32 s: the hold after the
+second fence ends while the held answer is on its way, and the third
+broadcast restarts the walk again. With the switch true the guard of the rule
+"hold timeout" is the one it had before, so every run of ``make model`` has
+the state space of the table above.
 
 Finding of the slice model
 --------------------------
@@ -662,7 +676,8 @@ testbench's ring model.
        timeout, so a lost release could not be seen.
      - A hold timeout raises a corrected event (rule 10)
    * - ``hold_outlasts_walk.case``
-     - cluster test ``hold_slow_memory``, rule 10 as first built
+     - cluster test ``hold_slow_memory``, and the message model with
+       ``RULE_HOLD_OUTLASTS_WALK`` false
      - A hold ended at the shootdown timeout while the held walk, restarted
        from the root at slow memory, was still reading, so the next broadcast
        restarted it again and no hold did its job.

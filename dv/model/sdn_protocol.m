@@ -50,6 +50,7 @@ const
   RULE_REPEAT_ANSWERED: true;
   RULE_CARRIED_TIMING: true;
   RULE_SYNC_AT_DONE: true;
+  RULE_HOLD_OUTLASTS_WALK: true;
 
 type
   Tile: 0..NUM_TILES-1;
@@ -1632,11 +1633,18 @@ begin
   endif;
 end;
 
+-- The hold limit outlasts the held walk, so the hold times out only once its answer can no
+-- longer come. Without that rule a hold may also end early, once a run, while the answer is on
+-- its way.
 rule "hold timeout"
   seq.st = SeqHold &
-  (RULE_RELEASE_AT_REQUESTER ? !HeldAnswerInFlight() : !ReleaseInFlight(seq.hold_tile))
+  ((RULE_RELEASE_AT_REQUESTER ? !HeldAnswerInFlight() : !ReleaseInFlight(seq.hold_tile)) |
+   (!RULE_HOLD_OUTLASTS_WALK & early < EARLY_BUDGET))
 ==>
 begin
+  if (RULE_RELEASE_AT_REQUESTER ? HeldAnswerInFlight() : ReleaseInFlight(seq.hold_tile)) then
+    early := early + 1;
+  endif;
   seq.st := SeqIdle;
   undefine seq.hold_tile;
   undefine seq.hold_epoch;
