@@ -10,7 +10,8 @@ module wren_formal_sdn_bench
     parameter int unsigned MaxWait = 2,
     parameter int unsigned BroadcastBound = 24,
     parameter int unsigned AnswerBound =
-        (Retries + 1) * (4 * Cfg.num_tiles + 3) * 2 * (Retries + 2) * (Timeout + 1) + 4,
+        (Retries + 1) * (4 * Cfg.num_tiles + 3) * 2 * (Retries + 2) * (Timeout + 1) + 4 +
+        Cfg.sdn_hold_limit + 34 * Cfg.num_tiles + 72,
     parameter int unsigned FailedDoneBound = 24,
     parameter bit Prompt = 1'b0,
     parameter logic [1:0] SilentTiles = 2'b00

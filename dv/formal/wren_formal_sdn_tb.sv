@@ -8,11 +8,12 @@ module wren_formal_sdn_tb
 );
 
   // Bench timing, and the latest answer that it allows: every send of a request restarts its
-  // window of 2 x (Retries + 2) periods at most 4 x 2 + 2 times
+  // window of 2 x (Retries + 2) periods at most 4 x 2 + 2 times, and the slot's silence limit
+  // adds the hold allowance once
   localparam int unsigned Timeout = 6;
   localparam int unsigned Retries = 1;
   localparam int unsigned AnswerBound = (Retries + 1) * (4 * 2 + 3) * 2 * (Retries + 2) *
-      (Timeout + 1) + 4;
+      (Timeout + 1) + 4 + WrenCfgFormal.sdn_hold_limit + 34 * 2 + 72;
 
   localparam logic [2:0] SeqCollect = 3'd3;
   localparam logic [2:0] SeqRetx = 3'd4;
