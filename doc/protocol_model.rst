@@ -424,8 +424,11 @@ and no liveness fail the invariant that a walk restarts at most the restart
 limit plus one times, after 1,584,460 states in 32 s: the hold after the
 second fence ends while the held answer is on its way, and the third
 broadcast restarts the walk again. With the switch true the guard of the rule
-"hold timeout" is the one it had before, so every run of ``make model`` has
-the state space of the table above.
+"hold timeout" is the one it had before, so every run of ``make model`` keeps
+its state space. Of those runs, ``hold`` (228,186 states, 11 s), ``holdmerge``
+(238,550 states, 10 s) and ``early`` (1,064,648 states, 20 s) were run again on
+this version and passed with the state counts they had before. The other runs
+were not run again.
 
 Finding of the slice model
 --------------------------

@@ -504,7 +504,8 @@
     wren_fence_req_t fences[$];
     int answers[$];
     longint unsigned window = 2 * (longint'(GiveUpRetries) + 2) * GiveUpTimeout;
-    longint unsigned give_up = (longint'(GiveUpRetries) + 1) * window;
+    longint unsigned give_up = (longint'(GiveUpRetries) + 1) * window + longint'(Cfg.sdn_hold_limit) +
+                               34 * longint'(NumTiles) + 72;
     longint unsigned hold = give_up + give_up / 2 + 4 * GiveUpTimeout;
     longint unsigned reset_start;
     longint unsigned reset_end;
