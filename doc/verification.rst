@@ -286,9 +286,9 @@ load allows.
      - answers every read in 700 to 1,000 cycles, inside the memory's
        latency bound, loops ASID fences from every tile against a cold
        single-stage walk on tile 0 for the last tile until the lookup is
-       answered or a hold ends at its timeout, and then checks the
-       translation and that no hold ended at its timeout. It fails on the
-       design as it stands (design review row 57)
+       answered or a hold ends at its limit, and then checks the
+       translation and that no hold ended at its limit (design review
+       row 57)
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every

@@ -836,7 +836,8 @@ module wren_tb_tests
   localparam logic [11:0] RegSdnFatalInfo = 12'h154;
   localparam int unsigned ShortTimeout = 64;
   localparam int unsigned ShortRetries = 2;
-  localparam int unsigned FailLimit = 40000;
+  // A slot that hears nothing gives up only after its silence periods and the hold allowance
+  localparam int unsigned FailLimit = 40000 + Cfg.sdn_hold_limit + 34 * NumTiles + 72;
 
   // Shorten the shootdown timeout on every tile
   task automatic short_sdn_timeout();

@@ -155,29 +155,13 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   before the loss, against the test's own 75%, although the tokens would
   allow every cycle. The recovery, ordering, record and moved-page checks
   pass. Each failing check is listed in `dv/tb/known_failures.txt`.
-- `row45_reset_giveup` (two and eight tiles): a tile held in reset stops the
-  ring, and nothing restarts the window of a slot waiting on another tile.
-  After five windows (61,440 cycles at the shipped values) such a fence ends
-  with the failed status and a fatal record naming tile 0, and once the tile
-  is back the fence is still broadcast after its answer, followed by its
-  queued repeat (design review row 45). No wrong translation is returned,
-  and the interface specification does not yet state the longest reset that
-  a shootdown survives.
-- `row46_carried_timing` (two and eight tiles): `SDN_CTRL` is reset with its
-  tile, so after a lone reset its slots size their windows from the reset
-  values while the sequencer times broadcasts with tile 0's. With the
-  timeout raised to 65,535 on every tile and one acknowledgement lost, the
-  reset tile's fence gives up after about 61,500 cycles with the failed
-  status (design review row 46). Software must write the same `SDN_CTRL` to a
-  tile after its reset as to the others.
-- `reset_stale_responses` fails on eight tiles (seed 21) since the data miss
-  buffer has 16 entries, and passed with 8. With memory answering in 700 to
-  1,000 cycles and fences from every other tile throughout, only 110 of 261
-  lookups were answered in 600,000 cycles and the test's cycle watchdog
-  expired, and tile 7 sent 13 of the 14 requests the test expects before its
-  reset. Answers kept arriving, so the cluster was not stopped, but whether
-  fences starve the walks under slow memory, which would be a forward
-  progress fault, has not been analysed. It passes on two tiles.
+- After a lone reset a tile's slots size their windows from its reset
+  `SDN_CTRL` until it takes a broadcast, while the sequencer times broadcasts
+  with tile 0's (design review row 46). `row46_carried_timing` (timeout
+  raised to 65,535 and one acknowledgement lost) now passes on two and eight
+  tiles, because the slots' hold allowance outlasts that repeat, but a larger
+  mismatch can still make the reset tile's fence give up. Software must write
+  the same `SDN_CTRL` to a tile after its reset as to the others.
 - Under a sustained stream of fences that mark every walk, at memory near
   its latency bound, a miss of any walk kind can reach its retry limit and be
   answered with an access fault and a fatal record, because after its
