@@ -1354,6 +1354,19 @@ no other property failed. The same twin build was also run with seeds 2 to 9
 outside ``make formal``. None failed, they lost up to five requests each
 (none with seed 3), and the longest wait for an answer was 250 cycles.
 
+The starvation hold of design review row 57 changed the shootdown RTL after
+that run, and the harness's answer bound gained the slots' hold allowance
+(1,074 cycles). The shootdown tasks and twin were then run again, one at a
+time with ``make formal-proof-sdn.TASK`` and ``make formal-twin-sdn.sdn``, on
+a shared machine at a load average of about 8. Each passed: ``safety`` in
+48 s, ``recovery`` 25 s, ``answer`` 27 s, ``cover`` 27 s, ``silent`` 22 s,
+``silent_cover`` 29 s, ``remote`` 93 s, ``remote_cover`` 51 s and the twin in
+13 s. In that twin run 220 fences were answered with ``StatusOk`` and 18 with
+``StatusFailed``, 10 flits were dropped, and the longest wait for an answer
+was 251 cycles. The ring and miss tracker tasks were not run again, and the
+depths are those of the table, at which no task reaches a hold limit or the
+slots' allowance.
+
 The properties, the tasks that check them and their concurrent twins are
 these.
 
