@@ -1363,9 +1363,9 @@ a shared machine at a load average of about 8. Each passed: ``safety`` in
 ``silent_cover`` 29 s, ``remote`` 93 s, ``remote_cover`` 51 s and the twin in
 13 s. In that twin run 220 fences were answered with ``StatusOk`` and 18 with
 ``StatusFailed``, 10 flits were dropped, and the longest wait for an answer
-was 251 cycles. The ring and miss tracker tasks were not run again, and the
-depths are those of the table, at which no task reaches a hold limit or the
-slots' allowance.
+was 251 cycles. The ring and miss tracker tasks were not run again. The
+depths are those of the table. The formal build's hold limit of 6 cycles is
+within them, and the slots' allowance after their silence periods is not.
 
 The properties, the tasks that check them and their concurrent twins are
 these.
