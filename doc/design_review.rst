@@ -648,8 +648,8 @@ it stands is listed, with its reason, in the README's known issues.
        drop an older one.
      - cluster tests ``hold_slow_memory`` and ``reset_stale_responses``,
        ``test-sdn`` (hold_outlasts_walk, hold_times_out, kept_done_in_hold,
-       release_keeps_newest), the message model with
-       ``RULE_HOLD_OUTLASTS_WALK`` false
+       release_keeps_newest) and ``HoldTimerMonotonic`` in ``wren_sdn_seq``,
+       the message model with ``RULE_HOLD_OUTLASTS_WALK`` false
    * - 58
      - Tile 2's named held walk, a single-stage store walk whose leaf has D
        clear, waits for its exclusive write when broadcast ``e`` marks it.
@@ -728,7 +728,10 @@ it stands is listed, with its reason, in the README's known issues.
      - The slot's allowance after its silence periods is ``sdn_hold_limit +
        34 × num_tiles + 72`` cycles, which covers the ring and broadcast
        times at every timeout.
-     - ``test-sdn`` (short_timeout_hold)
+     - ``test-sdn`` (short_timeout_hold) checks that no slot gives up in a
+       hold at its limit at that timing. The testbench's ring is faster than
+       the worst case, so it also passes with the hold limit alone, and the
+       margin rests on the arithmetic.
    * - 64
      - Under a fence stream a tile leaves reset during a hold. Its sync waits
        for the hold and for up to 15 other queue entries, each followed by a
