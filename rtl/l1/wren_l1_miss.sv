@@ -91,6 +91,7 @@ module wren_l1_miss
   logic [Entries-1:0] at_limit;
   logic [Entries-1:0] limit_pick;
   logic [IndexWidth-1:0] limit_index;
+  logic [Entries-1:0] recall;
 
   // Admission tokens
   logic [Entries-1:0][TileWidth-1:0] home_q;
@@ -269,12 +270,12 @@ module wren_l1_miss
     grant_req.stage2 = req_q[grant_index].stage2;
   end
 
-  // Pick one answer per port
+  // Pick one answer per port, passing over answers held for a recall
   always_comb begin
     taken = '0;
     for (int p = 0; p < NumPorts; p++) begin
       for (int i = 0; i < Entries; i++) begin
-        pending[p][i] = (state_q[i] == MissAnswer) && (port_q[i] == PortWidth'(p));
+        pending[p][i] = (state_q[i] == MissAnswer) && (port_q[i] == PortWidth'(p)) && !recall[i];
       end
       answer_pick[p] = lowest(pending[p]);
       answer_valid_o[p] = pending[p] != '0;
@@ -399,6 +400,7 @@ module wren_l1_miss
       .at_limit_o    (at_limit),
       .limit_pick_o  (limit_pick),
       .limit_index_o (limit_index),
+      .recall_o      (recall),
       .drain_o       (drain_q),
       .drain_next_o  (drain_d)
   );
@@ -439,7 +441,13 @@ module wren_l1_miss
       token_d[i] = token_take[i] ||
           (token_q[i] && (joinable(state_d[i]) || drain_d[i] ||
                           (out_valid_d && (out_index_d == IndexWidth'(i)))));
-      token_want[i] = (state_d[i] == MissIssue) && !token_d[i];
+    end
+  end
+
+  // Wait for a token while queued without one
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      token_want[i] = (state_q[i] == MissIssue) && !token_q[i];
     end
   end
 
@@ -458,8 +466,8 @@ module wren_l1_miss
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .token_i       (token_q),
-      .token_home_i  (home_q),
       .want_i        (token_want),
+      .token_home_i  (home_q),
       .take_i        (token_take),
       .home_i        (home_d),
       .tokens_used_o (tokens_used_o),
@@ -557,6 +565,11 @@ module wren_l1_miss
 
     DrainKeepsToken :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !drain_q[i] || token_q[i]);
+
+    WantFollowsNextState :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> token_want[i] == $past(
+        (state_d[i] == MissIssue) && !token_d[i]
+    ));
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_out_check

@@ -72,7 +72,10 @@ testbench runs every test on two tiles and on eight.
   failed status in both directions, originator and inbound slots with a
   retry limit, the sequencer on tile 0 with retransmission, failure
   reporting, 16-bit epochs, sync after a tile reset and recovery after a
-  sequencer reset. The protocol was model-checked with rumur first.
+  sequencer reset. A slot that gives up cancels its queued request, every
+  broadcast carries the sequencer's timeout and retry limit to the slots, and
+  a lost request or done is sent again within two timeout periods. The
+  protocol was model-checked with rumur first.
 - Memory port (`wren_axi`): AXI4 with eight IDs, exclusive pairs, error
   responses, a drain interval after reset, and an interconnect port that is
   reset with the tile.
@@ -129,7 +132,7 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit before the 16-entry data miss buffer; worst register-to-register slack 293.5 ps (`wren_ptw`, from the check response through the answer arbitration to the next walk's start). After the 16-entry data miss buffer: `wren_mtq` 679.5 ps, `wren_l2s` 600.9 ps, `wren_rni` 841.3 ps and `wren_l1i` 397.1 ps worst slack; `wren_l1d` 227.0 ps register to register but -172.4 ps from its input `clean_i`, a miss listed in the known issues | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 229.0 ps (input to output) and `wren_l1i` 507.1 ps; worst register-to-register slack 567.3 ps (`wren_sdn`), `wren_l1d` 629.8 ps and `wren_ptw` 779.2 ps | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 389 ps, no negative slack; 515,419 cells, 70,945 flops, 84,123 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn` and `wren_pwc` with its registered ports (21,854 cells at most, 172 ps setup and 29 ps hold slack at worst); `wren_ptw` being laid out, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_l2s` not routed | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
@@ -143,25 +146,22 @@ Each check that fails in a cluster test is listed with its reason in
 that failed matches its entries, and `make test` prints each failed check as
 known or unexpected. A cycle watchdog matches only an entry that names it.
 
-- `corner_inv_drop` misses the repeat bound of a lost request or done
-  (interface specification, Lost messages). On seeds 1 to 3 a lost request
-  is sent again about 12,500 cycles after the loss on two tiles and 13,600 on
-  eight, against 2,064 and 2,088, and a lost done is followed by a done for
-  the same request after about the same time, because an originator repeats
-  only when its wait runs out and the wait restarts at each broadcast. A lost
-  broadcast or acknowledgement is repeated within its bound (1,028 and 1,019
-  cycles). On eight tiles, traffic at the ports alone keeps the request or
-  response class of some links full in only 70 to 74% of the 500 cycles
-  before the loss, against the test's own 75%, although the tokens would
-  allow every cycle. The recovery, ordering, record and moved-page checks
-  pass. Each failing check is listed in `dv/tb/known_failures.txt`.
-- After a lone reset a tile's slots size their windows from its reset
-  `SDN_CTRL` until it takes a broadcast, while the sequencer times broadcasts
-  with tile 0's (design review row 46). `row46_carried_timing` (timeout
-  raised to 65,535 and one acknowledgement lost) now passes on two and eight
-  tiles, because the slots' hold allowance outlasts that repeat, but a larger
-  mismatch can still make the reset tile's fence give up. Software must write
-  the same `SDN_CTRL` to a tile after its reset as to the others.
+- `corner_inv_drop` fails on eight tiles only the test's own figure of a
+  full ring. Traffic at the ports alone keeps the request or response class
+  of some links full in only 70 to 74% of the 500 cycles before the loss,
+  against 75%, although the tokens would allow every cycle, and on seed 3
+  the window before the lost acknowledgement reached only 57 to 62% on the
+  response class. Every lost message is sent again within its bound of the
+  interface specification (Lost messages) on both ring sizes, and the
+  recovery, ordering, record and moved-page checks pass.
+- `wren_csr` has not been synthesized on its own since a reset value changed
+  with the 16-entry data miss buffer, and `make synth` (the full tile) was
+  last run before the walker start change, the registered recall of the L1s
+  and the shootdown cancel. Each unit that changed since meets 2500 ps on its
+  own (`make synth-unit`).
+- A power-on in which tile 0 leaves reset before another tile has not been
+  tested. Its epoch query could then reach a tile still in reset, and tile 0
+  would send the query again and record it as a retransmission.
 - Under a sustained stream of fences that mark every walk, at memory near
   its latency bound, a miss of any walk kind can reach its retry limit and be
   answered with an access fault and a fatal record, because after its
@@ -172,17 +172,6 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   hold follows a failed broadcast, so a nested walk at the longest latency
   under a fence stream can starve until the stream ends. Its misses end at
   the retry limit with an access fault and a fatal record.
-- `make synth-unit UNIT=wren_l1d` misses 2500 ps at WC with the 16-entry
-  data miss buffer. Its register-to-register slack is 227.0 ps, but the path
-  from the input `clean_i`, with the input delay of the constraints, through
-  the miss entries' cleaning match to the token ledger's `token_wanted`
-  register has -172.4 ps over 48 levels. Two attempts were made: the first
-  gave -805 ps from `clean_i` and -406 ps register to register, and the
-  ledger now counts its registered token bits. The fix still to be made is in
-  the RTL, by registering the cleaning match before it reaches the ledger.
-  `wren_l1i` meets it with 397.1 ps worst slack. `wren_ptw`, `wren_sdn` and
-  `wren_csr` changed only in a width or a reset value and have not been
-  synthesized again.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
@@ -190,19 +179,30 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   test that fails stops on its check before Verilator writes its coverage
   data, so a known failure leaves none, and `make coverage` names it and
   goes on.
-- `make formal` passes in CI: 17 proofs and 3 twins in 9 min 55 s. Most of
+- `make formal` passes in CI: 17 proofs and 3 twins in 9 min 58 s. Most of
   its proofs are bounded. The shootdown tasks after the boot reach a fence
-  with one retransmission and its done, and a failed one, within their depth
-  of 26, but the response bound of a shootdown (928 cycles) and a slot's
-  give-up lie past every depth, so only the Verilator twin checks them. The
+  with one retransmission and its done, and a failed one, within their
+  depths (38 for the remote task), but the response bound of a shootdown (928
+  cycles, a target that the twin checks) and a slot's give-up lie past every
+  depth, so only the Verilator twin checks them. While broadcasts of other
+  requests keep coming, the slot's give-up rule lets a request wait longer
+  than 928 cycles. The
   miss tracker's answer and epoch properties run as bounded proofs (depths 14
   and 16) because pdr did not close the answer properties within 900 s (it
   closed the epoch properties in 595 s outside the target). The miss
   tracker's progress bound holds only without stalls and with at most two
   later misses.
-- The protocol model run with both an early timeout and a sequencer reset
-  (`earlyreset` in `make model`) has a fence from tile 1 only. With tile 0's
-  fence as well it ran past the models' five-minute limit without an error.
+- `make model` checks the shootdown protocol with rumur in 25 runs, 21 of
+  the message model and 4 of the slice model, each within the five-minute
+  limit. The longest run (`silent2`) took 122 s and the target about 39
+  minutes on the shared machine. Runs that passed the limit are split by
+  where their reset or early timeout happens, into sets that together reach
+  every state of the whole run. Eight runs (`seqreset1`, the four
+  `earlyreset` runs, `timinglookups`, `slice` and `slicediscard`) skip the
+  liveness proof. The models leave out more than two tiles, pages and
+  walkers, lost lookups, any lookups in the `timing`, `cancel` and `sync`
+  runs, tile 0's fence in the `earlyreset` runs, more than two losses or one
+  reset (two in `sync`), and counted timers.
 - The mutant table has 32 rows. M12 and M13 left it when the walk cache
   entries moved into their own blocks, although their logic stayed. They are
   back with their original faults on the lines that now do those jobs, and
