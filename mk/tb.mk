@@ -21,7 +21,7 @@ TB_TESTS ?= \
   latency_hops walk_rate_slices walk_rate_slices:2 walk_rate_slices:3 shootdown_load corner_nested_hold corner_ad_ppn \
   corner_l2_double corner_misaligned corner_inv_drop:1 corner_inv_drop:2 corner_inv_drop:3 corner_l1_overlap corner_global_scheme \
   reset_walks_seq:12 reset_walks_tile:13 reset_sdn_seq:14 reset_sdn_tile:15 reset_ad_seq:16 reset_ad_tile:17 \
-  sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged hold_slow_memory \
+  sdn_silent_tile sdn_no_sequencer sdn_query_silent:18 sdn_fabric_fail hold_race hold_merged hold_slow_memory hold_release_lost:23 \
   reach_fences reach_ad_errors nested_sv39_sv48x4 nested_sv48_sv39x4 \
   reach_retry_l1i reach_retry_l1d reach_l2_double_sdn reach_l1_parity_block \
   row45_reset_giveup:19 row46_carried_timing:20 reset_stale_responses:21 reset_first_accesses:22

@@ -367,3 +367,209 @@
     check_hold_released(1);
     log_done = 1'b0;
   endtask
+
+  // The fence stream and slow memory of hold_slow_memory, with the held walk's release lost on the link
+  // into tile 0. The release is not repeated, so the hold must end at sdn_hold_limit with its corrected
+  // record, the next broadcast must start within the hold limit and one broadcast of the done that started
+  // the hold, and no fence may fail.
+  task automatic test_hold_release_lost();
+    logic [AsidWidth-1:0] asid = 16'h3b;
+    wren_tb_space sp = new(TbSv39, asid);
+    int walker = 0;
+    int requester = NumTiles - 1;
+    int next_tile = 1 % NumTiles;
+    int index = -1;
+    int lost = -1;
+    int held = -1;
+    int done = -1;
+    int after = -1;
+    longint unsigned frame;
+    longint unsigned start;
+    longint unsigned limit_cycle = 0;
+    longint unsigned answer_cycle = 0;
+    longint unsigned hold_limit = longint'(Cfg.sdn_hold_limit);
+    longint unsigned longest_broadcast = longint'(Cfg.sdn_timeout) + 2 * NumTiles + 40;
+    logic [EpochWidth-1:0] epoch;
+    logic [31:0] status;
+    bit timed_out = 1'b0;
+    int unsigned others = 0;
+    place(sp);
+    for (int i = 0; i < 64 && index < 0; i++) begin
+      longint unsigned ppn = data_ppn(Size4K);
+      int added = sp.add_next(ppn, Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      if (home_of(sp.page_va[added], '0) == walker) begin
+        index = added;
+        frame = ppn;
+      end
+    end
+    if (index < 0) begin
+      fail($sformatf("no page homed on tile %0d", walker));
+      return;
+    end
+
+    // Slow every read to near the memory's latency bound
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 700;
+      rd_lat_max[t] = 1000;
+    end
+    wait_drain();
+    check_hold_released(0);
+    clear_records();
+    log_done = 1'b1;
+    clear_logs();
+
+    // Arm the loss of the first release on the link into tile 0, and trace the invalidation flits
+    inv_drop_cycle = 0;
+    inv_drop_msg = InvRelease;
+    inv_drop_link = 0;
+    inv_drop_armed = 1'b1;
+    start_ring_tap();
+
+    // Loop fences until the lookup is answered and a hold has ended at its limit
+    note($sformatf("page %h walked cold on tile %0d for tile %0d, reads in 700 to 1000 cycles, ASID %h fences looping, first release lost",
+                   sp.page_va[index], walker, requester, asid));
+    start = cycle;
+    lookup(requester, PortData0, make_req(sp.addr_in(index), AccLoad, PrivS, sp.ctx()));
+    while ((done_log[requester][PortData0].size() == 0 || !timed_out) && cycle - start < ResponseBound + hold_limit &&
+           (answer_cycle == 0 || cycle - answer_cycle < hold_limit + longest_broadcast + 1024)) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        if (fence_q[t].size() == 0 && !fence_busy[t]) fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, asid, '0));
+      end
+      step(1);
+      if (answer_cycle == 0 && done_log[requester][PortData0].size() != 0) answer_cycle = cycle;
+      if ((cycle - start) % 16 == 0 && !timed_out) begin
+        poll_hold_record(timed_out, others);
+        if (timed_out) limit_cycle = cycle;
+      end
+    end
+    inv_drop_armed = 1'b0;
+    note($sformatf("lookup %s, %s after %0d cycles, %0d other retransmissions recorded on tile 0 first",
+                   (done_log[requester][PortData0].size() != 0) ? "answered" : "unanswered",
+                   timed_out ? "a hold ended at its limit" : "no hold ended at its limit", cycle - start, others));
+
+    // Stop the fences, let the broadcast after the hold reach tile 1, and stop the trace
+    wait_idle("fence stream");
+    step(4 * NumTiles + 8);
+    stop_ring_tap();
+
+    // The lookup, answered once with its translation
+    if (done_log[requester][PortData0].size() != 1) begin
+      fail($sformatf("the lookup of %h logged %0d responses", sp.page_va[index], done_log[requester][PortData0].size()),
+           "release lost lookup");
+    end else begin
+      lookup_done_t entry = done_log[requester][PortData0][0];
+      if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != frame) begin
+        fail($sformatf("tile %0d va %h expected {ok ppn %h} seen %s after %0d cycles", requester, sp.page_va[index],
+                       frame, rsp_text(entry.rsp), entry.answered - entry.accepted), "release lost lookup");
+      end else begin
+        note($sformatf("answered with frame %h in %0d cycles", frame, entry.answered - entry.accepted));
+        pass_check();
+      end
+    end
+
+    // The lost release, and the first copy of the broadcast whose hold it belonged to
+    foreach (inv_trace[i]) begin
+      if (lost < 0 && inv_drop_cycle != 0 && inv_trace[i].cycle == inv_drop_cycle && inv_trace[i].tile == inv_drop_tile &&
+          inv_trace[i].inv.msg == InvRelease) begin
+        lost = i;
+      end
+    end
+    if (lost < 0) begin
+      fail("no release crossed the link into tile 0, so no walk was held", "release lost");
+      return;
+    end
+    epoch = inv_trace[lost].inv.epoch;
+    note($sformatf("[%0d] release lost on the link into tile %0d: %s count %0d", inv_trace[lost].cycle, inv_drop_tile,
+                   inv_text(inv_trace[lost].inv), inv_trace[lost].inv.count));
+    if (int'(inv_trace[lost].inv.src) != requester || inv_trace[lost].inv.hold) begin
+      fail($sformatf("the lost release came from tile %0d with hold %0d, expected the release of tile %0d",
+                     inv_trace[lost].inv.src, inv_trace[lost].inv.hold, requester), "release lost");
+    end else begin
+      pass_check();
+    end
+    foreach (inv_trace[i]) begin
+      if (held < 0 && inv_trace[i].tile == next_tile && inv_trace[i].inv.msg == InvBroadcast && inv_trace[i].inv.epoch == epoch) held = i;
+    end
+    if (held < 0) begin
+      fail($sformatf("no broadcast of epoch %h left tile 0", epoch), "release lost");
+      return;
+    end
+
+    // The done of that broadcast when tile 0 sends it on the ring, and the first broadcast of another epoch
+    if (int'(inv_trace[held].inv.origin) != 0) begin
+      for (int i = held + 1; i < inv_trace.size() && done < 0; i++) begin
+        wren_inv_msg_t inv = inv_trace[i].inv;
+        if (inv_trace[i].tile == next_tile && inv.msg == InvDone && inv.dst == inv_trace[held].inv.origin &&
+            inv.slot == inv_trace[held].inv.slot && inv.reqnum == inv_trace[held].inv.reqnum) begin
+          done = i;
+        end
+      end
+    end
+    for (int i = held + 1; i < inv_trace.size() && after < 0; i++) begin
+      if (inv_trace[i].tile == next_tile && inv_trace[i].inv.msg == InvBroadcast && inv_trace[i].inv.epoch != epoch) after = i;
+    end
+    note($sformatf("[%0d] broadcast of epoch %h from tile %0d left tile 0, its done %s", inv_trace[held].cycle, epoch,
+                   inv_trace[held].inv.origin,
+                   (done >= 0) ? $sformatf("at %0d", inv_trace[done].cycle) : string'("stayed in tile 0 or was not seen")));
+
+    // The hold, from the held broadcast to the next one and to its corrected record
+    if (!timed_out) begin
+      fail($sformatf("no INV_RETRY record of a hold at its limit on tile 0 within %0d cycles", cycle - start),
+           "release lost hold record");
+    end else begin
+      note($sformatf("[%0d] INV_RETRY record of a hold at its limit read on tile 0, %0d cycles after the held broadcast",
+                     limit_cycle, limit_cycle - inv_trace[held].cycle));
+      if (limit_cycle < inv_trace[held].cycle + hold_limit) begin
+        fail($sformatf("the hold record came %0d cycles after the held broadcast, before the hold limit of %0d",
+                       limit_cycle - inv_trace[held].cycle, hold_limit), "release lost hold record");
+      end else begin
+        pass_check();
+      end
+    end
+    if (after < 0) begin
+      fail($sformatf("no broadcast left tile 0 after the one of epoch %h", epoch), "release lost next broadcast");
+    end else begin
+      longint unsigned gap = inv_trace[after].cycle - inv_trace[held].cycle;
+      note($sformatf("[%0d] next broadcast, epoch %h, %0d cycles after the held one%s", inv_trace[after].cycle,
+                     inv_trace[after].inv.epoch, gap,
+                     (done >= 0) ? $sformatf(", %0d after its done", inv_trace[after].cycle - inv_trace[done].cycle) : string'("")));
+      if (gap < hold_limit || gap > hold_limit + longest_broadcast) begin
+        fail($sformatf("next broadcast %0d cycles after the held one, expected %0d to %0d", gap, hold_limit,
+                       hold_limit + longest_broadcast), "release lost next broadcast");
+      end else if (!epoch_newer(inv_trace[after].inv.epoch, epoch)) begin
+        fail($sformatf("next broadcast has epoch %h, not newer than %h", inv_trace[after].inv.epoch, epoch),
+             "release lost next broadcast");
+      end else begin
+        pass_check();
+      end
+    end
+
+    // The parity loss recorded at tile 0, and no shootdown failure on any tile
+    read_reg(0, 12'(12'h100 + 8 * int'(ErrRingInv)), status);
+    if (!status[0] || status[2:1] != 2'd0) begin
+      fail($sformatf("tile 0 RING_INV record %h, expected a corrected event", status), "release lost parity record");
+    end else begin
+      pass_check();
+    end
+    for (int t = 0; t < NumTiles; t++) begin
+      read_reg(t, 12'(12'h100 + 8 * int'(ErrSdnFatal)), status);
+      if (status[0]) fail($sformatf("tile %0d SDN_FATAL record %h", t, status), "release lost shootdown");
+      else pass_check();
+    end
+
+    // Look the page up from every tile after the hold
+    clear_logs();
+    for (int t = 0; t < NumTiles; t++) lookup(t, PortData1, make_req(sp.addr_in(index), AccLoad, PrivS, sp.ctx()));
+    wait_idle("lookups after the hold");
+    for (int t = 0; t < NumTiles; t++) begin
+      if (done_log[t][PortData1].size() != 1 || done_log[t][PortData1][0].rsp.fault != FaultNone ||
+          longint'(done_log[t][PortData1][0].rsp.ppn) != frame) begin
+        fail($sformatf("tile %0d va %h after the hold: expected {ok ppn %h}, %0d responses", t, sp.page_va[index], frame,
+                       done_log[t][PortData1].size()), "release lost lookup");
+      end else begin
+        pass_check();
+      end
+    end
+    clear_logs();
+    log_done = 1'b0;
+  endtask

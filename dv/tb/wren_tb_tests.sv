@@ -2324,6 +2324,7 @@ module wren_tb_tests
       "hold_race": fork test_hold_race(); join
       "hold_merged": fork test_hold_merged(); join
       "hold_slow_memory": fork test_hold_slow_memory(); join
+      "hold_release_lost": fork test_hold_release_lost(); join
       "reach_fences": fork test_reach_fences(); join
       "reach_ad_errors": fork test_reach_ad_errors(); join
       "reach_retry_l1i": fork test_reach_miss_retry(PortInst); join
