@@ -297,6 +297,21 @@ load allows.
        information. The test therefore reads the record every 16 cycles
        while the fences loop and clears it whenever its first event was
        another retransmission, such as a repeat of tile 0's own fence
+   * - ``hold_release_lost``
+     - runs the slow memory and ASID fence stream of ``hold_slow_memory``
+       and flips the parity of the first ``InvRelease`` on the link into
+       tile 0, which is the release of the held walk's answer. Since a
+       release is not repeated, the hold must end at ``sdn_hold_limit``.
+       The test checks that the lookup is answered once with its
+       translation, that tile 0's ``INV_RETRY`` record shows a hold at its
+       limit (bit 3 of the information) no earlier than ``sdn_hold_limit``
+       cycles after the held broadcast left tile 0, that the next broadcast
+       leaves tile 0 ``sdn_hold_limit`` to ``sdn_hold_limit + B`` cycles
+       after the held one with a newer epoch (``B`` the longest broadcast,
+       as in the interface specification, Lost messages), that tile 0
+       recorded the loss in ``RING_INV`` as corrected, that no fence fails
+       and no tile holds an ``SDN_FATAL`` record, and that every tile then
+       translates the page
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every
