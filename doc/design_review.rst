@@ -11,7 +11,8 @@ points through the slots added rows 47 and 48, and row 49 was found by the
 slice model. Row 50 and the review of the cancel, the carried timing and the
 slots' repeats (rows 51 to 56) changed the shootdown protocol, and rows 45 and
 46 now give the fix that is in the design. Row 57 was found by a cluster test
-with slow memory, and the review of its fix added rows 58 to 65. Each row
+with slow memory, the review of its fix added rows 58 to 65, and the
+review of the fix as built added rows 66 to 69. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues.
@@ -752,3 +753,51 @@ it stands is listed, with its reason, in the README's known issues.
      - The ask bit is cleared when every cleaning starts, set at
        ``mark_done`` and repeated only by duplicates of the same epoch.
      - ``test-sdn`` (sync_after_held)
+   * - 66
+     - Tile 7's held walk answers a requester on tile 3, by way of tiles 0,
+       1 and 2. Tile 1 is reset after its acknowledgement and held for
+       70,000 cycles. The hold ends at its limit before tile 1 returns, the
+       next broadcast overtakes the stalled answer, tile 3's L1 drops it, and
+       the miss is walked again from no restarts.
+     - Minor
+     - None in the RTL, because a hold timed from the ring output would let
+       a slot's silence grow with the reset. The interface specification
+       (Longest answer under legal load) states the outcome.
+     - none, the cluster test of a reset on a held answer's route is not
+       written
+   * - 67
+     - The message model restarts and asks for a walk marked while its
+       answer is ready, where the RTL answers it with its older epoch and
+       does not ask, and the model has no sampled requester or tag enable.
+       The protocol model document said the two differ only for a broadcast
+       that cleans nothing.
+     - Minor
+     - The protocol model document (What the models leave out) says that
+       the ``hold`` and ``holdmerge`` runs check the first proposal's asking
+       rule.
+     - none, no model switch follows the built rule
+   * - 68
+     - A miss of VMID 5, which no fence names, waits for a walker behind 15
+       held nested walks of VMID 3 under a fence stream at slow memory. It
+       is dispatched after about 483,560 cycles, past the seven reissues
+       after which its L1 takes only the current generation, and it ends at
+       its retry limit (1,048,560 cycles) with an access fault on a mapped
+       page.
+     - Minor
+     - None in the RTL. The interface specification and the README state
+       that the exposure of row 61 reaches address spaces that no fence
+       names.
+     - none, the cluster test with an unfenced address space in a held
+       slice is not written
+   * - 69
+     - While tile 5 never acknowledges, every broadcast fails and marks
+       every 10,352 cycles with no hold, so no nested walk of the fenced
+       context (at least 25,344 cycles) completes. Four of them fill a
+       slice's walkers, and every other miss to that slice ends in an
+       access fault.
+     - Minor
+     - None in the RTL, because the fatal record already names the silent
+       tile. The interface specification tells software to stop fencing
+       after it, and the README lists the outcome.
+     - none, the cluster test of a dead tile under a fence stream is not
+       written

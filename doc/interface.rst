@@ -341,7 +341,18 @@ cycles at the shipped miss timeout) and then only the current generation,
 so after that the miss is answered only by a walk that is dispatched and
 served within one miss timeout. Under such a stream a miss of any walk kind
 can therefore reach its retry limit and be answered with an access fault and
-a fatal record. It never hangs.
+a fatal record. It never hangs. This also reaches misses of address spaces
+that no fence names, when they wait for a walker behind held walks in the
+same slice. While a tile never acknowledges, every broadcast fails, marks
+the walks of its context and is followed by no hold, so nested walks of that
+context can fill a slice's walkers until the fences stop, and every other
+miss to that slice then ends the same way. Software should stop fencing
+after a fatal record that names a silent tile.
+
+A tile held in reset on the route of a held answer stops that answer. The
+hold then ends at ``sdn_hold_limit``, the next broadcast can reach the
+requester's L1 first, and the L1 drops the answer, so the miss is walked
+again from no restarts.
 
 Latency
 ~~~~~~~

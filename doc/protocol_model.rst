@@ -304,9 +304,13 @@ What the models leave out
   reach a hold and a broadcast after it.
 * A tile of the message model asks for a hold in every acknowledgement while
   its walk is held, where ``wren_sdn`` asks only in the cleaning that restarts
-  the named walk and in duplicates of that epoch (rule 10). With one walker
-  and every fence matching the page, the two differ only for a broadcast that
-  cleans nothing, and the model's holds then last longer, never shorter.
+  the named walk and in duplicates of that epoch (rule 10). The two also
+  differ for a walk marked while its answer is ready: the model restarts it
+  and asks, while ``wren_sdn`` lets it answer with its older epoch and does
+  not ask. The model answers every requester of a walk in one step and has
+  no sampled requester or tag enable, so the ``hold`` and ``holdmerge`` runs
+  check the asking rule of the first proposal, not the one that is built.
+  No property is known that the built rule breaks.
 * The slice model has one way, one walker and two requesters, no SECDED
   replay slot, no PLRU, and G-stage lookups only as arbitration bubbles.
 * Each tile has one miss entry and a cap of one in the slice model, so a

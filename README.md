@@ -167,11 +167,14 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   answered with an access fault and a fatal record, because after its
   seventh reissue the L1 takes only an answer of the current generation
   (interface specification, Longest answer under legal load). The walk
-  itself completes within its stated bound. No test reaches this yet.
+  itself completes within its stated bound. It also reaches misses of an
+  address space that no fence names, when they wait behind held walks in the
+  same slice. No test reaches this yet.
 - While a tile never acknowledges, every broadcast fails and no starvation
-  hold follows a failed broadcast, so a nested walk at the longest latency
-  under a fence stream can starve until the stream ends. Its misses end at
-  the retry limit with an access fault and a fatal record.
+  hold follows a failed broadcast, so nested walks at the longest latency
+  under a fence stream can fill a slice's walkers until the stream ends, and
+  every miss to that slice then ends at the retry limit with an access fault
+  and a fatal record. No test reaches this yet.
 - Full-tile timing is met before placement, with ideal clocks and no wire
   parasitics (`make synth`). Whether it holds after placement and routing at
   full size is not known.
