@@ -444,8 +444,9 @@
     end
     inv_drop_armed = 1'b0;
     note($sformatf("lookup %s, %s after %0d cycles, %0d other retransmissions recorded on tile 0 first",
-                   (done_log[requester][PortData0].size() != 0) ? "answered" : "unanswered",
-                   timed_out ? "a hold ended at its limit" : "no hold ended at its limit", cycle - start, others));
+                   (done_log[requester][PortData0].size() != 0) ? string'("answered") : string'("unanswered"),
+                   timed_out ? string'("a hold ended at its limit") : string'("no hold ended at its limit"),
+                   cycle - start, others));
 
     // Stop the fences, let the broadcast after the hold reach tile 1, and stop the trace
     wait_idle("fence stream");
@@ -519,9 +520,12 @@
     end else begin
       note($sformatf("[%0d] INV_RETRY record of a hold at its limit read on tile 0, %0d cycles after the held broadcast",
                      limit_cycle, limit_cycle - inv_trace[held].cycle));
+      read_reg(0, 12'(12'h100 + 8 * int'(ErrInvRetry)), status);
       if (limit_cycle < inv_trace[held].cycle + hold_limit) begin
         fail($sformatf("the hold record came %0d cycles after the held broadcast, before the hold limit of %0d",
                        limit_cycle - inv_trace[held].cycle, hold_limit), "release lost hold record");
+      end else if (status[2:1] != 2'd0) begin
+        fail($sformatf("tile 0 INV_RETRY record %h after the hold, expected corrected", status), "release lost hold record");
       end else begin
         pass_check();
       end
