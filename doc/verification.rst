@@ -150,7 +150,7 @@ Verilator joins its output into one compile unit for each build job, so with
 four jobs the eight-tile model (210 files, 2.5 million lines of C++) was
 compiled as two units of about 800,000 lines and two of about 430,000, and
 each of those compiler processes ran for most of the build. Verilating first
-also frees Verilator's own memory (1.6 GB for the eight-tile model) before
+also frees Verilator's own memory (1.6 to 1.9 GB for the eight-tile model) before
 the compiler jobs start. The target
 prints the wall time and the largest process of each step, which
 ``/usr/bin/time`` writes to ``verilate.time`` and ``compile.time`` in the
@@ -182,6 +182,16 @@ tests of that size lengthen the eight-tile build directly.
      - 10 min 47 s (1 min 22 s verilating, 9 min 25 s compiling 156 files)
      - 0.69 GB
      - 4 to 22
+   * - ``build/tb2/Vtb_top``, with coverage
+     - one file each, 3 jobs
+     - 3 min 6 s (57 s verilating, 2 min 9 s compiling 163 files)
+     - 0.78 GB
+     - about 9
+   * - ``build/tb8/Vtb_top``
+     - one file each, 3 jobs
+     - 8 min 4 s (2 min 50 s verilating, 5 min 14 s compiling 254 files)
+     - 1.94 GB
+     - 9 to 15
 
 These were measured with ``/usr/bin/time -v`` on the make target, on an
 8-core machine with 24 GiB that about eight people were using for builds,
@@ -190,11 +200,48 @@ of the cores (the joined units used about 11 min of processor time in their
 first 71 min), and its free memory fell below 200 MB more than once, so
 neither figure shows what the builds take on a machine of their own. The
 two-tile row comes from a later run on the same machine, whose load rose from
-4 to 22 during the build. The per-file build of the eight-tile testbench was
-not run. With fewer tests,
+4 to 22 during the build. The last two rows come from the run described
+below, with ``TB_BUILD_JOBS=3``, on the same machine at a lower load. The
+largest process of each of them was Verilator's. With fewer tests,
 the joined builds had earlier taken 4 min 22 s (two tiles, largest process
 1.1 GB) and 16 min 40 s (eight tiles, 2.4 GB) with four jobs at a load
 average of 9 to 16.
+
+Last cluster run
+~~~~~~~~~~~~~~~~
+
+The last full run of the cluster tests built both testbenches as in the
+table above and ran ``make test-top2`` while the eight-tile testbench was
+built, then ``make test-top8``, each with ``TB_JOBS=3``. Both lists hold the
+85 entries of ``TB_TESTS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Passed
+     - Known failures
+     - Unexpected failures
+     - Wall time
+   * - ``test-top2``
+     - 85
+     - 0
+     - 0
+     - 2 min 36 s
+   * - ``test-top8``
+     - 82
+     - 3
+     - 0
+     - 9 min 0 s
+
+The known failures on eight tiles are the three seeds of
+``corner_inv_drop``, which fail only the ``TARGET`` of a full ring (see A
+full ring below). In ``hold_release_lost`` the next broadcast left tile 0
+67,586 cycles after the done of the held broadcast crossed the link out of
+tile 0, on both ring sizes, and 67,861 (two tiles) and 67,879 (eight tiles)
+cycles after the held broadcast. A run before the last change to
+``hold_release_lost``, which added its severity check of the hold record,
+gave the same tallies in 2 min 43 s and 9 min 50 s.
 
 Cluster targets and corner cases
 --------------------------------
