@@ -350,8 +350,9 @@ load allows.
        tile 0, which is the release of the held walk's answer. Since a
        release is not repeated, the hold must end at ``sdn_hold_limit``.
        The test checks that the lookup is answered once with its
-       translation, that tile 0's ``INV_RETRY`` record shows a hold at its
-       limit (bit 3 of the information) no earlier than ``sdn_hold_limit``
+       translation, that tile 0's ``INV_RETRY`` record is corrected and shows
+       a hold at its limit (bit 3 of the information) no earlier than
+       ``sdn_hold_limit``
        cycles after the held broadcast left tile 0, that the next broadcast
        leaves tile 0 ``sdn_hold_limit`` to ``sdn_hold_limit + B`` cycles
        after the held one with a newer epoch (``B`` the longest broadcast,
