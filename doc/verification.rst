@@ -350,13 +350,13 @@ load allows.
        tile 0, which is the release of the held walk's answer. Since a
        release is not repeated, the hold must end at ``sdn_hold_limit``.
        The test checks that the lookup is answered once with its
-       translation, that tile 0's ``INV_RETRY`` record is corrected and shows
-       a hold at its limit (bit 3 of the information) no earlier than
-       ``sdn_hold_limit``
-       cycles after the held broadcast left tile 0, that the next broadcast
-       leaves tile 0 ``sdn_hold_limit`` to ``sdn_hold_limit + B`` cycles
-       after the held one with a newer epoch (``B`` the longest broadcast,
-       as in the interface specification, Lost messages), that tile 0
+       translation, that tile 0's ``INV_RETRY`` record is corrected and
+       shows a hold at its limit (bit 3 of the information) no earlier than
+       ``sdn_hold_limit`` cycles after the held broadcast left tile 0, that
+       the next broadcast leaves tile 0 ``sdn_hold_limit`` to
+       ``sdn_hold_limit + B`` cycles after the held one with a newer epoch
+       (``B`` the longest broadcast, as in the interface specification,
+       Lost messages), that tile 0
        recorded the loss in ``RING_INV`` as corrected, that no fence fails
        and no tile holds an ``SDN_FATAL`` record, and that every tile then
        translates the page
