@@ -187,7 +187,7 @@ the miss tracker without its takeover of a merge slot. The row marked
 after its step logic. The rows marked "registered recall" were run on the
 present RTL of the L1s, with the recall of a waiting answer registered and
 the token wants decoded from the entry registers. The rows marked "shootdown
-cancel" were run on the present RTL, in which a slot that gives up cancels
+cancel" were run on the RTL before the hold limit, in which a slot that gives up cancels
 its request, every broadcast carries the sequencer's timing, lost requests
 and dones are repeated within two periods, and the unit ports are timed from
 a flop of the unit's own clock tree.

@@ -836,7 +836,8 @@ module wren_tb_tests
   localparam logic [11:0] RegSdnFatalInfo = 12'h154;
   localparam int unsigned ShortTimeout = 64;
   localparam int unsigned ShortRetries = 2;
-  localparam int unsigned FailLimit = 40000;
+  // A slot that hears nothing gives up only after its silence periods and the hold allowance
+  localparam int unsigned FailLimit = 40000 + Cfg.sdn_hold_limit + 34 * NumTiles + 72;
 
   // Shorten the shootdown timeout on every tile
   task automatic short_sdn_timeout();
@@ -2323,6 +2324,7 @@ module wren_tb_tests
       "hold_race": fork test_hold_race(); join
       "hold_merged": fork test_hold_merged(); join
       "hold_slow_memory": fork test_hold_slow_memory(); join
+      "hold_release_lost": fork test_hold_release_lost(); join
       "reach_fences": fork test_reach_fences(); join
       "reach_ad_errors": fork test_reach_ad_errors(); join
       "reach_retry_l1i": fork test_reach_miss_retry(PortInst); join

@@ -154,23 +154,31 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   response class. Every lost message is sent again within its bound of the
   interface specification (Lost messages) on both ring sizes, and the
   recovery, ordering, record and moved-page checks pass.
-- `hold_slow_memory` (two and eight tiles) and `reset_stale_responses`
-  (eight tiles, seed 21) fail on a forward progress fault (design review
-  row 57). With memory answering in 700 to 1,000 cycles, every broadcast
-  restarts a walk from the root, and the starvation hold ends at the
-  shootdown timeout of 1,024 cycles before the restarted walk has read its
-  three entries, so under a stream of fences almost no walk completes. The
-  fix is proposed and not yet in the design.
 - `make synth` misses 2500 ps on the full tile by 52.2 ps register to
   register and by 27.8 ps from the input `tile_id_i`. The paths decide a
   local miss, admit it at the slice and give it a miss tracker entry in one
   cycle across five units, which each meet the clock on their own. The fix,
   a register on the local request or on the token turn, is to be made in
-  the RTL. `wren_csr` has not been synthesized on its own since a reset
-  value changed with the 16-entry data miss buffer.
+  the RTL. That run predates the hold limit, which changed `wren_sdn` and
+  `wren_ptw`, and neither has been synthesized on its own since. `wren_csr`
+  has not been synthesized on its own since a reset value changed with the
+  16-entry data miss buffer.
 - A power-on in which tile 0 leaves reset before another tile has not been
   tested. Its epoch query could then reach a tile still in reset, and tile 0
   would send the query again and record it as a retransmission.
+- Under a sustained stream of fences that mark every walk, at memory near
+  its latency bound, a miss of any walk kind can reach its retry limit and be
+  answered with an access fault and a fatal record, because after its
+  seventh reissue the L1 takes only an answer of the current generation
+  (interface specification, Longest answer under legal load). The walk
+  itself completes within its stated bound. It also reaches misses of an
+  address space that no fence names, when they wait behind held walks in the
+  same slice. No test reaches this yet.
+- While a tile never acknowledges, every broadcast fails and no starvation
+  hold follows a failed broadcast, so nested walks at the longest latency
+  under a fence stream can fill a slice's walkers until the stream ends, and
+  every miss to that slice then ends at the retry limit with an access fault
+  and a fatal record. No test reaches this yet.
 - Full-tile timing is measured before placement, with ideal clocks and no
   wire parasitics (`make synth`). How it holds after placement and routing
   at full size is not known.
@@ -193,7 +201,7 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   later misses.
 - `make model` checks the shootdown protocol with rumur in 25 runs, 21 of
   the message model and 4 of the slice model, each within the five-minute
-  limit. The longest run (`silent2`) took 122 s and the target about 39
+  limit. The longest run took about two minutes and the target about 37
   minutes on the shared machine. Runs that passed the limit are split by
   where their reset or early timeout happens, into sets that together reach
   every state of the whole run. Eight runs (`seqreset1`, the four
