@@ -184,13 +184,14 @@ changed. The rows marked "16-entry data miss buffer" were run on the RTL
 with the data TLB's 16 miss entries, the four-bit requester entry field and
 the miss tracker without its takeover of a merge slot. The row marked
 "walker start" was run on the RTL in which each walker works out a new walk
-after its step logic. The rows marked "registered recall" were run on the
-present RTL of the L1s, with the recall of a waiting answer registered and
-the token wants decoded from the entry registers. The rows marked "shootdown
-cancel" were run on the RTL before the hold limit, in which a slot that gives up cancels
-its request, every broadcast carries the sequencer's timing, lost requests
-and dones are repeated within two periods, and the unit ports are timed from
-a flop of the unit's own clock tree.
+after its step logic, before the hold limit. The rows marked "registered
+recall" were run on the present RTL of the L1s, with the recall of a waiting
+answer registered and the token wants decoded from the entry registers. The
+rows marked "shootdown cancel" were run on the RTL before the hold limit, in
+which a slot that gives up cancels its request, every broadcast carries the
+sequencer's timing, lost requests and dones are repeated within two periods,
+and the unit ports are timed from a flop of the unit's own clock tree. The
+rows marked "hold limit" were run on the present RTL.
 
 .. list-table::
    :header-rows: 1
