@@ -455,7 +455,9 @@ it stands is listed, with its reason, in the README's known issues.
        waiting shootdown and a waiting miss still complete.
      - ``test-sdn`` (cancel_after_give_up, cancelled_copy_at_output),
        ``make model`` (``cancel``, which fails with ``RULE_CANCEL`` false),
-       cluster test ``row45_reset_giveup``
+       cluster test ``row45_reset_giveup``, and for the same lone reset
+       ``reset_stale_responses`` (stale responses dropped after it) and
+       ``reset_first_accesses`` (an access at each port in its first cycle)
    * - 46
      - Software sets ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, and tile 3
        is then reset alone, so its timeout returns to 1,024. A fence from
