@@ -260,12 +260,12 @@ rows marked "hold limit" were run on the present RTL.
      - 1,542
      - current
    * - ``wren_sdn``
-     - 23,212
-     - 3,030
-     - 3,029
-     - 567
-     - 229
-     - shootdown cancel
+     - 24,077
+     - 3,100
+     - 3,110
+     - 789
+     - 423
+     - hold limit
    * - ``wren_csr``
      - 7,658
      - 1,257
@@ -286,12 +286,16 @@ placement. The deepest register to register paths have 23 to 42 cells and run th
 the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
 guest table register.
 
-On the present RTL, ``make synth-unit UNIT=wren_sdn`` gives 23,212 cells,
-3,030 flops and 3,029 um2, against 13,166 cells and 2,315 flops on the RTL
-of the rows marked "current". Its worst setup slack is 567.3 ps in the
-``clk_i`` group, over 41 levels from the originator's request valid register
-to its request register, and 229.0 ps in the ``input`` and ``output`` groups,
-on one path of 31 levels from ``tile_id_i`` to ``err_fatal_o``.
+On the present RTL, ``make synth-unit UNIT=wren_sdn`` gives 24,077 cells,
+3,100 flops and 3,110 um2, against 13,166 cells and 2,315 flops on the RTL
+of the rows marked "current". Its worst setup slack is 788.7 ps in the
+``clk_i`` group, over 36 levels from the originator's request valid register
+to its request register, 536.6 ps in the ``input`` group, from
+``inv_tx_ready_i`` to ``err_fatal_o``, and 422.9 ps in the ``output`` group,
+over 33 levels from the originator's request valid register to
+``err_fatal_o``. Before the hold limit the same target gave 23,212 cells,
+567.3 ps in the ``clk_i`` group and 229.0 ps on a path of 31 levels from
+``tile_id_i`` to ``err_fatal_o``.
 ``make synth-unit UNIT=wren_rni`` gives 1,617.3 ps in the ``clk_i`` group,
 in the response stop's buffer count, and 913.9 ps in the ``input`` and
 ``output`` groups, from ``dmiss_i`` to ``ring_req_valid_o`` over 14 levels.
