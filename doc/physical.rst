@@ -246,12 +246,12 @@ rows marked "hold limit" were run on the present RTL.
      - 680
      - 16-entry data miss buffer
    * - ``wren_ptw``
-     - 37,980
-     - 4,271
-     - 4,722
-     - 779
-     - 771
-     - walker start
+     - 38,387
+     - 4,286
+     - 4,749
+     - 673
+     - 538
+     - hold limit
    * - ``wren_axi``
      - 1,758
      - 398
@@ -374,9 +374,8 @@ through the environment::
 
 Each walker now works out a new walk from the dispatched request alone,
 after its step logic, so that the start only selects between finished
-values, and the walk's cycles are unchanged. Both runs on the present RTL
-gave the figures below. The shipped configuration is the table's
-``wren_ptw`` row above.
+values, and the walk's cycles are unchanged. Both runs on that RTL, before
+the hold limit, gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -413,9 +412,16 @@ the start of a walker, and ends at that walker's G-stage table register
 ``g_walker[2]`` and the start that of ``g_walker[3]``. At the layout
 configuration ``g_walker[1]`` both answers and starts. The worst ``input``
 path runs from the memory response (``mem_rsp_i``) to the same kind of
-register. ``make synth`` and ``make pnr-unit UNIT=wren_ptw`` have not been
-run on this RTL, so the full-tile figures above and the walker's layout
-below come from earlier RTL.
+register.
+
+With the hold limit, which names one held walker at a time and restarts a
+marked walk after its exclusive write, ``make synth-unit UNIT=wren_ptw``
+gives the table's ``wren_ptw`` row: 38,387 cells, 4,286 flops and 4,749 um2,
+with 673.0 ps register to register over 44 levels, from a walker's no-fill
+mark (``u_restart.nofill_o``) to the held requester register
+(``hold_requester_o``), 537.5 ps on ``input`` from ``mem_rsp_i`` to the same
+register, and 1,155.1 ps on ``output``. The layout configuration was not run
+on this RTL, and ``make pnr-unit UNIT=wren_ptw`` has not been run on it.
 
 Place and route
 ---------------

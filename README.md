@@ -132,12 +132,12 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 229.0 ps (input to output) and `wren_l1i` 507.1 ps; worst register-to-register slack 567.3 ps (`wren_sdn`), `wren_l1d` 629.8 ps and `wren_ptw` 779.2 ps | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 422.9 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 788.7 ps | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | missed by 52.2 ps register to register and 27.8 ps from `tile_id_i` (-988.1 ps in all), on a local miss path across the L1s, the ring interface, the slice's admission and the miss tracker; 585,276 cells, 77,858 flops, 93,247 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports and `wren_l1i` (25,684 cells at most, 150.3 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni`, `wren_l1d` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
-| Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.5% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
-| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 33 min 57 s, every stage passed (test 33 min 37 s, mutants 21 min 56 s, formal 9 min 58 s) | `.ci/run` |
+| Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.3% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
+| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 27 min 12 s (test 26 min 53 s, mutants 17 min 5 s, formal 6 min 16 s), with every stage passed but coverage, which failed on a coverage exclusion whose line had moved; with the line corrected, `make coverage` passed on the same data | `.ci/run` |
 
 ## Known issues
 
@@ -160,7 +160,7 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   cycle across five units, which each meet the clock on their own. The fix,
   a register on the local request or on the token turn, is to be made in
   the RTL. That run predates the hold limit, which changed `wren_sdn` and
-  `wren_ptw`, and neither has been synthesized on its own since. `wren_csr`
+  `wren_ptw`; both meet the clock on their own with it. `wren_csr`
   has not been synthesized on its own since a reset value changed with the
   16-entry data miss buffer.
 - A power-on in which tile 0 leaves reset before another tile has not been
