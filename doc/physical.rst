@@ -607,6 +607,15 @@ macro.
      - 1,045.7
      - 32.5
      - ``make pnr-unit UNIT=wren_l1i``
+   * - ``wren_l1d``
+     - 33,526
+     - 4,702
+     - 0
+     - 65.2
+     - 80.2
+     - 1,119.1
+     - 34.2
+     - ``make pnr-unit UNIT=wren_l1d``
 
 Every net of these units is routed and the router reports no violation.
 Utilization is the cell area over the core. Run time covers the flow's steps
@@ -664,6 +673,12 @@ from synthesis to detailed route, and peak memory is the largest of any step.
      - 142,902
      - 66 min
      - 9.6 GB
+   * - ``wren_l1d``
+     - 40.9%
+     - 0
+     - 222,170
+     - 74 min
+     - 12.0 GB
 
 The ``wren_pwc`` row comes from the walk cache with its lookup and fill
 ports registered, laid out from the RTL of commit ``a2cc526`` at a load
@@ -682,12 +697,12 @@ run took 209 minutes because other builds filled the machine's memory (load
 average up to 44). The worst setup path at WC starts at ``rst_ni`` and ends
 at a pending bit of the cleaning stage (``u_clean/pending_q``).
 
-``wren_l1i`` was laid out from the RTL of commit ``8c6ba8b``, with the
-registered recall, at a load average of 7 to 28. The units of the L1 have
-not changed since, and the package changed only in shootdown message types
-that the L1 does not use. Its detailed router needed 3,972 s of the run.
+``wren_l1i`` and ``wren_l1d`` were laid out from the RTL of commit
+``8c6ba8b``, with the registered recall, at a load average of 7 to 28. The
+units of the L1 have not changed since, and the package changed only in
+shootdown message types that the L1 does not use.
 
-The other four units have no routed result of the current RTL, so ``make
+The other three units have no routed result of the current RTL, so ``make
 pnr`` as a whole has not been run to its end. The table below gives how far
 each had come when it was last read. The flow's synthesis step at the layout
 configuration, with ``syn/config.mk``, maps each unit to the cell count
@@ -711,17 +726,13 @@ cells.
      - 23,235
      - 0
      - global routing, with two threads, not run again
-   * - ``wren_l1d``
-     - 30,888
-     - 0
-     - being laid out from the RTL of commit ``8c6ba8b``
    * - ``wren_l2s``
      - 34,059
      - 4
      - detailed routing, stopped by the machine's memory
 
-The counts of ``wren_l1d`` and ``wren_l2s`` come from an earlier
-synthesis step and were not measured on the current RTL.
+The count of ``wren_l2s`` comes from an earlier synthesis step and was not
+measured on the current RTL.
 
 ``make pnr-unit UNIT=wren_l2s`` was run twice with four threads. In the
 first run, timed from ideal clocks at the ports, hold repair during clock

@@ -134,7 +134,7 @@ that the ones it uses are present.
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 422.9 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 788.7 ps | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | missed by 52.2 ps register to register and 27.8 ps from `tile_id_i` (-988.1 ps in all), on a local miss path across the L1s, the ring interface, the slice's admission and the miss tracker; 585,276 cells, 77,858 flops, 93,247 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports and `wren_l1i` (25,684 cells at most, 150.3 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni`, `wren_l1d` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.3% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
 | Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 27 min 12 s (test 26 min 53 s, mutants 17 min 5 s, formal 6 min 16 s), with every stage passed but coverage, which failed on a coverage exclusion whose line had moved; with the line corrected, `make coverage` passed on the same data | `.ci/run` |
@@ -224,14 +224,14 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
   config and SDC. `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn`,
-  `wren_pwc` (with its registered ports) and `wren_l1i` were routed with no
-  DRC violation and no negative slack at WC and BC. Only `wren_l1i` was laid
-  out with the present SDC, whose port delays count from a flop of the
-  unit's own clock tree, so the others must be laid out again. `wren_csr`
-  and `wren_mtq` also predate the 16-entry data miss buffer, and `wren_sdn`
-  the shootdown cancel. `wren_ptw` and `wren_rni` have no routed result of
-  the present RTL, and `wren_l1d` is being laid out. The detailed router of
-  `wren_l2s` was stopped by the machine's memory at 19.5 GB in its second
+  `wren_pwc` (with its registered ports), `wren_l1i` and `wren_l1d` were
+  routed with no DRC violation and no negative slack at WC and BC. Only the
+  two L1s were laid out with the present SDC, whose port delays count from a
+  flop of the unit's own clock tree, so the others must be laid out again.
+  `wren_csr` and `wren_mtq` also predate the 16-entry data miss buffer, and
+  `wren_sdn` the shootdown cancel and the hold limit. `wren_ptw` and
+  `wren_rni` have no routed result of the present RTL. The detailed router
+  of `wren_l2s` was stopped by the machine's memory at 19.5 GB in its second
   iteration (the physical design document gives the state each unit
   reached).
 - The synthesized tile is tested at gate level in two ways, and both passed
