@@ -107,15 +107,27 @@ module wren_tile
 );
 
   logic rst_n;
-  logic link_rst_source_n;
+  logic rst_copy_n;
+  logic [TileWidth-1:0] tile_id;
 
   // Synchronize reset deassertion
   wren_rst_sync u_rst_sync (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .rst_no     (rst_n),
-      .rst_copy_no(link_rst_source_n)
+      .rst_copy_no(rst_copy_n)
   );
+
+  // Capture the tile strap in reset
+  // The strap is held steady from reset on, so a register loaded in reset takes the port's
+  // input delay off the home and fill compares, which reach the L1s' fill checks in the cycle.
+  // The load enable is the reset copy, because the tile-wide reset net is not buffered before
+  // placement.
+  always_ff @(posedge clk_i) begin
+    if (!rst_copy_n) begin
+      tile_id <= tile_id_i;
+    end
+  end
 
   // Tile-wide state
   logic [EpochWidth-1:0] epoch;
@@ -279,7 +291,7 @@ module wren_tile
       .clean_i           (l1_clean),
       .epoch_i           (epoch),
       .accept_i          (accept),
-      .tile_id_i         (tile_id_i),
+      .tile_id_i         (tile_id),
       .ctrl_i            (ctrl),
       .inject_i          (inject.l1i),
       .inject_done_o     (inject_done.l1i),
@@ -317,7 +329,7 @@ module wren_tile
       .clean_i           (l1_clean),
       .epoch_i           (epoch),
       .accept_i          (accept),
-      .tile_id_i         (tile_id_i),
+      .tile_id_i         (tile_id),
       .ctrl_i            (ctrl),
       .inject_i          (inject.l1d),
       .inject_done_o     (inject_done.l1d),
@@ -335,8 +347,8 @@ module wren_tile
   ) u_rni (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
-      .link_rst_ni      (link_rst_source_n),
-      .tile_id_i        (tile_id_i),
+      .link_rst_ni      (rst_copy_n),
+      .tile_id_i        (tile_id),
       .imiss_valid_i    (imiss_valid),
       .imiss_ready_o    (imiss_ready),
       .imiss_i          (imiss),
@@ -413,7 +425,7 @@ module wren_tile
       .clean_done_o       (l2_clean_done),
       .epoch_i            (epoch),
       .epoch_valid_i      (epoch_valid),
-      .tile_id_i          (tile_id_i),
+      .tile_id_i          (tile_id),
       .ctrl_i             (ctrl),
       .inject_single_i    (inject.l2_single),
       .inject_double_i    (inject.l2_double),
@@ -581,7 +593,7 @@ module wren_tile
   ) u_sdn (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_n),
-      .tile_id_i               (tile_id_i),
+      .tile_id_i               (tile_id),
       .fence_valid_i           (fence_valid_i),
       .fence_ready_o           (fence_ready_o),
       .fence_i                 (fence_req_i),
@@ -671,7 +683,7 @@ module wren_tile
   ) u_csr (
       .clk_i                 (clk_i),
       .rst_ni                (rst_n),
-      .tile_id_i             (tile_id_i),
+      .tile_id_i             (tile_id),
       .psel_i                (apb_psel_i),
       .penable_i             (apb_penable_i),
       .pwrite_i              (apb_pwrite_i),
@@ -693,5 +705,9 @@ module wren_tile
       .ras_inject_arm_o      (inject_arm),
       .ras_inject_i          (inject)
   );
+
+  // Assertions
+  TileIdSteady :
+  assert property (@(posedge clk_i) disable iff (!rst_n) tile_id == tile_id_i);
 
 endmodule

@@ -27,7 +27,7 @@ module wren_rst_sync
 
   assign rst_no = stages_q[1];
 
-  // Repeat the last stage for a single load
+  // Repeat the last stage for the loads that sample it as data
   // The copy keeps a data input off the tile-wide reset net, which has no buffer tree before
   // placement. Both it and the stages are kept in synthesis, which would otherwise merge the
   // copy with the last stage.

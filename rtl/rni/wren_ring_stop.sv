@@ -6,6 +6,7 @@ module wren_ring_stop
     parameter wren_cfg_t Cfg = WrenCfgDefault,
     parameter type flit_t = wren_ring_req_t,
     parameter int unsigned ParityWidth = RingReqParWidth,
+    parameter bit Broadcast = 1'b1,
     localparam int unsigned Depth = Cfg.ring_depth,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -94,6 +95,7 @@ module wren_ring_stop
   logic                        send;
   logic                        drop;
   logic                        retire;
+  logic                        copy;
   logic                        flip;
   turn_e                       turn_q;
   logic      [  WaitWidth-1:0] wait_q;
@@ -149,12 +151,16 @@ module wren_ring_stop
   assign send = grant_pass || grant_inject;
 
   // Eject alone, or copy a broadcast as it moves on
+  // A unicast class never ejects and forwards one flit, so its ejection does not wait for the
+  // pass grant. The grant depends on the local injection, which for requests comes late from
+  // the L1 miss path and would otherwise run on into the slice's admission in the same cycle.
+  assign copy = Broadcast && head.forward;
   assign eject_valid_o = head_valid && !head.bad && head.eject;
-  assign eject_o = eject_valid_o && (head.forward ? grant_pass : eject_ready_i);
+  assign eject_o = eject_valid_o && (copy ? grant_pass : eject_ready_i);
   assign head_o = head.flit;
 
   // Free the head
-  assign pop = drop || retire || grant_pass || (eject_o && !head.forward);
+  assign pop = drop || retire || grant_pass || (eject_o && !copy);
   assign free_slots = FullCount - occupancy + CountWidth'(pop) - CountWidth'(push);
 
   wren_ring_credit #(
@@ -288,6 +294,10 @@ module wren_ring_stop
 
   SendOnlyWithCredit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !send || (down_ready_i && credits != '0));
+
+  UnicastEjectsOrForwards :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    Broadcast || !(head_valid && head.eject && head.forward));
 
   CopyNeverWaits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

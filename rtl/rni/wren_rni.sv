@@ -144,6 +144,10 @@ module wren_rni
   logic                                            ring_ifill;
   logic                                            ring_dfill;
   logic                                            local_fill;
+  logic                                            local_fill_valid_q;
+  l2_rsp_t                                         local_fill_q;
+  logic                                            local_ifill;
+  logic                                            local_dfill;
 
   logic                                            inv_in_own;
   logic                                            inv_in_eject;
@@ -305,7 +309,8 @@ module wren_rni
   wren_ring_stop #(
       .Cfg        (Cfg),
       .flit_t     (ring_req_t),
-      .ParityWidth(RingReqParWidth)
+      .ParityWidth(RingReqParWidth),
+      .Broadcast  (1'b0)
   ) u_req_stop (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -340,10 +345,11 @@ module wren_rni
   // Eject every request at its home on arrival, from the buffer head
   assign ring_req_o = req_head.req;
 
-  // Steer slice responses by requester
+  // Steer slice responses by requester. A local response waits while a ring response for the
+  // same L1 is ejected, because both reach the L1 from their registers in the next cycle.
   assign slice_rsp_local = slice_rsp_i.requester.tile == tile_id_i;
-  assign slice_rsp_local_ok = !(rsp_eject_valid_q &&
-      rsp_eject_q.requester.port == slice_rsp_i.requester.port);
+  assign slice_rsp_local_ok = !(rsp_eject &&
+      rsp_head.rsp.requester.port == slice_rsp_i.requester.port);
   assign slice_rsp_ready_o = slice_rsp_local ? slice_rsp_local_ok : rsp_inject_ready;
   assign rsp_inject_valid = slice_rsp_valid_i && !slice_rsp_local;
   assign rsp_inject_flit = '{dst: slice_rsp_i.requester.tile, rsp: slice_rsp_i};
@@ -356,7 +362,8 @@ module wren_rni
   wren_ring_stop #(
       .Cfg        (Cfg),
       .flit_t     (ring_rsp_t),
-      .ParityWidth(RingRspParWidth)
+      .ParityWidth(RingRspParWidth),
+      .Broadcast  (1'b0)
   ) u_rsp_stop (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -403,15 +410,35 @@ module wren_rni
     end
   end
 
+  // Register local responses
+  // The slice's response leaves its merge late in the cycle, and the L1's fill checks need
+  // most of a cycle, so a local fill reaches the L1 from a register, as a ring fill does.
+  assign local_fill = slice_rsp_valid_i && slice_rsp_local && slice_rsp_local_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      local_fill_valid_q <= 1'b0;
+    end else begin
+      local_fill_valid_q <= local_fill;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (local_fill) begin
+      local_fill_q <= slice_rsp_i;
+    end
+  end
+
   // Fill the L1s, ring responses first
   assign ring_ifill = rsp_eject_valid_q && rsp_eject_q.requester.port == PortI;
   assign ring_dfill = rsp_eject_valid_q && rsp_eject_q.requester.port == PortD;
-  assign local_fill = slice_rsp_valid_i && slice_rsp_local && slice_rsp_local_ok;
+  assign local_ifill = local_fill_valid_q && local_fill_q.requester.port == PortI;
+  assign local_dfill = local_fill_valid_q && local_fill_q.requester.port == PortD;
 
-  assign ifill_valid_o = ring_ifill || (local_fill && slice_rsp_i.requester.port == PortI);
-  assign dfill_valid_o = ring_dfill || (local_fill && slice_rsp_i.requester.port == PortD);
-  assign ifill_o = ring_ifill ? rsp_eject_q : slice_rsp_i;
-  assign dfill_o = ring_dfill ? rsp_eject_q : slice_rsp_i;
+  assign ifill_valid_o = ring_ifill || local_ifill;
+  assign dfill_valid_o = ring_dfill || local_dfill;
+  assign ifill_o = ring_ifill ? rsp_eject_q : local_fill_q;
+  assign dfill_o = ring_dfill ? rsp_eject_q : local_fill_q;
 
   // Check arriving invalidations, removing own broadcasts
   assign inv_in_own = ring_in_i.inv.src == tile_id_i;
@@ -423,7 +450,8 @@ module wren_rni
   wren_ring_stop #(
       .Cfg        (Cfg),
       .flit_t     (inv_msg_t),
-      .ParityWidth(RingInvParWidth)
+      .ParityWidth(RingInvParWidth),
+      .Broadcast  (1'b1)
   ) u_inv_stop (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -569,8 +597,14 @@ module wren_rni
 
   FillsNeverCollide :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(ring_ifill && local_fill && slice_rsp_i.requester.port == PortI) &&
-    !(ring_dfill && local_fill && slice_rsp_i.requester.port == PortD));
+    !(ring_ifill && local_ifill) && !(ring_dfill && local_dfill));
+
+  LocalFillNextCycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      rst_ni && local_fill
+  ) || (local_fill_valid_q && local_fill_q == $past(
+      slice_rsp_i
+  )));
 
   LinkReadyOutOfReset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(rst_ni) || link_ready_q);
