@@ -325,7 +325,7 @@ Latency
 ~~~~~~~
 
 A request accepted in cycle 0 that misses in the L1 and hits in the L2 slice
-of its own tile is answered with its response valid in cycle 6 at the
+of its own tile is answered with its response valid in cycle 7 at the
 earliest and no later than cycle 8 on an idle cluster. A request whose home
 slice is on another tile is answered no later than cycle 8 plus 2 for each
 link that the request and its response cross. The request travels from tile
@@ -455,7 +455,10 @@ to tile ``i+1``'s ``ring_in_i`` and ``ring_in_credit_o`` (modulo
 ``num_tiles``). Each tile's ``link_ready_o`` goes to both neighbours, as
 ``down_link_ready_i`` of its upstream neighbour and ``up_link_ready_i`` of
 its downstream neighbour. The tile's position is the ``tile_id_i`` strap, and
-tile 0 also acts as the cluster's invalidation sequencer.
+tile 0 also acts as the cluster's invalidation sequencer. The tile registers
+the strap while it is in reset and uses only that register, so ``tile_id_i``
+must be stable while ``rst_ni`` is low and for the whole time the tile is out
+of reset. A change of the strap takes effect only through a reset.
 
 Classes and credits
 ~~~~~~~~~~~~~~~~~~~

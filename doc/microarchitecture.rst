@@ -79,9 +79,10 @@ Tile-wide signals
      - Type
      - Meaning
    * - ``tile_id``
-     - strap
+     - ``wren_tile``
      - ``logic [TileWidth-1:0]``
-     - ring position, stable while out of reset
+     - ring position, the ``tile_id_i`` strap registered while the tile is
+       in reset
    * - ``epoch``, ``epoch_valid``
      - ``wren_sdn``
      - ``logic [EpochWidth-1:0]``, ``logic``
@@ -203,8 +204,10 @@ output register, so it is presented one cycle later.
 An answer waiting in the miss buffer is driven onto ``lookup_rsp_o`` past an
 empty response register. When the core does not take it, it moves into the
 response register and is held there. Lookups are not accepted while an answer
-waits. With the slice's response 5 cycles after the miss handshake, a local
-L1 miss is answered in cycle 7.
+waits. With the slice's response 5 cycles after the miss handshake, and one
+more cycle in the local fill register of ``wren_rni``, a local L1 miss is
+answered in cycle 8, the bound of the interface specification (cluster test
+``latency``).
 
 Lookups, fills and cleaning:
 
@@ -424,6 +427,12 @@ Routing and the ring:
 * Every class is ejected at its destination as soon as the flit reaches the
   head of the input buffer. The slice takes every request that it is
   offered (see Admission tokens).
+* The request and response stops are built with ``Broadcast`` off. A flit of
+  these classes is either ejected or forwarded, never both, so its ejection
+  does not wait for the pass grant. The grant depends on the local
+  injection, and for requests that comes late in the cycle from the L1 miss
+  path, which would otherwise run on through the slice's admission into the
+  MTQ's reservation count.
 * While a broadcast copy offered on ``inv_tx_i`` waits, ``wren_sdn`` may
   rewrite it once into its catch-up form (``sync`` set, ``origin`` and
   operands zero, every other field unchanged), after the sequencer has taken
@@ -433,8 +442,12 @@ Routing and the ring:
   rewritten copy leaves with correct parity.
 * Fills and invalidation messages taken off the ring pass through an ejection
   register, so they reach the L1 or ``wren_sdn`` one cycle after the input
-  buffer. A local fill passes from ``slice_rsp_i`` to the L1 without a
-  register.
+  buffer. A local fill passes through a register of its own and reaches the
+  L1 one cycle after it leaves the slice. The slice's response leaves its
+  merge late in the cycle, and the L1's fill checks need most of a cycle,
+  so the two are not timed in one cycle. A local response waits while a
+  ring response for the same L1 is ejected, because both would reach that
+  L1 in the next cycle.
 * ``imiss_ready_o`` and ``dmiss_ready_o`` depend on the miss's home, and
   ``slice_rsp_ready_o`` on the response's requester, but never on their own
   valid. ``local_req_ready_i`` must not depend on ``local_req_valid_o``.

@@ -190,7 +190,9 @@ the token wants decoded from the entry registers. The rows marked "shootdown
 cancel" were run on the present RTL, in which a slot that gives up cancels
 its request, every broadcast carries the sequencer's timing, lost requests
 and dones are repeated within two periods, and the unit ports are timed from
-a flop of the unit's own clock tree.
+a flop of the unit's own clock tree. The row marked "local fill register" was
+run on the present RTL of the ring interface, which registers local fills and
+ejects unicast flits without the pass grant.
 
 .. list-table::
    :header-rows: 1
@@ -217,12 +219,12 @@ a flop of the unit's own clock tree.
      - 202
      - registered recall
    * - ``wren_rni``
-     - 23,983
-     - 4,157
-     - 3,429
-     - 1,617
-     - 914
-     - shootdown cancel
+     - 24,834
+     - 4,320
+     - 3,526
+     - 1,647
+     - 953
+     - local fill register
    * - ``wren_l2s`` (4 macros)
      - 88,709
      - 14,616
@@ -291,9 +293,13 @@ of the rows marked "current". Its worst setup slack is 567.3 ps in the
 ``clk_i`` group, over 41 levels from the originator's request valid register
 to its request register, and 229.0 ps in the ``input`` and ``output`` groups,
 on one path of 31 levels from ``tile_id_i`` to ``err_fatal_o``.
-``make synth-unit UNIT=wren_rni`` gives 1,617.3 ps in the ``clk_i`` group,
-in the response stop's buffer count, and 913.9 ps in the ``input`` and
-``output`` groups, from ``dmiss_i`` to ``ring_req_valid_o`` over 14 levels.
+``make synth-unit UNIT=wren_rni`` on the RTL with the local fill register
+gives 1,647.0 ps in the ``clk_i`` group, in the invalidation stop's buffer
+count, and 952.7 ps in the ``input`` and ``output`` groups, from ``dmiss_i``
+to ``local_req_o`` over 11 levels. On the earlier RTL the worst of those
+groups was 913.9 ps, from ``dmiss_i`` to ``ring_req_valid_o`` over 14
+levels, through the pass grant of the request stop, which no longer reaches
+the ejection of a unicast class.
 
 The first run of ``wren_l1d`` with 16 data miss entries missed the clock by
 406 ps register to register and by 805 ps from the cleaning input, with

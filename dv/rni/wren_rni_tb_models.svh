@@ -214,14 +214,22 @@
                "local miss %h of tile %0d not sent straight to the slice", local_key_d[t], t));
       end
     end
-    foreach (sb_rsp_taken[key]) begin
-      if (sb_rsp_taken[key] == cycle && sb_rsp.exists(
-              key
-          ) && sb_rsp_loc[key] == 32'(sb_rsp[key].requester.tile)) begin
-        report($sformatf("local response %h not sent straight to the L1", key));
+    // Local responses reach the L1 from the local fill register in the next cycle, unless the
+    // tile is reset in that cycle
+    begin
+      automatic int unsigned checked[$];
+      foreach (sb_rsp_taken[key]) begin
+        if (sb_rsp_taken[key] != cycle) begin
+          if (sb_rsp.exists(key) && !sb_rsp_lose[key] &&
+              rsp_issue_tile[key] == 32'(sb_rsp[key].requester.tile) &&
+              rst_n[rsp_issue_tile[key]]) begin
+            report($sformatf("local response %h not sent to the L1 in the next cycle", key));
+          end
+          checked.push_back(key);
+        end
       end
+      foreach (checked[i]) sb_rsp_taken.delete(checked[i]);
     end
-    sb_rsp_taken.delete();
 
     // Drive the next cycle
     for (int t = 0; t < Tiles; t++) begin
