@@ -137,20 +137,49 @@ before the 16-entry data miss buffer, and took 76 minutes with Yosys at
      - -988.1 ps
      - 0 ps
 
-The present RTL misses 2500 ps before placement. Its worst register to
-register path starts at the token count of the instruction L1's ledger
-(``u_l1i.u_l1/u_miss/u_ledger/tokens_used_o``), passes the ring interface's
-token turn, the data L1's miss entries, the request stop of the ring
-interface and the slice's admission, and ends at the miss tracker's free
-entry register (``u_mtq/free_q``), so a local miss is decided, admitted and
-given a tracker entry in one cycle across five units. The worst input path
-runs from ``tile_id_i``, with the 500 ps input delay of the constraints,
-through the home compare of the ring interface into the data L1's token
-logic. Each unit meets 2500 ps on its own, because the unit constraints
-budget 500 ps at each port and this path crosses several ports in one
-cycle. The fix is in the RTL, by a register on the local request between
-the ring interface and the slice or on the token turn, and it has not been
-made.
+On the RTL of commit ``f8c8efa`` the tile missed 2500 ps before placement.
+Its worst register to register path started at the token count of the
+instruction L1's ledger (``u_l1i.u_l1/u_miss/u_ledger/tokens_used_o``),
+passed the ring interface's token turn, the data L1's direct issue and the
+home hash of its miss, and ended at the miss tracker's free entry register
+(``u_mtq/free_q``). Each unit met 2500 ps on its own, because the unit
+constraints budget 500 ps at each port and these paths cross several ports
+in one cycle. A timing run on that netlist, to each failing endpoint in
+turn, showed three structures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Slack
+     - Path
+   * - ``u_mtq/free_q``, ``u_mtq/resv_avail_o`` and 12 address pins of the
+       L2 way macros
+     - -52.2 ps to -1.3 ps
+     - the local injection of the data L1's miss into the request stop's
+       pass grant, on into the ejection of the request at the buffer head,
+       the slice's ring admission and its arbitration
+   * - 2 ``token_q`` and 82 ``timer_q`` flops of the data L1's miss buffer
+     - -48.7 ps to -0.4 ps
+     - the select of the slice's response merge (``u_l2s/u_rsp``), which
+       drives the whole response and reached the ring interface at 547 ps,
+       through the requester compare that steers a local fill, into the data
+       L1's fill checks
+   * - 24 of the same flops, from ``tile_id_i``
+     - -27.8 ps to -1.0 ps
+     - the same compare and fill checks, from the port's 500 ps input delay
+
+The first path was false in operation. A stop ejects a flit on the pass
+grant only when it copies a broadcast, which the request class never
+carries, but synthesis could not tell this from the flit's stored bits. A
+register on the local request or on the token turn would have left the
+second structure, and a registered strap alone would have left both
+register to register structures. The RTL therefore has three changes. The
+request and response stops are built with ``Broadcast`` off and eject
+without the pass grant. The ring interface registers every local fill,
+which adds one cycle to an L1 miss that its own slice answers (8 cycles in
+the cluster test ``latency``, against the bound of 8). The tile registers
+``tile_id_i`` in reset, so the strap's input delay reaches no compare.
 
 On the earlier RTL the worst register to register path had 30 cells. Its
 invalidation operand drove the 128 entries' invalidation compares through one
