@@ -166,7 +166,7 @@ turn, showed three structures:
        through the requester compare that steers a local fill, into the data
        L1's fill checks
    * - 24 of the same flops, from ``tile_id_i``
-     - -27.8 ps to -1.0 ps
+     - -27.8 ps to -0.95 ps
      - the same compare and fill checks, from the port's 500 ps input delay
 
 The first path was false in operation. A stop ejects a flit on the pass

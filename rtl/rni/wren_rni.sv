@@ -345,8 +345,9 @@ module wren_rni
   // Eject every request at its home on arrival, from the buffer head
   assign ring_req_o = req_head.req;
 
-  // Steer slice responses by requester. A local response waits while a ring response for the
-  // same L1 is ejected, because both reach the L1 from their registers in the next cycle.
+  // Steer slice responses by requester
+  // A local response waits while a ring response for the same L1 is ejected, because both
+  // reach that L1 from their registers in the next cycle.
   assign slice_rsp_local = slice_rsp_i.requester.tile == tile_id_i;
   assign slice_rsp_local_ok = !(rsp_eject &&
       rsp_head.rsp.requester.port == slice_rsp_i.requester.port);
