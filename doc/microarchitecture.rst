@@ -464,7 +464,8 @@ Routing and the ring:
 * Flit valids, credit returns and ``link_ready_o`` are flops in a link reset
   domain, whose reset ``wren_rst_edge_sync`` samples on both edges. It
   samples ``link_rst_ni``, which the tile drives from ``rst_copy_no`` of its
-  reset synchronizer, so the sampled path starts at a flop with one load and
+  reset synchronizer, so the sampled path starts at a flop with few loads
+  (this synchronizer and the load enable of the registered ``tile_id``) and
   not on the tile-wide reset net. Their
   next state is low from the moment the stop's own reset asserts, so they
   clear at the first edge even before the link reset arrives.

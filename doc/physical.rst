@@ -193,7 +193,7 @@ cells, 70,250 flops, 83,538 um2, -58,211 ps register to register and
   (``u_rni/u_link_rst``) was one of the 11,253 loads of the tile's
   synchronized reset net, which has no buffer tree before placement. The
   synchronizer now samples ``rst_copy_no`` of ``wren_rst_sync``, a copy of
-  the reset from a flop with one load, and the link reset's timing at the
+  the reset from a flop of its own, and the link reset's timing at the
   ports is unchanged.
 * The walk cache lookup and fill paths started at a walker's state, passed
   the walker port arbitration in ``wren_ptw`` (670 ps) and reached the 128
