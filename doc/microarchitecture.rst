@@ -11,6 +11,9 @@ Conventions
 Every unit takes ``clk_i`` and ``rst_ni``. The tile's reset input is
 synchronized once by ``wren_rst_sync`` and the synchronized reset goes to every
 unit, so a unit never sees a reset that deasserts out of step with the clock.
+The tile loads its ``tile_id_i`` strap into a register on every edge while
+the synchronizer's reset copy is low, and every unit's ``tile_id_i`` is that
+register, so the strap's port delay reaches no compare in the units.
 Every unit takes ``parameter wren_cfg_t Cfg = WrenCfgDefault`` and reads its
 sizes from it. Request and response structs are type parameters that default
 to the package types named below.
