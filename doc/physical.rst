@@ -177,9 +177,36 @@ second structure, and a registered strap alone would have left both
 register to register structures. The RTL therefore has three changes. The
 request and response stops are built with ``Broadcast`` off and eject
 without the pass grant. The ring interface registers every local fill,
-which adds one cycle to an L1 miss that its own slice answers (8 cycles in
-the cluster test ``latency``, against the bound of 8). The tile registers
-``tile_id_i`` in reset, so the strap's input delay reaches no compare.
+which adds one cycle to an L1 miss that its own slice answers. The tile
+registers ``tile_id_i`` in reset, so the strap's input delay reaches no
+compare.
+
+The cluster tests of ``test-top2`` below were run with seed 1 on the RTL
+before and after these changes. The local miss now takes the whole bound of
+8 cycles, and the remote figures are unchanged. The worst slice of
+``walk_rate`` lost some of its margin to the target of 16 cycles a walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, two-tile testbench
+     - Before
+     - After
+   * - ``latency``, L1 miss to fill, local home slice
+     - 7 cycles
+     - 8 cycles
+   * - ``latency``, L1 miss to fill, remote home slice
+     - 11 cycles
+     - 11 cycles
+   * - ``latency_hops``, worst at 0 and 1 hops
+     - 7 and 11 cycles
+     - 8 and 11 cycles
+   * - ``walk_rate``, worst slice
+     - 13.1 cycles a walk
+     - 14.0 cycles a walk
+   * - ``walk_rate_slices``, slices 0 and 1
+     - 12.7 and 12.5 cycles a walk
+     - 12.9 and 12.5 cycles a walk
 
 On the earlier RTL the worst register to register path had 30 cells. Its
 invalidation operand drove the 128 entries' invalidation compares through one
