@@ -231,11 +231,12 @@ before and after these changes. The local miss now takes the whole bound of
      - 12.7 and 12.5 cycles a walk
      - 12.9 and 12.5 cycles a walk
 
-On the earlier RTL the worst register to register path had 30 cells. Its
-invalidation operand drove the 128 entries' invalidation compares through one
-buffer with 132 loads, which took 440 ps.
+On the RTL of the earlier column the worst register to register path had 30
+cells. Its invalidation operand drove the 128 entries' invalidation compares
+through one buffer with 132 loads, which took 440 ps.
 
-Two path families failed on the RTL before these changes, which gave 511,467
+Two path families failed on the RTL before the registered walk cache ports
+and the link reset copy, which gave 511,467
 cells, 70,250 flops, 83,538 um2, -58,211 ps register to register and
 -4,411,183 ps of total negative slack.
 
