@@ -11,11 +11,11 @@ points through the slots added rows 47 and 48, and row 49 was found by the
 slice model. Row 50 and the review of the cancel, the carried timing and the
 slots' repeats (rows 51 to 56) changed the shootdown protocol, and rows 45 and
 46 now give the fix that is in the design. Row 57 was found by a cluster test
-with slow memory. Each row gives the failing case, its severity, the fix now
-in the design, and the test or run that covers it. A cluster test named here
-that fails on the design as it stands is listed, with its reason, in the
-README's known issues. Row 57 gives the proposed fix, which is not yet in the
-design, and its cluster tests fail on the design as it stands.
+with slow memory, the review of its fix added rows 58 to 65, and the
+review of the fix as built added rows 66 to 69. Each row
+gives the failing case, its severity, the fix now in the design, and the test
+or run that covers it. A cluster test named here that fails on the design as
+it stands is listed, with its reason, in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -455,7 +455,9 @@ design, and its cluster tests fail on the design as it stands.
        waiting shootdown and a waiting miss still complete.
      - ``test-sdn`` (cancel_after_give_up, cancelled_copy_at_output),
        ``make model`` (``cancel``, which fails with ``RULE_CANCEL`` false),
-       cluster test ``row45_reset_giveup``
+       cluster test ``row45_reset_giveup``, and for the same lone reset
+       ``reset_stale_responses`` (stale responses dropped after it) and
+       ``reset_first_accesses`` (an access at each port in its first cycle)
    * - 46
      - Software sets ``SDN_CTRL.TIMEOUT`` to 65,535 on every tile, and tile 3
        is then reset alone, so its timeout returns to 1,024. A fence from
@@ -637,17 +639,168 @@ design, and its cluster tests fail on the design as it stands.
        took 73,000 to 95,000 cycles on average in each slice, after up to
        231 restarts.
      - Major
-     - Proposed, not yet in the design. A hold ends when the releases make
-       up the count, and its limit, which only ends a hold whose count or
-       releases were lost, becomes a build constant sized from the memory
-       latency bound (64 accesses at the longest legal latency, 67,584
-       cycles), which the slots add to their silence limit. A limit of 32
-       timeout periods was rejected, because it is shorter than the longest
-       held nested walk with A/D updates and follows ``SDN_CTRL``. The
-       review of the proposal found that a hold can be asked for a walk
-       that is never restarted, that a walk tagged during a hold can end it
-       early, that the tag does not move at a restart limit of 0, and that
-       a miss past its seventh reissue can still end in an access fault on
-       a mapped page, and these must be settled before the RTL.
-     - cluster tests ``hold_slow_memory`` and ``reset_stale_responses``
-       (known failures)
+     - A hold ends at its releases, and only a hold whose count or releases
+       cannot arrive ends at ``sdn_hold_limit`` (67,584 cycles, 64 walk
+       accesses at the longest latency), a build constant that outlasts the
+       longest walk with every A/D update. The limit counts from the done's
+       departure, and kept dones sent again do not restart it. A slot gives
+       up for silence only after its periods and then the hold limit, so a
+       hold never ends a wait. One walk of each asking tile is tagged per
+       hold, the walk that the broadcast restarted, and the slice names its
+       held walkers in round-robin order (rows 58 to 60). The release and
+       count registers add numbers of one epoch, keep the newer epoch and
+       drop an older one.
+     - cluster tests ``hold_slow_memory``, ``hold_release_lost`` and
+       ``reset_stale_responses``,
+       ``test-sdn`` (hold_outlasts_walk, hold_times_out, kept_done_in_hold,
+       release_keeps_newest) and ``HoldTimerMonotonic`` in ``wren_sdn_seq``,
+       the message model with ``RULE_HOLD_OUTLASTS_WALK`` false
+   * - 58
+     - Tile 2's named held walk, a single-stage store walk whose leaf has D
+       clear, waits for its exclusive write when broadcast ``e`` marks it.
+       The acknowledgement asks for the hold, but the write succeeds and the
+       walk answers without a restart, with its older start epoch. No count
+       of epoch ``e`` comes, and the hold runs to its limit with nothing
+       lost. A walk waiting for the result port, or releasing an exclusive
+       read before its answer, did the same.
+     - Major
+     - A marked walk restarts after a successful exclusive write and in
+       place of the release of an exclusive read. A mark counts for the
+       hold only when the walk's next state is not its answer, so a walk
+       whose answer is offered or taken in the mark's cycle asks nothing.
+     - ``test-ptw`` (hold_marked_write, hold_marked_answer),
+       ``MarkedWalkRestarts`` in ``wren_ptw_walker``
+   * - 59
+     - Tile 2's named walk X and tile 4's walk Y are both restarted by
+       broadcast ``e``, and only tile 2 asks. Y becomes named on tile 4
+       while tile 4's tag enable is still set from an earlier hold, so the
+       miss tracker tags Y as well. Y's release reaches the sequencer while
+       its count waits at tile 4, X's count then closes the balance, and
+       the next broadcast overtakes X's answer on its way to tile 1, whose
+       L1 drops it. The same happens on one holder tile when the name moves
+       to a second walk during the hold.
+     - Major
+     - One walk of each asking tile is tagged per hold. The named walk's
+       requester is sampled when the cleaning hits it, and the tag enable
+       is set by an asking cleaning and cleared by a cleaning that does not
+       ask, by the count with the asking epoch and when no walker is held.
+     - ``test-ptw`` (hold_requester_sampled), ``test-sdn``
+       (hold_other_context)
+   * - 60
+     - At ``WALK_CTRL.RESTART_LIMIT`` 0 walker 0 takes a new walk in the
+       cycle that its answer is taken, so its hold never falls, and a name
+       that moves only when the hold falls stays on walker 0 for good.
+       Walker 3's nested walk is never named, every broadcast restarts it,
+       and its misses end in access faults.
+     - Major
+     - The name moves when the named walk's answer is taken, when a walk
+       starts on its walker or when its hold falls.
+     - ``test-ptw`` (held_walker_round_robin), ``NamedChangesAtWalkEnd`` in
+       ``wren_ptw``
+   * - 61
+     - Under a fence stream at slow memory a single-stage miss with A and D
+       set is dispatched behind 15 entries. After its seventh reissue
+       (458,745 cycles) the L1 takes only the current generation, so the
+       walk that answers later is ignored and every later service must end
+       within one miss timeout. The miss is answered with an access fault at
+       its retry limit on a mapped page. The plan had taken nested misses as
+       the only ones exposed.
+     - Major
+     - No change to the L1, whose 3-bit generation is why it stops taking
+       late generations. The interface specification (Longest answer under
+       legal load) states the threshold and that it applies to every walk
+       kind under a sustained fence stream, and the README lists it as a
+       known issue.
+     - none, the cluster test with 16 queued misses is not written
+   * - 62
+     - The longest walk was counted at 42 accesses, leaving out exclusive
+       writes that fail because another walker set a bit of a shared table
+       entry, which the interface specification treats as normal. With
+       those it makes 53, and the release can wait behind two probes and a
+       count at the tile's output, so the longest hold that ends at its
+       releases is 59,682 cycles, not 47,977.
+     - Minor
+     - The figures are stated with 53 accesses and a 2,658-cycle tail. The
+       hold limit stays at 64 accesses, and a build must have
+       ``mem_latency_bound`` of at least 234.
+     - arithmetic only, no test counts the 53 accesses
+   * - 63
+     - ``SDN_CTRL`` is (``TIMEOUT`` 64, ``RETRIES`` 0) and a hold runs to its
+       limit. Tile 7 takes the broadcast early and the next one late, so its
+       silence is 67,946 cycles against a limit of four periods plus the
+       hold limit (67,840), and its slot gives up during a healthy fence.
+     - Minor
+     - The slot's allowance after its silence periods is ``sdn_hold_limit +
+       34 × num_tiles + 72`` cycles, which covers the ring and broadcast
+       times at every timeout.
+     - ``test-sdn`` (short_timeout_hold) checks that no slot gives up in a
+       hold at its limit at that timing. The testbench's ring is faster than
+       the worst case, so it also passes with the hold limit alone, and the
+       margin rests on the arithmetic.
+   * - 64
+     - Under a fence stream a tile leaves reset during a hold. Its sync waits
+       for the hold and for up to 15 other queue entries, each followed by a
+       hold, so its lookup ports open up to 980,094 cycles after the hold's
+       done, not within the hold limit as first stated.
+     - Minor
+     - The interface specification (Longest reset) gives ``L_h + (Q - 1) ×
+       D + B`` under a fence stream, and ``L_h + B`` after a hold with
+       nothing else queued.
+     - none, the cluster test of a tile reset in a hold is not written
+   * - 65
+     - Tile 2's cleaning of ``e`` hit its named walk, so its acknowledgement
+       asked. The next broadcast is tile 6's sync, which tile 2 takes without
+       marking, and its acknowledgement repeated the bit. A hold followed
+       the sync, no walk carried its epoch, and the hold ran to its limit.
+     - Minor
+     - The ask bit is cleared when every cleaning starts, set at
+       ``mark_done`` and repeated only by duplicates of the same epoch.
+     - ``test-sdn`` (sync_after_held)
+   * - 66
+     - Tile 7's held walk answers a requester on tile 3, by way of tiles 0,
+       1 and 2. Tile 1 is reset after its acknowledgement and held for
+       70,000 cycles. The hold ends at its limit before tile 1 returns, the
+       next broadcast overtakes the stalled answer, tile 3's L1 drops it, and
+       the miss is walked again from no restarts.
+     - Minor
+     - None in the RTL, because a hold timed from the ring output would let
+       a slot's silence grow with the reset. The interface specification
+       (Longest answer under legal load) states the outcome.
+     - none, the cluster test of a reset on a held answer's route is not
+       written
+   * - 67
+     - The message model restarts and asks for a walk marked while its
+       answer is ready, where the RTL answers it with its older epoch and
+       does not ask, and the model has no sampled requester or tag enable.
+       The protocol model document said the two differ only for a broadcast
+       that cleans nothing.
+     - Minor
+     - The protocol model document (What the models leave out) says that
+       the ``hold`` and ``holdmerge`` runs check the first proposal's asking
+       rule.
+     - none, no model switch follows the built rule
+   * - 68
+     - A miss of VMID 5, which no fence names, waits for a walker behind 15
+       held nested walks of VMID 3 under a fence stream at slow memory. It
+       is dispatched after about 483,560 cycles, past the seven reissues
+       after which its L1 takes only the current generation, and it ends at
+       its retry limit (1,048,560 cycles) with an access fault on a mapped
+       page.
+     - Minor
+     - None in the RTL. The interface specification and the README state
+       that the exposure of row 61 reaches address spaces that no fence
+       names.
+     - none, the cluster test with an unfenced address space in a held
+       slice is not written
+   * - 69
+     - While tile 5 never acknowledges, every broadcast fails and marks
+       every 10,352 cycles with no hold, so no nested walk of the fenced
+       context (at least 25,344 cycles) completes. Four of them fill a
+       slice's walkers, and every other miss to that slice ends in an
+       access fault.
+     - Minor
+     - None in the RTL, because the fatal record already names the silent
+       tile. The interface specification tells software to stop fencing
+       after it, and the README lists the outcome.
+     - none, the cluster test of a dead tile under a fence stream is not
+       written

@@ -100,7 +100,9 @@ Results
 ``make synth`` on the full tile at the shipped configuration gave the
 figures below. The present column was run on the RTL with the local fill
 register of the ring interface, the unicast ejection of its request and
-response stops and the registered ``tile_id_i`` strap. Yosys took 42
+response stops and the registered ``tile_id_i`` strap, before the hold
+limit of ``wren_sdn`` and ``wren_ptw``, which the full tile has not been
+synthesized with. Yosys took 42
 minutes at 1.5 GB at its peak, on a machine shared with other builds. The
 previous column was run on the RTL of commit ``f8c8efa``, with the
 registered recall of the L1s, the walker start change and the shootdown
@@ -264,15 +266,16 @@ changed. The rows marked "16-entry data miss buffer" were run on the RTL
 with the data TLB's 16 miss entries, the four-bit requester entry field and
 the miss tracker without its takeover of a merge slot. The row marked
 "walker start" was run on the RTL in which each walker works out a new walk
-after its step logic. The rows marked "registered recall" were run on the
-present RTL of the L1s, with the recall of a waiting answer registered and
-the token wants decoded from the entry registers. The rows marked "shootdown
-cancel" were run on the present RTL, in which a slot that gives up cancels
-its request, every broadcast carries the sequencer's timing, lost requests
-and dones are repeated within two periods, and the unit ports are timed from
-a flop of the unit's own clock tree. The row marked "local fill register" was
-run on the present RTL of the ring interface, which registers local fills and
-ejects unicast flits without the pass grant.
+after its step logic, before the hold limit. The rows marked "registered
+recall" were run on the present RTL of the L1s, with the recall of a waiting
+answer registered and the token wants decoded from the entry registers. The
+rows marked "shootdown cancel" were run on the RTL before the hold limit, in
+which a slot that gives up cancels its request, every broadcast carries the
+sequencer's timing, lost requests and dones are repeated within two periods,
+and the unit ports are timed from a flop of the unit's own clock tree. The
+rows marked "hold limit" were run on the present RTL. The row marked "local
+fill register" was run on the present RTL of the ring interface, which
+registers local fills and ejects unicast flits without the pass grant.
 
 .. list-table::
    :header-rows: 1
@@ -327,12 +330,12 @@ ejects unicast flits without the pass grant.
      - 680
      - 16-entry data miss buffer
    * - ``wren_ptw``
-     - 37,980
-     - 4,271
-     - 4,722
-     - 779
-     - 771
-     - walker start
+     - 38,387
+     - 4,286
+     - 4,749
+     - 673
+     - 538
+     - hold limit
    * - ``wren_axi``
      - 1,758
      - 398
@@ -341,12 +344,12 @@ ejects unicast flits without the pass grant.
      - 1,542
      - current
    * - ``wren_sdn``
-     - 23,212
-     - 3,030
-     - 3,029
-     - 567
-     - 229
-     - shootdown cancel
+     - 24,077
+     - 3,100
+     - 3,110
+     - 789
+     - 423
+     - hold limit
    * - ``wren_csr``
      - 7,658
      - 1,257
@@ -367,12 +370,16 @@ placement. The deepest register to register paths have 23 to 42 cells and run th
 the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
 guest table register.
 
-On the present RTL, ``make synth-unit UNIT=wren_sdn`` gives 23,212 cells,
-3,030 flops and 3,029 um2, against 13,166 cells and 2,315 flops on the RTL
-of the rows marked "current". Its worst setup slack is 567.3 ps in the
-``clk_i`` group, over 41 levels from the originator's request valid register
-to its request register, and 229.0 ps in the ``input`` and ``output`` groups,
-on one path of 31 levels from ``tile_id_i`` to ``err_fatal_o``.
+On the present RTL, ``make synth-unit UNIT=wren_sdn`` gives 24,077 cells,
+3,100 flops and 3,110 um2, against 13,166 cells and 2,315 flops on the RTL
+of the rows marked "current". Its worst setup slack is 788.7 ps in the
+``clk_i`` group, over 36 levels from the originator's request valid register
+to its request register, 536.6 ps in the ``input`` group, from
+``inv_tx_ready_i`` to ``err_fatal_o``, and 422.9 ps in the ``output`` group,
+over 33 levels from the originator's request valid register to
+``err_fatal_o``. Before the hold limit the same target gave 23,212 cells,
+567.3 ps in the ``clk_i`` group and 229.0 ps on a path of 31 levels from
+``tile_id_i`` to ``err_fatal_o``.
 ``make synth-unit UNIT=wren_rni`` on the RTL with the local fill register
 gives 1,647.0 ps in the ``clk_i`` group, in the invalidation stop's buffer
 count, and 952.7 ps in the ``input`` and ``output`` groups, from ``dmiss_i``
@@ -455,9 +462,8 @@ through the environment::
 
 Each walker now works out a new walk from the dispatched request alone,
 after its step logic, so that the start only selects between finished
-values, and the walk's cycles are unchanged. Both runs on the present RTL
-gave the figures below. The shipped configuration is the table's
-``wren_ptw`` row above.
+values, and the walk's cycles are unchanged. Both runs on that RTL, before
+the hold limit, gave the figures below.
 
 .. list-table::
    :header-rows: 1
@@ -494,9 +500,16 @@ the start of a walker, and ends at that walker's G-stage table register
 ``g_walker[2]`` and the start that of ``g_walker[3]``. At the layout
 configuration ``g_walker[1]`` both answers and starts. The worst ``input``
 path runs from the memory response (``mem_rsp_i``) to the same kind of
-register. ``make synth`` and ``make pnr-unit UNIT=wren_ptw`` have not been
-run on this RTL, so the full-tile figures above and the walker's layout
-below come from earlier RTL.
+register.
+
+With the hold limit, which names one held walker at a time and restarts a
+marked walk after its exclusive write, ``make synth-unit UNIT=wren_ptw``
+gives the table's ``wren_ptw`` row: 38,387 cells, 4,286 flops and 4,749 um2,
+with 673.0 ps register to register over 44 levels, from a walker's no-fill
+mark (``u_restart.nofill_o``) to the held requester register
+(``hold_requester_o``), 537.5 ps on ``input`` from ``mem_rsp_i`` to the same
+register, and 1,155.1 ps on ``output``. The layout configuration was not run
+on this RTL, and ``make pnr-unit UNIT=wren_ptw`` has not been run on it.
 
 Place and route
 ---------------
@@ -682,6 +695,15 @@ macro.
      - 1,045.7
      - 32.5
      - ``make pnr-unit UNIT=wren_l1i``
+   * - ``wren_l1d``
+     - 33,526
+     - 4,702
+     - 0
+     - 65.2
+     - 80.2
+     - 1,119.1
+     - 34.2
+     - ``make pnr-unit UNIT=wren_l1d``
 
 Every net of these units is routed and the router reports no violation.
 Utilization is the cell area over the core. Run time covers the flow's steps
@@ -739,6 +761,12 @@ from synthesis to detailed route, and peak memory is the largest of any step.
      - 142,902
      - 66 min
      - 9.6 GB
+   * - ``wren_l1d``
+     - 40.9%
+     - 0
+     - 222,170
+     - 74 min
+     - 12.0 GB
 
 The ``wren_pwc`` row comes from the walk cache with its lookup and fill
 ports registered, laid out from the RTL of commit ``a2cc526`` at a load
@@ -757,12 +785,12 @@ run took 209 minutes because other builds filled the machine's memory (load
 average up to 44). The worst setup path at WC starts at ``rst_ni`` and ends
 at a pending bit of the cleaning stage (``u_clean/pending_q``).
 
-``wren_l1i`` was laid out from the RTL of commit ``8c6ba8b``, with the
-registered recall, at a load average of 7 to 28. The units of the L1 have
-not changed since, and the package changed only in shootdown message types
-that the L1 does not use. Its detailed router needed 3,972 s of the run.
+``wren_l1i`` and ``wren_l1d`` were laid out from the RTL of commit
+``8c6ba8b``, with the registered recall, at a load average of 7 to 28. The
+units of the L1 have not changed since, and the package changed only in
+shootdown message types that the L1 does not use.
 
-The other four units have no routed result of the current RTL, so ``make
+The other three units have no routed result of the current RTL, so ``make
 pnr`` as a whole has not been run to its end. The table below gives how far
 each had come when it was last read. The flow's synthesis step at the layout
 configuration, with ``syn/config.mk``, maps each unit to the cell count
@@ -786,17 +814,13 @@ cells.
      - 23,235
      - 0
      - global routing, with two threads, not run again
-   * - ``wren_l1d``
-     - 30,888
-     - 0
-     - being laid out from the RTL of commit ``8c6ba8b``
    * - ``wren_l2s``
      - 34,059
      - 4
      - detailed routing, stopped by the machine's memory
 
-The counts of ``wren_l1d`` and ``wren_l2s`` come from an earlier
-synthesis step and were not measured on the current RTL.
+The count of ``wren_l2s`` comes from an earlier synthesis step and was not
+measured on the current RTL.
 
 ``make pnr-unit UNIT=wren_l2s`` was run twice with four threads. In the
 first run, timed from ideal clocks at the ports, hold repair during clock

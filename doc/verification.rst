@@ -66,8 +66,10 @@ test a modified copy.
      - walks of every page size and fault case against a reference walk,
        A/D updates with failed exclusive writes, bus errors, no-fill marking,
        other accesses to the page judged against every result as the MTQ
-       judges a merged requester, and address fences for another page of a
-       walk's context up to the restart hold
+       judges a merged requester, address fences for another page of a
+       walk's context up to the restart hold, the round-robin naming of held
+       walkers at a restart limit of 0, and which marks restart the named
+       walk and are reported for the hold
    * - ``test-pwc``
      - ``dv/pwc``
      - walk cache lookups, fills, parity and invalidation against a model
@@ -78,8 +80,10 @@ test a modified copy.
        request in the first cycle after reset
    * - ``test-sdn``
      - ``dv/sdn``
-     - the shootdown engine on a ring model, and each counterexample of the
-       protocol models
+     - the shootdown engine on a ring model, each counterexample of the
+       protocol models, and the starvation hold's limit, requests, release
+       and count registers and the slots' allowance through a hold, with a
+       hold limit of 32 periods
    * - ``test-csr``
      - ``dv/csr``
      - every register, counter snapshots, error records, injection, and the
@@ -146,7 +150,7 @@ Verilator joins its output into one compile unit for each build job, so with
 four jobs the eight-tile model (210 files, 2.5 million lines of C++) was
 compiled as two units of about 800,000 lines and two of about 430,000, and
 each of those compiler processes ran for most of the build. Verilating first
-also frees Verilator's own memory (1.6 GB for the eight-tile model) before
+also frees Verilator's own memory (1.6 to 1.9 GB for the eight-tile model) before
 the compiler jobs start. The target
 prints the wall time and the largest process of each step, which
 ``/usr/bin/time`` writes to ``verilate.time`` and ``compile.time`` in the
@@ -178,6 +182,16 @@ tests of that size lengthen the eight-tile build directly.
      - 10 min 47 s (1 min 22 s verilating, 9 min 25 s compiling 156 files)
      - 0.69 GB
      - 4 to 22
+   * - ``build/tb2/Vtb_top``, with coverage
+     - one file each, 3 jobs
+     - 3 min 6 s (57 s verilating, 2 min 9 s compiling 163 files)
+     - 0.78 GB
+     - about 9
+   * - ``build/tb8/Vtb_top``
+     - one file each, 3 jobs
+     - 8 min 4 s (2 min 50 s verilating, 5 min 14 s compiling 254 files)
+     - 1.94 GB
+     - 9 to 15
 
 These were measured with ``/usr/bin/time -v`` on the make target, on an
 8-core machine with 24 GiB that about eight people were using for builds,
@@ -186,11 +200,48 @@ of the cores (the joined units used about 11 min of processor time in their
 first 71 min), and its free memory fell below 200 MB more than once, so
 neither figure shows what the builds take on a machine of their own. The
 two-tile row comes from a later run on the same machine, whose load rose from
-4 to 22 during the build. The per-file build of the eight-tile testbench was
-not run. With fewer tests,
+4 to 22 during the build. The last two rows come from the run described
+below, with ``TB_BUILD_JOBS=3``, on the same machine at a lower load. The
+largest process of each of them was Verilator's. With fewer tests,
 the joined builds had earlier taken 4 min 22 s (two tiles, largest process
 1.1 GB) and 16 min 40 s (eight tiles, 2.4 GB) with four jobs at a load
 average of 9 to 16.
+
+Last cluster run
+~~~~~~~~~~~~~~~~
+
+The last full run of the cluster tests built both testbenches as in the
+table above and ran ``make test-top2`` while the eight-tile testbench was
+built, then ``make test-top8``, each with ``TB_JOBS=3``. Both lists hold the
+85 entries of ``TB_TESTS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Passed
+     - Known failures
+     - Unexpected failures
+     - Wall time
+   * - ``test-top2``
+     - 85
+     - 0
+     - 0
+     - 2 min 36 s
+   * - ``test-top8``
+     - 82
+     - 3
+     - 0
+     - 9 min 0 s
+
+The known failures on eight tiles are the three seeds of
+``corner_inv_drop``, which fail only the ``TARGET`` of a full ring (see A
+full ring below). In ``hold_release_lost`` the next broadcast left tile 0
+67,586 cycles after the done of the held broadcast crossed the link out of
+tile 0, on both ring sizes, and 67,861 (two tiles) and 67,879 (eight tiles)
+cycles after the held broadcast. A run before the last change to
+``hold_release_lost``, which added its severity check of the hold record,
+gave the same tallies in 2 min 43 s and 9 min 50 s.
 
 Cluster targets and corner cases
 --------------------------------
@@ -286,14 +337,29 @@ load allows.
      - answers every read in 700 to 1,000 cycles, inside the memory's
        latency bound, loops ASID fences from every tile against a cold
        single-stage walk on tile 0 for the last tile until the lookup is
-       answered or a hold ends at its timeout, and then checks the
-       translation and that no hold ended at its timeout. A hold that ends
-       at its timeout sets bit 3 of the information of tile 0's
-       ``INV_RETRY`` record, which keeps only its first event's
+       answered or a hold ends at its limit, and then checks the
+       translation and that no hold ended at its limit (design review row
+       57). A hold that ends at its limit sets bit 3 of the information of
+       tile 0's ``INV_RETRY`` record, which keeps only its first event's
        information. The test therefore reads the record every 16 cycles
        while the fences loop and clears it whenever its first event was
-       another retransmission, such as a repeat of tile 0's own fence. It
-       fails on the design as it stands (design review row 57)
+       another retransmission, such as a repeat of tile 0's own fence
+   * - ``hold_release_lost``
+     - runs the slow memory and ASID fence stream of ``hold_slow_memory``
+       and flips the parity of the first ``InvRelease`` on the link into
+       tile 0, which is the release of the held walk's answer. Since a
+       release is not repeated, the hold must end at ``sdn_hold_limit``.
+       The test checks that the lookup is answered once with its
+       translation, that tile 0's ``INV_RETRY`` record is corrected and
+       shows a hold at its limit (bit 3 of the information) no earlier than
+       ``sdn_hold_limit`` cycles after the held broadcast left tile 0, that
+       the next broadcast leaves tile 0 ``sdn_hold_limit`` to
+       ``sdn_hold_limit + B`` cycles after the held one with a newer epoch
+       (``B`` the longest broadcast, as in the interface specification,
+       Lost messages), that tile 0
+       recorded the loss in ``RING_INV`` as corrected, that no fence fails
+       and no tile holds an ``SDN_FATAL`` record, and that every tile then
+       translates the page
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every
@@ -1406,6 +1472,19 @@ again 371 times. The longest wait for an answer was 231 cycles, against the boun
 no other property failed. The same twin build was also run with seeds 2 to 9
 outside ``make formal``. None failed, they lost up to five requests each
 (none with seed 3), and the longest wait for an answer was 250 cycles.
+
+The starvation hold of design review row 57 changed the shootdown RTL after
+that run, and the harness's answer bound gained the slots' hold allowance
+(1,074 cycles). The shootdown tasks and twin were then run again, one at a
+time with ``make formal-proof-sdn.TASK`` and ``make formal-twin-sdn.sdn``, on
+a shared machine at a load average of about 8. Each passed: ``safety`` in
+48 s, ``recovery`` 25 s, ``answer`` 27 s, ``cover`` 27 s, ``silent`` 22 s,
+``silent_cover`` 29 s, ``remote`` 93 s, ``remote_cover`` 51 s and the twin in
+13 s. In that twin run 220 fences were answered with ``StatusOk`` and 18 with
+``StatusFailed``, 10 flits were dropped, and the longest wait for an answer
+was 251 cycles. The ring and miss tracker tasks were not run again. The
+depths are those of the table. The formal build's hold limit of 6 cycles is
+within them, and the slots' allowance after their silence periods is not.
 
 The properties, the tasks that check them and their concurrent twins are
 these.

@@ -132,12 +132,12 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 229.0 ps (input to output) and `wren_l1i` 507.1 ps; worst register-to-register slack 567.3 ps (`wren_sdn`), `wren_l1d` 629.8 ps and `wren_ptw` 779.2 ps | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 422.9 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 788.7 ps | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | missed by 52.2 ps register to register and 27.8 ps from `tile_id_i` (-988.1 ps in all), on a local miss path across the L1s, the ring interface, the slice's admission and the miss tracker; 585,276 cells, 77,858 flops, 93,247 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports and `wren_l1i` (25,684 cells at most, 150.3 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni`, `wren_l1d` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
-| Line and branch coverage of the RTL | 90% | 99.1% of lines, 98.5% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
-| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 33 min 57 s, every stage passed (test 33 min 37 s, mutants 21 min 56 s, formal 9 min 58 s) | `.ci/run` |
+| Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.3% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
+| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 27 min 12 s (test 26 min 53 s, mutants 17 min 5 s, formal 6 min 16 s), with every stage passed but coverage, which failed on a coverage exclusion whose line had moved; with the line corrected, `make coverage` passed on the same data | `.ci/run` |
 
 ## Known issues
 
@@ -154,23 +154,31 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   response class. Every lost message is sent again within its bound of the
   interface specification (Lost messages) on both ring sizes, and the
   recovery, ordering, record and moved-page checks pass.
-- `hold_slow_memory` (two and eight tiles) and `reset_stale_responses`
-  (eight tiles, seed 21) fail on a forward progress fault (design review
-  row 57). With memory answering in 700 to 1,000 cycles, every broadcast
-  restarts a walk from the root, and the starvation hold ends at the
-  shootdown timeout of 1,024 cycles before the restarted walk has read its
-  three entries, so under a stream of fences almost no walk completes. The
-  fix is proposed and not yet in the design.
 - `make synth` misses 2500 ps on the full tile by 52.2 ps register to
   register and by 27.8 ps from the input `tile_id_i`. The paths decide a
   local miss, admit it at the slice and give it a miss tracker entry in one
   cycle across five units, which each meet the clock on their own. The fix,
   a register on the local request or on the token turn, is to be made in
-  the RTL. `wren_csr` has not been synthesized on its own since a reset
-  value changed with the 16-entry data miss buffer.
+  the RTL. That run predates the hold limit, which changed `wren_sdn` and
+  `wren_ptw`; both meet the clock on their own with it. `wren_csr`
+  has not been synthesized on its own since a reset value changed with the
+  16-entry data miss buffer.
 - A power-on in which tile 0 leaves reset before another tile has not been
   tested. Its epoch query could then reach a tile still in reset, and tile 0
   would send the query again and record it as a retransmission.
+- Under a sustained stream of fences that mark every walk, at memory near
+  its latency bound, a miss of any walk kind can reach its retry limit and be
+  answered with an access fault and a fatal record, because after its
+  seventh reissue the L1 takes only an answer of the current generation
+  (interface specification, Longest answer under legal load). The walk
+  itself completes within its stated bound. It also reaches misses of an
+  address space that no fence names, when they wait behind held walks in the
+  same slice. No test reaches this yet.
+- While a tile never acknowledges, every broadcast fails and no starvation
+  hold follows a failed broadcast, so nested walks at the longest latency
+  under a fence stream can fill a slice's walkers until the stream ends, and
+  every miss to that slice then ends at the retry limit with an access fault
+  and a fatal record. No test reaches this yet.
 - Full-tile timing is measured before placement, with ideal clocks and no
   wire parasitics (`make synth`). How it holds after placement and routing
   at full size is not known.
@@ -193,7 +201,7 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   later misses.
 - `make model` checks the shootdown protocol with rumur in 25 runs, 21 of
   the message model and 4 of the slice model, each within the five-minute
-  limit. The longest run (`silent2`) took 122 s and the target about 39
+  limit. The longest run took about two minutes and the target about 37
   minutes on the shared machine. Runs that passed the limit are split by
   where their reset or early timeout happens, into sets that together reach
   every state of the whole run. Eight runs (`seqreset1`, the four
@@ -216,14 +224,14 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
   config and SDC. `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn`,
-  `wren_pwc` (with its registered ports) and `wren_l1i` were routed with no
-  DRC violation and no negative slack at WC and BC. Only `wren_l1i` was laid
-  out with the present SDC, whose port delays count from a flop of the
-  unit's own clock tree, so the others must be laid out again. `wren_csr`
-  and `wren_mtq` also predate the 16-entry data miss buffer, and `wren_sdn`
-  the shootdown cancel. `wren_ptw` and `wren_rni` have no routed result of
-  the present RTL, and `wren_l1d` is being laid out. The detailed router of
-  `wren_l2s` was stopped by the machine's memory at 19.5 GB in its second
+  `wren_pwc` (with its registered ports), `wren_l1i` and `wren_l1d` were
+  routed with no DRC violation and no negative slack at WC and BC. Only the
+  two L1s were laid out with the present SDC, whose port delays count from a
+  flop of the unit's own clock tree, so the others must be laid out again.
+  `wren_csr` and `wren_mtq` also predate the 16-entry data miss buffer, and
+  `wren_sdn` the shootdown cancel and the hold limit. `wren_ptw` and
+  `wren_rni` have no routed result of the present RTL. The detailed router
+  of `wren_l2s` was stopped by the machine's memory at 19.5 GB in its second
   iteration (the physical design document gives the state each unit
   reached).
 - The synthesized tile is tested at gate level in two ways, and both passed
