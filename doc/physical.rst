@@ -207,7 +207,8 @@ registers ``tile_id_i`` in reset, so the strap's input delay reaches no
 compare.
 
 The cluster tests of ``test-top2`` below were run with seed 1 on the RTL
-before and after these changes. The local miss now takes the whole bound of
+before and after these changes, and gave the same figures after them once
+the hold limit was merged in. The local miss now takes the whole bound of
 8 cycles, and the remote figures are unchanged. The worst slice of
 ``walk_rate`` lost some of its margin to the target of 16 cycles a walk.
 
