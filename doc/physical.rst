@@ -98,65 +98,148 @@ Results
 -------
 
 ``make synth`` on the full tile at the shipped configuration gave the
-figures below. The present column was run on the RTL of commit ``f8c8efa``,
-with the registered recall of the L1s, the walker start change and the
-shootdown cancel, in about 75 minutes on a machine shared with other builds. The
-earlier column was run on the RTL with the registered walk cache ports and
-with the link reset synchronizer fed from its own copy of the tile reset,
-before the 16-entry data miss buffer, and took 76 minutes with Yosys at
-1.3 GB at its peak.
+figures below. The present column was run on the RTL with the local fill
+register of the ring interface, the unicast ejection of its request and
+response stops and the registered ``tile_id_i`` strap, before the hold
+limit of ``wren_sdn`` and ``wren_ptw``, which the full tile has not been
+synthesized with. Yosys took 42
+minutes at 1.5 GB at its peak, on a machine shared with other builds. The
+previous column was run on the RTL of commit ``f8c8efa``, with the
+registered recall of the L1s, the walker start change and the shootdown
+cancel, in about 75 minutes. The earlier column was run on the RTL with the
+registered walk cache ports and with the link reset synchronizer fed from
+its own copy of the tile reset, before the 16-entry data miss buffer, and
+took 76 minutes with Yosys at 1.3 GB at its peak.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
      - Present
+     - Previous
      - Earlier
    * - Cells
+     - 583,966
      - 585,276
      - 515,419
    * - Flops
+     - 78,024
      - 77,858
      - 70,945
    * - Macros
      - 4
      - 4
+     - 4
    * - Area (um2)
+     - 93,187
      - 93,247
      - 84,123
    * - Worst ``clk_i`` (register to register) slack
+     - 88.0 ps over 53 levels
      - -52.2 ps over 61 levels
      - 389 ps
    * - Worst ``input`` slack
+     - 410.6 ps over 35 levels (``down_link_ready_i`` to the RAS records)
      - -27.8 ps over 48 levels (``tile_id_i`` to an L1D token register)
      - 628 ps (``down_link_ready_i`` to the MTQ request register)
    * - Worst ``output`` slack
+     - 1,032.3 ps (L1D miss buffer state to ``dlookup_ready_o``)
      - 1,011.1 ps (L1D miss buffer state to ``dlookup_ready_o``)
      - 1,246 ps (L1D miss buffer state to ``dlookup_ready_o``)
    * - Total negative slack
+     - 0 ps
      - -988.1 ps
      - 0 ps
 
-The present RTL misses 2500 ps before placement. Its worst register to
-register path starts at the token count of the instruction L1's ledger
-(``u_l1i.u_l1/u_miss/u_ledger/tokens_used_o``), passes the ring interface's
-token turn, the data L1's miss entries, the request stop of the ring
-interface and the slice's admission, and ends at the miss tracker's free
-entry register (``u_mtq/free_q``), so a local miss is decided, admitted and
-given a tracker entry in one cycle across five units. The worst input path
-runs from ``tile_id_i``, with the 500 ps input delay of the constraints,
-through the home compare of the ring interface into the data L1's token
-logic. Each unit meets 2500 ps on its own, because the unit constraints
-budget 500 ps at each port and this path crosses several ports in one
-cycle. The fix is in the RTL, by a register on the local request between
-the ring interface and the slice or on the token turn, and it has not been
-made.
+The present RTL meets 2500 ps before placement. Its worst register to
+register path is the local miss itself. It starts at the token count of the
+instruction L1's ledger (``tokens_used_o``), passes the ring interface's
+token turn, the data L1's direct issue and the ring interface's choice of
+the local miss, and ends at the slice's per-tile cap register
+(``u_l2s/u_input.u_admit/full_q``), which counts the inside bits after the
+admission of the cycle. The eight cap registers have 88 to 169 ps of slack,
+and the local queue's storage follows at 241 ps. The margin is that of a
+netlist without wires between the units, and the local miss has no cycle
+left to give (see Known limits).
 
-On the earlier RTL the worst register to register path had 30 cells. Its
-invalidation operand drove the 128 entries' invalidation compares through one
-buffer with 132 loads, which took 440 ps.
+On the RTL of commit ``f8c8efa`` the tile missed 2500 ps before placement.
+Its worst register to register path started at the token count of the
+instruction L1's ledger (``u_l1i.u_l1/u_miss/u_ledger/tokens_used_o``),
+passed the ring interface's token turn, the data L1's direct issue and the
+home hash of its miss, and ended at the miss tracker's free entry register
+(``u_mtq/free_q``). Each unit met 2500 ps on its own, because the unit
+constraints budget 500 ps at each port and these paths cross several ports
+in one cycle. A timing run on that netlist, to each failing endpoint in
+turn, showed three structures:
 
-Two path families failed on the RTL before these changes, which gave 511,467
+.. list-table::
+   :header-rows: 1
+
+   * - Endpoints
+     - Slack
+     - Path
+   * - ``u_mtq/free_q``, ``u_mtq/resv_avail_o`` and 12 address pins of the
+       L2 way macros
+     - -52.2 ps to -1.3 ps
+     - the local injection of the data L1's miss into the request stop's
+       pass grant, on into the ejection of the request at the buffer head,
+       the slice's ring admission and its arbitration
+   * - 2 ``token_q`` and 82 ``timer_q`` flops of the data L1's miss buffer
+     - -48.7 ps to -0.4 ps
+     - the select of the slice's response merge (``u_l2s/u_rsp``), which
+       drives the whole response and reached the ring interface at 547 ps,
+       through the requester compare that steers a local fill, into the data
+       L1's fill checks
+   * - 24 of the same flops, from ``tile_id_i``
+     - -27.8 ps to -0.95 ps
+     - the same compare and fill checks, from the port's 500 ps input delay
+
+The first path was false in operation. A stop ejects a flit on the pass
+grant only when it copies a broadcast, which the request class never
+carries, but synthesis could not tell this from the flit's stored bits. A
+register on the local request or on the token turn would have left the
+second structure, and a registered strap alone would have left both
+register to register structures. The RTL therefore has three changes. The
+request and response stops are built with ``Broadcast`` off and eject
+without the pass grant. The ring interface registers every local fill,
+which adds one cycle to an L1 miss that its own slice answers. The tile
+registers ``tile_id_i`` in reset, so the strap's input delay reaches no
+compare.
+
+The cluster tests of ``test-top2`` below were run with seed 1 on the RTL
+before and after these changes, and gave the same figures after them once
+the hold limit was merged in. The local miss now takes the whole bound of
+8 cycles, and the remote figures are unchanged. The worst slice of
+``walk_rate`` lost some of its margin to the target of 16 cycles a walk.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, two-tile testbench
+     - Before
+     - After
+   * - ``latency``, L1 miss to fill, local home slice
+     - 7 cycles
+     - 8 cycles
+   * - ``latency``, L1 miss to fill, remote home slice
+     - 11 cycles
+     - 11 cycles
+   * - ``latency_hops``, worst at 0 and 1 hops
+     - 7 and 11 cycles
+     - 8 and 11 cycles
+   * - ``walk_rate``, worst slice
+     - 13.1 cycles a walk
+     - 14.0 cycles a walk
+   * - ``walk_rate_slices``, slices 0 and 1
+     - 12.7 and 12.5 cycles a walk
+     - 12.9 and 12.5 cycles a walk
+
+On the RTL of the earlier column the worst register to register path had 30
+cells. Its invalidation operand drove the 128 entries' invalidation compares
+through one buffer with 132 loads, which took 440 ps.
+
+Two path families failed on the RTL before the registered walk cache ports
+and the link reset copy, which gave 511,467
 cells, 70,250 flops, 83,538 um2, -58,211 ps register to register and
 -4,411,183 ps of total negative slack.
 
@@ -164,7 +247,7 @@ cells, 70,250 flops, 83,538 um2, -58,211 ps register to register and
   (``u_rni/u_link_rst``) was one of the 11,253 loads of the tile's
   synchronized reset net, which has no buffer tree before placement. The
   synchronizer now samples ``rst_copy_no`` of ``wren_rst_sync``, a copy of
-  the reset from a flop with one load, and the link reset's timing at the
+  the reset from a flop of its own, and the link reset's timing at the
   ports is unchanged.
 * The walk cache lookup and fill paths started at a walker's state, passed
   the walker port arbitration in ``wren_ptw`` (670 ps) and reached the 128
@@ -191,7 +274,9 @@ rows marked "shootdown cancel" were run on the RTL before the hold limit, in
 which a slot that gives up cancels its request, every broadcast carries the
 sequencer's timing, lost requests and dones are repeated within two periods,
 and the unit ports are timed from a flop of the unit's own clock tree. The
-rows marked "hold limit" were run on the present RTL.
+rows marked "hold limit" were run on the present RTL. The row marked "local
+fill register" was run on the present RTL of the ring interface, which
+registers local fills and ejects unicast flits without the pass grant.
 
 .. list-table::
    :header-rows: 1
@@ -218,12 +303,12 @@ rows marked "hold limit" were run on the present RTL.
      - 202
      - registered recall
    * - ``wren_rni``
-     - 23,983
-     - 4,157
-     - 3,429
-     - 1,617
-     - 914
-     - shootdown cancel
+     - 24,834
+     - 4,320
+     - 3,526
+     - 1,647
+     - 953
+     - local fill register
    * - ``wren_l2s`` (4 macros)
      - 88,709
      - 14,616
@@ -296,9 +381,13 @@ over 33 levels from the originator's request valid register to
 ``err_fatal_o``. Before the hold limit the same target gave 23,212 cells,
 567.3 ps in the ``clk_i`` group and 229.0 ps on a path of 31 levels from
 ``tile_id_i`` to ``err_fatal_o``.
-``make synth-unit UNIT=wren_rni`` gives 1,617.3 ps in the ``clk_i`` group,
-in the response stop's buffer count, and 913.9 ps in the ``input`` and
-``output`` groups, from ``dmiss_i`` to ``ring_req_valid_o`` over 14 levels.
+``make synth-unit UNIT=wren_rni`` on the RTL with the local fill register
+gives 1,647.0 ps in the ``clk_i`` group, in the invalidation stop's buffer
+count, and 952.7 ps in the ``input`` and ``output`` groups, from ``dmiss_i``
+to ``local_req_o`` over 11 levels. On the earlier RTL the worst of those
+groups was 913.9 ps, from ``dmiss_i`` to ``ring_req_valid_o`` over 14
+levels, through the pass grant of the request stop, which no longer reaches
+the ejection of a unicast class.
 
 The first run of ``wren_l1d`` with 16 data miss entries missed the clock by
 406 ps register to register and by 805 ps from the cleaning input, with
@@ -778,3 +867,9 @@ routing is not known, because the tile is never laid out whole. The units
 are laid out alone, so the wires between units and the tile's reset and clock
 trees are not part of any layout, and the port delays of the SDC stand in for
 them.
+
+The full tile's worst register to register path, a local miss from the L1
+token counts into the slice's per-tile cap registers, has 88 ps of slack
+before placement and crosses four units, so it is the path most likely to
+fail once wires are added. It cannot take another register without a cycle
+of the local miss, which now takes the whole bound of 8 cycles.
