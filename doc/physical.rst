@@ -100,10 +100,12 @@ Results
 ``make synth`` on the full tile at the shipped configuration gave the
 figures below. The present column was run on the RTL with the local fill
 register of the ring interface, the unicast ejection of its request and
-response stops and the registered ``tile_id_i`` strap, before the hold
-limit of ``wren_sdn`` and ``wren_ptw``, which the full tile has not been
-synthesized with. Yosys took 42
-minutes at 1.5 GB at its peak, on a machine shared with other builds. The
+response stops and the registered ``tile_id_i`` strap, together with the
+hold limit of ``wren_sdn`` and ``wren_ptw``. Yosys took 33 minutes at 1.5 GB
+at its peak, on a machine shared with other builds. The same RTL before the
+hold limit was merged gave 583,966 cells, 78,024 flops, 93,187 um2, 88.0 ps
+register to register over 53 levels, 410.6 ps on ``input``, 1,032.3 ps on
+``output`` and no negative slack, in 42 minutes. The
 previous column was run on the RTL of commit ``f8c8efa``, with the
 registered recall of the L1s, the walker start change and the shootdown
 cancel, in about 75 minutes. The earlier column was run on the RTL with the
@@ -119,11 +121,11 @@ took 76 minutes with Yosys at 1.3 GB at its peak.
      - Previous
      - Earlier
    * - Cells
-     - 583,966
+     - 584,583
      - 585,276
      - 515,419
    * - Flops
-     - 78,024
+     - 78,109
      - 77,858
      - 70,945
    * - Macros
@@ -131,19 +133,19 @@ took 76 minutes with Yosys at 1.3 GB at its peak.
      - 4
      - 4
    * - Area (um2)
-     - 93,187
+     - 93,276
      - 93,247
      - 84,123
    * - Worst ``clk_i`` (register to register) slack
-     - 88.0 ps over 53 levels
+     - 21.9 ps over 54 levels
      - -52.2 ps over 61 levels
      - 389 ps
    * - Worst ``input`` slack
-     - 410.6 ps over 35 levels (``down_link_ready_i`` to the RAS records)
+     - 514.2 ps over 36 levels (``down_link_ready_i`` to the RAS records)
      - -27.8 ps over 48 levels (``tile_id_i`` to an L1D token register)
      - 628 ps (``down_link_ready_i`` to the MTQ request register)
    * - Worst ``output`` slack
-     - 1,032.3 ps (L1D miss buffer state to ``dlookup_ready_o``)
+     - 989.0 ps (L1D miss buffer state to ``dlookup_ready_o``)
      - 1,011.1 ps (L1D miss buffer state to ``dlookup_ready_o``)
      - 1,246 ps (L1D miss buffer state to ``dlookup_ready_o``)
    * - Total negative slack
@@ -153,12 +155,12 @@ took 76 minutes with Yosys at 1.3 GB at its peak.
 
 The present RTL meets 2500 ps before placement. Its worst register to
 register path is the local miss itself. It starts at the token count of the
-instruction L1's ledger (``tokens_used_o``), passes the ring interface's
+data L1's ledger (``tokens_used_o``), passes the ring interface's
 token turn, the data L1's direct issue and the ring interface's choice of
 the local miss, and ends at the slice's per-tile cap register
 (``u_l2s/u_input.u_admit/full_q``), which counts the inside bits after the
-admission of the cycle. The eight cap registers have 88 to 169 ps of slack,
-and the local queue's storage follows at 241 ps. The margin is that of a
+admission of the cycle. The eight cap registers have 21.9 to 96.3 ps of
+slack (88 to 169 ps before the hold limit was merged). The margin is that of a
 netlist without wires between the units, and the local miss has no cycle
 left to give (see Known limits).
 
@@ -869,7 +871,7 @@ trees are not part of any layout, and the port delays of the SDC stand in for
 them.
 
 The full tile's worst register to register path, a local miss from the L1
-token counts into the slice's per-tile cap registers, has 88 ps of slack
+token counts into the slice's per-tile cap registers, has 21.9 ps of slack
 before placement and crosses four units, so it is the path most likely to
 fail once wires are added. It cannot take another register without a cycle
 of the local miss, which now takes the whole bound of 8 cycles.
