@@ -122,11 +122,11 @@ that the ones it uses are present.
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | L1 hit | answered in the next cycle | 1 cycle | `test-top8` (latency) |
-| L1 miss, local home slice | at most 8 cycles | 7 cycles | `test-top8` (latency_hops) |
+| L1 miss, local home slice | at most 8 cycles | 8 cycles | `test-top8` (latency_hops) |
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
-| Walk rate per slice, eight tiles | one walk per 16 cycles or better | every slice met on seeds 1 to 3, the slowest slice at 13.7 to 14.4 cycles a walk (walk_rate_slices) and 13.4 to 14.8 (walk_rate), over windows of 4,000 cycles | `test-top8` (walk_rate_slices, walk_rate) |
+| Walk rate per slice, eight tiles | one walk per 16 cycles or better | every slice met on seeds 1 to 3, the slowest slice at 13.6 to 15.0 cycles a walk (walk_rate_slices) and 13.5 to 14.0 (walk_rate), over windows of 4,000 cycles | `test-top8` (walk_rate_slices, walk_rate) |
 | Forward progress under random backpressure on every port | no mapped page answered with an access fault | none in `backpressure` seeds 1 to 12, on two and on eight tiles | `test-top2`, `test-top8` |
-| Walk rate per slice, two tiles | one walk per 16 cycles or better | 12.5 to 13.7 cycles a walk on seeds 1 to 3 | `test-top2` (walk_rate_slices, walk_rate) |
+| Walk rate per slice, two tiles | one walk per 16 cycles or better | 12.5 to 14.3 cycles a walk on seeds 1 to 3 | `test-top2` (walk_rate_slices, walk_rate) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 100% busy | `test-top8` (shootdown_load) |
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
@@ -137,7 +137,7 @@ that the ones it uses are present.
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.3% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
-| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 28 min 36 s, every stage passed (test 28 min 16 s, mutants 17 min 8 s, formal 8 min 54 s) | `.ci/run` |
+| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 25 min 38 s, every stage passed (test 25 min 20 s, mutants 15 min 1 s, formal 6 min 59 s) | `.ci/run` |
 
 ## Known issues
 
