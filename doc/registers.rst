@@ -1,5 +1,5 @@
 Registers
-=========
+~~~~~~~~~
 
 Each tile has its own register block behind a 4 KiB APB4 slave port with
 32-bit data. Offsets below are byte offsets from the tile's base address, and
@@ -8,7 +8,7 @@ every offset, field shift and field mask named here, with the prefix
 ``WREN_``.
 
 Register port
--------------
+^^^^^^^^^^^^^
 
 You can issue a transfer to any register without wait states. PREADY is high
 in the first access-phase cycle of every transfer, so a read or a write takes
@@ -58,7 +58,7 @@ Access types used in the tables:
      - any write clears
 
 Register map
-------------
+^^^^^^^^^^^^
 
 .. list-table::
    :header-rows: 1
@@ -149,7 +149,7 @@ Every other offset answers with PSLVERR. The reset values of ``CONFIG0`` to
 The table gives them for the shipped build.
 
 Identification
---------------
+^^^^^^^^^^^^^^
 
 .. list-table:: ``ID`` (0x000)
    :header-rows: 1
@@ -229,7 +229,7 @@ Identification
      - VS/S-stage walk cache entries
 
 Control
--------
+^^^^^^^
 
 The control registers drive the tile's units directly. Their reset values are
 the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
@@ -289,7 +289,7 @@ the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
      - the L2 slice is used
 
 Error records
--------------
+^^^^^^^^^^^^^
 
 The tile keeps one error record for each error source. The first event of a
 source makes its record valid and stores the event's severity, a count of one
@@ -404,7 +404,7 @@ power-on leaves ``RAS_STATUS`` at zero.
 ``VALID`` bit of record n, and ``IRQ`` (bit 16) is the level of the interrupt.
 
 Interrupt
----------
+^^^^^^^^^
 
 The tile's interrupt is a level. It is high while any valid record has a
 severity whose bit is set in ``RAS_IRQ_ENABLE.SEVERITY`` (bits 3:0, bit n for
@@ -413,7 +413,7 @@ later. To acknowledge it, clear the records that raised it, or clear their
 severity's enable bit.
 
 Fault injection
----------------
+^^^^^^^^^^^^^^^
 
 Writing one to a bit of ``RAS_INJECT`` arms a one-shot fault in one target.
 The target flips one stored or transmitted bit at its next opportunity and
@@ -455,7 +455,7 @@ recorded like a real one.
      - parity of an outgoing invalidation flit
 
 Event counters
---------------
+^^^^^^^^^^^^^^
 
 The tile has 17 event counters of 64 bits each. Every counter is read as two
 words. Reading ``CNT_LO[n]`` returns the low half and copies the high half of
