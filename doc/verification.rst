@@ -1,7 +1,7 @@
 Verification
 ============
 
-The design is verified by unit testbenches for the hardest units and by a
+The design is tested by unit testbenches for the hardest units and by a
 cluster testbench that drives every tile port. Every testbench is module-based
 SystemVerilog run under Verilator with assertions on and random initial state
 (``+verilator+rand+reset+2``), on fixed seeds, with a cycle watchdog. Expected
@@ -1008,9 +1008,9 @@ Protocol models
 Formal proofs
 -------------
 
-``make formal`` proves the shootdown protocol and the ring at two tiles, and
+``make formal`` checks the shootdown protocol and the ring at two tiles, and
 the miss tracker, with SymbiYosys, and runs the same properties as concurrent
-SVA under Verilator. It runs outside ``make test``. The proofs and the
+SVA under Verilator. Most of its proofs are bounded (see Results). It runs outside ``make test``. The proofs and the
 simulation twins run ``FORMAL_JOBS`` at a time (2 unless you set it), longest
 first. Each proof has a time limit of ``PROOF_TIMEOUT`` seconds (900 unless you
 set it), which is added to a copy of its ``.sby`` file so that SymbiYosys stops

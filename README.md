@@ -105,9 +105,9 @@ registry reachable here serves, so it uses QEMU's RISC-V system emulator
 (Debian `qemu-system-riscv`, machine `virt`) with a bare-metal program built
 by `gcc-riscv64-unknown-elf`, and installs both when they are missing.
 `make model` runs the protocol models with rumur (about 40 minutes).
-`make formal` proves the shootdown protocol and the ring at two tiles and the
-miss tracker at a small size with SymbiYosys, two proofs at a time, and runs the
-same properties as concurrent SVA under Verilator. It fails on any proof that
+`make formal` checks the shootdown protocol and the ring at two tiles and the
+miss tracker at a small size with SymbiYosys, most of them as bounded proofs,
+two proofs at a time, and runs the same properties as concurrent SVA under Verilator. It fails on any proof that
 does not end in a pass, a time-out included. `make coverage` measures
 line, branch and cover-point coverage from the data that `make test-top2`
 leaves and from the unit testbenches, which it builds again with coverage
