@@ -194,8 +194,8 @@ tests of that size lengthen the eight-tile build directly.
      - 9 to 15
 
 These were measured with ``/usr/bin/time -v`` on the make target, on an
-8-core machine with 24 GiB that about eight people were using for builds,
-proofs and layouts at the same time. The compiler processes got a small share
+8-core machine with 24 GiB that was running other builds, proofs and
+layouts at the same time. The compiler processes got a small share
 of the cores (the joined units used about 11 min of processor time in their
 first 71 min), and its free memory fell below 200 MB more than once, so
 neither figure shows what the builds take on a machine of their own. The
@@ -1749,9 +1749,9 @@ model in ``build/gate``, so a second run with nothing changed takes seconds.
 
 As a check of the test itself, bit 0 of the PPN in ``ilookup_rsp_o`` was
 inverted in a copy of the renamed netlist, and the same test was built from
-it by hand. It failed, with 48 of its 217 checks failed: each of the 24
-instruction answers of tile 0, once against the page tables and once in the
-reference model.
+that copy outside the make target. It failed 48 of its 217 checks, each of
+the 24 instruction answers of tile 0 once against the page tables and once in
+the reference model.
 
 Cross-check with QEMU
 ---------------------
@@ -2043,7 +2043,7 @@ so its line hint was moved to the command start, as was M26's.
 Continuous integration
 ----------------------
 
-``.ci/run`` runs every check of a landing on a clean checkout. It installs
+``.ci/run`` runs every CI check on a clean checkout. It installs
 the Debian packages that it needs when they are missing (``make``,
 ``python3``, ``g++``, ``perl``, ``time``, ``qemu-system-riscv`` and
 ``gcc-riscv64-unknown-elf``), checks that Verilator, slang, Yosys, SymbiYosys,

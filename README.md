@@ -101,7 +101,7 @@ lanes side by side.
 
 `make xcheck` checks Sv39 and Sv48 translations of every page size against an
 instruction-set simulator. The requirements name Spike, which no package
-registry reachable here serves, so it uses QEMU's RISC-V system emulator
+registry that the build installs from serves, so it uses QEMU's RISC-V system emulator
 (Debian `qemu-system-riscv`, machine `virt`) with a bare-metal program built
 by `gcc-riscv64-unknown-elf`, and installs both when they are missing.
 `make model` runs the protocol models with rumur (about 40 minutes).
@@ -113,9 +113,9 @@ line, branch and cover-point coverage from the data that `make test-top2`
 leaves and from the unit testbenches, which it builds again with coverage
 once for the current sources (`make coverage-unit-data`, about 25 minutes). `make synth` synthesizes and times
 the full tile on ASAP7, and `make synth-unit UNIT=<module>` one unit. The
-protocol models and synthesis run outside CI. The Verilator, slang, Yosys,
-SymbiYosys and OpenROAD tools are those of the machine image; `.ci/run` checks
-that the ones it uses are present.
+protocol models and synthesis run outside CI. Verilator, slang, Yosys,
+SymbiYosys and OpenROAD are not installed by the Makefile and must be on the
+path, and `.ci/run` checks that the ones it uses are present.
 
 ## Measured results
 
