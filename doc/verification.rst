@@ -620,9 +620,13 @@ cycles, so that a late repeat is reported with its delay.
      - 11,500
      - 36,832
 
-Here ``N`` is the tile count, ``Q = 2N``, ``R = 4N + 8``, ``B = T + 2N +
-40`` and ``D = B + T``, as the interface specification defines them. The test loses only the messages
-of a fence or command. The losses of a sync's request or done, a query, a
+Here ``N`` is the tile count, ``Q = 2N``, ``R = 4N + 8`` and ``B = T + 2N +
+40``, as the interface specification defines them. The test takes ``D = B +
+T`` between two broadcast starts, where the specification allows ``D = B +
+H`` for a starvation hold after a broadcast. Its completion bounds are
+therefore tighter than the specification's, and a hold during the recovery
+would fail the test although the specification allows it. The test
+loses only the messages of a fence or command. The losses of a sync's request or done, a query, a
 release and a cancel, which the same table bounds, need a reset or a held
 walk and are not part of it.
 
