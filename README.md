@@ -184,8 +184,8 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   test that fails stops on its check before Verilator writes its coverage
   data, so a known failure leaves none, and `make coverage` names it and
   goes on.
-- `make formal` passes in CI: 17 proofs and 3 twins in 9 min 58 s. Most of
-  its proofs are bounded. The shootdown tasks after the boot reach a fence
+- `make formal` passes in CI with 17 proofs and 3 twins, but most of its
+  proofs are bounded. The shootdown tasks after the boot reach a fence
   with one retransmission and its done, and a failed one, within their
   depths (38 for the remote task), but the response bound of a shootdown (928
   cycles, a target that the twin checks) and a slot's give-up lie past every
@@ -199,8 +199,7 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   later misses.
 - `make model` checks the shootdown protocol with rumur in 25 runs, 21 of
   the message model and 4 of the slice model, each within the five-minute
-  limit. The longest run took about two minutes and the target about 37
-  minutes on the shared machine. Runs that passed the limit are split by
+  limit. Runs that passed the limit are split by
   where their reset or early timeout happens, into sets that together reach
   every state of the whole run. Eight runs (`seqreset1`, the four
   `earlyreset` runs, `timinglookups`, `slice` and `slicediscard`) skip the
