@@ -191,12 +191,12 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   cycles, a target that the twin checks) and a slot's give-up lie past every
   depth, so only the Verilator twin checks them. While broadcasts of other
   requests keep coming, the slot's give-up rule lets a request wait longer
-  than 928 cycles. The
-  miss tracker's answer and epoch properties run as bounded proofs (depths 14
-  and 16) because pdr did not close the answer properties within 900 s (it
-  closed the epoch properties in 595 s outside the target). The miss
-  tracker's progress bound holds only without stalls and with at most two
-  later misses.
+  than 928 cycles. The miss tracker's answer, outstanding and epoch
+  properties run as bounded proofs (depth 14, and 16 for the outstanding
+  count), because pdr did not close the answer and outstanding properties
+  within 900 s (it closed the epoch properties in 595 s outside the target).
+  The miss tracker's progress bound holds only without stalls and with at
+  most two later misses.
 - `make model` checks the shootdown protocol with rumur in 25 runs, 21 of
   the message model and 4 of the slice model, each within the five-minute
   limit. Runs that passed the limit are split by
