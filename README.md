@@ -207,17 +207,6 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   walkers, lost lookups, any lookups in the `timing`, `cancel` and `sync`
   runs, tile 0's fence in the `earlyreset` runs, more than two losses or one
   reset (two in `sync`), and counted timers.
-- The mutant table has 32 rows. M12 and M13 left it when the walk cache
-  entries moved into their own blocks, although their logic stayed. They are
-  back with their original faults on the lines that now do those jobs, and
-  `test-pwc` kills both. M05 stays out because it does not build. No row was
-  redrawn or rewritten, and none is waived. M18, M22, M26, M29 and M33 are
-  proved equivalent with eqy on their own modules, with every register cut
-  into ports, and M07 (a reset value) from reset with SymbiYosys `abc pdr`,
-  unbounded, at the formal build. The M07 and M22 proofs depend on the proof
-  environments that the verification document describes. In CI, `make
-  mutants` took 24 min 58 s and ended with 32 passed and 0 failed (26 killed,
-  6 proved).
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
   config and SDC. `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn`,
