@@ -207,6 +207,9 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   walkers, lost lookups, any lookups in the `timing`, `cancel` and `sync`
   runs, tile 0's fence in the `earlyreset` runs, more than two losses or one
   reset (two in `sync`), and counted timers.
+- The mutants M07 and M22 are proved equivalent only within proof
+  environments that constrain their modules' inputs as the tile does
+  (verification document, Equivalence proofs), not on their modules alone.
 - `make pnr` has not passed as a whole. The tile at the layout build maps to
   218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
   config and SDC. `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn`,
