@@ -659,7 +659,9 @@ is the smaller of that timeout and the previous broadcast's, so a raise of
 the timeout takes effect from the second broadcast after it. A tile keeps the
 timing of the last broadcast it took (first copy or repeat), and both of its
 slots size their windows from it. Until a tile takes its first broadcast
-after reset, its own ``SDN_CTRL`` times its sync.
+after reset, its own ``SDN_CTRL`` times its sync, so writing ``SDN_CTRL`` on a
+tile other than 0 has no effect once that tile has taken a broadcast. Tile
+0's ``SDN_CTRL`` also times the epoch query after its reset.
 
 The sequencer queues one request per slot per tile, and a request replaces
 the queued one of its slot. A request that repeats the broadcast in progress
@@ -1042,14 +1044,6 @@ values and legal load.
 
 The reset tile's own lookups, fences, commands and inbound invalidates are
 dropped without a response.
-
-Tile 0's ``SDN_CTRL`` times every broadcast, its repeats and its retry limit,
-and the epoch query, and it travels in every broadcast. The hold after a
-broadcast is timed by ``sdn_hold_limit``, which no register changes.
-Every tile's slots, tile 0's included, use the values of the last broadcast
-that the tile took. A tile's own ``SDN_CTRL`` times only its sync after a
-reset, until the tile takes its first broadcast, so writing it on a tile
-other than 0 has no effect once that tile has taken a broadcast.
 
 After a reset the L1 miss entries restart at generation 0, so a late
 response to a request from before the reset can carry a matching entry and

@@ -253,25 +253,15 @@ the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
    * - ``SDN_CTRL``
      - 15:0
      - ``TIMEOUT``
-     - on tile 0, the sequencer's timeout in cycles. A broadcast latches it
-       when it starts and carries it, repeats to the tiles that have not
-       acknowledged after the smaller of it and the previous broadcast's
-       value. It does not time the starvation hold, which ends at
-       ``sdn_hold_limit`` of the configuration at the latest. It also
-       times the epoch query after a reset of tile 0. Every tile's slots,
-       tile 0's included, count their periods in the value carried by the
-       last broadcast that the tile took, and in the tile's own value only
-       until the tile takes its first broadcast after reset, which on a tile
-       other than 0 times its sync. Written on a tile other than 0, the field
-       has no effect once that tile has taken a broadcast.
+     - on tile 0, the shootdown timeout in cycles, which every broadcast
+       carries to the slots of every tile. On another tile it times only the
+       tile's sync after reset, until the tile takes its first broadcast
+       (see Shootdown in the interface specification).
    * - ``SDN_CTRL``
      - 19:16
      - ``RETRIES``
-     - on tile 0, the repeats of a broadcast before it completes with a
-       failed status, latched and carried like ``TIMEOUT``, and the repeats
-       of the epoch query. The slots take their limits from the carried
-       value, or from the tile's own value until its first broadcast, like
-       ``TIMEOUT`` (see Shootdown in the interface specification).
+     - on tile 0, the repeats of a broadcast or an epoch query before it
+       fails, carried like ``TIMEOUT``
    * - ``WALK_CTRL``
      - 3:0
      - ``RESTART_LIMIT``
