@@ -1,9 +1,13 @@
 Microarchitecture
 =================
 
-This document describes the units inside a Wrentham-TLB tile and the signals
-that pass between them. What is seen at the tile's own ports is in the
-interface specification. Every type named here is declared in ``wren_pkg``.
+A Wrentham-TLB tile (``wren_tile``) contains the instruction and data L1
+TLBs, the ring interface, the L2 slice and its miss tracker, the walkers and
+their walk caches, the memory port, the shootdown engine, and the error
+record and register units. Each is a module of its own, and the sections
+below give the signals between them. What is seen at the tile's own ports is
+in the interface specification. Every type named here is declared in
+``wren_pkg``.
 
 Conventions
 -----------
@@ -1052,55 +1056,9 @@ exclusive pair of an A/D update (assertion ``StartWithoutExclusive``), so a
 nested walk that faults at its first G-stage step marks the fault as shared
 without reading the walker's exclusive state.
 
-On the RTL with this start, ``make test-ptw`` passed on its five seeds, and
-every line that it prints, cycle stamps included, is the same as on the RTL
-before the change. A warm single-stage walk is answered 48 cycles after its
-start, and 64 warm walks on four walkers take 761 cycles. The cluster tests
-``walk_rate`` and ``walk_rate_slices`` gave the walk rates below. The
-eight-tile figures are the same as those given under Walk rate in the
-verification document, which were measured before the change.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Seed
-     - Eight tiles, walks in 4,000 cycles, slowest slice
-     - Two tiles, walks in 4,000 cycles, slowest slice
-   * - ``walk_rate``
-     - 1
-     - 298 to 320, 13.4 cycles a walk
-     - 306 to 318, 13.1 cycles a walk
-   * - ``walk_rate``
-     - 2
-     - 270 to 320, 14.8
-     - 312 to 320, 12.8
-   * - ``walk_rate``
-     - 3
-     - 289 to 320, 13.8
-     - 320 in both, 12.5
-   * - ``walk_rate_slices``
-     - 1
-     - 278 to 320, 14.4
-     - 315 to 320, 12.7
-   * - ``walk_rate_slices``
-     - 2
-     - 293 to 320, 13.7
-     - 311 to 317, 12.9
-   * - ``walk_rate_slices``
-     - 3
-     - 288 to 318, 13.9
-     - 292 to 320, 13.7
-
-The two-tile tests ``nested_sv39_sv48x4``, ``nested_sv48_sv39x4``,
-``corner_nested_hold``, ``corner_ad_ppn``, ``corner_misaligned``,
-``reach_ad_errors``, ``reset_walks_seq`` (seed 12), ``reset_walks_tile``
-(seed 13), ``reset_ad_seq`` (seed 16) and ``reset_ad_tile`` (seed 17) also
-passed. ``test-ptw`` killed the walker mutants M19, M20 and M21, and the
-proof of M22 passed again. ``make lint`` and ``make elab`` passed. The other
-cluster tests, ``make formal``, ``make coverage`` and the other mutants were
-not run on this RTL. ``make test-pwc`` was not run, because its testbench does
-not contain the walker.
+``test-ptw`` measures the warm single-stage walk at 48 cycles, and 64 warm
+walks on four walkers at 761 cycles. The walk rates of the cluster are given
+under Walk rate in the verification document.
 
 A walk that starts from a walk cache hit takes the entry's G bit as the G bit
 of the levels it skipped. The G bit of a walk cache fill is the OR of the G
