@@ -467,7 +467,7 @@ Routing and the ring:
   that slot may be the class's only one. Because a hold ends within eight
   cycles of the downstream stop returning no more credits, a ring in which
   nothing moves has no hold in force, and the two-credit rule keeps it free
-  of deadlock as before.
+  of deadlock.
 * Flit valids, credit returns and ``link_ready_o`` are flops in a link reset
   domain, whose reset ``wren_rst_edge_sync`` samples on both edges. It
   samples ``link_rst_ni``, which the tile drives from ``rst_copy_no`` of its
@@ -541,9 +541,10 @@ Three rules keep the ring free of deadlock:
    waits on the slice or the MTQ.
 3. Nothing that a walk needs uses the ring.
 
-The ring's own rules (two downstream credits to inject, one to pass through,
-the starvation hold, and the credit recovery at link-ready) are unchanged.
-Tokens are not ring credits, and a link reset leaves them as they are.
+Tokens are not ring credits. The ring's own rules (two downstream credits to
+inject, one to pass through, the starvation hold, and the credit recovery at
+link-ready) apply to every flit as well, and a link reset leaves the tokens as
+they are.
 
 L2 slice (wren_l2s) and miss tracker (wren_mtq)
 -----------------------------------------------
@@ -1141,7 +1142,7 @@ parity of every valid entry is checked in every cycle, not only on lookups.
 Each entry is its own block (``wren_pwc_entry``) holding the entry, its
 parity check and its lookup, invalidation and duplicate compares. It carries
 the ``keep_hierarchy`` attribute, so synthesis maps the 128 entries one by
-one and the array's select logic on its own (see the physical design guide).
+one and the array's select logic on its own (see the physical design document).
 Each array reports its lowest bad entry and invalidates it, one entry a
 cycle, and the G-stage array reports only in cycles where the S-stage array
 (single-stage and VS-stage tables) has none. A lookup skips bad entries. The
