@@ -91,31 +91,35 @@ make lint test elab
 
 `lint` runs Verilator with `-Wall` and slang on the shipped build and checks
 every shipped RTL file against Verible's default format
-(`verible-verilog-format --verify`), `test` runs
-the unit testbenches and the cluster testbench on two and on eight tiles
-under Verilator with assertions on and random initial state, and `elab` has
-Yosys read the whole tile and fail on any latch, combinational loop, undriven
-or multiply driven net. `.ci/run` runs the same command on a clean checkout,
-with `make coverage`, `make xcheck`, `make formal` and `make mutants`, in three
-lanes side by side.
+(`verible-verilog-format --verify`). `test` runs the unit testbenches and the
+cluster testbench on two and on eight tiles under Verilator, with assertions
+on and random initial state. `elab` has Yosys read the whole tile and fail on
+any latch, combinational loop, undriven or multiply driven net. `.ci/run`
+runs the same command on a clean checkout, with `make coverage`,
+`make xcheck`, `make formal` and `make mutants`, in three lanes side by side.
 
 `make xcheck` checks Sv39 and Sv48 translations of every page size against an
 instruction-set simulator. The requirements name Spike, which no package
-registry that the build installs from serves, so it uses QEMU's RISC-V system emulator
-(Debian `qemu-system-riscv`, machine `virt`) with a bare-metal program built
-by `gcc-riscv64-unknown-elf`, and installs both when they are missing.
-`make model` runs the protocol models with rumur (about 40 minutes).
+registry that the build installs from serves, so it uses QEMU's RISC-V system
+emulator (Debian `qemu-system-riscv`, machine `virt`) with a bare-metal
+program built by `gcc-riscv64-unknown-elf`, and installs both when they are
+missing.
+
 `make formal` checks the shootdown protocol and the ring at two tiles and the
 miss tracker at a small size with SymbiYosys, most of them as bounded proofs,
-two proofs at a time, and runs the same properties as concurrent SVA under Verilator. It fails on any proof that
-does not end in a pass, a time-out included. `make coverage` measures
-line, branch and cover-point coverage from the data that `make test-top2`
-leaves and from the unit testbenches, which it builds again with coverage
-once for the current sources (`make coverage-unit-data`, about 25 minutes). `make synth` synthesizes and times
-the full tile on ASAP7, and `make synth-unit UNIT=<module>` one unit. The
-protocol models and synthesis run outside CI. Verilator, slang, Yosys,
-SymbiYosys and OpenROAD are not installed by the Makefile and must be on the
-path, and `.ci/run` checks that the ones it uses are present.
+two proofs at a time. It runs the same properties as concurrent SVA under
+Verilator, and fails on any proof that does not end in a pass, a time-out
+included. `make coverage` measures line, branch and cover-point coverage from
+the data that `make test-top2` leaves and from the unit testbenches, which it
+builds again with coverage once for the current sources
+(`make coverage-unit-data`, about 25 minutes).
+
+`make model` runs the protocol models with rumur (about 40 minutes).
+`make synth` synthesizes and times the full tile on ASAP7, and
+`make synth-unit UNIT=<module>` one unit. The protocol models, synthesis and
+layout run outside CI. Verilator, slang, Yosys, SymbiYosys and OpenROAD are
+not installed by the Makefile and must be on the path, and `.ci/run` checks
+that the ones it uses are present.
 
 ## Measured results
 
