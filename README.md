@@ -152,11 +152,11 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
 
 - `corner_inv_drop` fails on eight tiles only the test's own figure of a
   full ring. Traffic at the ports alone keeps the request or response class
-  of some links full in only 70 to 74% of the 500 cycles before the loss,
-  against 75%, although the tokens would allow every cycle, and on seed 3
-  the window before the lost acknowledgement reached only 57 to 62% on the
-  response class. Every lost message is sent again within its bound of the
-  interface specification (Lost messages) on both ring sizes, and the
+  of some links full in only 70% to just under 75% of the 500 cycles before
+  the loss, against 75%, although the tokens would allow every cycle, and on
+  seed 3 the window before the lost acknowledgement reached only 57 to 62%
+  on the response class. Every lost message is sent again within its bound
+  of the interface specification (Lost messages) on both ring sizes, and the
   recovery, ordering, record and moved-page checks pass.
 - `make synth` meets 2500 ps on the full tile with only 21.9 ps to spare
   before placement, on a local miss path that crosses four units whose wires
@@ -203,14 +203,14 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   most two later misses.
 - `make model` checks the shootdown protocol with rumur in 25 runs, 21 of
   the message model and 4 of the slice model, each within the five-minute
-  limit. Runs that passed the limit are split by
-  where their reset or early timeout happens, into sets that together reach
-  every state of the whole run. Eight runs (`seqreset1`, the four
-  `earlyreset` runs, `timinglookups`, `slice` and `slicediscard`) skip the
-  liveness proof. The models leave out more than two tiles, pages and
-  walkers, lost lookups, any lookups in the `timing`, `cancel` and `sync`
-  runs, tile 0's fence in the `earlyreset` runs, more than two losses or one
-  reset (two in `sync`), and counted timers.
+  limit. Runs that passed the limit are split by where their reset or early
+  timeout happens, into sets that together reach every state of the whole
+  run. Eight runs (`seqreset1`, the four `earlyreset` runs, `timinglookups`,
+  `slice` and `slicediscard`) skip the liveness proof. The models leave out
+  more than two tiles, pages and walkers, lost lookups, any lookups in the
+  `timing`, `cancel` and `sync` runs, tile 0's fence in the `earlyreset`
+  runs, more than two losses or one reset (two in `sync`), and counted
+  timers.
 - The mutants M07 and M22 are proved equivalent only within proof
   environments that constrain their modules' inputs as the tile does
   (verification document, Equivalence proofs), not on their modules alone.
@@ -227,21 +227,14 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   of `wren_l2s` was stopped by the machine's memory at 19.5 GB in its second
   iteration (the physical design document gives the state each unit
   reached).
-- The synthesized tile is tested at gate level in two ways, and both passed
-  when last run, which was before the shorter walker, the sync fix, the L1
-  reissue on a stale fill and the 16-entry data miss buffer were added to
-  the RTL.
-  `make pnr-gate` runs it alone in Icarus from unknown state and checks reset
-  and the registers only, because a lone tile cannot complete a lookup.
-  `make gate-test` runs it under Verilator at tile 0 of an eight-tile ring
-  whose other seven tiles are RTL (the netlist is built for eight tiles):
-  96 lookups that miss, walk and then hit, checked against the test's page
-  tables, a global invalidate from its command port acknowledged by every
-  tile, and register reads. Verilator is two-state, so only the Icarus test
-  starts from unknown values, and the ring test models the two flop cells of
-  the netlist itself instead of reading the library's, whose tables took
-  Verilator past 6.6 GB. Its build takes about 43 minutes (22.5 minutes and
-  4.64 GB to verilate, 21 minutes to compile) at a load of about 24.
+- The synthesized tile was last tested at gate level (`make pnr-gate` and
+  `make gate-test`, both passed) before the shorter walker, the sync fix, the
+  L1 reissue on a stale fill and the 16-entry data miss buffer were added to
+  the RTL. Only the Icarus test of `make pnr-gate` starts from unknown values,
+  and it checks reset and the registers only, because a lone tile cannot
+  complete a lookup. The ring test of `make gate-test` runs under Verilator,
+  which is two-state, and models the netlist's two flop cells itself instead
+  of reading the library's.
 
 ## Documents
 
