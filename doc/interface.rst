@@ -989,9 +989,10 @@ A tile can be reset while the rest of the cluster runs.
        their reset values, ``SDN_CTRL`` included, and the tile's slots use its
        reset value only until the tile takes its first broadcast.
 
-A reset of tile 0 also resets the sequencer. It then circulates an epoch query
-and broadcasts a full flush with the next epoch, and requests that were lost
-in its reset are repeated by their originators.
+A reset of tile 0 also resets the sequencer. It then broadcasts an epoch
+query, which every tile answers on its own, and a recovery flush 257 epochs
+past the newest reply (see Shootdown). Requests that were lost in its reset
+are repeated by their originators.
 
 Longest reset
 ~~~~~~~~~~~~~

@@ -1187,13 +1187,6 @@ Open points
   time, so the naming, the sampled requester, the release and count
   registers and both timers are not modelled, and a walk tagged in the
   middle of a hold, which rule 10 excludes, is not explored.
-* The interface specification, under Reset of one tile alone, describes the
-  epoch query as one flit that circulates and collects the highest epoch,
-  and gives the recovery flush the next epoch. ``wren_rni`` forwards
-  broadcast flits unchanged, so ``wren_sdn`` sends the query as a broadcast
-  and each tile replies on its own, and the flush jumps 257 past the newest
-  reply (rule 14), as the message model and the specification's Shootdown
-  section do.
 * The specification lists slot, request number and status as the content of
   ``InvDone``. A done also completes a slot only when its sync flag matches
   (rule 11), and the message model checks that flag.
