@@ -990,9 +990,8 @@ A tile can be reset while the rest of the cluster runs.
        reset value only until the tile takes its first broadcast.
 
 A reset of tile 0 also resets the sequencer. It then broadcasts an epoch
-query, which every tile answers on its own, and a recovery flush 257 epochs
-past the newest reply (see Shootdown). Requests that were lost in its reset
-are repeated by their originators.
+query and a recovery flush (see Shootdown), and requests that were lost in
+its reset are repeated by their originators.
 
 Longest reset
 ~~~~~~~~~~~~~
