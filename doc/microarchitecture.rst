@@ -1457,8 +1457,8 @@ are declared in ``wren_regs_pkg``.
    * - ``events_i``
      - in
      - ``wren_events_t``
-     - counter pulses, registered on entry; ``lookup`` and ``miss`` bit 0 is
-       the instruction port and bits 1 and 2 are data ports 0 and 1
+     - counter pulses, registered on entry. Bit 0 of ``lookup`` and ``miss``
+       is the instruction port, and bits 1 and 2 are data ports 0 and 1.
    * - ``ras_rec_i``, ``ras_irq_i``, ``ras_irq_enable_i``, ``ras_inject_i``
      - in
      -

@@ -1066,11 +1066,11 @@ fields that a message does not use are zero.
     after it reaches the tile, whether or not it is later replaced in the
     tile's pending register.
 
-    A slot repeats its request, with the same number and ``resend`` set, two
-    periods after the latest send or after its own broadcast was heard; at
-    once when a broadcast is heard after its own one without its done; at
-    once when the round-robin turn passes its entry; and at once on an epoch
-    query. Every repeat but the one on an epoch query raises a corrected
+    A slot repeats its request, with the same number and ``resend`` set, in
+    four cases. It repeats it two periods after the latest send or after its
+    own broadcast was heard, and at once when a broadcast is heard after its
+    own one without its done, when the round-robin turn passes its entry, or
+    on an epoch query. Every repeat but the one on an epoch query raises a corrected
     retransmission event, because that one follows every sequencer reset,
     power-on included, whether or not a message was lost. The turn is followed from a *reference*, the first broadcast of a
     queued request heard after the send. A later broadcast whose entry lies
