@@ -843,8 +843,10 @@ a walk.
 These runs are part of ``test-top8`` and ``test-top2``. The two-tile runs
 were made before the token ledger counted the registered token bits (see
 the microarchitecture document, Admission tokens), which makes a token given
-back visible one cycle later. The eight-tile runs and the figures above are
-from the present RTL.
+back visible one cycle later. Every run in this section was made before the
+ring interface registered the local fill (physical design document,
+Results), so the walk rates of the present RTL are those of the README's
+measured results.
 
 Coverage
 --------

@@ -39,8 +39,8 @@ for ASAP7 at 400 MHz.
 
 ## Features
 
-Each unit below is built and passes its own testbench, and the cluster
-testbench runs every test on two tiles and on eight.
+Each unit below is built and passes the unit testbench that covers it, and
+the cluster testbench runs every test on two tiles and on eight.
 
 - L1 TLBs (`wren_l1i`, `wren_l1d`): fully associative, 32 and 48 entries,
   4 KiB, 64 KiB NAPOT, 2 MiB, 1 GiB and 512 GiB pages, one lookup a cycle on
