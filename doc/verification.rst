@@ -207,11 +207,11 @@ the joined builds had earlier taken 4 min 22 s (two tiles, largest process
 1.1 GB) and 16 min 40 s (eight tiles, 2.4 GB) with four jobs at a load
 average of 9 to 16.
 
-Last cluster run
+Full cluster run
 ~~~~~~~~~~~~~~~~
 
-The last full run of the cluster tests built both testbenches as in the
-table above and ran ``make test-top2`` while the eight-tile testbench was
+A full run of the cluster tests, made before the ring interface registered
+the local fill, built both testbenches as in the table above and ran ``make test-top2`` while the eight-tile testbench was
 built, then ``make test-top8``, each with ``TB_JOBS=3``. Both lists hold the
 85 entries of ``TB_TESTS``.
 
@@ -933,9 +933,11 @@ Every point is counted over both tiles.
      - an invalidation retransmission while a ring class of the tile has no
        credit
 
-The figures below come from one run of ``make test-top2`` followed by
-``make coverage``, on an 8-core machine with 24 GiB that was running other
-builds at the same time (load average 20 to 23). The two-tile build took
+The figures below come from an earlier run of ``make test-top2`` followed by
+``make coverage``, with 73 of the present 85 cluster tests, and the README's
+measured results give the totals of a later run. The earlier run was made on
+an 8-core machine with 24 GiB that was running other builds at the same time
+(load average 20 to 23). The two-tile build took
 10 min 47 s with two build jobs, as given under the cluster testbench above.
 ``test-top2`` then ran the 73 cluster tests two at a time in 8 min 17 s.
 ``make coverage`` read their data without building or running the cluster
@@ -1990,10 +1992,10 @@ request of the tile carries code 3. The proof top
 ``dv/mutants/env/wren_mutant_walker_env.sv`` therefore feeds both mode fields
 of the walker's start request through ``mode_of`` from free four-bit fields.
 
-Last full run
-~~~~~~~~~~~~~
+Full mutant run
+~~~~~~~~~~~~~~~
 
-The last full run was ``make mutants MUTANT_JOBS=2`` on the shared machine of
+A full run of ``make mutants MUTANT_JOBS=2`` was made on the shared machine of
 eight cores and 24 GiB, at a load average of 15 to 24 from other builds. It
 took 2,534 s (42 minutes) and ended with ``32 passed, 0 failed``, with 26
 mutants killed, 6 proved equivalent, none waived and no known survivor. The
@@ -2114,8 +2116,9 @@ fails ``make formal``. In ``make mutants``, a mutant whose test runs past its
 limit fails the stage, and so does a survivor whose equivalence proof does
 not finish, unless it is one of the at most two waived rows.
 
-The run must finish within 90 minutes on an 8-core machine with 24 GiB. One
-``.ci/run`` on a fresh clone took 47 min 6 s on such a machine, with two
+The run must finish within 90 minutes on an 8-core machine with 24 GiB. The
+README's measured results give the latest run. An earlier ``.ci/run`` on a
+fresh clone, with 73 cluster tests, took 47 min 6 s on such a machine, with two
 paused layout runs holding about 10 GB of its memory but no processor time
 (load average 7 to 19). Each stage's wall time in that run:
 
