@@ -215,8 +215,8 @@ The slice model checks these properties:
   stuck.
 * A miss whose current generation was discarded at the home is answered by
   the earlier generation's response (error when that response is ignored,
-  ``CHECK_DISCARD_ANSWERED``). This check fails (see Finding of the slice
-  model).
+  ``CHECK_DISCARD_ANSWERED``). This check found the trace under Finding of
+  the slice model, and it passes with the remedy given there.
 
 What the models leave out
 -------------------------
