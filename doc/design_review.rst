@@ -141,12 +141,12 @@ it stands is listed, with its reason, in the README's known issues.
    * - 14
      - About 48,000 flops and 130,000 cells take hours to route.
      - Minor
-     - The layout build is still 218,613 cells, so each unit is laid out
-       alone at that build from one config and SDC, and synthesis times the
-       full size.
-     - ``make pnr``: ``wren_axi``, ``wren_ras``, ``wren_csr``, ``wren_mtq``
-       and ``wren_pwc`` pass, the other six units not run. ``make pnr-gate`` and
-       ``make gate-test`` pass.
+     - The layout build is 218,613 cells, so each unit is laid out alone at
+       that build from one config and SDC, and synthesis times the full
+       size.
+     - ``make pnr`` unit by unit (the physical design document, Layout
+       results, gives the state of each unit), ``make pnr-gate`` and
+       ``make gate-test``
    * - 15
      - A walker is busy about 53 cycles, so the walk-rate budget holds only
        with A and D preset and one address space.
@@ -154,8 +154,8 @@ it stands is listed, with its reason, in the README's known issues.
      - The measurement presets A and D and uses one address space.
      - ``test-ptw`` (walker busy cycles), cluster tests ``walk_rate`` and
        ``walk_rate_slices`` on seeds 1 to 3. With the admission tokens and a
-       16-entry data miss buffer every slice meets the target, at 14.8
-       cycles a walk at worst on eight tiles. Eight entries left the slices
+       16-entry data miss buffer every slice meets the target (the README's
+       measured results give the figures). Eight entries left the slices
        short of misses on eight tiles (16.3 cycles a walk in one slice).
    * - 16
      - A 2 MiB VS page mapped by 4 KiB G-stage pages leaves 4 KiB combined
