@@ -9,32 +9,36 @@ response and invalidation classes. The design is hand-written SystemVerilog
 for ASAP7 at 400 MHz.
 
 ```
-              core lookups (I, D0, D1)        fence / command     cluster port
-                     |                               |                 |
-          +----------v-----------+           +-------v-----------------v--+
-          |  wren_l1i  wren_l1d  |<--clean---|          wren_sdn          |
-          +----------+-----------+           +--+------+------+-------+---+
-                     | misses / fills            |      |      |       |
-          +----------v-----------+    probes,    |      |      |       |
- ring in  |       wren_rni       |<---scans------+      |      |       |
- -------->|  home routing, stops |   epoch              |      |       |
- <--------|  req / rsp / inv     |---------------+      |      |       |
- ring out +----------+-----------+               |      |      |       |
-                     | local and ring requests   |      |      |       |
-          +----------v-----------+     +---------v--+   |      |       |
-          |  wren_l2s  4 x 256   |<--->|  wren_mtq  |   |      |       |
-          |  SECDED single-port  |     |  16 misses |   |      |       |
-          +----------^-----------+     +-----+------+   |      |       |
-                     | fills, G-stage        | walks    |      |       |
-          +----------+-----------+     +-----v------+   |      |       |
-          |       wren_pwc       |<--->|  wren_ptw  |<--+      |       |
-          |  64 S + 64 G entries |     | 4 walkers  |          |       |
-          +----------------------+     +-----+------+          |       |
-                                             |                 |       |
-                                       +-----v------+   +------v-------v-+
-                                AXI4 <-|  wren_axi  |   | wren_ras       |
-                                       +------------+   | wren_csr  APB4 |
-                                                        +----------------+
+           core lookups (I, D0, D1)              fence, command, cluster port
+                      |                                       |
+         +------------v-----------+     clean window    +-----v------+
+         |  wren_l1i    wren_l1d  |<--------------------|            |
+         +------------+-----------+                     |            |
+                      | misses, fills                   |            |
+         +------------v-----------+     invalidation    |            |
+ring in  |        wren_rni        |<------------------->|            |
+-------->|  home routing, stops   |     messages        |  wren_sdn  |
+<--------|  req / rsp / inv       |                     |            |
+ring out +------------+-----------+                     | sequencer  |
+                      | requests, responses             | on tile 0, |
+         +------------v-----------+     probes, scans,  | originator |
+         |  wren_l2s   4 x 256    |<--------------------| and inbound|
+         |  SECDED single-port    |     flash clears    | slots      |
+         +---+------------------^-+                     |            |
+             |                  | fills, G-stage        |            |
+         +---v--------+ walks +-+----------+   no-fill  |            |
+         |  wren_mtq  |------>|  wren_ptw  |<-----------|            |
+         |  16 misses |<------|  4 walkers |   marks    |            |
+         +------------+results+--+------+--+            |            |
+                                 |      |               |            |
+                    +------------v-+ +--v---------+     |            |
+            AXI4 <->|   wren_axi   | |  wren_pwc  |<----|            |
+                    +--------------+ | 64 S, 64 G |clear|            |
+                                     +------------+     +------------+
+
+              +---------------------------+
+     APB4 <-->|  wren_ras     wren_csr    |<-- error events and counters
+              +---------------------------+    from every unit
 ```
 
 ## Features
