@@ -138,74 +138,59 @@ with ``NumTiles`` set to 2 and to 8. Every tile instance shares one compiled
 tile model, so the eight-tile build differs from the two-tile one mainly in
 the testbench's own bus models. Each test runs in a process of its own
 (``fork`` around each branch of the test dispatch), so the simulator compiles
-each test as a separate function. Run as one process, all the tests were
-inlined into one function of over 100,000 lines, whose compile alone took
-more than 20 minutes.
+each test as a separate function instead of inlining every test into one.
 
 Each build runs in two steps. Verilator writes the C++ model to
-``build/tb2`` or ``build/tb8`` and exits, and the model's own makefile then
-compiles it with ``TB_BUILD_JOBS`` compiler jobs (4 unless you set it). Every
-generated file is compiled on its own (``--output-groups 0``). Left to itself,
-Verilator joins its output into one compile unit for each build job, so with
-four jobs the eight-tile model (210 files, 2.5 million lines of C++) was
-compiled as two units of about 800,000 lines and two of about 430,000, and
-each of those compiler processes ran for most of the build. Verilating first
-also frees Verilator's own memory (1.6 to 1.9 GB for the eight-tile model) before
-the compiler jobs start. The target
-prints the wall time and the largest process of each step, which
-``/usr/bin/time`` writes to ``verilate.time`` and ``compile.time`` in the
-build folder. The two-tile build is also the coverage model (see Coverage).
+``build/tb2`` or ``build/tb8`` and exits, which frees its own memory (1.6 to
+1.9 GB for the eight-tile model) before the compiler jobs start. The model's
+own makefile then compiles it with ``TB_BUILD_JOBS`` compiler jobs (4 unless
+you set it), at the optimization levels of ``TB_OPT`` (``-O1``, and ``-O0``
+for the slow paths). Every generated file is compiled on its own
+(``--output-groups 0``), because Verilator otherwise joins its output into
+one compile unit for each build job, and a few compiler processes then run
+for most of the build. The target prints the wall time and the largest
+process of each step, which ``/usr/bin/time`` writes to ``verilate.time``
+and ``compile.time`` in the build folder. The two-tile build is also the
+coverage model (see Coverage).
 
 The largest generated file bounds the compile step, whatever the number of
 jobs. It holds one test of the eight-tile testbench as a single coroutine of
 about 34,000 lines, because Verilator inlines the testbench's tasks into each
 test and unrolls their loops over the tiles. Compiled alone, this file took
-14 min 41 s and 0.65 GB at the model's optimization level (``-Os``, load
-average about 28) and 1 min 45 s at ``-O0`` (load average about 20). Further
-tests of that size lengthen the eight-tile build directly.
+14 min 41 s and 0.65 GB at Verilator's default ``-Os`` (load average about
+28) and 1 min 45 s at ``-O0`` (load average about 20). Further tests of that
+size lengthen the eight-tile build directly.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Compile units and jobs
+     - Jobs
      - Wall time
      - Largest process
      - Load average
-   * - ``build/tb8/Vtb_top``
-     - joined, 4 jobs
-     - not finished, its compiler processes were ended after 83 min
-     - 2.9 GB
-     - 28 to 44
    * - ``build/tb2/Vtb_top``, with coverage
-     - one file each, 2 jobs
+     - 2
      - 10 min 47 s (1 min 22 s verilating, 9 min 25 s compiling 156 files)
      - 0.69 GB
      - 4 to 22
    * - ``build/tb2/Vtb_top``, with coverage
-     - one file each, 3 jobs
+     - 3
      - 3 min 6 s (57 s verilating, 2 min 9 s compiling 163 files)
      - 0.78 GB
      - about 9
    * - ``build/tb8/Vtb_top``
-     - one file each, 3 jobs
+     - 3
      - 8 min 4 s (2 min 50 s verilating, 5 min 14 s compiling 254 files)
      - 1.94 GB
      - 9 to 15
 
 These were measured with ``/usr/bin/time -v`` on the make target, on an
-8-core machine with 24 GiB that was running other builds, proofs and
-layouts at the same time. The compiler processes got a small share
-of the cores (the joined units used about 11 min of processor time in their
-first 71 min), and its free memory fell below 200 MB more than once, so
-neither figure shows what the builds take on a machine of their own. The
-two-tile row comes from a later run on the same machine, whose load rose from
-4 to 22 during the build. The last two rows come from the run described
-below, with ``TB_BUILD_JOBS=3``, on the same machine at a lower load. The
-largest process of each of them was Verilator's. With fewer tests,
-the joined builds had earlier taken 4 min 22 s (two tiles, largest process
-1.1 GB) and 16 min 40 s (eight tiles, 2.4 GB) with four jobs at a load
-average of 9 to 16.
+8-core machine with 24 GiB that was running other builds, proofs and layouts
+at the same time, so they do not show what the builds take on a machine of
+their own. The first row comes from the coverage run described under
+Coverage, and the last two from the full cluster run below, with
+``TB_BUILD_JOBS=3``. The largest process of those two was Verilator's.
 
 Full cluster run
 ~~~~~~~~~~~~~~~~
