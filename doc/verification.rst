@@ -2059,7 +2059,9 @@ stages' exit codes and wall times, the wall time of the whole run, and the
 sum of the ``N passed, N failed`` lines of every log. A failed stage counts
 as one more failure in that sum, and the run fails if any stage fails.
 
-These limits and shares apply. You can set each of them in the environment.
+These limits and shares apply. ``.ci/run`` fixes ``TB_TIMEOUT``,
+``PROOF_TIMEOUT`` and ``MUTANT_PROOF_TIMEOUT``, and you can set each of the
+others in the environment.
 
 .. list-table::
    :header-rows: 1
