@@ -69,12 +69,21 @@ Configuration
    * - ``ring_depth``
      - 6
      - input buffer slots per class at each stop
+   * - ``seq_queue_depth``
+     - 16
+     - sequencer queue entries, one per slot of each tile
+   * - ``axi_ids``
+     - 8
+     - AXI IDs
    * - ``miss_timeout``, ``miss_retries``
      - 65535, 15
      - reset values of the L1 miss timeout and retry limit
    * - ``sdn_timeout``, ``sdn_retries``
      - 1024, 4
      - reset values of the shootdown timeout and retry limit
+   * - ``walk_restart_limit``
+     - 4
+     - reset value of the walk restart limit (``WALK_CTRL``)
    * - ``axi_drain``
      - 1100
      - cycles after reset during which the AXI port drops responses
