@@ -81,8 +81,8 @@ the cluster testbench runs every test on two tiles and on eight.
   a lost request or done is sent again within two timeout periods. The
   protocol was model-checked with rumur first.
 - Memory port (`wren_axi`): AXI4 with eight IDs, exclusive pairs, error
-  responses, a drain interval after reset, and an interconnect port that is
-  reset with the tile.
+  responses and a drain interval after reset. The interconnect's port for
+  the tile must be reset with the tile.
 - Error records, registers and counters (`wren_ras`, `wren_csr`): one record
   per error source, interrupt, one-shot fault injection, 64-bit event
   counters, and the C header `sw/include/wren_regs.h`.
