@@ -117,10 +117,11 @@ L1 TLBs (wren_l1i, wren_l1d)
 
 Both are built from one module, ``wren_l1``, with a parameter for the number
 of lookup ports (one for instruction, two for data), the entry count and the
-miss-buffer depth. The data TLB's miss buffer has 16 entries. A walk holds
-its entry for about 95 cycles under load on eight tiles, and with eight
-entries a tile could not keep enough misses in flight to load every slice's
-walkers (see Walk rate in the verification document).
+miss-buffer depth. The data TLB's miss buffer has 16 entries. With eight
+entries, a walk held its entry for about 95 cycles under load on eight tiles
+(``walk_rate_slices`` in ``test-top8``), and a tile could not keep enough
+misses in flight to load every slice's walkers (see Walk rate in the
+verification document).
 
 .. list-table::
    :header-rows: 1
