@@ -1058,8 +1058,8 @@ exclusive pair of an A/D update (assertion ``StartWithoutExclusive``), so a
 nested walk that faults at its first G-stage step marks the fault as shared
 without reading the walker's exclusive state.
 
-``test-ptw`` measures the warm single-stage walk at 48 cycles, and 64 warm
-walks on four walkers at 761 cycles. The walk rates of the cluster are given
+On the RTL with this start, ``test-ptw`` measured the warm single-stage walk
+at 48 cycles, and 64 warm walks on four walkers at 761 cycles. The walk rates of the cluster are given
 under Walk rate in the verification document.
 
 A walk that starts from a walk cache hit takes the entry's G bit as the G bit
