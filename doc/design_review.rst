@@ -314,8 +314,8 @@ it stands is listed, with its reason, in the README's known issues.
        fault that every access meets (``fault_shared``), and the MTQ answers
        each merged requester from the result, walking it again only for an
        update or a translation the walk did not reach. A reissue of a merged
-       miss takes over its earlier generation's merge slot. Dispatch is
-       oldest first, so a redo or reissue waits for at most the other 15
+       miss is not admitted while its earlier generation is inside (row 39).
+       Dispatch is oldest first, so a redo or reissue waits for at most the other 15
        entries, and the miss timeout and retry limit now exceed the longest
        answer under legal load.
      - ``test-ptw`` (other accesses judged against every result),
@@ -337,8 +337,9 @@ it stands is listed, with its reason, in the README's known issues.
        invalidation recovered while the ring is full cannot be built from the
        ports.
      - Minor
-     - None yet. The test slows the link of the loss to the slowest credit
-       rate at which the ring still bounds injection.
+     - None in the RTL. The test loads the ring from the ports alone and
+       asserts its own figure of a full ring only where the design's rules
+       allow it (verification document, A full ring).
      - cluster test ``corner_inv_drop`` (listed as a known failure)
    * - 36
      - A lookup merges in the L1 behind a miss that later reaches the retry
@@ -395,8 +396,8 @@ it stands is listed, with its reason, in the README's known issues.
        wait for a token ran the miss timeout, so misses that wait reached
        the retry limit with no fault anywhere.
      - Major
-     - A miss runs its timeout only while it holds a token. The interface
-       specification states the response bound with the token wait and the
+     - A miss's timeout stands still only while it waits for a token that
+       its home has none left to offer. The interface specification states the response bound with the token wait and the
        legal load under which no miss reaches the retry limit.
      - ``test-l1d`` (tokens, six misses to one home with one token)
    * - 42
