@@ -420,6 +420,7 @@ it stands is listed, with its reason, in the README's known issues.
      - A slot waits for a window of ``2 × (sdn_retries + 2)`` timeout
        periods, which starts again each time its tile takes the first copy
        of a broadcast, at most ``4 × num_tiles + 2`` times for each send.
+       Row 50 replaced this window with the slot rules now in the design.
      - ``test-sdn`` (case queued_behind_failure), ``NoBroadcastAfterAnswer``
        in the shootdown twin
    * - 44
@@ -495,6 +496,7 @@ it stands is listed, with its reason, in the README's known issues.
      - A sync waits with the request window of ``2 × (sdn_retries + 2)``
        periods and restarts it at the first copy of each broadcast, at most
        ``4 × num_tiles + 2`` times for each sync sent, as a request does.
+       Row 50 replaced this window with the slot rules now in the design.
      - ``test-sdn`` (case sync_queued_beside_silent_tile: ports ready within
        4,000 cycles, exactly four fatal records at tile 0)
    * - 48
