@@ -256,8 +256,8 @@ it stands is listed, with its reason, in the README's known issues.
        duplicate and keeps stale entries.
      - Critical
      - The recovery flush's epoch is 257 past the highest epoch that the
-       query collected, 256 past the next one, which is newer than any epoch a tile can hold within
-       the specification's in-flight bound.
+       query collected, 256 past the next one, which is newer than any epoch
+       a tile can hold within the specification's in-flight bound.
      - ``test-sdn`` (silent_tile_in_recovery, own_epoch_lost_in_reset),
        ``make model``, cluster test ``sdn_query_silent``
    * - 27
