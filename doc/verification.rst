@@ -1751,7 +1751,7 @@ Cross-check with QEMU
 
 ``make xcheck`` checks single-stage Sv39 and Sv48 translations against an
 instruction-set simulator. The requirements name Spike, which no package
-registry reachable here serves, so the check uses QEMU's RISC-V system
+registry that the build installs from serves, so the check uses QEMU's RISC-V system
 emulator (Debian package ``qemu-system-riscv``, machine ``virt``, CPU ``rv64``
 with Svnapot) and the bare-metal compiler from ``gcc-riscv64-unknown-elf``.
 The target installs both packages with ``apt-get`` when they are missing.
