@@ -230,6 +230,18 @@ in A and D. A store to one page of the range can therefore be answered from
 the cached translation of another page whose D bit the walker has set, also
 while the store's own entry has D clear and ADUE is clear.
 
+Latency
+~~~~~~~
+
+A request accepted in cycle 0 that misses in the L1 and hits in the L2 slice
+of its own tile is answered with its response valid in cycle 7 at the
+earliest and no later than cycle 8 on an idle cluster. A request whose home
+slice is on another tile is answered no later than cycle 8 plus 2 for each
+link that the request and its response cross. The request travels from tile
+``s`` to its home tile ``h`` and the response from ``h`` back to ``s``, so
+together they always cross ``num_tiles`` links (16 extra cycles on the
+shipped ring). The home tile of a request is given under Ring, Home routing.
+
 Response bound
 ~~~~~~~~~~~~~~
 
@@ -362,18 +374,6 @@ A tile held in reset on the route of a held answer stops that answer. The
 hold then ends at ``sdn_hold_limit``, the next broadcast can reach the
 requester's L1 first, and the L1 drops the answer, so the miss is walked
 again from no restarts.
-
-Latency
-~~~~~~~
-
-A request accepted in cycle 0 that misses in the L1 and hits in the L2 slice
-of its own tile is answered with its response valid in cycle 7 at the
-earliest and no later than cycle 8 on an idle cluster. A request whose home
-slice is on another tile is answered no later than cycle 8 plus 2 for each
-link that the request and its response cross. The request travels from tile
-``s`` to its home tile ``h`` and the response from ``h`` back to ``s``, so
-together they always cross ``num_tiles`` links (16 extra cycles on the
-shipped ring). The home tile of a request is given under Ring, Home routing.
 
 Fence port
 ----------
