@@ -615,8 +615,8 @@ loses only the messages of a fence or command. The losses of a sync's request or
 release and a cancel, which the same table bounds, need a reset or a held
 walk and are not part of it.
 
-Results
-^^^^^^^
+Results of the full ring
+^^^^^^^^^^^^^^^^^^^^^^^^
 
 The test was run with seeds 1 to 3 on both ring sizes, by
 ``dv/tb/run_tests.sh`` as ``make test-top2`` and ``make test-top8`` run it.
