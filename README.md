@@ -166,7 +166,7 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   message with `D = B + T` between two broadcast starts, where the interface
   specification (Lost messages) allows `D = B + H` for a starvation hold. A
   hold during its recovery would fail the test although the specification
-  allows it. No run has shown one.
+  allows it. Every recorded run met the tighter bound.
 - `make synth` meets 2500 ps on the full tile with only 21.9 ps to spare
   before placement, on a local miss path that crosses four units whose wires
   no layout covers. It met after the ring interface registers the local
