@@ -234,10 +234,10 @@ Latency
 ~~~~~~~
 
 A request accepted in cycle 0 that misses in the L1 and hits in the L2 slice
-of its own tile is answered with its response valid in cycle 7 at the
-earliest and no later than cycle 8 on an idle cluster. A request whose home
-slice is on another tile is answered no later than cycle 8 plus 2 for each
-link that the request and its response cross. The request travels from tile
+of its own tile is answered with its response valid no later than cycle 8 on
+an idle cluster. A request whose home slice is on another tile is answered
+no later than cycle 8 plus 2 for each link that the request and its response
+cross. The request travels from tile
 ``s`` to its home tile ``h`` and the response from ``h`` back to ``s``, so
 together they always cross ``num_tiles`` links (16 extra cycles on the
 shipped ring). The home tile of a request is given under Ring, Home routing.
@@ -640,7 +640,7 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
    * - ``InvDone``
      - tile 0
      - originating tile
-     - slot, request number, status
+     - slot, request number, sync flag, status
    * - ``InvQuery``
      - tile 0, after its own reset
      - every tile (``bcast`` set)
@@ -679,7 +679,7 @@ sequencer keeps the done of the last completed request of each slot, with
 its status and its broadcast's epoch, and answers a request with the resend
 flag and that number by sending the kept done again, without a broadcast. A
 sync of the tile, a request with another number for the same slot, or a
-cancel drops the kept done, and a done is not kept for a broadcast in
+cancel with the kept done's number drops the kept done, and a done is not kept for a broadcast in
 progress that one of them has superseded. A cancel drops the queued request
 of its number, and a cancel of the broadcast in progress ends that broadcast
 as failed, with no done and a fatal record naming the tiles that had not
@@ -750,7 +750,9 @@ can end with ``StatusFailed`` although its done was on its way.
 
 A tile other than tile 0 sends a sync request when it leaves reset. Its sync
 completes at the sync's done, whatever the done's status, once the tile has
-adopted a broadcast, and otherwise the tile sends a new sync. A sync waits
+adopted a broadcast, is cleaning one, holds one waiting to be cleaned or
+takes one in the cycle of the done. Otherwise the tile sends a new sync. A
+done completes a request only when its sync flag matches the request's. A sync waits
 ``2 × (sdn_retries + 2)`` periods, not two, before it is sent again, because a
 new sync while its broadcast fails at a silent tile would fail again. It is
 sent again with a new number, never with its own, so no sync has two dones,

@@ -1187,12 +1187,7 @@ Open points
   time, so the naming, the sampled requester, the release and count
   registers and both timers are not modelled, and a walk tagged in the
   middle of a hold, which rule 10 excludes, is not explored.
-* The specification lists slot, request number and status as the content of
-  ``InvDone``. A done also completes a slot only when its sync flag matches
-  (rule 11), and the message model checks that flag.
-* The specification completes a sync at its done once the tile has adopted a
-  broadcast. ``wren_sdn`` (rule 12) also completes it while the tile cleans
-  a broadcast, holds one in its pending register or takes one in the cycle
-  of the done, and the message model does so in the first two cases.
-* The specification says that a cancel drops the kept done. Rule 3 and the
-  message model drop it only when the cancel carries the kept number.
+* A sync completes at its done also while the tile cleans a broadcast,
+  holds one in its pending register or takes one in the cycle of the done
+  (rule 12). The message model completes it in the first two cases and does
+  not explore the third.

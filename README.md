@@ -141,7 +141,7 @@ that the ones it uses are present.
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 422.9 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 788.7 ps | `make synth-unit` |
-| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 21.9 ps (the local miss, from the instruction L1's token count to the slice's per-tile cap register), no negative slack; 584,583 cells, 78,109 flops, 93,276 um2 | `make synth` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 21.9 ps (the local miss, from the data L1's token count to the slice's per-tile cap register), no negative slack; 584,583 cells, 78,109 flops, 93,276 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
