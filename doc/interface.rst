@@ -1114,3 +1114,12 @@ Where requests meet
    * - A fence while a walk for a matching context is in flight
      - The walk fills nothing from before the fence. It is restarted from the
        root once the fence's cleaning has completed on its tile.
+   * - A write of ``ENABLE``, ``MISS_CTRL`` or ``WALK_CTRL`` during traffic
+     - The new value drives the units from the cycle after the write's
+       access phase, also for lookups, misses and walks in flight. While
+       ``ENABLE.L2`` or ``ENABLE.PWC`` is clear, the array neither hits nor
+       fills, and invalidations still clean it, so its entries are legal when
+       the bit is set again. A miss compares its timer with the new
+       ``MISS_CTRL.TIMEOUT``, so a smaller value can expire waiting misses at
+       once, each expiry counting a retry. A walk that has already restarted
+       as often as the new ``RESTART_LIMIT`` asks for a hold.
