@@ -9,7 +9,7 @@ module wren_gate_tb;
   localparam integer LookupRspWidth = 110;
   localparam integer FenceReqWidth = 98;
   localparam integer FenceRspWidth = 1;
-  localparam integer FlitsWidth = 503;
+  localparam integer FlitsWidth = 527;
   localparam integer CreditsWidth = 3;
   localparam integer AxiAxWidth = 85;
   localparam integer AxiWWidth = 73;
@@ -17,9 +17,9 @@ module wren_gate_tb;
   localparam integer AxiRWidth = 71;
 
   // Flit valid bits of the ring link
-  localparam integer FlitReqValid = 502;
-  localparam integer FlitRspValid = 292;
-  localparam integer FlitInvValid = 121;
+  localparam integer FlitReqValid = 526;
+  localparam integer FlitRspValid = 315;
+  localparam integer FlitInvValid = 143;
 
   // Layout build and register map
   localparam [31:0] IdValue = 32'h5752_0100;
