@@ -10,7 +10,7 @@ module wren_gate_ring_tb
   localparam wren_cfg_t Cfg = WrenCfgLayout;
   localparam int unsigned NumTiles = Cfg.num_tiles;
   localparam int unsigned TileBits = $clog2(NumTiles);
-  localparam int unsigned ResponseBound = (Cfg.miss_retries + 1) * Cfg.miss_timeout + 64;
+  localparam int unsigned ResponseBound = response_bound(Cfg);
   localparam int unsigned ResponseTakeCycles = 16;
   localparam int unsigned StallLimit = ResponseBound + 2000;
   localparam longint unsigned WatchdogCycles = 60000;
@@ -268,7 +268,7 @@ module wren_gate_ring_tb
 
     wren_tb_core #(
       .Tile(t),
-      .ResponseBound(ResponseBound),
+      .Cfg(Cfg),
       .ResponseTakeCycles(ResponseTakeCycles)
     ) u_core (
       .clk_i              (clk),
