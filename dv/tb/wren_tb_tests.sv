@@ -2232,6 +2232,7 @@ module wren_tb_tests
   `include "wren_tb_reach.svh"
   `include "wren_tb_probe.svh"
   `include "wren_tb_reset.svh"
+  `include "wren_tb_hold_queue.svh"
 
   // Select and run the test
 
@@ -2325,6 +2326,8 @@ module wren_tb_tests
       "hold_merged": fork test_hold_merged(); join
       "hold_slow_memory": fork test_hold_slow_memory(); join
       "hold_release_lost": fork test_hold_release_lost(); join
+      "hold_slow_queue": fork test_hold_slow_queue(); join
+      "hold_two_contexts": fork test_hold_two_contexts(); join
       "reach_fences": fork test_reach_fences(); join
       "reach_ad_errors": fork test_reach_ad_errors(); join
       "reach_retry_l1i": fork test_reach_miss_retry(PortInst); join

@@ -1,0 +1,502 @@
+// Queue of a held slice
+
+  // The miss that waits at the back of the slice's queue, and the pages that keep the queue full
+  localparam int unsigned QueueFillCycles = 400;
+  localparam int unsigned QueueSettleCycles = 100000;
+  localparam longint unsigned QueueRestartTime = 2080;
+  localparam longint unsigned QueueAnswerTail = 2658;
+  localparam int QueueStreamNone = 0;
+  localparam int QueueStreamAsid = 1;
+  localparam int QueueStreamVmid = 2;
+  localparam int unsigned SlowQueueTimeout = 1000;
+  localparam int unsigned TwoContextTimeout = 3000;
+
+  wren_lookup_req_t queue_pool[$];
+  int queue_next;
+  longint unsigned queue_ppn[longint unsigned];
+  int unsigned queue_issued[MaxTiles][NumPorts];
+
+  // Walk bound under a fence stream (Longest answer under legal load), from the walk's dispatch
+  function automatic longint unsigned queue_walk_bound();
+    longint unsigned access = longint'(Cfg.mem_latency_bound) + 32;
+    longint unsigned walk_ad = 53 * access;
+    longint unsigned broadcast = longint'(Cfg.sdn_timeout) + 2 * NumTiles + 40;
+    longint unsigned hold = access + walk_ad + QueueAnswerTail;
+    longint unsigned per_walker = walk_ad + 2 * QueueRestartTime + broadcast + hold;
+    return longint'(Cfg.walk_restart_limit) * (walk_ad + QueueRestartTime) + longint'(Cfg.walkers) * per_walker;
+  endfunction
+
+  function automatic longint unsigned queue_key(wren_lookup_req_t req);
+    longint unsigned vmid = req.virt ? longint'(req.ctx.hgatp_vmid) : 0;
+    return (vmid << 40) | longint'(req.vaddr[49:12]);
+  endfunction
+
+  // Admission tokens of a tile for the home slice
+  function automatic int unsigned queue_cap(int tile, int home);
+    int unsigned remote = Cfg.mtq_entries / NumTiles;
+    return (tile == home) ? Cfg.mtq_entries - (NumTiles - 1) * remote : remote;
+  endfunction
+
+  // Keep every tile's data port 1 at its token cap with misses of fresh pages, one token short on the requester
+  function automatic void queue_feed(int home, int requester);
+    for (int t = 0; t < NumTiles; t++) begin
+      int unsigned cap = queue_cap(t, home) - ((t == requester) ? 1 : 0);
+      while (outstanding[t][PortData1] + lookup_q[t][PortData1].size() + int'(presenting[t][PortData1]) < cap &&
+             queue_next < queue_pool.size()) begin
+        lookup(t, PortData1, queue_pool[queue_next]);
+        queue_issued[t][PortData1]++;
+        queue_next++;
+      end
+    end
+  endfunction
+
+  // Keep one fence of the fenced context in every tile's queue
+  function automatic void queue_fences(int stream, int requester, logic [AsidWidth-1:0] asid,
+                                       logic [VmidWidth-1:0] vmid);
+    if (stream == QueueStreamVmid) begin
+      feed_fences(requester, asid, vmid);
+    end else if (stream == QueueStreamAsid) begin
+      for (int t = 0; t < NumTiles; t++) begin
+        if (fence_q[t].size() == 0 && !fence_busy[t]) begin
+          fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b0, '0, 1'b1, asid, '0));
+        end
+      end
+    end
+  endfunction
+
+  // Ring taps: admissions at the home and their answers leaving it, and the target's requests and answers
+
+  bit queue_tap_on = 1'b0;
+  int queue_home = 0;
+  int queue_requester = 0;
+  longint unsigned queue_admitted[int];
+  longint unsigned queue_longest;
+  int unsigned queue_over;
+  int unsigned queue_unmatched;
+  logic [VpnWidth-1:0] queue_target_vpn;
+  bit queue_target_sent;
+  int queue_target_port;
+  int queue_target_entry;
+  int queue_target_gen;
+  int unsigned queue_target_requests;
+  int unsigned queue_target_answers;
+  int unsigned queue_target_stale;
+  string queue_target_trace;
+
+  function automatic int queue_entry_key(wren_requester_t requester);
+    return (int'(requester.tile) << 12) | (int'(requester.port) << 8) | int'(requester.entry);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (queue_tap_on) begin
+      wren_ring_flits_t into_home;
+      wren_ring_flits_t from_home;
+      wren_ring_flits_t from_requester;
+      wren_ring_flits_t into_requester;
+      into_home = tb_top.ring_flits[(queue_home + NumTiles - 1) % NumTiles];
+      from_home = tb_top.ring_flits[queue_home];
+      from_requester = tb_top.ring_flits[queue_requester];
+      into_requester = tb_top.ring_flits[(queue_requester + NumTiles - 1) % NumTiles];
+
+      // A request is admitted unless an earlier generation of its entry is inside
+      if (into_home.req_valid && int'(into_home.req.dst) == queue_home) begin
+        automatic int key = queue_entry_key(into_home.req.req.requester);
+        if (!queue_admitted.exists(key)) queue_admitted[key] = cycle;
+      end
+      if (from_home.rsp_valid && int'(from_home.rsp.dst) != queue_home) begin
+        automatic int key = queue_entry_key(from_home.rsp.rsp.requester);
+        if (queue_admitted.exists(key)) begin
+          automatic longint unsigned taken = cycle - queue_admitted[key];
+          if (taken > queue_longest) queue_longest = taken;
+          if (taken > queue_walk_bound()) queue_over++;
+          queue_admitted.delete(key);
+        end else begin
+          queue_unmatched++;
+        end
+      end
+
+      // The target's requests as they leave its tile, and the answers that reach it
+      if (from_requester.req_valid && int'(from_requester.req.req.requester.tile) == queue_requester &&
+          from_requester.req.req.vpn == queue_target_vpn) begin
+        queue_target_sent = 1'b1;
+        queue_target_port = int'(from_requester.req.req.requester.port);
+        queue_target_entry = int'(from_requester.req.req.requester.entry);
+        queue_target_gen = int'(from_requester.req.req.requester.gen);
+        queue_target_requests++;
+        queue_target_trace = {queue_target_trace, $sformatf(" request %0d at %0d", queue_target_gen, cycle)};
+        if (queue_target_requests == 1) begin
+          queue_target_trace = {queue_target_trace, $sformatf(" (%0d of the tile's requests admitted)",
+                                                              queue_inside(queue_requester))};
+        end
+      end
+      if (queue_target_sent && into_requester.rsp_valid && int'(into_requester.rsp.dst) == queue_requester &&
+          int'(into_requester.rsp.rsp.requester.port) == queue_target_port &&
+          int'(into_requester.rsp.rsp.requester.entry) == queue_target_entry) begin
+        queue_target_answers++;
+        queue_target_trace = {queue_target_trace, $sformatf(" answer %0d at %0d", into_requester.rsp.rsp.requester.gen,
+                                                            cycle)};
+        if (int'(into_requester.rsp.rsp.requester.gen) != queue_target_gen) queue_target_stale++;
+      end
+    end
+  end
+
+  // Requests of one tile admitted at the home and not yet answered, as the ring shows them
+  function automatic int unsigned queue_inside(int tile);
+    int unsigned count = 0;
+    foreach (queue_admitted[key]) if ((key >> 12) == tile) count++;
+    return count;
+  endfunction
+
+  function automatic void queue_tap_start(int home, int requester, logic [VpnWidth-1:0] vpn);
+    queue_home = home;
+    queue_requester = requester;
+    queue_admitted.delete();
+    queue_longest = 0;
+    queue_over = 0;
+    queue_unmatched = 0;
+    queue_target_vpn = vpn;
+    queue_target_sent = 1'b0;
+    queue_target_requests = 0;
+    queue_target_answers = 0;
+    queue_target_stale = 0;
+    queue_target_trace = "";
+    queue_tap_on = 1'b1;
+  endfunction
+
+  // Program the miss timeout of every tile, and say how it maps to the shipped figures
+  task automatic queue_miss_timeout(int unsigned timeout);
+    longint unsigned retries = longint'(Cfg.miss_retries);
+    note($sformatf("miss timeout %0d cycles and %0d retries on every tile: the seventh reissue at %0d cycles stands for the shipped %0d (7 x %0d), the retry limit at %0d for %0d, and the miss bound B is %0d cycles",
+                   timeout, retries, 7 * timeout, 7 * longint'(Cfg.miss_timeout), Cfg.miss_timeout,
+                   (retries + 1) * timeout, (retries + 1) * longint'(Cfg.miss_timeout),
+                   (retries + 1) * timeout + 64));
+    for (int t = 0; t < NumTiles; t++) write_reg(t, 12'h040, (32'(retries) << 16) | 32'(timeout));
+  endtask
+
+  // One run of the queue: fill the home slice, queue the target behind 15 entries and keep the slice full
+  // until the target is answered, with or without the fence stream. Returns whether the target was still
+  // open after its seventh reissue.
+  task automatic queue_run(string phase, int stream, int home, int requester, wren_lookup_req_t target,
+                           longint unsigned timeout, logic [AsidWidth-1:0] asid, logic [VmidWidth-1:0] vmid,
+                           output bit open_late);
+    longint unsigned start;
+    longint unsigned accepted = 0;
+    longint unsigned seventh;
+    longint unsigned bound = (longint'(Cfg.miss_retries) + 1) * timeout + 64;
+    bit probed = 1'b0;
+    open_late = 1'b0;
+    clear_logs();
+    for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) queue_issued[t][p] = 0;
+    log_done = 1'b1;
+    watch_vpn = target.vaddr[49:12];
+    for (int t = 0; t < NumTiles; t++) watch_reqs[t] = '{0, 0};
+    watch_on = 1'b1;
+    queue_tap_start(home, requester, target.vaddr[49:12]);
+
+    // Fill the slice, then queue the target behind the 15 entries
+    note($sformatf("%s: filling the slice of tile %0d from every tile's token cap%s", phase, home,
+                   (stream == QueueStreamNone) ? string'(", no fences") : string'(", fences looping from every tile")));
+    start = cycle;
+    while (cycle - start < QueueFillCycles) begin
+      queue_fences(stream, requester, asid, vmid);
+      queue_feed(home, requester);
+      step(1);
+    end
+    note($sformatf("%s: target %h queued on tile %0d port D0 behind %0d misses", phase, target.vaddr, requester,
+                   Cfg.mtq_entries - 1));
+    lookup(requester, PortData0, target);
+    queue_issued[requester][PortData0]++;
+
+    // Keep the slice full until the target is answered or has passed its bound
+    while (done_log[requester][PortData0].size() == 0 && (accepted == 0 || cycle - accepted < bound + 2048)) begin
+      queue_fences(stream, requester, asid, vmid);
+      queue_feed(home, requester);
+      step(1);
+      if (accepted == 0 && (outstanding[requester][PortData0] > 0 || done_log[requester][PortData0].size() > 0)) begin
+        accepted = cycle;
+        seventh = accepted + 7 * timeout + 256;
+        note($sformatf("%s: target accepted with %0d requests of tile %0d admitted at tile %0d and %0d of its misses outstanding at its ports",
+                       phase, queue_inside(requester), requester, home,
+                       outstanding[requester][PortData0] + outstanding[requester][PortData1]));
+      end
+      if (accepted != 0 && !probed && cycle >= seventh) begin
+        probed = 1'b1;
+        open_late = done_log[requester][PortData0].size() == 0;
+        note($sformatf("%s: %0d cycles after acceptance the target is %s, %0d of its requests reached tile %0d, %0d answers reached tile %0d",
+                       phase, cycle - accepted, open_late ? string'("open") : string'("answered"),
+                       watch_reqs[requester][1], home, queue_target_answers, requester));
+      end
+    end
+    if (done_log[requester][PortData0].size() != 0) begin
+      lookup_done_t entry = done_log[requester][PortData0][0];
+      note($sformatf("%s: target answered %s after %0d cycles, %0d requests sent, %0d answers reached tile %0d, %0d of them of an earlier generation than the latest request",
+                     phase, rsp_text(entry.rsp), entry.answered - entry.accepted, queue_target_requests,
+                     queue_target_answers, requester, queue_target_stale));
+    end else begin
+      note($sformatf("%s: target unanswered %0d cycles after acceptance", phase, cycle - accepted));
+    end
+    note($sformatf("%s: target accepted at %0d, generations on the ring:%s", phase, accepted - 1, queue_target_trace));
+
+    // Stop the load and the fences, and let every walk admitted at the home answer
+    note($sformatf("%s: stopping the load after %0d misses, %0d broadcasts reached tile %0d", phase, queue_next,
+                   inv_seen_count[home][int'(InvBroadcast)], home));
+    wait_idle($sformatf("%s queue", phase));
+    start = cycle;
+    while (queue_admitted.size() > 0 && cycle - start < QueueSettleCycles) step(1);
+    watch_on = 1'b0;
+    queue_tap_on = 1'b0;
+    log_done = 1'b0;
+  endtask
+
+  // Check every miss of a run: one answer each, within its bound, a legal translation or an access fault at
+  // its retry limit with the fatal record, and the translation of its mapped page
+  task automatic queue_check(string phase, int home, int requester, longint unsigned timeout, bit stream);
+    longint unsigned bound = (longint'(Cfg.miss_retries) + 1) * timeout + 64;
+    longint unsigned limit = (longint'(Cfg.miss_retries) + 1) * timeout;
+    int unsigned faults[MaxTiles];
+    int unsigned answered = 0;
+    int unsigned translated = 0;
+    int ports [2] = '{PortData0, PortData1};
+
+    // Every miss is answered once, within its bound
+    for (int t = 0; t < NumTiles; t++) begin
+      faults[t] = 0;
+      foreach (ports[n]) begin
+        int p = ports[n];
+        if (done_log[t][p].size() != queue_issued[t][p]) begin
+          fail($sformatf("%s: tile %0d port %s logged %0d answers for %0d misses", phase, t, port_name(p),
+                         done_log[t][p].size(), queue_issued[t][p]), "held queue answers");
+        end else begin
+          pass_check();
+        end
+        foreach (done_log[t][p][i]) begin
+          lookup_done_t entry = done_log[t][p][i];
+          longint unsigned taken = entry.answered - entry.accepted;
+          longint unsigned key = queue_key(entry.req);
+          answered++;
+          if (taken > bound) begin
+            fail($sformatf("%s: tile %0d port %s va %h answered after %0d cycles, expected within B = %0d", phase, t,
+                           port_name(p), entry.req.vaddr, taken, bound), "held queue response bound");
+          end else begin
+            pass_check();
+          end
+
+          // An access fault comes only at the retry limit
+          if (entry.rsp.fault == FaultAccess) begin
+            faults[t]++;
+            if (taken < limit || taken > limit + 64) begin
+              fail($sformatf("%s: tile %0d port %s va %h access fault after %0d cycles, expected between %0d and %0d",
+                             phase, t, port_name(p), entry.req.vaddr, taken, limit, limit + 64),
+                   "held queue access fault time");
+            end else begin
+              pass_check();
+            end
+          end
+
+          // A legal lookup gets its translation
+          if (!queue_ppn.exists(key)) begin
+            fail($sformatf("%s: tile %0d port %s va %h is not a page of the queue", phase, t, port_name(p),
+                           entry.req.vaddr), "held queue page");
+          end else if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != queue_ppn[key]) begin
+            fail($sformatf("%s: %0d tiles, tile %0d port %s va %h accepted %0d, a mapped page, expected {ok ppn %h} seen %s after %0d cycles",
+                           phase, NumTiles, t, port_name(p), entry.req.vaddr, entry.accepted, queue_ppn[key],
+                           rsp_text(entry.rsp), taken),
+                 stream ? "mapped miss under the fence stream" : "mapped miss under legal load");
+          end else begin
+            translated++;
+            pass_check();
+          end
+        end
+      end
+    end
+    note($sformatf("%s: %0d misses answered, %0d with their translation", phase, answered, translated));
+
+    // Each access fault at the limit raises its tile's MISS_RETRY_D record as fatal
+    for (int t = 0; t < NumTiles; t++) begin
+      logic [31:0] status;
+      logic [31:0] info;
+      read_reg(t, 12'(12'h100 + 8 * RecordMissRetryD), status);
+      read_reg(t, 12'(12'h104 + 8 * RecordMissRetryD), info);
+      if (faults[t] == 0 && status[0]) begin
+        fail($sformatf("%s: tile %0d MISS_RETRY_D record %h without an access fault", phase, t, status),
+             "held queue retry record");
+      end else if (faults[t] != 0 && (!status[0] || status[2:1] != 2'd3 || int'(status[31:16]) != faults[t])) begin
+        fail($sformatf("%s: tile %0d MISS_RETRY_D record %h after %0d access faults, expected valid, fatal, count %0d",
+                       phase, t, status, faults[t], faults[t]), "held queue retry record");
+      end else begin
+        if (faults[t] != 0) note($sformatf("%s: tile %0d MISS_RETRY_D record %h, information %h", phase, t, status,
+                                           info));
+        pass_check();
+      end
+    end
+
+    // Every walk admitted at the home answered within the walk bound of the admission, which is no later
+    // than its dispatch
+    note($sformatf("%s: longest admission to answer at tile %0d %0d cycles, walk bound %0d", phase, home,
+                   queue_longest, queue_walk_bound()));
+    if (queue_admitted.size() != 0) begin
+      fail($sformatf("%s: %0d requests admitted at tile %0d left no answer within %0d cycles of the last lookup",
+                     phase, queue_admitted.size(), home, QueueSettleCycles), "held queue walk bound");
+    end else if (queue_over != 0) begin
+      fail($sformatf("%s: %0d walks at tile %0d answered past the walk bound of %0d cycles, the longest after %0d",
+                     phase, queue_over, home, queue_walk_bound(), queue_longest), "held queue walk bound");
+    end else begin
+      pass_check();
+    end
+    if (queue_unmatched != 0) note($sformatf("%s: %0d answers left tile %0d with no admission open", phase,
+                                             queue_unmatched, home));
+  endtask
+
+  // Check that no record of any kind was raised on any tile
+  task automatic queue_no_records(string phase);
+    for (int t = 0; t < NumTiles; t++) begin
+      logic [31:0] status;
+      read_reg(t, 12'h080, status);
+      if (status != 32'h0) begin
+        fail($sformatf("%s: tile %0d RAS_STATUS %h, expected no record", phase, t, status), "held queue records");
+      end else begin
+        pass_check();
+      end
+    end
+  endtask
+
+  // Both runs of one queue: without fences, where the target must be answered before its seventh reissue,
+  // and under the fence stream, where it must still be open then
+  task automatic queue_both(int stream, int home, int requester, wren_lookup_req_t targets[2],
+                            longint unsigned timeout, logic [AsidWidth-1:0] asid, logic [VmidWidth-1:0] vmid,
+                            int first_pool);
+    bit open_late;
+    queue_next = first_pool;
+    queue_run("legal load", QueueStreamNone, home, requester, targets[0], timeout, asid, vmid, open_late);
+    if (open_late) begin
+      fail($sformatf("legal load: target %h still open after its seventh reissue without fences", targets[0].vaddr),
+           "held queue legal load");
+    end else begin
+      pass_check();
+    end
+    queue_check("legal load", home, requester, timeout, 1'b0);
+    queue_no_records("legal load");
+    clear_logs();
+
+    queue_run("fence stream", stream, home, requester, targets[1], timeout, asid, vmid, open_late);
+    expect_reached(open_late, $sformatf("the target %h open after its seventh reissue under the fence stream",
+                                        targets[1].vaddr), 32'(7 * timeout + 256));
+    queue_check("fence stream", home, requester, timeout, 1'b1);
+    clear_logs();
+  endtask
+
+  // Sixteen single-stage misses of one ASID in one slice, their leaves with A and D set, under ASID fences
+  // from every tile and reads in 700 to 1000 cycles
+  task automatic test_hold_slow_queue();
+    logic [AsidWidth-1:0] asid = 16'h3c;
+    wren_tb_space sp = new(TbSv39, asid);
+    int home = 0;
+    int requester = NumTiles - 1;
+    wren_lookup_req_t targets [2];
+    int found = 0;
+    int unsigned timeout = SlowQueueTimeout;
+    watchdog_limit = 1500000;
+    place(sp);
+    queue_pool.delete();
+    queue_ppn.delete();
+
+    // Two targets first, then the pool of the load, every page homed on tile 0
+    for (int i = 0; i < 1024 * NumTiles && queue_pool.size() < 1024; i++) begin
+      longint unsigned ppn = data_ppn(Size4K);
+      int added = sp.add_next(ppn, Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      wren_lookup_req_t req;
+      if (home_of(sp.page_va[added], '0) != home) continue;
+      req = make_req(sp.addr_in(added), AccLoad, PrivS, sp.ctx());
+      queue_ppn[queue_key(req)] = ppn;
+      if (found < 2) targets[found++] = req;
+      else queue_pool.push_back(req);
+    end
+    note($sformatf("%0d pages of ASID %h homed on tile %0d, targets %h and %h", queue_pool.size(), asid, home,
+                   targets[0].vaddr, targets[1].vaddr));
+
+    // Slow every read to near the memory's latency bound
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 700;
+      rd_lat_max[t] = 1000;
+    end
+    wait_drain();
+    void'($value$plusargs("queue_timeout=%d", timeout));
+    queue_miss_timeout(timeout);
+    queue_both(QueueStreamAsid, home, requester, targets, timeout, asid, '0, 0);
+  endtask
+
+  // Fifteen nested misses of VMID 3 and one of VMID 5 in one slice, under fences of VMID 3 only from every
+  // tile and reads in 700 to 1000 cycles. VMID 5's tables are warmed first, so that its own walk is short.
+  task automatic test_hold_two_contexts();
+    logic [VmidWidth-1:0] fenced = 14'h3;
+    logic [VmidWidth-1:0] quiet = 14'h5;
+    logic [AsidWidth-1:0] asid = 16'hd;
+    longint unsigned g_fenced = ptb.new_root(TbSv39x4);
+    longint unsigned g_quiet = ptb.new_root(TbSv39x4);
+    longint unsigned vs_fenced;
+    longint unsigned vs_quiet;
+    wren_ctx_t ctx_fenced;
+    wren_ctx_t ctx_quiet;
+    int home = 0;
+    int requester = NumTiles - 1;
+    wren_lookup_req_t targets [2];
+    wren_lookup_req_t warm;
+    int found = 0;
+    int unsigned timeout = TwoContextTimeout;
+    watchdog_limit = 1500000;
+    queue_pool.delete();
+    queue_ppn.delete();
+
+    // Guest pages of VMID 3, contiguous so that their tables are shared, those homed on tile 0 in the pool
+    ptb.set_guest(TbSv39x4, g_fenced);
+    vs_fenced = ptb.new_guest_root();
+    ctx_fenced = nested_ctx(TbSv39, TbSv39x4, vs_fenced, g_fenced, fenced);
+    ctx_fenced.vsatp_asid = asid;
+    for (int i = 0; i < 512 * NumTiles && queue_pool.size() < 512; i++) begin
+      logic [63:0] va = 64'h7000_0000 + 64'(i) * 64'h1000;
+      logic [63:0] page = 64'h1_0000 + 64'(i);
+      longint unsigned frame = data_ppn(Size4K);
+      wren_lookup_req_t req;
+      ptb.map(TbSv39, vs_fenced, 1'b1, va, page, Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      ptb.map(TbSv39x4, g_fenced, 1'b0, page << 12, frame, Size4K, PteR | PteW | PteX | PteU | PteA | PteD, 2'd0);
+      if (home_of(va, fenced) != home) continue;
+      req = guest_req(va + 64'h40, AccLoad, ctx_fenced);
+      queue_ppn[queue_key(req)] = frame;
+      queue_pool.push_back(req);
+    end
+
+    // Three guest pages of VMID 5 homed on tile 0: one to warm its tables, then the two targets
+    ptb.set_guest(TbSv39x4, g_quiet);
+    vs_quiet = ptb.new_guest_root();
+    ctx_quiet = nested_ctx(TbSv39, TbSv39x4, vs_quiet, g_quiet, quiet);
+    ctx_quiet.vsatp_asid = asid;
+    for (int i = 0; i < 64 * NumTiles && found < 3; i++) begin
+      logic [63:0] va = 64'h7000_0000 + 64'(i) * 64'h1000;
+      logic [63:0] page = 64'h2_0000 + 64'(i);
+      longint unsigned frame = data_ppn(Size4K);
+      wren_lookup_req_t req;
+      ptb.map(TbSv39, vs_quiet, 1'b1, va, page, Size4K, PteR | PteW | PteX | PteA | PteD, 2'd0);
+      ptb.map(TbSv39x4, g_quiet, 1'b0, page << 12, frame, Size4K, PteR | PteW | PteX | PteU | PteA | PteD, 2'd0);
+      if (home_of(va, quiet) != home) continue;
+      req = guest_req(va + 64'h40, AccLoad, ctx_quiet);
+      queue_ppn[queue_key(req)] = frame;
+      if (found == 0) warm = req;
+      else targets[found - 1] = req;
+      found++;
+    end
+    note($sformatf("%0d guest pages of VMID %h homed on tile %0d, VMID %h targets %h and %h", queue_pool.size(),
+                   fenced, home, quiet, targets[0].vaddr, targets[1].vaddr));
+
+    // Slow every read to near the memory's latency bound
+    for (int t = 0; t < NumTiles; t++) begin
+      rd_lat_min[t] = 700;
+      rd_lat_max[t] = 1000;
+    end
+    wait_drain();
+    note($sformatf("warming the tables of VMID %h from tile %0d", quiet, requester));
+    lookup(requester, PortData0, warm);
+    wait_idle("warm-up");
+    void'($value$plusargs("queue_timeout=%d", timeout));
+    queue_miss_timeout(timeout);
+    queue_both(QueueStreamVmid, home, requester, targets, timeout, asid, fenced, 0);
+  endtask
