@@ -746,7 +746,13 @@ it stands is listed, with its reason, in the README's known issues.
      - The interface specification (Longest reset) gives ``L_h + (Q - 1) ×
        D + B`` under a fence stream, and ``L_h + B`` after a hold with
        nothing else queued.
-     - none, the cluster test of a tile reset in a hold is not written
+     - cluster test ``hold_tile_reset`` on two and eight tiles, which resets
+       a tile in a hold that runs to its limit, once with no other request
+       queued and once under a fence stream at every fence and cluster
+       port, and checks that the tile's sync completes and its lookup ports
+       open within these bounds and not before the sync's done, that the
+       lookup offered at each port in its first ready cycle is answered with
+       its translation, and that the other tiles' misses and fences complete
    * - 65
      - Tile 2's cleaning of ``e`` hit its named walk, so its acknowledgement
        asked. The next broadcast is tile 6's sync, which tile 2 takes without
@@ -766,8 +772,13 @@ it stands is listed, with its reason, in the README's known issues.
      - None in the RTL, because a hold timed from the ring output would let
        a slot's silence grow with the reset. The interface specification
        (Longest answer under legal load) states the outcome.
-     - none, the cluster test of a reset on a held answer's route is not
-       written
+     - cluster test ``hold_path_reset`` on two and eight tiles, which holds
+       tile 1 in reset for longer than the hold limit while the held answer
+       waits behind it (on two tiles, with no third tile, the held walk's
+       home instead), and checks that the hold ends at its limit, that the
+       miss is answered once with its translation before its retry limit,
+       and that no tile returns the old translation after the command that
+       moved the page has completed
    * - 67
      - The message model restarts and asks for a walk marked while its
        answer is ready, where the RTL answers it with its older epoch and

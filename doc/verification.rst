@@ -454,6 +454,44 @@ load allows.
        broadcast has reached the tile (tile 0: before its recovery flush has
        left it), and the moved pages must translate to their new frames on
        the tile and, for the command, on every tile
+   * - ``hold_tile_reset``
+     - slows the reads of the last tile to 700 to 1,000 cycles and walks a
+       cold page there for tile 0 under ASID fences until the walk is held,
+       while every tile misses on other pages. The first release or count
+       on the link into tile 0 is lost, so the hold runs to its limit, and
+       tile 4 (tile 1 on two tiles) is reset inside it with a lookup waiting
+       at every port. In the first round one tile fences at a time and stops
+       once the hold is asked, so the reset tile's sync must be the first
+       broadcast after the hold and must complete within ``L_h + B`` of the
+       done that started the hold. In the second round every fence and
+       cluster port keeps a fence queued, and the bound is ``L_h + (Q - 1) ×
+       D + B`` (interface specification, Longest reset). The done is taken
+       as it leaves tile 0 on the ring, or, for a done that stays in tile 0,
+       as the last acknowledgement of its epoch to reach tile 0. The test
+       checks that the tile leaves reset inside the hold, that no lookup
+       port is ready before the sync's done reaches the tile, that every
+       port opens within the bound, that each port's first lookup is taken
+       in its first ready cycle and answered with its translation, that the
+       held lookup is answered with its translation, and that every fence
+       completes with ``StatusOk`` and no tile holds an ``SDN_FATAL`` record
+   * - ``hold_path_reset``
+     - walks a cold page on the last tile for tile 3 under ASID fences from
+       every tile with the last tile's reads slowed, stops the fences once
+       the home asks for a hold, and resets tile 1, which lies on the
+       route of the held answer, once its acknowledgement of that epoch has
+       left it, for the hold limit and 2,000 to 4,000 cycles more. Tile 3
+       misses other pages homed on tiles 4 to 6 meanwhile, whose answers
+       queue on the same route. On two tiles no third tile exists, so the
+       held walk's home is reset instead. During the reset the page is moved
+       and a command from tile 0 fences it. The test checks that tile 0
+       records a hold at its limit during the reset, that the lookup is
+       answered once, with the old or the new frame, before its retry
+       limit, and with the new frame if it is answered after the command
+       completed, that the command completes with ``StatusOk``, that no tile
+       holds an ``SDN_FATAL`` record, and that every port of every tile then
+       translates the page to its new frame. It prints whether the held
+       answer or the next broadcast reached tile 3 first, and how many
+       requests its L1 sent for the page
 
 The testbench can answer every access to an address range with an AXI error,
 or only its writes. It can hold one AXI read by address until the test
