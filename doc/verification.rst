@@ -360,6 +360,36 @@ load allows.
        recorded the loss in ``RING_INV`` as corrected, that no fence fails
        and no tile holds an ``SDN_FATAL`` record, and that every tile then
        translates the page
+   * - ``hold_dead_tile_slice``
+     - drops every acknowledgement of the last tile and loops HFENCE.VVMA
+       and HFENCE.GVMA of one guest from every tile, with reads in 150 to
+       250 cycles, while six cold Sv48 over Sv48x4 misses of that guest fill
+       the walkers of slice 0. Misses of a guest that no fence names then go
+       to slice 0 from the healthy tiles and to every other slice from every
+       tile. ``SDN_CTRL`` is set to a timeout of 64 and two retries, so that
+       a failed broadcast and its catch-up take a few hundred cycles, and
+       ``MISS_CTRL`` to a timeout of 8,192 and three retries. The test
+       checks that every fence ends with ``StatusFailed``, that tile 0's
+       ``SDN_FATAL`` record names the silent tile alone and counts every
+       failed fence, that no other tile gives up, that every lookup is
+       answered once within the response bound at those values, with its
+       translation or with an access fault at the retry limit and a fatal
+       ``MISS_RETRY`` record for each, and that the healthy tiles' lookups
+       of other slices and the unfenced misses in slice 0 get their
+       translations. Once the stream ends it misses slice 0 again from both
+       guests, requires translations, and fences once more with
+       ``StatusOk`` after the tile acknowledges again
+   * - ``hold_slow_nested``
+     - answers every read and write in 700 to 1,000 cycles and loops fences
+       of one guest from every tile against a cold Sv48 over Sv48x4 store on
+       tile 0 for the last tile, alone in its slice, whose VS-stage leaf and
+       five G-stage leaves have A and D clear. It checks that the walk's
+       last memory access is answered within ``L × (W_ad + C) + N_w``
+       cycles of the lookup's acceptance (Longest answer under legal load,
+       353,082 at the shipped values on eight tiles), that the lookup is
+       answered once with its translation (an access fault only at the
+       retry limit with its fatal record), that every A and D bit the walk
+       needs is set, and that no hold ends at its limit
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every

@@ -2232,6 +2232,7 @@ module wren_tb_tests
   `include "wren_tb_reach.svh"
   `include "wren_tb_probe.svh"
   `include "wren_tb_reset.svh"
+  `include "wren_tb_hold_dead.svh"
 
   // Select and run the test
 
@@ -2335,6 +2336,8 @@ module wren_tb_tests
       "row46_carried_timing": fork test_row46_carried_timing(); join
       "reset_stale_responses": fork test_reset_stale_responses(); join
       "reset_first_accesses": fork test_reset_first_accesses(); join
+      "hold_dead_tile_slice": fork test_hold_dead_tile_slice(); join
+      "hold_slow_nested": fork test_hold_slow_nested(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
