@@ -85,6 +85,29 @@ module wren_tb_tests
     note("reset released on every tile");
   endtask
 
+  // Release the power-on reset tile by tile, in the order given, each after its gap in cycles
+  task automatic reset_staggered(int order[$], int unsigned gaps[$]);
+    rst_no = '0;
+    power_on = 1'b1;
+    for (int t = 0; t < NumTiles; t++) tile_in_reset[t] = 1'b1;
+    step(PowerOnCycles);
+    power_on = 1'b0;
+    foreach (order[i]) begin
+      step(gaps[i]);
+      @(negedge clk_i);
+      rst_no[order[i]] = 1'b1;
+      tile_in_reset[order[i]] = 1'b0;
+      tile_up_cycle[order[i]] = cycle + 2;
+      note($sformatf("reset released on tile %0d after %0d cycles, out of reset at cycle %0d", order[i], gaps[i],
+                     tile_up_cycle[order[i]]));
+    end
+  endtask
+
+  // Whether a test releases the power-on reset itself
+  function automatic bit staggered_power_on(string name);
+    return name == "power_on_tile0_first" || name == "power_on_last_first";
+  endfunction
+
   // Reset one tile alone
   task automatic reset_tile(int tile, int unsigned cycles);
     @(negedge clk_i);
@@ -2232,6 +2255,7 @@ module wren_tb_tests
   `include "wren_tb_reach.svh"
   `include "wren_tb_probe.svh"
   `include "wren_tb_reset.svh"
+  `include "wren_tb_power_on.svh"
 
   // Select and run the test
 
@@ -2263,7 +2287,7 @@ module wren_tb_tests
     model = new();
     $display("TEST %s tiles %0d seed %0d: starting", test_name, NumTiles, seed);
 
-    reset_all();
+    if (!staggered_power_on(test_name)) reset_all();
     // Run each test in a process of its own, so the simulator compiles
     // each one as a separate function rather than one very large one
     case (test_name)
@@ -2335,6 +2359,8 @@ module wren_tb_tests
       "row46_carried_timing": fork test_row46_carried_timing(); join
       "reset_stale_responses": fork test_reset_stale_responses(); join
       "reset_first_accesses": fork test_reset_first_accesses(); join
+      "power_on_tile0_first": fork test_power_on(1'b1); join
+      "power_on_last_first": fork test_power_on(1'b0); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
