@@ -324,6 +324,26 @@ module wren_tb_axi_mem
                "AXI latency bound");
         end
       end
+
+      // Answer an ID with no access outstanding when the test asks for it, on a quiet port only
+      if (found < 0 && axi_stray_reads[Tile] > 0 && reads.size() == 0 && !axi_ar_valid_i) begin
+        wren_axi_r_t beat;
+        r_current.id = AxiIdWidth'(axi_stray_reads[Tile] % 8);
+        r_current.addr = 0;
+        r_current.lock = 1'b0;
+        r_current.accepted = cycle;
+        r_current.due = cycle;
+        r_current.early_data = '0;
+        r_current.late = 1'b0;
+        beat.id = r_current.id;
+        beat.last = 1'b1;
+        beat.resp = RespOkay;
+        beat.data = {$urandom, $urandom};
+        axi_r_o <= beat;
+        r_valid <= 1'b1;
+        axi_stray_reads[Tile]--;
+        note($sformatf("tile %0d: memory answers ID %0d with no access outstanding", Tile, beat.id));
+      end
     end
 
     // Take write addresses and data

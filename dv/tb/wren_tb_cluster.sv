@@ -86,6 +86,13 @@ module wren_tb_cluster
       cl_out_busy[Tile] = 1'b0;
       ack_pending = 1'b0;
     end
+
+    // Send an acknowledgement with no outbound invalidate outstanding when the test asks for it
+    if (cl_stray_acks[Tile] > 0 && !ack_pending && !cl_out_busy[Tile] && !cluster_out_valid_i && rst_ni) begin
+      cluster_out_ack_o <= 1'b1;
+      cl_stray_acks[Tile]--;
+      note($sformatf("tile %0d: fabric acknowledges with no outbound invalidate outstanding", Tile));
+    end
     cluster_out_ready_o <= chance(cl_out_ready_pct[Tile]);
 
     // Inbound invalidate in flight must hold ready low until its acknowledgement

@@ -218,6 +218,7 @@ package wren_tb_pkg;
   longint unsigned count_hi;
   bit rd_sample_early[MaxTiles];
   int unsigned mem_latency_bound;
+  int unsigned axi_stray_reads[MaxTiles];
   int unsigned axi_drain;
 
   // MISS_CTRL of each tile as last written, and its reset value
@@ -251,8 +252,10 @@ package wren_tb_pkg;
   longint unsigned cl_in_ack_cycle[MaxTiles];
   int unsigned cl_out_count[MaxTiles];
 
-  // Cluster port status: outbound acknowledgements to fail, and the inbound status expected
+  // Cluster port status: outbound acknowledgements to fail or to send with nothing outstanding, and the
+  // inbound status expected
   int unsigned cl_ack_fail_count[MaxTiles];
+  int unsigned cl_stray_acks[MaxTiles];
   bit cl_out_ack_failed[MaxTiles];
   int cl_in_expect[MaxTiles];
   int unsigned cl_in_failed_count[MaxTiles];
@@ -388,6 +391,7 @@ package wren_tb_pkg;
       excl_fail_count[t] = 0;
       range_reads[t] = 0;
       rd_sample_early[t] = 1'b0;
+      axi_stray_reads[t] = 0;
       cl_ack_delay[t] = 0;
       cl_out_ready_pct[t] = 100;
       cluster_in_q[t].delete();
@@ -395,6 +399,7 @@ package wren_tb_pkg;
       cl_out_busy[t] = 1'b0;
       cl_out_count[t] = 0;
       cl_ack_fail_count[t] = 0;
+      cl_stray_acks[t] = 0;
       cl_out_ack_failed[t] = 1'b0;
       cl_in_expect[t] = InStatusOk;
       cl_in_failed_count[t] = 0;
