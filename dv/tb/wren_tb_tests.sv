@@ -2232,6 +2232,7 @@ module wren_tb_tests
   `include "wren_tb_reach.svh"
   `include "wren_tb_probe.svh"
   `include "wren_tb_reset.svh"
+  `include "wren_tb_audit.svh"
 
   // Select and run the test
 
@@ -2335,6 +2336,11 @@ module wren_tb_tests
       "row46_carried_timing": fork test_row46_carried_timing(); join
       "reset_stale_responses": fork test_reset_stale_responses(); join
       "reset_first_accesses": fork test_reset_first_accesses(); join
+      "audit_ids": fork test_audit_ids(); join
+      "audit_nested_sizes": fork test_audit_nested_sizes(); join
+      "audit_cluster_port": fork test_audit_cluster_port(); join
+      "audit_cluster_reset": fork test_audit_cluster_reset(); join
+      "audit_records": fork test_audit_records(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
