@@ -801,7 +801,7 @@
     logic [31:0] walk_ctrl = 32'(Cfg.walk_restart_limit);
     apb_result_t results[MaxTiles];
     place(sp);
-    for (int i = 0; i < 8 * NumTiles; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, AuditFlags, 2'd0));
+    for (int i = 0; i < 16 * NumTiles; i++) void'(sp.add_next(data_ppn(Size4K), Size4K, AuditFlags, 2'd0));
     watchdog_limit = 400000;
     log_done = 1'b1;
     for (int t = 0; t < NumTiles; t++) begin
@@ -833,7 +833,8 @@
       end
       expect_reached(busy_tile >= 0, "a tile with walk reads open and a shootdown in progress", 20000);
 
-      // Reset every tile at once, and queue one request at every port while they are held
+      // Reset every tile at once, and queue one request at every port while they are held. Each round
+      // fences pages of its own, so that a late broadcast of an answered fence is told from a new one.
       note($sformatf("round %0d: every tile reset for %0d cycles in mid-traffic, tile %0d with %0d walk reads open",
                      round, length, busy_tile, (busy_tile >= 0) ? axi_reads_open[busy_tile] : 0));
       @(negedge clk_i);
@@ -853,11 +854,11 @@
       step(length);
       for (int t = 0; t < NumTiles; t++) begin
         for (int p = 0; p < NumPorts; p++) begin
-          lookup(t, p, make_req(sp.addr_in(8 * t + p), (p == PortInst) ? AccExec : ((p == PortData0) ? AccLoad :
-                                                                                    AccStore), PrivS, sp.ctx()));
+          lookup(t, p, make_req(sp.addr_in(16 * t + 8 * round + p), (p == PortInst) ? AccExec :
+                                ((p == PortData0) ? AccLoad : AccStore), PrivS, sp.ctx()));
         end
-        fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[8 * t + 3], 1'b1, sp.asid, '0));
-        cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[8 * t + 4], 1'b0, '0, '0));
+        fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[16 * t + 8 * round + 3], 1'b1, sp.asid, '0));
+        cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[16 * t + 8 * round + 4], 1'b0, '0, '0));
       end
       @(negedge clk_i);
       for (int t = 0; t < NumTiles; t++) begin
