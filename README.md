@@ -154,6 +154,11 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   response class. Every lost message is sent again within its bound of the
   interface specification (Lost messages) on both ring sizes, and the
   recovery, ordering, record and moved-page checks pass.
+- `audit_cluster_port` fails on both ring sizes because an acknowledgement
+  on `cluster_out_ack_i` with no outbound invalidate outstanding leaves no
+  `UNEXPECTED` record, against the interface specification (Cluster port).
+  The acknowledgement is ignored as specified, so the next command still
+  waits for its own.
 - `make synth` meets 2500 ps on the full tile with only 21.9 ps to spare
   before placement, on a local miss path that crosses four units whose wires
   no layout covers. It met after the ring interface registers the local
