@@ -454,9 +454,51 @@ load allows.
        broadcast has reached the tile (tile 0: before its recovery flush has
        left it), and the moved pages must translate to their new frames on
        the tile and, for the command, on every tile
+   * - ``audit_ids``
+     - maps the same addresses under single-stage ASIDs that differ only in
+       bit 15, G-stage contexts whose VMIDs differ only in bit 13, and VS
+       contexts of both kinds, looks each context up from every tile and port
+       one after the other, so that each meets its partner's cached entries,
+       and checks every answer against its own context's frame. It then moves
+       one of each pair and fences it by ASID, address and ASID, VMID, and
+       with global SFENCE.VMA and HFENCE.VVMA commands, and checks the moved
+       and the unmoved contexts where the fence reaches
+   * - ``audit_nested_sizes``
+     - combines every VS-stage page size with G-stage sizes of 4 KiB, 64 KiB,
+       2 MiB, 1 GiB and 512 GiB (Sv48 over Sv48x4), with non-zero PBMT at one
+       or both stages, and G-stage leaves and VS-table pages with A or D
+       clear under each ADUE and PBMTE setting. Every answer, a miss and then
+       a hit, is checked against a result worked out by hand (frame, the
+       smaller page size, the VS stage's PBMT when non-zero, and the faulting
+       guest address of an explicit or implicit access), and the A and D bits
+       that the walkers must set or leave clear are read from memory
+   * - ``audit_cluster_port``
+     - sends a global invalidate of every fence kind with every operand
+       combination and full-width identifiers, and checks that each one
+       leaves its tile's cluster port once with its operands, and that local
+       fences and inbound invalidates send nothing out. It checks that global
+       HFENCE.GVMA and HFENCE.VVMA commands reach the L1s of every tile, and
+       that two acknowledgements with no outbound invalidate outstanding are
+       recorded in ``UNEXPECTED`` and do not answer the next command
+   * - ``audit_cluster_reset``
+     - resets every tile at once, twice, in mid-traffic with walks and
+       shootdowns in progress, with a lookup waiting at every port and a fence
+       and a command queued on every tile. It checks a register read whose
+       setup phase is the first cycle out of reset, that each port's first
+       request is taken in its first ready cycle and answered once, the fence
+       and command status, and that no lookup port opens before the tile's
+       sync
+   * - ``audit_records``
+     - walks into a leaf table that answers SLVERR and a level-1 table that
+       answers DECERR from every tile, and checks the access faults, that
+       the ``AXI`` record is uncorrected on exactly the home tiles of those
+       pages, and the interrupt with uncorrected records enabled. It then
+       answers two reads that were never issued on a quiet tile, and checks
+       the ``AXI`` record and later translations
 
 The testbench can answer every access to an address range with an AXI error,
-or only its writes. It can hold one AXI read by address until the test
+or only its writes, and can answer a read that was never issued or send a
+cluster-port acknowledgement with no outbound invalidate outstanding. It can hold one AXI read by address until the test
 releases it, and
 can flip the parity of one invalidation flit on the link into a tile. It can
 also slow the link into a tile by returning the credits of each class to the
