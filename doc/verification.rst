@@ -482,12 +482,12 @@ load allows.
        recorded in ``UNEXPECTED`` and do not answer the next command
    * - ``audit_cluster_reset``
      - resets every tile at once, twice, in mid-traffic with walks and
-       shootdowns in progress, with a lookup waiting at every port and a fence
-       and a command queued on every tile. It checks a register read whose
-       setup phase is the first cycle out of reset, that each port's first
-       request is taken in its first ready cycle and answered once, the fence
-       and command status, and that no lookup port opens before the tile's
-       sync
+       shootdowns in progress, with a lookup waiting at every port and a fence,
+       a command and an inbound invalidate queued on every tile. It checks a
+       register read whose setup phase is the first cycle out of reset, that
+       each port's first request is taken in its first ready cycle and
+       answered once, the fence, command and inbound status, and that no
+       lookup port opens before the tile's sync
    * - ``audit_records``
      - walks into a leaf table that answers SLVERR and a level-1 table that
        answers DECERR from every tile, and checks the access faults, that

@@ -734,6 +734,26 @@
 
   // Reset of every tile at once in mid-traffic
 
+  // First cycle in which each tile's inbound port is ready after the reset, whether an inbound invalidate
+  // was offered then, and the acknowledgements since
+  bit audit_in_on = 1'b0;
+  longint unsigned audit_in_ready[MaxTiles];
+  bit audit_in_offered[MaxTiles];
+  int unsigned audit_in_acks[MaxTiles];
+  int unsigned audit_in_expected[MaxTiles];
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_audit_in
+    always @(posedge clk_i) begin
+      if (audit_in_on && rst_no[t] && cycle >= tile_up_cycle[t]) begin
+        if (audit_in_ready[t] == 0 && tb_top.g_tile[t].cluster_in_ready) begin
+          audit_in_ready[t] = cycle;
+          audit_in_offered[t] = tb_top.g_tile[t].cluster_in_valid;
+        end
+        if (tb_top.g_tile[t].cluster_in_ack) audit_in_acks[t]++;
+      end
+    end
+  end
+
   // Check one tile's first register read, lookups, fence and command after the reset
   task automatic audit_first_checks(int tile, apb_result_t result, logic [31:0] walk_ctrl);
     int index;
@@ -774,6 +794,15 @@
       end else begin
         pass_check();
       end
+    end
+    if (audit_in_ready[tile] == 0 || !audit_in_offered[tile] || audit_in_acks[tile] != audit_in_expected[tile]) begin
+      fail($sformatf("tile %0d inbound port: first ready cycle %0d, an invalidate offered %0d, %0d acknowledgements, expected an invalidate offered then and %0d acknowledgements",
+                     tile, audit_in_ready[tile], audit_in_offered[tile], audit_in_acks[tile], audit_in_expected[tile]),
+           "inbound invalidate in the first cycle after a cluster reset");
+    end else begin
+      pass_check();
+      note($sformatf("tile %0d inbound invalidate taken in the first ready cycle, %0d cycles after the reset", tile,
+                     audit_in_ready[tile] - tile_up_cycle[tile]));
     end
     for (int k = PortFence; k <= PortCommand; k++) begin
       string port = (k == PortFence) ? "fence" : "command";
@@ -846,6 +875,9 @@
         tile_in_reset[t] = 1'b1;
         rst_first_clear(t);
         rst_first_on[t] = 1'b1;
+        audit_in_ready[t] = 0;
+        audit_in_offered[t] = 1'b0;
+        audit_in_acks[t] = 0;
         for (int p = 0; p < NumPorts; p++) lookup_q[t][p].delete();
         fence_q[t].delete();
         cmd_q[t].delete();
@@ -859,12 +891,17 @@
         end
         fence_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[16 * t + 8 * round + 3], 1'b1, sp.asid, '0));
         cmd_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[16 * t + 8 * round + 4], 1'b0, '0, '0));
+        cluster_in_q[t].push_back(make_fence(FenceSfenceVma, 1'b1, sp.page_va[16 * t + 8 * round + 5], 1'b0, '0, '0));
       end
+      audit_in_on = 1'b1;
       @(negedge clk_i);
       for (int t = 0; t < NumTiles; t++) begin
         rst_no[t] = 1'b1;
         tile_in_reset[t] = 1'b0;
         tile_up_cycle[t] = cycle + 2;
+
+        // Count the inbound invalidate that the fabric sends again after the reset as well
+        audit_in_expected[t] = cluster_in_q[t].size() + int'(cl_in_busy[t]);
       end
 
       // Start a register read on every tile whose setup phase is the first cycle out of reset
@@ -878,6 +915,10 @@
 
       // Wait for every first request and check each tile
       for (int t = 0; t < NumTiles; t++) rst_wait_tile(t, $sformatf("the first requests of tile %0d after the cluster reset", t));
+      for (int t = 0; t < NumTiles; t++) begin
+        for (int n = 0; n < 20000 && (cluster_in_q[t].size() > 0 || cl_in_busy[t]); n++) step(1);
+      end
+      audit_in_on = 1'b0;
       for (int t = 0; t < NumTiles; t++) begin
         rst_first_on[t] = 1'b0;
         audit_first_checks(t, results[t], walk_ctrl);
