@@ -226,7 +226,9 @@ full ring below). In ``hold_release_lost`` the next broadcast left tile 0
 tile 0, on both ring sizes, and 67,861 (two tiles) and 67,879 (eight tiles)
 cycles after the held broadcast. A run before the last change to
 ``hold_release_lost``, which added its severity check of the hold record,
-gave the same tallies in 2 min 43 s and 9 min 50 s.
+gave the same tallies in 2 min 43 s and 9 min 50 s. ``hold_slow_queue``
+and ``hold_two_contexts`` were added to ``TB_TESTS`` after that run and have
+been run only on their own, on both ring sizes.
 
 Cluster targets and corner cases
 --------------------------------
@@ -375,6 +377,32 @@ load allows.
        answered once with its translation (an access fault only at the
        retry limit with its fatal record), that every A and D bit the walk
        needs is set, and that no hold ends at its limit
+   * - ``hold_slow_queue``
+     - answers every read in 700 to 1,000 cycles and keeps every tile at its
+       admission tokens for tile 0's slice with single-stage misses of one
+       ASID whose leaves have A and D set, so that a miss of the last tile
+       queues behind 15 entries (design review row 61). The queue runs
+       twice, first without fences and then with ASID fences looping from
+       every tile. Every tile's miss timeout is set to 1,000 cycles, so that
+       the seventh reissue (7,000 cycles) lies about 1.4 times past the
+       answer of the first run, as the shipped 458,745 lies 1.49 times past
+       the longest answer under legal load. The test checks that the miss
+       is answered before its seventh reissue in the first run and is still
+       open then under the fences, that every miss is answered once within
+       ``B``, that an access fault comes only at the retry limit with a
+       fatal ``MISS_RETRY_D`` record counting it, that every request
+       admitted at tile 0 is answered within the walk bound under a fence
+       stream (Longest answer under legal load), counted from its admission,
+       that the first run raises no record, and that every miss gets the
+       translation of its page. It prints the generation of every request
+       and answer of the queued miss on the ring
+   * - ``hold_two_contexts``
+     - runs the queue of ``hold_slow_queue`` with nested misses of VMID 3
+       and a queued miss of VMID 5, whose tables are warmed first, with
+       HFENCE.VVMA and HFENCE.GVMA of VMID 3 looping from every tile, so
+       that no fence names the queued miss (design review row 68). The miss
+       timeout is 3,000 cycles, so that the seventh reissue lies about 1.4
+       times past the answer of the first run. It makes the same checks
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every
@@ -507,9 +535,76 @@ load allows.
        translates the page to its new frame. It prints whether the held
        answer or the next broadcast reached tile 3 first, and how many
        requests its L1 sent for the page
+   * - ``audit_ids``
+     - maps the same addresses under single-stage ASIDs that differ only in
+       bit 15, G-stage contexts whose VMIDs differ only in bit 13, and VS
+       contexts of both kinds, looks each context up from every tile and port
+       one after the other, so that each meets its partner's cached entries,
+       and checks every answer against its own context's frame. It then moves
+       one of each pair and fences it by ASID, address and ASID, VMID, and
+       with global SFENCE.VMA and HFENCE.VVMA commands, and checks the moved
+       and the unmoved contexts where the fence reaches
+   * - ``audit_nested_sizes``
+     - combines every VS-stage page size with G-stage sizes of 4 KiB, 64 KiB,
+       2 MiB, 1 GiB and 512 GiB (Sv48 over Sv48x4), with non-zero PBMT at one
+       or both stages, and G-stage leaves and VS-table pages with A or D
+       clear under each ADUE and PBMTE setting. Every answer, a miss and then
+       a hit, is checked against a result worked out by hand (frame, the
+       smaller page size, the VS stage's PBMT when non-zero, and the faulting
+       guest address of an explicit or implicit access), and the A and D bits
+       that the walkers must set or leave clear are read from memory
+   * - ``audit_cluster_port``
+     - sends a global invalidate of every fence kind with every operand
+       combination and full-width identifiers, and checks that each one
+       leaves its tile's cluster port once with its operands, and that local
+       fences and inbound invalidates send nothing out. It checks that global
+       HFENCE.GVMA and HFENCE.VVMA commands reach the L1s of every tile, and
+       that two acknowledgements with no outbound invalidate outstanding are
+       recorded in ``UNEXPECTED`` and do not answer the next command
+   * - ``audit_cluster_reset``
+     - resets every tile at once, twice, in mid-traffic with walks and
+       shootdowns in progress, with a lookup waiting at every port and a fence,
+       a command and an inbound invalidate queued on every tile. It checks a
+       register read whose setup phase is the first cycle out of reset, that
+       each port's first request is taken in its first ready cycle and
+       answered once, the fence, command and inbound status, and that no
+       lookup port opens before the tile's sync
+   * - ``audit_records``
+     - walks into a leaf table that answers SLVERR and a level-1 table that
+       answers DECERR from every tile, and checks the access faults, that
+       the ``AXI`` record is uncorrected on exactly the home tiles of those
+       pages, and the interrupt with uncorrected records enabled. It then
+       answers two reads that were never issued on a quiet tile, and checks
+       the ``AXI`` record and later translations
+   * - ``power_on_tile0_first``
+     - releases the power-on reset of tile 0 first and of the other tiles in
+       ring order, each 1 to 40 cycles after the one before, except the last
+       tile and, on eight tiles, tile 2, which leave reset 200 to 500 cycles
+       past the time after which the sequencer repeats a query (``T + R``,
+       1,064 cycles on eight tiles and 1,040 on two). From reset a lookup
+       waits at every lookup port, a fence at every tile's fence port and a
+       global invalidate at tile 0's command port. While a tile is in reset
+       none of its ready or valid outputs, ``link_ready_o``, ring credits or
+       ``irq_o`` may be high. Each port's first lookup must be taken in its
+       first ready cycle and answered with its translation, and the lookup
+       ports of a tile other than 0 may open only after every tile has left
+       reset and a broadcast has reached it. Every fence and the global
+       invalidate must end with ``StatusOk``, and every tile other than 0
+       must acknowledge the invalidate's broadcast. On eight tiles the epoch
+       query must be repeated while it waits at tile 1 for tile 2. No tile
+       may then hold a record other than ``INV_RETRY``, whose count must
+       equal ``RETRANSMIT``. Tile 0 must count every repeat of its query and
+       of its broadcasts as a retransmission, and a tile other than 0 whose
+       sync and fence ended within their repeat windows must count none
+   * - ``power_on_last_first``
+     - the same with the last tile released first and tile 0 last, the long
+       gaps before tile 0 and, on eight tiles, tile 5. The global invalidate
+       waits at the last tile, and no tile can complete its sync before
+       tile 0 has left reset
 
 The testbench can answer every access to an address range with an AXI error,
-or only its writes. It can hold one AXI read by address until the test
+or only its writes, and can answer a read that was never issued or send a
+cluster-port acknowledgement with no outbound invalidate outstanding. It can hold one AXI read by address until the test
 releases it, and
 can flip the parity of one invalidation flit on the link into a tile. It can
 also slow the link into a tile by returning the credits of each class to the
