@@ -85,6 +85,29 @@ module wren_tb_tests
     note("reset released on every tile");
   endtask
 
+  // Release the power-on reset tile by tile, in the order given, each after its gap in cycles
+  task automatic reset_staggered(int order[$], int unsigned gaps[$]);
+    rst_no = '0;
+    power_on = 1'b1;
+    for (int t = 0; t < NumTiles; t++) tile_in_reset[t] = 1'b1;
+    step(PowerOnCycles);
+    power_on = 1'b0;
+    foreach (order[i]) begin
+      step(gaps[i]);
+      @(negedge clk_i);
+      rst_no[order[i]] = 1'b1;
+      tile_in_reset[order[i]] = 1'b0;
+      tile_up_cycle[order[i]] = cycle + 2;
+      note($sformatf("reset released on tile %0d after %0d cycles, out of reset at cycle %0d", order[i], gaps[i],
+                     tile_up_cycle[order[i]]));
+    end
+  endtask
+
+  // Whether a test releases the power-on reset itself
+  function automatic bit staggered_power_on(string name);
+    return name == "power_on_tile0_first" || name == "power_on_last_first";
+  endfunction
+
   // Reset one tile alone
   task automatic reset_tile(int tile, int unsigned cycles);
     @(negedge clk_i);
@@ -2233,6 +2256,10 @@ module wren_tb_tests
   `include "wren_tb_probe.svh"
   `include "wren_tb_reset.svh"
   `include "wren_tb_hold_queue.svh"
+  `include "wren_tb_hold_reset.svh"
+  `include "wren_tb_hold_dead.svh"
+  `include "wren_tb_power_on.svh"
+  `include "wren_tb_audit.svh"
 
   // Select and run the test
 
@@ -2264,7 +2291,7 @@ module wren_tb_tests
     model = new();
     $display("TEST %s tiles %0d seed %0d: starting", test_name, NumTiles, seed);
 
-    reset_all();
+    if (!staggered_power_on(test_name)) reset_all();
     // Run each test in a process of its own, so the simulator compiles
     // each one as a separate function rather than one very large one
     case (test_name)
@@ -2338,6 +2365,17 @@ module wren_tb_tests
       "row46_carried_timing": fork test_row46_carried_timing(); join
       "reset_stale_responses": fork test_reset_stale_responses(); join
       "reset_first_accesses": fork test_reset_first_accesses(); join
+      "hold_tile_reset": fork test_hold_tile_reset(); join
+      "hold_path_reset": fork test_hold_path_reset(); join
+      "hold_dead_tile_slice": fork test_hold_dead_tile_slice(); join
+      "hold_slow_nested": fork test_hold_slow_nested(); join
+      "power_on_tile0_first": fork test_power_on(1'b1); join
+      "power_on_last_first": fork test_power_on(1'b0); join
+      "audit_ids": fork test_audit_ids(); join
+      "audit_nested_sizes": fork test_audit_nested_sizes(); join
+      "audit_cluster_port": fork test_audit_cluster_port(); join
+      "audit_cluster_reset": fork test_audit_cluster_reset(); join
+      "audit_records": fork test_audit_records(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
