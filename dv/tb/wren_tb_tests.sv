@@ -2260,6 +2260,7 @@ module wren_tb_tests
   `include "wren_tb_hold_dead.svh"
   `include "wren_tb_power_on.svh"
   `include "wren_tb_audit.svh"
+  `include "wren_tb_ctrl.svh"
 
   // Select and run the test
 
@@ -2376,6 +2377,8 @@ module wren_tb_tests
       "audit_cluster_port": fork test_audit_cluster_port(); join
       "audit_cluster_reset": fork test_audit_cluster_reset(); join
       "audit_records": fork test_audit_records(); join
+      "ctrl_enable_traffic": fork test_ctrl_enable_traffic(); join
+      "ctrl_miss_walk_traffic": fork test_ctrl_miss_walk_traffic(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
