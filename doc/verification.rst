@@ -226,9 +226,10 @@ full ring below). In ``hold_release_lost`` the next broadcast left tile 0
 tile 0, on both ring sizes, and 67,861 (two tiles) and 67,879 (eight tiles)
 cycles after the held broadcast. A run before the last change to
 ``hold_release_lost``, which added its severity check of the hold record,
-gave the same tallies in 2 min 43 s and 9 min 50 s. ``hold_slow_queue``
-and ``hold_two_contexts`` were added to ``TB_TESTS`` after that run and have
-been run only on their own, on both ring sizes.
+gave the same tallies in 2 min 43 s and 9 min 50 s. ``hold_slow_queue``,
+``hold_two_contexts``, ``ctrl_enable_traffic`` and ``ctrl_miss_walk_traffic``
+were added to ``TB_TESTS`` after that run and have been run only on their
+own, on both ring sizes.
 
 Cluster targets and corner cases
 --------------------------------
@@ -601,6 +602,48 @@ load allows.
        gaps before tile 0 and, on eight tiles, tile 5. The global invalidate
        waits at the last tile, and no tile can complete its sync before
        tile 0 has left reset
+   * - ``ctrl_enable_traffic``
+     - clears ``ENABLE.L2``, then ``ENABLE.PWC``, then both, on the last
+       tile while lookups and walks are in flight on every tile and entries
+       are rewritten and fenced, and sets them again on a quiet cluster, as
+       the row for control writes in the interface specification (Where
+       requests meet) describes. While a bit is clear, the tile's ``L2_HIT``
+       or its ``PWC_HIT_S`` and ``PWC_HIT_G`` counters must not move from a
+       read made after the write. Pages walked only while the slice was
+       disabled, one of them by a walk whose leaf read was held across the
+       write, must miss in the slice after the enable and hit when looked up
+       again. A walk next to one made while the walk caches were disabled
+       must find nothing cached, and the walk after it must hit. Pages
+       cached before the write are moved, those of one 2 MiB region through
+       a new leaf table, and a global invalidate by ASID while the bit is
+       clear must complete with ``StatusOk``. After the enable every tile and
+       port must translate them to their new frames, and every lookup must be
+       answered once. The counters are read from about two cycles after the
+       write, so a hit in those cycles is not seen, and only the slice has a
+       walk held across the write
+   * - ``ctrl_miss_walk_traffic``
+     - writes ``MISS_CTRL`` and ``WALK_CTRL`` during lookups from every tile,
+       as the same row describes. A data miss of the last tile to tile 0's
+       slice, whose leaf read has been held for 450 cycles, must be sent
+       again within 64 cycles plus 4 for each tile once the timeout falls to 200
+       cycles with 3 retries, and must be answered once with its translation
+       after the read is released. A miss accepted under these values whose
+       read is withheld must end with an access fault 800 to 864 cycles after
+       acceptance. Every answer of the tile accepted under them must come
+       within their response bound, and the ``MISS_RETRY_I`` and
+       ``MISS_RETRY_D`` records must count the tile's access faults as fatal.
+       Written over a miss that has waited past the timeout, a retry limit of
+       one must answer it with an access fault one timeout after the write,
+       and a limit of zero within 64 cycles. A cold walk homed on the last
+       tile, whose reads take 700 to 1,000 cycles, is then restarted by three
+       ASID fences from tile 0 for a lookup of tile 0 (tile 2 on eight
+       tiles) without asking for a hold. ``RESTART_LIMIT`` then falls to 2,
+       and the tile's acknowledgement of the next fence must ask for one. The
+       test checks the answer with the hold bit, the count of the walk's tile
+       and, on eight tiles, the release of tile 2 at tile 0, that the fence
+       after it completes with no hold ended at its limit, and the walk's
+       translation. With the reset values written back, every tile and port
+       must translate the test's pages
 
 The testbench can answer every access to an address range with an AXI error,
 or only its writes, and can answer a read that was never issued or send a
