@@ -131,11 +131,6 @@
     end
   endtask
 
-  // Read one event counter of a tile
-  task automatic ctrl_count(int tile, int index, output longint unsigned value);
-    read_counter(tile, index, value);
-  endtask
-
   // Enables cleared and set again on one tile during traffic
 
   task automatic ctrl_enable_round(int round, logic [31:0] cleared, wren_tb_space traffic[$]);
@@ -219,10 +214,10 @@
     end
     note($sformatf("round %0d: ENABLE of tile %0d written to %h at cycle %0d, %s disabled", round, victim,
                    32'h3 & ~cleared, cleared_at, name));
-    ctrl_count(victim, CtrlCountL2Hit, hits_before);
-    ctrl_count(victim, CtrlCountPwcHitS, s_before);
-    ctrl_count(victim, CtrlCountPwcHitG, g_before);
-    ctrl_count(victim, CtrlCountWalk, walks_before);
+    read_counter(victim, CtrlCountL2Hit, hits_before);
+    read_counter(victim, CtrlCountPwcHitS, s_before);
+    read_counter(victim, CtrlCountPwcHitG, g_before);
+    read_counter(victim, CtrlCountWalk, walks_before);
 
     // Move the cached pages, point the region at a new leaf table, and invalidate them by ASID
     ptb.who = "store";
@@ -257,10 +252,10 @@
 
     // Stop the traffic and read the counters before the enables are set again
     ctrl_feed_stop("traffic with the enables cleared");
-    ctrl_count(victim, CtrlCountL2Hit, hits_after);
-    ctrl_count(victim, CtrlCountPwcHitS, s_after);
-    ctrl_count(victim, CtrlCountPwcHitG, g_after);
-    ctrl_count(victim, CtrlCountWalk, walks_after);
+    read_counter(victim, CtrlCountL2Hit, hits_after);
+    read_counter(victim, CtrlCountPwcHitS, s_after);
+    read_counter(victim, CtrlCountPwcHitG, g_after);
+    read_counter(victim, CtrlCountWalk, walks_after);
     note($sformatf("round %0d: tile %0d from cycle %0d to %0d: %0d walks, %0d L2 hits, %0d and %0d walk cache hits",
                    round, victim, cleared_at, cycle, walks_after - walks_before, hits_after - hits_before,
                    s_after - s_before, g_after - g_before));
@@ -286,13 +281,13 @@
     if (no_l2) begin
       longint unsigned hits_refill;
       longint unsigned hits_again;
-      ctrl_count(victim, CtrlCountL2Hit, hits_before);
+      read_counter(victim, CtrlCountL2Hit, hits_before);
       foreach (probe[k]) lookup(other, PortInst, make_req(sp.addr_in(probe[k]), AccExec, PrivS, sp.ctx()));
       wait_idle("probes of the slice after the enable");
-      ctrl_count(victim, CtrlCountL2Hit, hits_refill);
+      read_counter(victim, CtrlCountL2Hit, hits_refill);
       foreach (probe[k]) lookup(victim, PortInst, make_req(sp.addr_in(probe[k]), AccExec, PrivS, sp.ctx()));
       wait_idle("probes of the slice from its own tile");
-      ctrl_count(victim, CtrlCountL2Hit, hits_again);
+      read_counter(victim, CtrlCountL2Hit, hits_again);
       ctrl_check(hits_refill == hits_before, "L2 fill with ENABLE.L2 clear",
                  $sformatf("no L2 hit on tile %0d for %0d pages walked only while the slice was disabled, one of them in flight at the write",
                            victim, probe.size()), $sformatf("%0d hits", hits_refill - hits_before));
@@ -305,13 +300,13 @@
     if (no_pwc) begin
       longint unsigned s_refill;
       longint unsigned s_again;
-      ctrl_count(victim, CtrlCountPwcHitS, s_before);
+      read_counter(victim, CtrlCountPwcHitS, s_before);
       lookup(other, PortInst, make_req(sp.addr_in(walk_probe[1]), AccExec, PrivS, sp.ctx()));
       wait_idle("walk cache probe after the enable");
-      ctrl_count(victim, CtrlCountPwcHitS, s_refill);
+      read_counter(victim, CtrlCountPwcHitS, s_refill);
       lookup(other, PortInst, make_req(sp.addr_in(walk_probe[2]), AccExec, PrivS, sp.ctx()));
       wait_idle("second walk cache probe after the enable");
-      ctrl_count(victim, CtrlCountPwcHitS, s_again);
+      read_counter(victim, CtrlCountPwcHitS, s_again);
       ctrl_check(s_refill == s_before, "walk cache fill with ENABLE.PWC clear",
                  $sformatf("no PWC_HIT_S on tile %0d for a walk in a gigabyte walked only while the walk caches were disabled",
                            victim), $sformatf("%0d hits", s_refill - s_before));
@@ -376,6 +371,22 @@
     end
   end
 
+  // First request of the held miss to reach its home over the ring
+  int ctrl_request_home = -1;
+  int ctrl_request_tile = -1;
+  longint unsigned ctrl_request_cycle;
+
+  always @(posedge clk_i) begin
+    if (watch_on && ctrl_request_home >= 0 && ctrl_request_cycle == 0) begin
+      wren_ring_flits_t flits;
+      flits = tb_top.ring_flits[(ctrl_request_home + NumTiles - 1) % NumTiles];
+      if (flits.req_valid && int'(flits.req.dst) == ctrl_request_home && flits.req.req.vpn == watch_vpn &&
+          int'(flits.req.req.requester.tile) == ctrl_request_tile) begin
+        ctrl_request_cycle = cycle;
+      end
+    end
+  end
+
   // Bound of the response of a lookup accepted under one miss timeout and retry limit
   function automatic longint unsigned ctrl_bound(longint unsigned retries, longint unsigned timeout);
     longint unsigned remote_tokens = Cfg.mtq_entries / Cfg.num_tiles;
@@ -394,6 +405,9 @@
     rd_hold_seen = 0;
     rd_hold_on = 1'b1;
     watch_vpn = sp.page_va[index][49:12];
+    ctrl_request_home = home_of(sp.page_va[index], '0);
+    ctrl_request_tile = tile;
+    ctrl_request_cycle = 0;
     for (int t = 0; t < NumTiles; t++) watch_reqs[t] = '{0, 0};
     watch_on = 1'b1;
     lookup(tile, PortData0, make_req(sp.addr_in(index), AccLoad, PrivS, sp.ctx()));
@@ -518,13 +532,17 @@
     note($sformatf("tile %0d: miss on %h with its leaf read held past the retry limit of %0d cycles", requester,
                    sp.page_va[held[1]], short_limit));
     ctrl_held_lookup(requester, sp, held[1], accepted, logged);
-    ctrl_held_answer(requester, sp, held[1], logged, short_limit + 200, entry, ok);
+    ctrl_held_answer(requester, sp, held[1], logged, short_limit + 400, entry, ok);
+
+    // The timeout stands still only while the miss waits for an admission token, which it holds once its
+    // request reaches the home
     if (ok) begin
       longint unsigned taken = entry.answered - entry.accepted;
-      ctrl_check(entry.rsp.fault == FaultAccess && taken >= short_limit && taken <= short_limit + 64,
-                 "access fault at the new retry limit",
-                 $sformatf("{access-fault} %0d to %0d cycles after acceptance", short_limit, short_limit + 64),
-                 $sformatf("%s after %0d cycles", rsp_text(entry.rsp), taken));
+      ctrl_check(entry.rsp.fault == FaultAccess && taken >= short_limit && ctrl_request_cycle != 0 &&
+                 entry.answered <= ctrl_request_cycle + short_limit + 64, "access fault at the new retry limit",
+                 $sformatf("{access-fault} from %0d cycles after acceptance at cycle %0d to %0d cycles after the request reached tile %0d at cycle %0d",
+                           short_limit, entry.accepted, short_limit + 64, home, ctrl_request_cycle),
+                 $sformatf("%s at cycle %0d, %0d cycles after acceptance", rsp_text(entry.rsp), entry.answered, taken));
     end
 
     // Check every answer of the requester accepted under the new values against their bound
