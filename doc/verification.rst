@@ -628,8 +628,10 @@ load allows.
        again within 64 cycles plus 4 for each tile once the timeout falls to 200
        cycles with 3 retries, and must be answered once with its translation
        after the read is released. A miss accepted under these values whose
-       read is withheld must end with an access fault 800 to 864 cycles after
-       acceptance. Every answer of the tile accepted under them must come
+       read is withheld must end with an access fault no earlier than 800
+       cycles after acceptance and no later than 864 cycles after its request
+       reached the home, since its timeout stands still while it waits for an
+       admission token. Every answer of the tile accepted under them must come
        within their response bound, and the ``MISS_RETRY_I`` and
        ``MISS_RETRY_D`` records must count the tile's access faults as fatal.
        Written over a miss that has waited past the timeout, a retry limit of
