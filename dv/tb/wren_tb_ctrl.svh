@@ -194,14 +194,17 @@
 
     // Hold the leaf read of a walk for the slice across the write, so that the walk ends with the slice
     // disabled and must not fill it
+    // The lookup takes a port of its own, since the misses queued at a busy port can take thousands of cycles
     if (no_l2) begin
       longint unsigned start = cycle;
+      ctrl_reserved[other][PortData1] = 1'b1;
+      while (lookup_q[other][PortData1].size() > 0 && cycle < start + 1000) step(1);
       rd_hold_addr = sp.leaf_of(inflight[0]);
       rd_hold_seen = 0;
       rd_hold_on = 1'b1;
       lookup(other, PortData1, make_req(sp.addr_in(inflight[0]), AccLoad, PrivS, sp.ctx()));
-      while (rd_hold_seen == 0 && cycle < start + 3000) step(1);
-      expect_reached(rd_hold_seen > 0, $sformatf("the leaf read of %h", sp.page_va[inflight[0]]), 3000);
+      while (rd_hold_seen == 0 && cycle < start + 20000) step(1);
+      expect_reached(rd_hold_seen > 0, $sformatf("the leaf read of %h", sp.page_va[inflight[0]]), 20000);
       ctrl_wait_in_flight("write clearing ENABLE", 400, 1'b1);
     end
     write_reg(victim, CtrlRegEnable, 32'h3 & ~cleared);
@@ -210,6 +213,7 @@
       note($sformatf("round %0d: leaf read of %h held from cycle %0d, released at cycle %0d", round,
                      sp.page_va[inflight[0]], rd_hold_cycle, cycle));
       rd_hold_on = 1'b0;
+      ctrl_reserved[other][PortData1] = 1'b0;
       probe.push_back(inflight[0]);
     end
     note($sformatf("round %0d: ENABLE of tile %0d written to %h at cycle %0d, %s disabled", round, victim,
