@@ -560,10 +560,9 @@
       if ((cycle - start) % 16 == 0 && !timed_out) poll_hold_record(timed_out, others);
     end
     broadcasts = inv_seen_count[walker][int'(InvBroadcast)] - broadcasts;
-    releases = inv_seen_count[0][int'(InvRelease)] - releases;
-    note($sformatf("lookup %s after %0d cycles with the fences looping, %0d broadcasts reached tile %0d, %0d releases reached tile 0, %0d fences done, %s",
+    note($sformatf("lookup %s after %0d cycles with the fences looping, %0d broadcasts reached tile %0d, %0d fences done, %s",
                    (done_log[requester][PortData0].size() != 0) ? string'("answered") : string'("unanswered"),
-                   cycle - start, broadcasts, walker, releases, stream_ok + stream_failed,
+                   cycle - start, broadcasts, walker, stream_ok + stream_failed,
                    timed_out ? string'("a hold ended at its limit") : string'("no hold ended at its limit")));
 
     // Stop the fences and let the walk finish
@@ -572,6 +571,10 @@
     step(2 * Cfg.mem_latency_bound);
     access_watch_on = 1'b0;
     walk_end = access_last_open[walker];
+
+    // Count the releases once the answer's own release has had time to reach tile 0
+    releases = inv_seen_count[0][int'(InvRelease)] - releases;
+    note($sformatf("%0d releases reached tile 0 by the end of the stream", releases));
     note($sformatf("walk on tile %0d: %0d reads, %0d of them of the VS root entry, and %0d writes, its last access answered %0d cycles after the lookup was accepted",
                    walker, ar_count[walker] - reads, range_reads[walker] - root_reads, aw_count[walker] - writes,
                    walk_end - start));
