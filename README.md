@@ -179,9 +179,12 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   local miss to the whole bound of 8 cycles, so a further register on that
   path would miss the latency target. `wren_csr` has not been synthesized on
   its own since a reset value changed with the 16-entry data miss buffer.
-- A power-on in which tile 0 leaves reset before another tile has not been
-  tested. Its epoch query could then reach a tile still in reset, and tile 0
-  would send the query again and record it as a retransmission.
+- A power-on in which tile 0 leaves reset before another tile makes tile 0
+  send its epoch query again while the query waits at a tile still in
+  reset, and record each repeat as a corrected retransmission in
+  `INV_RETRY`. On eight tiles `power_on_tile0_first` saw three copies of the
+  query and two retransmissions recorded, and every fence, lookup and the
+  global invalidate then completed as specified.
 - Under a sustained stream of fences that mark every walk, at memory near
   its latency bound, a miss of any walk kind can reach its retry limit and be
   answered with an access fault and a fatal record, because after its
