@@ -21,6 +21,11 @@ To synthesize one unit as its own top, name its module::
 
    make synth-unit UNIT=wren_l1d
 
+To synthesize a unit at the layout configuration instead, set the top's
+parameters through the environment::
+
+   SYN_PARAMS="Cfg WrenCfgLayout" make synth-unit UNIT=wren_ptw
+
 Either target first copies ``rtl/`` into the run folder, so you can go on
 editing the RTL while a run is in progress. The file list is expanded from
 ``rtl/tile.f`` for the tile, or from ``rtl/common.f`` and the list that names
@@ -79,10 +84,9 @@ short path. Before clock tree synthesis the reference pin has no insertion
 delay, so synthesis timing is the same as from the ideal edge. After it, the
 flops of a small unit see 70 to 250 ps of insertion delay, and those of
 ``wren_l2s``, whose macros spread its flops, about 600 ps. Counted from the
-ideal edge, the minimum input delay of 200 ps left its inputs 367 ps short of
-hold after clock tree synthesis, and the hold repair ran out of buffers.
-Units laid out before this reference was used were constrained from the ideal
-edge and must be laid out again with it.
+ideal edge, the minimum input delay of 200 ps left the inputs of
+``wren_l2s`` 367 ps short of hold after clock tree synthesis, more than the
+flow's hold repair could mend with its buffers.
 
 Setup is checked at the WC corner (SS, 0.63 V, 100 C) and hold at the BC
 corner (FF, 0.77 V, 25 C). The clock is ideal, no wire load or parasitics are
@@ -97,188 +101,102 @@ and its ``clk_i`` group is the one to fix in its own RTL.
 Results
 -------
 
-``make synth`` on the full tile at the shipped configuration gave the
-figures below. The present column was run on the RTL with the local fill
-register of the ring interface, the unicast ejection of its request and
-response stops and the registered ``tile_id_i`` strap, together with the
-hold limit of ``wren_sdn`` and ``wren_ptw``. Yosys took 33 minutes at 1.5 GB
-at its peak, on a machine shared with other builds. The same RTL before the
-hold limit was merged gave 583,966 cells, 78,024 flops, 93,187 um2, 88.0 ps
-register to register over 53 levels, 410.6 ps on ``input``, 1,032.3 ps on
-``output`` and no negative slack, in 42 minutes. The
-previous column was run on the RTL of commit ``f8c8efa``, with the
-registered recall of the L1s, the walker start change and the shootdown
-cancel, in about 75 minutes. The earlier column was run on the RTL with the
-registered walk cache ports and with the link reset synchronizer fed from
-its own copy of the tile reset, before the 16-entry data miss buffer, and
-took 76 minutes with Yosys at 1.3 GB at its peak.
+``make synth`` gives the figures below for the full tile at the shipped
+configuration. The run took 33 minutes, with Yosys at 1.5 GB at its peak, on
+a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Present
-     - Previous
-     - Earlier
+     - Value
+     - Make target
    * - Cells
      - 584,583
-     - 585,276
-     - 515,419
+     - ``make synth``
    * - Flops
      - 78,109
-     - 77,858
-     - 70,945
+     - ``make synth``
    * - Macros
      - 4
-     - 4
-     - 4
+     - ``make synth``
    * - Area (um2)
      - 93,276
-     - 93,247
-     - 84,123
+     - ``make synth``
    * - Worst ``clk_i`` (register to register) slack
-     - 21.9 ps over 54 levels
-     - -52.2 ps over 61 levels
-     - 389 ps
+     - 21.9 ps over 54 levels, from the data L1's ledger token count
+       (``tokens_used_o`` in ``u_l1d``) to the slice's per-tile cap register
+       (``u_l2s/u_input.u_admit/full_q``)
+     - ``make synth``
    * - Worst ``input`` slack
-     - 514.2 ps over 36 levels (``down_link_ready_i`` to the RAS records)
-     - -27.8 ps over 48 levels (``tile_id_i`` to an L1D token register)
-     - 628 ps (``down_link_ready_i`` to the MTQ request register)
+     - 514.2 ps over 36 levels, from ``down_link_ready_i`` to the RAS records
+     - ``make synth``
    * - Worst ``output`` slack
-     - 989.0 ps (L1D miss buffer state to ``dlookup_ready_o``)
-     - 1,011.1 ps (L1D miss buffer state to ``dlookup_ready_o``)
-     - 1,246 ps (L1D miss buffer state to ``dlookup_ready_o``)
+     - 989.0 ps, from the data L1's miss state to ``dlookup_ready_o``
+     - ``make synth``
    * - Total negative slack
      - 0 ps
-     - -988.1 ps
-     - 0 ps
+     - ``make synth``
 
-The present RTL meets 2500 ps before placement. Its worst register to
-register path is the local miss itself. It starts at the token count of the
-data L1's ledger (``tokens_used_o``), passes the ring interface's
-token turn, the data L1's direct issue and the ring interface's choice of
-the local miss, and ends at the slice's per-tile cap register
-(``u_l2s/u_input.u_admit/full_q``), which counts the inside bits after the
-admission of the cycle. The eight cap registers have 21.9 to 96.3 ps of
-slack (88 to 169 ps before the hold limit was merged). The margin is that of a
+The tile meets 2500 ps before placement. Its worst register to register path
+is the local miss itself. It starts at the token count of the data L1's
+ledger, passes the ring interface's token turn, the data L1's direct issue and
+the ring interface's choice of the local miss, and ends at the slice's
+per-tile cap register, which counts the inside bits after the admission of
+the cycle. The eight cap registers have 21.9 to 96.3 ps of slack. The path
+crosses four units in one cycle, so it shows only in the full tile, where no
+port delay of the SDC stands between the units. The margin is that of a
 netlist without wires between the units, and the local miss has no cycle
 left to give (see Known limits).
 
-On the RTL of commit ``f8c8efa`` the tile missed 2500 ps before placement.
-Its worst register to register path started at the token count of the
-instruction L1's ledger (``u_l1i.u_l1/u_miss/u_ledger/tokens_used_o``),
-passed the ring interface's token turn, the data L1's direct issue and the
-home hash of its miss, and ended at the miss tracker's free entry register
-(``u_mtq/free_q``). Each unit met 2500 ps on its own, because the unit
-constraints budget 500 ps at each port and these paths cross several ports
-in one cycle. A timing run on that netlist, to each failing endpoint in
-turn, showed three structures:
+Timing choices in the RTL
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Five choices in the RTL exist to meet the clock. They are listed here so
+that you keep them when you change the units involved.
 
 .. list-table::
    :header-rows: 1
 
-   * - Endpoints
-     - Slack
-     - Path
-   * - ``u_mtq/free_q``, ``u_mtq/resv_avail_o`` and 12 address pins of the
-       L2 way macros
-     - -52.2 ps to -1.3 ps
-     - the local injection of the data L1's miss into the request stop's
-       pass grant, on into the ejection of the request at the buffer head,
-       the slice's ring admission and its arbitration
-   * - 2 ``token_q`` and 82 ``timer_q`` flops of the data L1's miss buffer
-     - -48.7 ps to -0.4 ps
-     - the select of the slice's response merge (``u_l2s/u_rsp``), which
-       drives the whole response and reached the ring interface at 547 ps,
-       through the requester compare that steers a local fill, into the data
-       L1's fill checks
-   * - 24 of the same flops, from ``tile_id_i``
-     - -27.8 ps to -0.95 ps
-     - the same compare and fill checks, from the port's 500 ps input delay
+   * - Choice
+     - Reason
+   * - The ring interface's request and response stops are built with
+       ``Broadcast`` off and eject a unicast flit without the pass grant.
+     - A stop needs the pass grant only when it copies a broadcast, which
+       these classes never carry, but synthesis cannot tell this from the
+       flit's stored bits. With the grant, the data L1's local miss ran
+       through the request stop's pass grant and the ejection into the
+       slice's admission and arbitration in one cycle, which missed 2500 ps.
+   * - The ring interface registers every local fill.
+     - The select of the slice's response merge drives the whole response.
+       Without the register it reached the requester compare that steers a
+       local fill and the data L1's fill checks in the same cycle. The
+       register adds one cycle to an L1 miss that its own slice answers,
+       which then takes the whole bound of 8 cycles.
+   * - The tile registers its ``tile_id_i`` strap in reset.
+     - The strap's 500 ps input delay would otherwise reach the same
+       requester compare and fill checks.
+   * - The ring's link reset synchronizer (``u_rni/u_link_rst``) samples
+       ``rst_copy_no`` of ``wren_rst_sync``, a copy of the tile reset from a
+       flop of its own.
+     - The tile's synchronized reset net has thousands of loads and no buffer
+       tree before placement, so a synchronizer fed from it cannot be timed.
+       The link reset's timing at the ports is the same.
+   * - Each walk cache array registers its lookup and fill before the
+       compares.
+     - The lookup and fill start at a walker's state and pass the walker port
+       arbitration in ``wren_ptw`` (about 670 ps) before one request net
+       drives the 128 entry compares. A lookup is answered one cycle later.
+       The fill register's 192 loads take about 308 ps and start the walk
+       cache's worst register to register path.
 
-The first path was false in operation. A stop ejects a flit on the pass
-grant only when it copies a broadcast, which the request class never
-carries, but synthesis could not tell this from the flit's stored bits. A
-register on the local request or on the token turn would have left the
-second structure, and a registered strap alone would have left both
-register to register structures. The RTL therefore has three changes. The
-request and response stops are built with ``Broadcast`` off and eject
-without the pass grant. The ring interface registers every local fill,
-which adds one cycle to an L1 miss that its own slice answers. The tile
-registers ``tile_id_i`` in reset, so the strap's input delay reaches no
-compare.
+Units
+~~~~~
 
-The cluster tests of ``test-top2`` below were run with seed 1 on the RTL
-before and after these changes, and gave the same figures after them once
-the hold limit was merged in. The local miss now takes the whole bound of
-8 cycles, and the remote figures are unchanged. The worst slice of
-``walk_rate`` lost some of its margin to the target of 16 cycles a walk.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure, two-tile testbench
-     - Before
-     - After
-   * - ``latency``, L1 miss to fill, local home slice
-     - 7 cycles
-     - 8 cycles
-   * - ``latency``, L1 miss to fill, remote home slice
-     - 11 cycles
-     - 11 cycles
-   * - ``latency_hops``, worst at 0 and 1 hops
-     - 7 and 11 cycles
-     - 8 and 11 cycles
-   * - ``walk_rate``, worst slice
-     - 13.1 cycles a walk
-     - 14.0 cycles a walk
-   * - ``walk_rate_slices``, slices 0 and 1
-     - 12.7 and 12.5 cycles a walk
-     - 12.9 and 12.5 cycles a walk
-
-On the RTL of the earlier column the worst register to register path had 30
-cells. Its invalidation operand drove the 128 entries' invalidation compares
-through one buffer with 132 loads, which took 440 ps.
-
-Two path families failed on the RTL before the registered walk cache ports
-and the link reset copy, which gave 511,467
-cells, 70,250 flops, 83,538 um2, -58,211 ps register to register and
--4,411,183 ps of total negative slack.
-
-* The data input of the ring's link reset synchronizer
-  (``u_rni/u_link_rst``) was one of the 11,253 loads of the tile's
-  synchronized reset net, which has no buffer tree before placement. The
-  synchronizer now samples ``rst_copy_no`` of ``wren_rst_sync``, a copy of
-  the reset from a flop of its own, and the link reset's timing at the
-  ports is unchanged.
-* The walk cache lookup and fill paths started at a walker's state, passed
-  the walker port arbitration in ``wren_ptw`` (670 ps) and reached the 128
-  entry compares through one request net of 191 loads (-718.5 ps). Each walk
-  cache array now registers its lookup and fill, so these paths end at the
-  registers, and a lookup is answered one cycle later.
-
-Each unit was also synthesized on its own with ``make synth-unit`` at the
-shipped configuration, with flat mapping. Slack is the worst setup slack at
-the WC corner. Area is the sum of the cell areas and includes the macros.
-The rows marked "registered walk cache" were run on the RTL with the
-registered walk cache ports. The rows marked "current" were run on the RTL
-before that change and also before the starvation hold's release path and
-the held-walk count (``wren_sdn``, ``wren_ptw``, ``wren_mtq`` and
-``wren_l1_miss``) and the repeated recovery flush (``wren_sdn``) were
-changed. The rows marked "16-entry data miss buffer" were run on the RTL
-with the data TLB's 16 miss entries, the four-bit requester entry field and
-the miss tracker without its takeover of a merge slot. The row marked
-"walker start" was run on the RTL in which each walker works out a new walk
-after its step logic, before the hold limit. The rows marked "registered
-recall" were run on the present RTL of the L1s, with the recall of a waiting
-answer registered and the token wants decoded from the entry registers. The
-rows marked "shootdown cancel" were run on the RTL before the hold limit, in
-which a slot that gives up cancels its request, every broadcast carries the
-sequencer's timing, lost requests and dones are repeated within two periods,
-and the unit ports are timed from a flop of the unit's own clock tree. The
-rows marked "hold limit" were run on the present RTL. The row marked "local
-fill register" was run on the present RTL of the ring interface, which
-registers local fills and ejects unicast flits without the pass grant.
+``make synth-unit`` synthesizes each unit as its own top at the shipped
+configuration. Slack is the worst setup slack at the WC
+corner in each path group. Area is the sum of the cell areas and includes the
+four macros of ``wren_l2s``.
 
 .. list-table::
    :header-rows: 1
@@ -287,232 +205,103 @@ registers local fills and ejects unicast flits without the pass grant.
      - Cells
      - Flops
      - Area (um2)
-     - Register to register (ps)
-     - Worst of all groups (ps)
-     - RTL
-   * - ``wren_l1i``
-     - 50,587
-     - 6,687
-     - 7,431
-     - 920
-     - 507
-     - registered recall
-   * - ``wren_l1d``
-     - 139,027
-     - 13,429
-     - 18,874
-     - 630
-     - 202
-     - registered recall
-   * - ``wren_rni``
-     - 24,834
-     - 4,320
-     - 3,526
-     - 1,647
-     - 953
-     - local fill register
-   * - ``wren_l2s`` (4 macros)
-     - 88,709
-     - 14,616
-     - 23,606
-     - 1,227
-     - 601
-     - 16-entry data miss buffer
-   * - ``wren_pwc``
-     - 155,247
-     - 21,919
-     - 23,255
-     - 905
-     - 636
-     - registered walk cache
-   * - ``wren_mtq``
-     - 53,594
-     - 7,350
-     - 7,051
-     - 908
-     - 680
-     - 16-entry data miss buffer
-   * - ``wren_ptw``
-     - 38,387
-     - 4,286
-     - 4,749
-     - 673
-     - 538
-     - hold limit
+     - ``clk_i`` slack (ps)
+     - ``input`` slack (ps)
+     - ``output`` slack (ps)
+     - Make target
    * - ``wren_axi``
      - 1,758
      - 398
      - 268
-     - 1,935
-     - 1,542
-     - current
-   * - ``wren_sdn``
-     - 24,077
-     - 3,100
-     - 3,110
-     - 789
-     - 423
-     - hold limit
-   * - ``wren_csr``
-     - 7,658
-     - 1,257
-     - 1,126
-     - 1,690
-     - 1,385
-     - current
+     - 1,934.5
+     - 1,541.7
+     - 1,638.1
+     - ``make synth-unit UNIT=wren_axi``
    * - ``wren_ras``
      - 3,792
      - 741
      - 545
-     - 2,006
-     - 1,616
-     - current
-
-Every run in the table meets 2500 ps register to register on its own before
-placement. The deepest register to register paths have 23 to 42 cells and run through
-the miss buffers of the L1s, the answer engine of the MTQ and the walkers'
-guest table register.
-
-On the present RTL, ``make synth-unit UNIT=wren_sdn`` gives 24,077 cells,
-3,100 flops and 3,110 um2, against 13,166 cells and 2,315 flops on the RTL
-of the rows marked "current". Its worst setup slack is 788.7 ps in the
-``clk_i`` group, over 36 levels from the originator's request valid register
-to its request register, 536.6 ps in the ``input`` group, from
-``inv_tx_ready_i`` to ``err_fatal_o``, and 422.9 ps in the ``output`` group,
-over 33 levels from the originator's request valid register to
-``err_fatal_o``. Before the hold limit the same target gave 23,212 cells,
-567.3 ps in the ``clk_i`` group and 229.0 ps on a path of 31 levels from
-``tile_id_i`` to ``err_fatal_o``.
-``make synth-unit UNIT=wren_rni`` on the RTL with the local fill register
-gives 1,647.0 ps in the ``clk_i`` group, in the invalidation stop's buffer
-count, and 952.7 ps in the ``input`` and ``output`` groups, from ``dmiss_i``
-to ``local_req_o`` over 11 levels. On the earlier RTL the worst of those
-groups was 913.9 ps, from ``dmiss_i`` to ``ring_req_valid_o`` over 14
-levels, through the pass grant of the request stop, which no longer reaches
-the ejection of a unicast class.
-
-The first run of ``wren_l1d`` with 16 data miss entries missed the clock by
-406 ps register to register and by 805 ps from the cleaning input, with
-138,104 cells, 13,421 flops and 18,637 um2. Every failing path ended at the
-token ledger, which counted the next state of every entry's token bit per
-home. The ledger then counted the registered token bits and added the token
-taken in the cycle, which gave 139,161 cells, 13,421 flops, 18,693 um2 and
-227.0 ps register to register, but the path from ``clean_i`` through the
-miss entries' cleaning match and the recall of a waiting answer to the
-ledger's ``token_wanted`` register still missed by 172.4 ps over 48 levels.
-The recall is now registered and acts a cycle later, and the token wants are
-decoded from the entry registers, so the ledger has no register behind the
-cleaning match. ``make synth-unit`` then gives the figures below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - ``wren_l1d``
-     - ``wren_l1i``
-   * - Cells
-     - 139,027
+     - 2,006.1
+     - 1,615.9
+     - 1,826.3
+     - ``make synth-unit UNIT=wren_ras``
+   * - ``wren_csr``
+     - 7,356
+     - 1,257
+     - 1,096
+     - 1,695.4
+     - 1,395.9
+     - 1,395.9
+     - ``make synth-unit UNIT=wren_csr``
+   * - ``wren_sdn``
+     - 24,077
+     - 3,100
+     - 3,110
+     - 788.7
+     - 536.6
+     - 422.9
+     - ``make synth-unit UNIT=wren_sdn``
+   * - ``wren_rni``
+     - 24,834
+     - 4,320
+     - 3,526
+     - 1,647.0
+     - 952.7
+     - 952.7
+     - ``make synth-unit UNIT=wren_rni``
+   * - ``wren_ptw``
+     - 38,387
+     - 4,286
+     - 4,749
+     - 673.0
+     - 537.5
+     - 1,155.1
+     - ``make synth-unit UNIT=wren_ptw``
+   * - ``wren_l1i``
      - 50,587
-   * - Flops
-     - 13,429
      - 6,687
-   * - Area (um2)
-     - 18,874.0
-     - 7,431.1
-   * - ``clk_i`` (register to register) slack
-     - 629.8 ps, 42 levels
-     - 920.3 ps, 30 levels
-   * - ``input`` slack
-     - 202.3 ps, 42 levels
-     - 507.1 ps, 32 levels
-   * - ``output`` slack
-     - 638.0 ps, 19 levels
-     - 1,004.4 ps, 12 levels
-   * - Total negative slack
-     - 0 ps
-     - 0 ps
+     - 7,431
+     - 920.3
+     - 507.1
+     - 1,004.4
+     - ``make synth-unit UNIT=wren_l1i``
+   * - ``wren_mtq``
+     - 53,594
+     - 7,350
+     - 7,051
+     - 908.3
+     - 679.5
+     - 713.1
+     - ``make synth-unit UNIT=wren_mtq``
+   * - ``wren_l2s``
+     - 88,709
+     - 14,616
+     - 23,606
+     - 1,226.8
+     - 600.9
+     - 600.9
+     - ``make synth-unit UNIT=wren_l2s``
+   * - ``wren_l1d``
+     - 139,027
+     - 13,429
+     - 18,874
+     - 629.8
+     - 202.3
+     - 638.0
+     - ``make synth-unit UNIT=wren_l1d``
+   * - ``wren_pwc``
+     - 155,247
+     - 21,919
+     - 23,255
+     - 904.5
+     - 635.6
+     - 1,555.5
+     - ``make synth-unit UNIT=wren_pwc``
 
-In both units the worst ``input`` path starts at the epoch of ``clean_i``,
-and the worst register to register path at an entry's issue epoch. Both run
-through the fill checks to an entry's token bit. The worst ``output`` path
-runs from ``issue_ok_i`` to ``miss_req_o``.
-
-Each walk cache array registers its lookup and fill before the compares.
-Before that change, ``make synth-unit UNIT=wren_pwc`` gave 154,686 cells,
-21,365 flops, 23,069 um2, 1,000 ps register to register and 102 ps on the
-``input`` group, from the fill port through the duplicate compare to the age
-bits. With the registers, that path starts at the fill register, whose 192
-loads take 308 ps, and has 905 ps of slack. The worst ``input`` path then
-runs from ``inv_valid_i`` through the invalidation compares to the answer
-register (636 ps). ``make synth-unit
-UNIT=wren_ptw`` gave the same netlist before and after the change, because
-the register is on the walk cache side of the walker ports.
-
-On the RTL before the walker start change, ``make synth-unit
-UNIT=wren_ptw`` gave 38,963 cells, 4,271 flops and 4,814 um2, with 271.0 ps
-register to register over 51 cells, 633.2 ps on the ``input`` group and
-1,050.0 ps on ``output``. The worst path started at the check stage's
-response valid (``u_check.rsp_valid_o``), offered one walker's answer with
-the check response, passed the answer arbiter and the dispatch's pick of the
-lowest free walker, and then ran through the whole next-state logic of the
-new walk in another walker, its G-stage launch and restart checks included,
-to its start epoch register. At the layout configuration, which has two
-walkers, the same RTL gave 20,305 cells and 204.5 ps register to register
-over 50 cells. A run at the layout configuration sets the top's parameters
-through the environment::
-
-   SYN_PARAMS="Cfg WrenCfgLayout" make synth-unit UNIT=wren_ptw
-
-Each walker now works out a new walk from the dispatched request alone,
-after its step logic, so that the start only selects between finished
-values, and the walk's cycles are unchanged. Both runs on that RTL, before
-the hold limit, gave the figures below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - ``make synth-unit UNIT=wren_ptw``
-     - Shipped configuration
-     - ``SYN_PARAMS="Cfg WrenCfgLayout"``
-   * - Cells
-     - 37,980
-     - 19,590
-   * - Flops
-     - 4,271
-     - 2,333
-   * - Area (um2)
-     - 4,722.1
-     - 2,457.6
-   * - ``clk_i`` (register to register) slack
-     - 779.2 ps over 35 cells
-     - 1,097.8 ps over 30 cells
-   * - ``input`` slack
-     - 771.3 ps over 29 cells
-     - 792.5 ps over 28 cells
-   * - ``output`` slack
-     - 982.6 ps over 23 cells (to ``walk_event_o``)
-     - 1,197.9 ps over 19 cells (to ``walk_ready_o``)
-   * - Total negative slack
-     - 0 ps
-     - 0 ps
-
-In both, the worst ``clk_i`` path runs from the check stage's response valid
-through one walker's early answer, the answer arbiter and the dispatch into
-the start of a walker, and ends at that walker's G-stage table register
-(``u_guest.table_o``). At the shipped configuration the answer is that of
-``g_walker[2]`` and the start that of ``g_walker[3]``. At the layout
-configuration ``g_walker[1]`` both answers and starts. The worst ``input``
-path runs from the memory response (``mem_rsp_i``) to the same kind of
-register.
-
-With the hold limit, which names one held walker at a time and restarts a
-marked walk after its exclusive write, ``make synth-unit UNIT=wren_ptw``
-gives the table's ``wren_ptw`` row: 38,387 cells, 4,286 flops and 4,749 um2,
-with 673.0 ps register to register over 44 levels, from a walker's no-fill
-mark (``u_restart.nofill_o``) to the held requester register
-(``hold_requester_o``), 537.5 ps on ``input`` from ``mem_rsp_i`` to the same
-register, and 1,155.1 ps on ``output``. The layout configuration was not run
-on this RTL, and ``make pnr-unit UNIT=wren_ptw`` has not been run on it.
+Every unit meets 2500 ps in every group. The tightest figures are the data
+L1's ``input`` group, from the epoch of ``clean_i`` through the fill checks to
+an entry's token bit, and the shootdown engine's ``output`` group, from the
+originator's request valid register to ``err_fatal_o``.
 
 Place and route
 ---------------
