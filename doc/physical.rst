@@ -48,10 +48,11 @@ the unit. The results go to ``build/syn/<module>/``.
      - the output of the flow and of the timing run
 
 The design is read by slang with ``SYNTHESIS`` and ``WREN_ASAP7`` defined,
-so ``wren_ram_sp`` instantiates the macros. Every module's ``Cfg`` parameter
-keeps its default, ``WrenCfgDefault``, and struct ports reach the netlist as
-flat bit vectors. ``SYNTH_ARGS = -noabc`` leaves the mapping to the flow's
-own ABC run against the slow corner's libraries. ``SYNTH_HIERARCHICAL = 1``
+so ``wren_ram_sp`` instantiates the macros. Unless ``SYN_PARAMS`` is set,
+every module's ``Cfg`` parameter keeps its default, ``WrenCfgDefault``, and
+struct ports reach the netlist as flat bit vectors. ``SYNTH_ARGS = -noabc``
+leaves the mapping to the flow's own ABC run against the slow corner's
+libraries. ``SYNTH_HIERARCHICAL = 1``
 keeps every module above the platform's size threshold (1,000 NAND2
 equivalents) as its own block through mapping, because ABC's run time grows
 faster than the logic and the flat tile did not finish in three hours. Each
@@ -307,10 +308,9 @@ Place and route
 ---------------
 
 At the layout configuration (``WrenCfgLayout``: 8-entry L1s, 64 L2 sets, 8
-MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 218,613
-cells and 36,997 um2, of which the four ``fakeram7_64x256`` macros take 6,070
-um2. The router handles about 40,000 cells within 10 GB, so the tile is not
-laid out whole. ``make pnr`` lays out each of the eleven units as its own top
+MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 229,389
+cells (``make pnr-gate``), with four ``fakeram7_64x256`` macros. The router
+handles about 40,000 cells within 10 GB, so the tile is not laid out whole. ``make pnr`` lays out each of the eleven units as its own top
 instead, at the same configuration and from the same ``syn/config.mk`` and
 ``syn/constraint.sdc``, and runs the whole tile's netlist in two gate-level
 tests. To run all of it, smallest unit first, use::
@@ -324,7 +324,7 @@ To lay out one unit, or to run only one gate-level test, use::
    make gate-test
 
 Each unit goes through the flow's ``synth``, ``floorplan``, ``place``,
-``cts`` and ``route`` steps with three threads, afresh in
+``cts`` and ``route`` steps with ``PNR_CORES`` threads, afresh in
 ``build/pnr/<module>/``. The routed design is then loaded, its parasitics are
 extracted with OpenRCX, and it is timed at both corners with recovery and
 removal checks included. A unit passes when:
@@ -404,13 +404,12 @@ verification document.
 Layout results
 ~~~~~~~~~~~~~~
 
-The figures below were measured by ``make pnr-unit`` for each unit, which is
-the step that ``make pnr`` runs, on a machine shared with other builds (load
-average 12 to 17 on 8 cores), so the run times are long for the size. Cells
-count the routed design without fill, tap and decap cells, so they include
-the buffers of placement, clock tree and hold repair. Area is the cell area.
-Slack is in ps, after OpenRCX extraction. None of these units contains a
-macro.
+``make pnr-unit`` lays out each unit alone at the layout configuration, the
+step that ``make pnr`` runs for every unit. Cells count the routed design
+without fill, tap and decap cells, so they include the buffers of placement,
+clock tree and hold repair. Area is the cell area. Slack is in ps, after
+OpenRCX extraction. A "-" marks a unit whose layout on the present RTL has
+not finished.
 
 .. list-table::
    :header-rows: 1
@@ -428,56 +427,74 @@ macro.
      - 2,220
      - 312
      - 0
-     - 1,439.1
-     - 70.9
-     - 1,745.4
+     - 1,433.1
+     - 88.7
+     - 1,728.1
      - 39.2
      - ``make pnr-unit UNIT=wren_axi``
    * - ``wren_ras``
      - 5,677
      - 684
      - 0
-     - 1,534.9
-     - 43.0
-     - 1,785.3
+     - 1,400.4
+     - 87.1
+     - 1,729.3
      - 38.9
      - ``make pnr-unit UNIT=wren_ras``
+   * - ``wren_pwc``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_csr``
-     - 9,507
-     - 1,269
-     - 0
-     - 1,178.8
-     - 63.1
-     - 1,426.5
-     - 38.9
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
-     - 14,299
-     - 2,057
-     - 0
-     - 414.4
-     - 61.9
-     - 987.6
-     - 37.0
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
      - ``make pnr-unit UNIT=wren_mtq``
-   * - ``wren_pwc``
-     - 21,854
-     - 3,404
-     - 0
-     - 723.0
-     - 56.5
-     - 1,398.9
-     - 29.2
-     - ``make pnr-unit UNIT=wren_pwc``
+   * - ``wren_ptw``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
-     - 18,368
-     - 2,330
-     - 0
-     - 172.2
-     - 54.4
-     - 992.0
-     - 35.1
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
      - ``make pnr-unit UNIT=wren_sdn``
+   * - ``wren_rni``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_rni``
    * - ``wren_l1i``
      - 25,684
      - 3,745
@@ -497,157 +514,180 @@ macro.
      - 34.2
      - ``make pnr-unit UNIT=wren_l1d``
 
-Every net of these units is routed and the router reports no violation.
-Utilization is the cell area over the core. Run time covers the flow's steps
-from synthesis to detailed route, and peak memory is the largest of any step.
-``wren_pwc`` and ``wren_sdn`` ran with three threads and the others with four.
+``wren_pwc``, ``wren_csr``, ``wren_mtq``, ``wren_ptw``, ``wren_sdn`` and
+``wren_rni`` are not yet laid out on the present RTL.
+
+Every net of the units above with figures is routed and the router reports
+no violation. Utilization is the cell area over the core. Run time covers
+the flow's steps from synthesis to detailed route, and peak memory is the
+largest of any step. ``wren_axi`` and ``wren_ras`` ran with two threads
+(``PNR_CORES=2``) and the two L1s with four, on a machine shared with other
+builds, so the run times are long for the size.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Utilization
-     - DRC
+     - Router DRC violations
      - Wire (um)
      - Run time
      - Peak memory
+     - Make target
    * - ``wren_axi``
      - 47.0%
      - 0
      - 7,408
-     - 13 min
-     - 2.0 GB
+     - 5 min
+     - 1.6 GB
+     - ``make pnr-unit UNIT=wren_axi``
    * - ``wren_ras``
      - 50.6%
      - 0
      - 18,681
-     - 30 min
-     - 3.5 GB
-   * - ``wren_csr``
-     - 45.6%
-     - 0
-     - 45,476
-     - 22 min
-     - 3.9 GB
-   * - ``wren_mtq``
-     - 42.3%
-     - 0
-     - 69,101
-     - 42 min
-     - 5.5 GB
+     - 12 min
+     - 3.2 GB
+     - ``make pnr-unit UNIT=wren_ras``
    * - ``wren_pwc``
-     - 42.5%
-     - 0
-     - 126,778
-     - 104 min
-     - 8.0 GB
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_pwc``
+   * - ``wren_csr``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_csr``
+   * - ``wren_mtq``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_mtq``
+   * - ``wren_ptw``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
-     - 44.0%
-     - 0
-     - 65,282
-     - 209 min
-     - 6.0 GB
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_sdn``
+   * - ``wren_rni``
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - ``make pnr-unit UNIT=wren_rni``
    * - ``wren_l1i``
      - 41.2%
      - 0
      - 142,902
      - 66 min
      - 9.6 GB
+     - ``make pnr-unit UNIT=wren_l1i``
    * - ``wren_l1d``
      - 40.9%
      - 0
      - 222,170
      - 74 min
      - 12.0 GB
+     - ``make pnr-unit UNIT=wren_l1d``
 
-The ``wren_pwc`` row comes from the walk cache with its lookup and fill
-ports registered, laid out from the RTL of commit ``a2cc526`` at a load
-average of 13 to 29. Its detailed router needed seven iterations (5,650
-violations after the first) and took 83 of the 104 minutes. The worst setup
-path at WC runs from ``inv_i[12]`` to ``u_stage_g/ppn_o[24]``, and the worst
-hold path at BC from ``req_valid_q`` to ``rsp_valid_o``. Before the ports were
-registered, the same unit gave 21,482 cells, 509.9 ps of setup slack at WC
-and 37.0 ps of hold slack at BC.
-
-``wren_sdn`` was laid out from the RTL of commit ``7dd103f``, before the
-shootdown cancel, the carried timing and the repeats within two periods, so
-it must be laid out again. Its detailed
-router needed four iterations (4,761 violations after the first), and the
-run took 209 minutes because other builds filled the machine's memory (load
-average up to 44). The worst setup path at WC starts at ``rst_ni`` and ends
-at a pending bit of the cleaning stage (``u_clean/pending_q``).
-
-``wren_l1i`` and ``wren_l1d`` were laid out from the RTL of commit
-``8c6ba8b``, with the registered recall, at a load average of 7 to 28. The
-units of the L1 have not changed since, and the package changed only in
-shootdown message types that the L1 does not use.
-
-The other three units have no routed result of the current RTL, so ``make
-pnr`` as a whole has not been run to its end. The table below gives how far
-each had come when it was last read. The flow's synthesis step at the layout
-configuration, with ``syn/config.mk``, maps each unit to the cell count
-shown, before any buffering. For comparison, the synthesis step of ``make
-pnr-unit UNIT=wren_sdn`` gave 15,929 cells and that of ``make pnr-unit
-UNIT=wren_pwc`` 20,942. Each unit is below the router's budget of 40,000
-cells.
+``wren_l2s`` misses the layout target. It did not pass in two attempts. It
+is larger than the router's budget of about 40,000 cells, and its detailed
+router has not finished within the machine's memory. Its best
+attempt, with two threads, passed placement, clock tree synthesis and global
+routing and gave the figures below. The slack is the flow's estimate after
+global routing, before extraction.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Mapped cells
-     - Macros
-     - State
-   * - ``wren_ptw``
-     - 20,397
-     - 0
-     - detailed routing, fourth iteration
-   * - ``wren_rni``
-     - 23,235
-     - 0
-     - global routing, with two threads, not run again
-   * - ``wren_l2s``
-     - 34,059
-     - 4
-     - detailed routing, stopped by the machine's memory
+   * - Figure of ``wren_l2s``
+     - Value
+     - Make target
+   * - Instances at the floorplan
+     - 43,755
+     - ``make pnr-unit UNIT=wren_l2s``
+   * - Instances after placement
+     - 47,423
+     - ``make pnr-unit UNIT=wren_l2s``
+   * - Core area (um2)
+     - 31,688
+     - ``make pnr-unit UNIT=wren_l2s``
+   * - Macros
+     - 4 ``fakeram7_64x256``
+     - ``make pnr-unit UNIT=wren_l2s``
+   * - Setup slack WC after global routing
+     - +10.2 ps
+     - ``make pnr-unit UNIT=wren_l2s``
+   * - Clock minimum period after global routing
+     - 2,489.78 ps
+     - ``make pnr-unit UNIT=wren_l2s``
+   * - Hold violations after global routing
+     - none
+     - ``make pnr-unit UNIT=wren_l2s``
+   * - Detailed routing
+     - stopped at 50% of its first iteration, at 15.1 GB
+     - ``make pnr-unit UNIT=wren_l2s``
 
-The count of ``wren_l2s`` comes from an earlier synthesis step and was not
-measured on the current RTL.
+The other attempt ran out of memory at 19.5 GB. With four threads, the
+detailed router's first iteration took 28 minutes and ended with 8,489
+violations. ``make pnr`` as a whole has not been run, because it needs a
+routed ``wren_l2s``.
 
-``make pnr-unit UNIT=wren_l2s`` was run twice with four threads. In the
-first run, timed from ideal clocks at the ports, hold repair during clock
-tree synthesis reached the flow's limit of buffers (9,808) with -147 ps
-left, because the unit's clock insertion delay of about 610 ps exceeds the
-200 ps minimum input delay. With the ports timed from a flop of the unit's
-own clock tree, the second run passed clock tree synthesis and global
-routing, and its detailed router reported 11,934 violations after its first
-iteration and was at 6,068 in its second when the machine ran out of memory
-and the router, at 19.5 GB, was stopped. It needs a machine with more free
-memory, or fewer threads.
+``make pnr-gate`` and ``make gate-test`` passed on the tile's netlist at the
+layout configuration, with the figures below.
 
-``make pnr-unit UNIT=wren_ptw`` was started again on the walker before its
-start change, from the RTL of commit ``a2cc526`` with three threads. Its
-clock tree synthesis added 17 hold buffers and repaired a setup violation of 50.7 ps at WC into a
-guest table register of the first walker. After global routing, the flow
-estimated -7.3 ps of setup slack at WC and left 7 endpoints unrepaired, the
-worst at the fault register of the second walker
-(``g_walker[1].u_walker/u_control/fault_q[0]``). These are the flow's
-estimates before extraction, so whether the unit meets setup is decided by
-the check, which has not run yet. The detailed router reported 5,701
-violations after its first iteration, 987 after its second and 688 after its
-third, and was in its fourth when it was last read. That worst path started
-at the check stage's response valid. The walker start was changed after
-this run (see Results), and the unit has not been laid out again since.
+.. list-table::
+   :header-rows: 1
 
-An earlier run of ``wren_rni`` with two threads reached the end of clock tree
-synthesis with no setup violation at WC, after 786 hold buffers were added.
-
-``make pnr-gate`` passed: the tile at the layout configuration mapped to
-218,613 cells, every control output was known and low after 8 cycles of reset
-and known in each of the 1,242 cycles checked, and every register read
-matched. The target took 51 minutes, nearly all of it synthesis, with 2.4 GB
-at its peak, on the same shared machine. ``make gate-test`` then passed on
-the same netlist. Its figures are in the verification document.
+   * - Figure
+     - Value
+     - Make target
+   * - Cells of the tile
+     - 229,389
+     - ``make pnr-gate``
+   * - Synthesis time
+     - about 15 minutes
+     - ``make pnr-gate``
+   * - Control outputs from unknown state
+     - all 29 known and low at the end of the 8 reset cycles, and known in
+       each of the 1,242 cycles after it, 1,250 cycles in all
+     - ``make pnr-gate``
+   * - Register reads
+     - every read matched
+     - ``make pnr-gate``
+   * - Lookups through the netlist at tile 0 of eight
+     - 96 accepted, answered and checked by the reference model
+     - ``make gate-test``
+   * - AXI reads of the walkers
+     - 7
+     - ``make gate-test``
+   * - Global invalidate (epoch 265)
+     - acknowledged by tiles 1 to 7, completed in 43 cycles with status OK
+     - ``make gate-test``
+   * - Checks
+     - 217 passed, 0 failed
+     - ``make gate-test``
+   * - Verilating the ring test
+     - 12 min 20 s, 4.97 GB
+     - ``make gate-test``
+   * - Compiling the ring test
+     - 5 min 17 s, 0.72 GB
+     - ``make gate-test``
 
 Known limits
 ------------
@@ -659,8 +699,13 @@ are laid out alone, so the wires between units and the tile's reset and clock
 trees are not part of any layout, and the port delays of the SDC stand in for
 them.
 
-The full tile's worst register to register path, a local miss from the L1
-token counts into the slice's per-tile cap registers, has 21.9 ps of slack
-before placement and crosses four units, so it is the path most likely to
-fail once wires are added. It cannot take another register without a cycle
-of the local miss, which now takes the whole bound of 8 cycles.
+The full tile's worst register to register path, a local miss from the data
+L1's token count into the slice's per-tile cap registers, has 21.9 ps of
+slack before placement and crosses four units, so it is the path most likely
+to fail once wires are added. It cannot take another register without a cycle
+of the local miss, which already takes the whole bound of 8 cycles.
+
+``wren_l2s`` has no routed layout, so no unit layout covers the L2 slice and
+its macros, and ``make pnr`` does not pass as a whole. Its 47,423 instances after
+placement exceed the router's budget of about 40,000, and its detailed
+router has not finished within the memory of the machine.
