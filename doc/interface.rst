@@ -485,9 +485,17 @@ status of the shootdown in this cluster, and ``cluster_in_ack_failed_o``
 reports a failure with the same status rule as a fence response. Accepting
 and completing an inbound
 invalidate never waits on an outbound acknowledgement, so two clusters whose
-global invalidates cross do not wait on each other. An ack that arrives with
-no outbound invalidate outstanding is ignored and recorded as an unexpected
-message.
+global invalidates cross do not wait on each other.
+
+An outbound invalidate is outstanding from the cycle of its handshake, which
+may carry its ack, until its first ack. An ack that arrives with no outbound
+invalidate outstanding is ignored and recorded as an unexpected message. This
+covers an ack while no command is in progress, an ack before the handshake
+and a second ack of the same invalidate. The tile records it in the
+``UNEXPECTED`` record as uncorrected, with bit 10 of the information set and
+every other bit clear, which no other unexpected event sets. The record takes
+one event a cycle, so an ack that arrives in the cycle of an unexpected
+invalidation message waits and is counted in a later cycle without one.
 
 Ring
 ----

@@ -1387,6 +1387,12 @@ repeat from the originator and inbound slots, bit 2 a repeat from the
 sequencer and bit 3 a starvation hold that ended at ``sdn_hold_limit``
 without its releases.
 
+``err_unexpected_o`` is an uncorrected event for a ring message that neither
+the sequencer nor the tile takes, and for a stray acknowledgement on
+``cluster_out_ack_i``, which ``wren_sdn_slots`` registers. The ring message
+is reported first. A stray acknowledgement that meets one waits in a 16-bit
+count and is reported in the next cycle without a ring message.
+
 Errors and registers (wren_ras, wren_csr)
 -----------------------------------------
 

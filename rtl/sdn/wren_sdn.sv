@@ -99,6 +99,9 @@ module wren_sdn
   localparam int unsigned NumSources = 7;
   localparam logic [HoldCountWidth-1:0] CountLimit = '1;
   localparam int unsigned EntryWidth = $clog2(2 * Cfg.num_tiles);
+  localparam int unsigned StrayCountWidth = 16;
+  localparam logic [StrayCountWidth-1:0] StrayCountLimit = '1;
+  localparam logic [ErrInfoWidth-1:0] StrayAckInfo = ErrInfoWidth'(1) << 10;
 
   logic [NumSources-1:0] source_valid;
   logic [NumSources-1:0] source_ready;
@@ -124,6 +127,9 @@ module wren_sdn
   logic rx_for_tile;
   logic rx_own;
   logic rx_unexpected;
+  logic stray_ack;
+  logic stray_report;
+  logic [StrayCountWidth-1:0] stray_held_q;
 
   logic local_valid;
   inv_msg_t local_msg;
@@ -355,7 +361,8 @@ module wren_sdn
       .synced_o                (synced),
       .start_event_o           (start_event),
       .retransmit_o            (slot_retransmit),
-      .give_up_o               (slot_give_up)
+      .give_up_o               (slot_give_up),
+      .stray_ack_o             (stray_ack)
   );
 
   wren_sdn_clean #(
@@ -574,6 +581,22 @@ module wren_sdn
   assign l1i_clean_valid_o = l1_clean_valid;
   assign l1d_clean_valid_o = l1_clean_valid;
 
+  // Hold stray acknowledgements behind unexpected ring messages. The record takes one event a
+  // cycle, so a stray acknowledgement that meets one waits for a free cycle and is counted then.
+  assign stray_report = (stray_ack || (stray_held_q != '0)) && !rx_unexpected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stray_held_q <= '0;
+    end else if (stray_ack && rx_unexpected) begin
+      if (stray_held_q != StrayCountLimit) begin
+        stray_held_q <= stray_held_q + 1'b1;
+      end
+    end else if (!stray_ack && stray_report) begin
+      stray_held_q <= stray_held_q - 1'b1;
+    end
+  end
+
   // Events
   always_comb begin
     err_retry_o = '0;
@@ -599,6 +622,10 @@ module wren_sdn
       err_unexpected_o.valid = 1'b1;
       err_unexpected_o.severity = SevUncorrected;
       err_unexpected_o.info = ErrInfoWidth'({inv_rx_i.msg, inv_rx_i.src});
+    end else if (stray_report) begin
+      err_unexpected_o.valid = 1'b1;
+      err_unexpected_o.severity = SevUncorrected;
+      err_unexpected_o.info = StrayAckInfo;
     end
   end
   assign shootdown_event_o = start_event;
@@ -639,6 +666,19 @@ module wren_sdn
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     count_valid_q && !count_ready |=> count_valid_q &&
         !epoch_newer($past(count_q.epoch), count_q.epoch));
+
+  StrayAckRecorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stray_report |-> err_unexpected_o.valid && (err_unexpected_o.info == StrayAckInfo));
+
+  StrayAckHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stray_ack && !stray_report && (stray_held_q != StrayCountLimit) |=>
+    stray_held_q == $past(stray_held_q) + 1'b1);
+
+  StrayAckBehindRingMessage :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    stray_ack && rx_unexpected ##1 stray_report);
 
   SequencerOnlyOnTileZero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

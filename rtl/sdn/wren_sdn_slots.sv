@@ -66,7 +66,8 @@ module wren_sdn_slots
     // Events
     output logic                               start_event_o,
     output logic             [            1:0] retransmit_o,
-    output logic             [            1:0] give_up_o
+    output logic             [            1:0] give_up_o,
+    output logic                               stray_ack_o
 );
 
   localparam int unsigned NumSlots = 2;
@@ -98,6 +99,7 @@ module wren_sdn_slots
   logic cmd_rsp_valid_q;
   logic cluster_in_ack_q;
   logic cluster_in_ack_failed_q;
+  logic stray_ack_q;
 
   logic take_fence;
   logic take_cmd;
@@ -111,6 +113,8 @@ module wren_sdn_slots
   logic [NumSlots-1:0] sent;
   logic [NumSlots-1:0] start_wait;
   logic take_sync;
+  logic take_ack;
+  logic stray_ack;
   logic sync_complete;
   logic sync_again;
 
@@ -301,6 +305,12 @@ module wren_sdn_slots
     end
   end
 
+  // Take the first acknowledgement of a command from its handshake cycle on, and call every
+  // other one stray
+  assign take_ack = cluster_out_ack_i && cmd_busy_q && !cmd_fabric_acked_q &&
+      (!cmd_out_pending_q || cluster_out_ready_i);
+  assign stray_ack = cluster_out_ack_i && !take_ack;
+
   // Fence responses and the command tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,6 +325,7 @@ module wren_sdn_slots
       cmd_rsp_valid_q <= 1'b0;
       cluster_in_ack_q <= 1'b0;
       cluster_in_ack_failed_q <= 1'b0;
+      stray_ack_q <= 1'b0;
     end else begin
       if (fence_rsp_valid_q && fence_rsp_ready_i) begin
         fence_rsp_valid_q <= 1'b0;
@@ -338,7 +349,7 @@ module wren_sdn_slots
       if (cmd_out_pending_q && cluster_out_ready_i) begin
         cmd_out_pending_q <= 1'b0;
       end
-      if (cmd_busy_q && (!cmd_out_pending_q || cluster_out_ready_i) && cluster_out_ack_i) begin
+      if (take_ack) begin
         cmd_fabric_acked_q  <= 1'b1;
         cmd_fabric_failed_q <= cluster_out_ack_failed_i;
       end
@@ -365,6 +376,7 @@ module wren_sdn_slots
           give_up[Inbound];
       cluster_in_ack_failed_q <= give_up[Inbound] ||
           (done_match[Inbound] && (done_i.status == StatusFailed));
+      stray_ack_q <= stray_ack;
     end
   end
 
@@ -391,6 +403,7 @@ module wren_sdn_slots
   assign cluster_in_ack_o = cluster_in_ack_q;
   assign cluster_in_ack_failed_o = cluster_in_ack_q && cluster_in_ack_failed_q;
   assign start_event_o = take_fence || take_cmd || take_inbound;
+  assign stray_ack_o = stray_ack_q;
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_retransmit
     assign retransmit_o[slot] = retransmit[slot];
     assign give_up_o[slot] = give_up[slot];
@@ -470,6 +483,14 @@ module wren_sdn_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_match[Inbound] |=>
     cluster_in_ack_o && (cluster_in_ack_failed_o == ($past(done_i.status) == StatusFailed)));
+
+  StrayAckIgnored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stray_ack && !(cmd_rsp_valid_q && cmd_rsp_ready_i) |=>
+    $stable(cmd_fabric_acked_q) && $stable(cmd_fabric_failed_q));
+
+  StrayAckReported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stray_ack |=> stray_ack_o);
 
   SlotStateKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
