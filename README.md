@@ -167,11 +167,6 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   specification (Lost messages) allows `D = B + H` for a starvation hold. A
   hold during its recovery would fail the test although the specification
   allows it. Every recorded run met the tighter bound.
-- `audit_cluster_port` fails on both ring sizes because an acknowledgement
-  on `cluster_out_ack_i` with no outbound invalidate outstanding leaves no
-  `UNEXPECTED` record, against the interface specification (Cluster port).
-  The acknowledgement is ignored as specified, so the next command still
-  waits for its own.
 - `make synth` meets 2500 ps on the full tile with only 21.9 ps to spare
   before placement, on a local miss path that crosses four units whose wires
   no layout covers. It met after the ring interface registers the local
