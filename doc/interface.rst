@@ -493,9 +493,9 @@ invalidate outstanding is ignored and recorded as an unexpected message. This
 covers an ack while no command is in progress, an ack before the handshake
 and a second ack of the same invalidate. The tile records it in the
 ``UNEXPECTED`` record as uncorrected, with bit 10 of the information set and
-every other bit clear, which no other unexpected event sets. The record takes
-one event a cycle, so an ack that arrives in the cycle of an unexpected
-invalidation message waits and is counted in a later cycle without one.
+every other bit clear, which no other unexpected event sets. An ack that
+meets another unexpected event in the same cycle may be recorded in a later
+cycle (see Admission).
 
 Ring
 ----
@@ -578,6 +578,15 @@ reset, after a miss was answered at its retry limit while its request was
 still inside, or when a request sent for a miss that was already answered
 stays inside for longer than the miss timeout. The requester recovers
 through its miss timeout.
+
+The ``UNEXPECTED`` record takes one event a cycle. When events meet in a
+cycle, the tile records an unexpected invalidation message first, then a
+stray ack on the cluster port, then a discarded request. Each event that
+waits is recorded in a later cycle with no event ahead of it, so ``COUNT``
+includes it. While discarded requests wait, each is recorded with the
+information of the first of them.
+Up to 65,535 stray acks and 65,535 discarded requests can wait, and a
+further one that meets a full wait is not recorded.
 
 Home routing
 ~~~~~~~~~~~~

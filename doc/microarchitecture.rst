@@ -69,6 +69,15 @@ Shared primitives
    * - ``wren_parity``
      - ``Width``
      - ``data_i``, ``parity_o`` (even parity)
+   * - ``wren_err_merge``
+     - ``type err_t``, ``CountWidth``
+     - ``first_i``, ``second_i``, ``err_o``. Passes ``first_i`` when it is
+       valid. A ``second_i`` event that meets a ``first_i`` event or held
+       events is held, and held events are reported one a cycle in cycles
+       without a ``first_i`` event. Until none is held, they carry the
+       information of the first held event and the highest severity of the
+       held events. Up to ``2**CountWidth - 1`` events are held, and a
+       further one is dropped.
    * - ``wren_rst_sync``
      -
      - ``clk_i``, ``rst_ni``, ``rst_no`` (asynchronous assertion,
@@ -770,8 +779,8 @@ Admission:
   7:0 holding the requester's tile, port and entry. This happens only after
   a requester reset or a retry-limit answer left an old request inside, and
   the L1 entry recovers through its timeout. The tile shares the
-  ``UNEXPECTED`` record with the shootdown engine, which wins a cycle in
-  which both report.
+  ``UNEXPECTED`` record with the shootdown engine through ``wren_err_merge``,
+  which reports the shootdown engine's event first and holds this one.
 * The per-tile caps are registered from the next state of the bits, so the
   compare on the arriving request reads flops only.
 * Admitted ring requests enter the admission queue of ``(N - 1) * T``

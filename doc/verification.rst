@@ -25,7 +25,9 @@ test a modified copy.
    * - ``test-common``
      - ``dv/common``
      - FIFO and arbiter against queue models, SECDED correction of every
-       single-bit error and detection of every double-bit error, RAM model
+       single-bit error and detection of every double-bit error, RAM model,
+       error event merge with both sources in one cycle, runs of collisions,
+       a saturated hold and random traffic against a hold model
    * - ``test-l1d``, ``test-l1i``
      - ``dv/l1d``, ``dv/l1i``
      - lookups on every port, merges, fills and their drop rules, parity,

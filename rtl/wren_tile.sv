@@ -660,7 +660,13 @@ module wren_tile
   );
 
   // Share the unexpected-message record between the shootdown engine and slice admission
-  assign errors[ErrUnexpected] = sdn_unexpected.valid ? sdn_unexpected : admit_unexpected;
+  wren_err_merge u_unexpected_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .first_i (sdn_unexpected),
+      .second_i(admit_unexpected),
+      .err_o   (errors[ErrUnexpected])
+  );
 
   // Error records
   wren_ras #(

@@ -164,6 +164,24 @@ module wren_common_tb;
       .rst_copy_no(sync_rst_copy_n)
   );
 
+  // Error event merge with a short hold so that it saturates
+  localparam int unsigned MergeCountWidth = 3;
+  localparam int unsigned MergeLimit = (1 << MergeCountWidth) - 1;
+
+  wren_err_t merge_first;
+  wren_err_t merge_second;
+  wren_err_t merge_out;
+
+  wren_err_merge #(
+      .CountWidth(MergeCountWidth)
+  ) u_merge (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .first_i (merge_first),
+      .second_i(merge_second),
+      .err_o   (merge_out)
+  );
+
   // Run FIFOs with random backpressure and a reset in mid-traffic
   task automatic test_fifo();
     int unsigned errors_at_start;
@@ -350,6 +368,187 @@ module wren_common_tb;
     finish_test("rst_sync", errors);
   endtask
 
+  // Build one event
+  function automatic wren_err_t make_event(logic valid, wren_severity_e severity,
+                                           int unsigned info);
+    wren_err_t event_word;
+    event_word.valid = valid;
+    event_word.severity = severity;
+    event_word.info = ErrInfoWidth'(info);
+    return event_word;
+  endfunction
+
+  // Drive both sources for one cycle and compare the merged event
+  task automatic merge_step(wren_err_t first, wren_err_t second, wren_err_t expected, string step,
+                            ref int unsigned step_errors);
+    @(negedge clk);
+    merge_first  = first;
+    merge_second = second;
+    #1;
+    if (merge_out.valid != expected.valid || (expected.valid && merge_out != expected)) begin
+      $display("  %s: out %b/%0d/%h, expected %b/%0d/%h", step, merge_out.valid, merge_out.severity,
+               merge_out.info, expected.valid, expected.severity, expected.info);
+      step_errors++;
+    end
+  endtask
+
+  // Collide the sources in one cycle, in a run and past the hold limit
+  task automatic test_merge_directed();
+    wren_err_t idle_event;
+    wren_err_t expected;
+    string step;
+    errors = 0;
+    idle_event = make_event(1'b0, SevCorrected, 0);
+    $display("RUN: error merge, directed collisions with a hold limit of %0d", MergeLimit);
+    pulse_reset(2);
+
+    // Pass either source alone
+    merge_step(make_event(1'b1, SevUncorrected, 'h11), idle_event, make_event(
+               1'b1, SevUncorrected, 'h11), "first alone", errors);
+    merge_step(idle_event, make_event(1'b1, SevRecovered, 'h22), make_event(1'b1, SevRecovered, 'h22
+               ), "second alone", errors);
+    merge_step(idle_event, idle_event, idle_event, "idle", errors);
+
+    // Report the second source one cycle after a single collision
+    merge_step(make_event(1'b1, SevUncorrected, 'h100), make_event(1'b1, SevUncorrected, 'h200),
+               make_event(1'b1, SevUncorrected, 'h100), "collision", errors);
+    merge_step(idle_event, idle_event, make_event(1'b1, SevUncorrected, 'h200), "held after one",
+               errors);
+    merge_step(idle_event, idle_event, idle_event, "empty after one", errors);
+
+    // Hold four colliding events, report the first one's information four times
+    for (int unsigned k = 0; k < 4; k++) begin
+      step = $sformatf("run collision %0d", k);
+      merge_step(make_event(1'b1, SevFatal, 'h300 + k), make_event(
+                 1'b1, (k == 2) ? SevFatal : SevCorrected, 'h400 + k), make_event(
+                 1'b1, SevFatal, 'h300 + k), step, errors);
+    end
+    merge_step(idle_event, idle_event, make_event(1'b1, SevFatal, 'h400), "run drain 0", errors);
+
+    // A new second event while the hold drains joins it
+    merge_step(idle_event, make_event(1'b1, SevCorrected, 'h500), make_event(1'b1, SevFatal, 'h400),
+               "run drain 1", errors);
+    for (int unsigned k = 2; k < 5; k++) begin
+      step = $sformatf("run drain %0d", k);
+      merge_step(idle_event, idle_event, make_event(1'b1, SevFatal, 'h400), step, errors);
+    end
+    merge_step(idle_event, idle_event, idle_event, "empty after run", errors);
+
+    // Stop counting at the limit
+    for (int unsigned k = 0; k < MergeLimit + 3; k++) begin
+      step = $sformatf("saturation collision %0d", k);
+      merge_step(make_event(1'b1, SevUncorrected, 'h600 + k), make_event(
+                 1'b1, SevUncorrected, 'h700 + k), make_event(1'b1, SevUncorrected, 'h600 + k),
+                 step, errors);
+    end
+    for (int unsigned k = 0; k < MergeLimit; k++) begin
+      step = $sformatf("saturation drain %0d", k);
+      merge_step(idle_event, idle_event, make_event(1'b1, SevUncorrected, 'h700), step, errors);
+    end
+    merge_step(idle_event, idle_event, idle_event, "empty after saturation", errors);
+
+    // Drop the hold at reset
+    merge_step(make_event(1'b1, SevUncorrected, 'h800), make_event(1'b1, SevUncorrected, 'h900),
+               make_event(1'b1, SevUncorrected, 'h800), "collision before reset", errors);
+    @(posedge clk);
+    #1;
+    merge_first  = idle_event;
+    merge_second = idle_event;
+    pulse_reset(1);
+    merge_step(idle_event, idle_event, idle_event, "empty after reset", errors);
+    finish_test("merge_directed", errors);
+  endtask
+
+  // Random traffic against a count of held events
+  task automatic test_merge_random();
+    wren_err_t first;
+    wren_err_t second;
+    wren_err_t expected;
+    int unsigned held;
+    wren_severity_e held_severity;
+    int unsigned held_info;
+    longint unsigned events_in;
+    longint unsigned events_out;
+    longint unsigned dropped;
+    int unsigned first_percent;
+    int unsigned second_percent;
+    logic hold;
+    logic report_held;
+    errors = 0;
+    $display("RUN: error merge, random traffic against a hold model");
+    merge_first  = make_event(1'b0, SevCorrected, 0);
+    merge_second = make_event(1'b0, SevCorrected, 0);
+    pulse_reset(2);
+    held = 0;
+    held_severity = SevCorrected;
+    held_info = 0;
+    events_in = 0;
+    events_out = 0;
+    dropped = 0;
+    for (int unsigned phase = 0; phase < 4; phase++) begin
+      first_percent  = (phase % 2 == 0) ? 90 : 40;
+      second_percent = (phase < 2) ? 50 : 20;
+      for (int unsigned cycle_in_phase = 0; cycle_in_phase < 5000; cycle_in_phase++) begin
+        first = make_event($urandom_range(99) < first_percent, wren_severity_e'($urandom_range(3)),
+                           $urandom);
+        second = make_event($urandom_range(99) < second_percent,
+                            wren_severity_e'($urandom_range(3)), $urandom);
+
+        // Expect the first source, then the held event, then the second source
+        if (first.valid) begin
+          expected = first;
+        end else if (held != 0) begin
+          expected = make_event(1'b1, held_severity, held_info);
+        end else begin
+          expected = second;
+        end
+        merge_step(first, second, expected, $sformatf("phase %0d cycle %0d", phase, cycle_in_phase),
+                   errors);
+        events_in += longint'(first.valid) + longint'(second.valid);
+        events_out += longint'(merge_out.valid);
+
+        // Update the hold
+        hold = second.valid && (first.valid || held != 0);
+        report_held = held != 0 && !first.valid;
+        if (hold && held == 0) begin
+          held_severity = second.severity;
+          held_info = second.info;
+        end else if (hold && second.severity > held_severity) begin
+          held_severity = second.severity;
+        end
+        if (hold && !report_held) begin
+          if (held == MergeLimit) begin
+            dropped++;
+          end else begin
+            held++;
+          end
+        end else if (!hold && report_held) begin
+          held--;
+        end
+      end
+      $display("  phase %0d: %0d events in, %0d out, %0d held, %0d dropped", phase, events_in,
+               events_out, held, dropped);
+    end
+
+    // Drain and balance the counts
+    for (int unsigned k = 0; k < MergeLimit + 1; k++) begin
+      @(negedge clk);
+      merge_first  = make_event(1'b0, SevCorrected, 0);
+      merge_second = make_event(1'b0, SevCorrected, 0);
+      #1;
+      events_out += longint'(merge_out.valid);
+    end
+    if (events_in != events_out + dropped) begin
+      $display("  %0d events in, %0d out and %0d dropped", events_in, events_out, dropped);
+      errors++;
+    end
+    if (dropped == 0) begin
+      $display("  the hold never saturated");
+      errors++;
+    end
+    finish_test("merge_random", errors);
+  endtask
+
   // Sequence
   initial begin
     passed = 0;
@@ -369,6 +568,8 @@ module wren_common_tb;
     secded_data = '0;
     secded_flip = '0;
     parity_data = '0;
+    merge_first = '0;
+    merge_second = '0;
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
 
@@ -378,6 +579,8 @@ module wren_common_tb;
     test_parity();
     test_secded();
     test_rst_sync();
+    test_merge_directed();
+    test_merge_random();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
