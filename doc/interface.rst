@@ -485,9 +485,17 @@ status of the shootdown in this cluster, and ``cluster_in_ack_failed_o``
 reports a failure with the same status rule as a fence response. Accepting
 and completing an inbound
 invalidate never waits on an outbound acknowledgement, so two clusters whose
-global invalidates cross do not wait on each other. An ack that arrives with
-no outbound invalidate outstanding is ignored and recorded as an unexpected
-message.
+global invalidates cross do not wait on each other.
+
+An outbound invalidate is outstanding from the cycle of its handshake, which
+may carry its ack, until its first ack. An ack that arrives with no outbound
+invalidate outstanding is ignored and recorded as an unexpected message. This
+covers an ack while no command is in progress, an ack before the handshake
+and a second ack of the same invalidate. The tile records it in the
+``UNEXPECTED`` record as uncorrected, with bit 10 of the information set and
+every other bit clear, which no other unexpected event sets. An ack that
+meets another unexpected event in the same cycle may be recorded in a later
+cycle (see Admission).
 
 Ring
 ----
@@ -570,6 +578,15 @@ reset, after a miss was answered at its retry limit while its request was
 still inside, or when a request sent for a miss that was already answered
 stays inside for longer than the miss timeout. The requester recovers
 through its miss timeout.
+
+The ``UNEXPECTED`` record takes one event a cycle. When events meet in a
+cycle, the tile records an unexpected invalidation message first, then a
+stray ack on the cluster port, then a discarded request. Each event that
+waits is recorded in a later cycle with no event ahead of it, so ``COUNT``
+includes it. While discarded requests wait, each is recorded with the
+information of the first of them.
+Up to 65,535 stray acks and 65,535 discarded requests can wait, and a
+further one that meets a full wait is not recorded.
 
 Home routing
 ~~~~~~~~~~~~
