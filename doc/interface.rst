@@ -487,15 +487,27 @@ and completing an inbound
 invalidate never waits on an outbound acknowledgement, so two clusters whose
 global invalidates cross do not wait on each other.
 
-An outbound invalidate is outstanding from the cycle of its handshake, which
-may carry its ack, until its first ack. An ack that arrives with no outbound
-invalidate outstanding is ignored and recorded as an unexpected message. This
-covers an ack while no command is in progress, an ack before the handshake
-and a second ack of the same invalidate. The tile records it in the
-``UNEXPECTED`` record as uncorrected, with bit 10 of the information set and
-every other bit clear, which no other unexpected event sets. An ack that
-meets another unexpected event in the same cycle may be recorded in a later
-cycle (see Admission).
+The fabric must send exactly one ack for each outbound invalidate, in or
+after the cycle of its handshake. Its end of the port is reset with the tile,
+so it sends no ack after a reset of the tile for an invalidate handed over
+before it. The ack carries no tag, and the tile takes the first ack from the
+handshake cycle on as the ack of the outstanding invalidate. An ack that
+arrives with no outbound invalidate outstanding is ignored and recorded as an
+unexpected message. This covers an ack while no command is in progress, an
+ack before the handshake and a second ack before the next command's
+handshake. A second ack after that handshake cannot be told from the next
+command's own ack and completes it.
+
+The tile does not time the fabric, as it does not time the AXI interconnect.
+A command whose ack came before its handshake, or never comes, keeps the
+command port busy until the tile is reset, while fences and inbound
+invalidates go on.
+
+The tile records a stray ack in the ``UNEXPECTED`` record as uncorrected,
+with bit 10 of the information set and every other bit clear, which no other
+unexpected event sets. The stray ack is an event of the cycle after it
+arrives, and one that meets another unexpected event may be recorded later
+still (see Admission).
 
 Ring
 ----
@@ -586,7 +598,10 @@ waits is recorded in a later cycle with no event ahead of it, so ``COUNT``
 includes it. While discarded requests wait, each is recorded with the
 information of the first of them.
 Up to 65,535 stray acks and 65,535 discarded requests can wait, and a
-further one that meets a full wait is not recorded.
+further one that meets a full wait is not recorded. Such an event follows at
+least 65,535 recorded ones, so ``COUNT`` has saturated unless you cleared the
+record while events waited. A reset of the tile clears the events that wait,
+as it clears the records.
 
 Home routing
 ~~~~~~~~~~~~

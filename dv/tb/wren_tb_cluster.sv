@@ -47,7 +47,9 @@ module wren_tb_cluster
     cluster_out_ack_failed_o <= 1'b0;
     reset_seen <= !rst_ni;
 
-    // A reset drops the inbound invalidate the tile held, and the fabric sends it again
+    // A reset drops the inbound invalidate the tile held, and the fabric sends it again. The
+    // fabric's end of the port is reset with the tile, so an outbound invalidate handed over before
+    // the reset is never acknowledged.
     if (!rst_ni) begin
       if (reset_seen && (cluster_out_valid_i || cluster_in_ready_i || cluster_in_ack_i || cluster_in_ack_failed_i)) begin
         fail($sformatf("tile %0d cluster port active while in reset", Tile), "cluster port in reset");
@@ -58,6 +60,7 @@ module wren_tb_cluster
         cl_in_busy[Tile] = 1'b0;
       end
       cl_out_busy[Tile] = 1'b0;
+      ack_pending = 1'b0;
     end
 
     // Outbound invalidate, acknowledged after a delay

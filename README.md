@@ -192,6 +192,12 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   under a fence stream can fill a slice's walkers until the stream ends, and
   every miss to that slice then ends at the retry limit with an access fault
   and a fatal record. No test reaches this yet.
+- The tile does not time the fabric's ack on the cluster port. A command
+  whose ack came before its handshake, or never comes, keeps the command
+  port busy until the tile is reset (interface specification, Cluster
+  port). The ack carries no tag, so a second ack that the fabric sends
+  after the next command's handshake completes that command. No test sends
+  an ack with a command waiting.
 - Full-tile timing is measured before placement, with ideal clocks and no
   wire parasitics (`make synth`). How it holds after placement and routing
   at full size is not known.
