@@ -5,6 +5,8 @@
   localparam int unsigned QueueSettleCycles = 100000;
   localparam longint unsigned QueueRestartTime = 2080;
   localparam longint unsigned QueueAnswerTail = 2658;
+  localparam longint unsigned QueueAnswersAhead = 2048;
+  localparam longint unsigned QueueRingLink = 64;
   localparam int QueueStreamNone = 0;
   localparam int QueueStreamAsid = 1;
   localparam int QueueStreamVmid = 2;
@@ -24,6 +26,22 @@
     longint unsigned hold = access + walk_ad + QueueAnswerTail;
     longint unsigned per_walker = walk_ad + 2 * QueueRestartTime + broadcast + hold;
     return longint'(Cfg.walk_restart_limit) * (walk_ad + QueueRestartTime) + longint'(Cfg.walkers) * per_walker;
+  endfunction
+
+  // Walks at the home dispatched oldest first, each within the walk bound, so a request admitted behind the
+  // other entries is answered within this many cycles of its admission
+  function automatic longint unsigned queue_admit_bound();
+    longint unsigned rounds = (longint'(Cfg.mtq_entries) + longint'(Cfg.walkers) - 1) / longint'(Cfg.walkers);
+    return rounds * queue_walk_bound() + QueueAnswersAhead;
+  endfunction
+
+  // Service time of a miss without fences (Longest answer under legal load): the ring both ways, the wait for
+  // dispatch behind the other entries, its own walk and the answers ahead. No term for restarts or redos,
+  // since no fence runs and no two misses share a page.
+  function automatic longint unsigned queue_service_bound(int accesses);
+    longint unsigned walk = longint'(accesses) * (longint'(Cfg.mem_latency_bound) + 32);
+    longint unsigned rounds = (longint'(Cfg.mtq_entries) - 1 + longint'(Cfg.walkers) - 1) / longint'(Cfg.walkers);
+    return QueueRingLink * NumTiles + rounds * walk + walk + QueueAnswersAhead;
   endfunction
 
   function automatic longint unsigned queue_key(wren_lookup_req_t req);
@@ -70,9 +88,11 @@
   int queue_home = 0;
   int queue_requester = 0;
   longint unsigned queue_admitted[int];
+  longint unsigned queue_last_admission;
   longint unsigned queue_longest;
   int unsigned queue_over;
   int unsigned queue_unmatched;
+  int unsigned queue_discarded;
   logic [VpnWidth-1:0] queue_target_vpn;
   bit queue_target_sent;
   int queue_target_port;
@@ -98,17 +118,27 @@
       from_requester = tb_top.ring_flits[queue_requester];
       into_requester = tb_top.ring_flits[(queue_requester + NumTiles - 1) % NumTiles];
 
-      // A request is admitted unless an earlier generation of its entry is inside
+      // A request is admitted unless an earlier generation of its entry is inside or its tile is at its cap.
+      // The tap sees requests before the home admits them and responses after they leave, so it may count
+      // an admitted request as discarded, never the reverse.
       if (into_home.req_valid && int'(into_home.req.dst) == queue_home) begin
         automatic int key = queue_entry_key(into_home.req.req.requester);
-        if (!queue_admitted.exists(key)) queue_admitted[key] = cycle;
+        automatic int tile = int'(into_home.req.req.requester.tile);
+        if (!queue_admitted.exists(key)) begin
+          if (queue_inside(tile) >= queue_cap(tile, queue_home)) begin
+            queue_discarded++;
+          end else begin
+            queue_admitted[key] = cycle;
+            queue_last_admission = cycle;
+          end
+        end
       end
       if (from_home.rsp_valid && int'(from_home.rsp.dst) != queue_home) begin
         automatic int key = queue_entry_key(from_home.rsp.rsp.requester);
         if (queue_admitted.exists(key)) begin
           automatic longint unsigned taken = cycle - queue_admitted[key];
           if (taken > queue_longest) queue_longest = taken;
-          if (taken > queue_walk_bound()) queue_over++;
+          if (taken > queue_admit_bound()) queue_over++;
           queue_admitted.delete(key);
         end else begin
           queue_unmatched++;
@@ -151,9 +181,11 @@
     queue_home = home;
     queue_requester = requester;
     queue_admitted.delete();
+    queue_last_admission = cycle;
     queue_longest = 0;
     queue_over = 0;
     queue_unmatched = 0;
+    queue_discarded = 0;
     queue_target_vpn = vpn;
     queue_target_sent = 1'b0;
     queue_target_requests = 0;
@@ -163,12 +195,11 @@
     queue_tap_on = 1'b1;
   endfunction
 
-  // Program the miss timeout of every tile, and say how it maps to the shipped figures
-  task automatic queue_miss_timeout(int unsigned timeout);
+  // Program the miss timeout of every tile
+  task automatic queue_miss_timeout(string phase, longint unsigned timeout);
     longint unsigned retries = longint'(Cfg.miss_retries);
-    note($sformatf("miss timeout %0d cycles and %0d retries on every tile: the seventh reissue at %0d cycles stands for the shipped %0d (7 x %0d), the retry limit at %0d for %0d, and the miss bound B is %0d cycles",
-                   timeout, retries, 7 * timeout, 7 * longint'(Cfg.miss_timeout), Cfg.miss_timeout,
-                   (retries + 1) * timeout, (retries + 1) * longint'(Cfg.miss_timeout),
+    note($sformatf("%s: miss timeout %0d cycles and %0d retries on every tile (shipped %0d), the seventh reissue at %0d cycles, the retry limit at %0d, and the miss bound B is %0d cycles",
+                   phase, timeout, retries, Cfg.miss_timeout, 7 * timeout, (retries + 1) * timeout,
                    (retries + 1) * timeout + 64));
     for (int t = 0; t < NumTiles; t++) write_reg(t, 12'h040, (32'(retries) << 16) | 32'(timeout));
   endtask
@@ -182,6 +213,7 @@
     longint unsigned start;
     longint unsigned accepted = 0;
     longint unsigned seventh;
+    longint unsigned settle;
     longint unsigned bound = (longint'(Cfg.miss_retries) + 1) * timeout + 64;
     bit probed = 1'b0;
     open_late = 1'b0;
@@ -241,8 +273,11 @@
     note($sformatf("%s: stopping the load after %0d misses, %0d broadcasts reached tile %0d", phase, queue_next,
                    inv_seen_count[home][int'(InvBroadcast)], home));
     wait_idle($sformatf("%s queue", phase));
-    start = cycle;
-    while (queue_admitted.size() > 0 && cycle - start < QueueSettleCycles) step(1);
+    settle = queue_last_admission + queue_admit_bound();
+    if (watchdog_limit < settle + QueueSettleCycles) watchdog_limit = settle + QueueSettleCycles;
+    if (queue_admitted.size() > 0) note($sformatf("%s: waiting for %0d requests open at tile %0d", phase,
+                                                  queue_admitted.size(), home));
+    while (queue_admitted.size() > 0 && cycle <= settle) step(1);
     watch_on = 1'b0;
     queue_tap_on = 1'b0;
     log_done = 1'b0;
@@ -256,6 +291,7 @@
     int unsigned faults[MaxTiles];
     int unsigned answered = 0;
     int unsigned translated = 0;
+    int unsigned faulted = 0;
     int ports [2] = '{PortData0, PortData1};
 
     // Every miss is answered once, within its bound
@@ -284,6 +320,7 @@
           // An access fault comes only at the retry limit
           if (entry.rsp.fault == FaultAccess) begin
             faults[t]++;
+            faulted++;
             if (taken < limit || taken > limit + 64) begin
               fail($sformatf("%s: tile %0d port %s va %h access fault after %0d cycles, expected between %0d and %0d",
                              phase, t, port_name(p), entry.req.vaddr, taken, limit, limit + 64),
@@ -293,10 +330,12 @@
             end
           end
 
-          // A legal lookup gets its translation
+          // A legal lookup gets its translation, or under the fence stream an access fault at its retry limit
           if (!queue_ppn.exists(key)) begin
             fail($sformatf("%s: tile %0d port %s va %h is not a page of the queue", phase, t, port_name(p),
                            entry.req.vaddr), "held queue page");
+          end else if (stream && entry.rsp.fault == FaultAccess) begin
+            pass_check();
           end else if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != queue_ppn[key]) begin
             fail($sformatf("%s: %0d tiles, tile %0d port %s va %h accepted %0d, a mapped page, expected {ok ppn %h} seen %s after %0d cycles",
                            phase, NumTiles, t, port_name(p), entry.req.vaddr, entry.accepted, queue_ppn[key],
@@ -309,7 +348,8 @@
         end
       end
     end
-    note($sformatf("%s: %0d misses answered, %0d with their translation", phase, answered, translated));
+    note($sformatf("%s: %0d misses answered, %0d with their translation, %0d with an access fault", phase, answered,
+                   translated, faulted));
 
     // Each access fault at the limit raises its tile's MISS_RETRY_D record as fatal
     for (int t = 0; t < NumTiles; t++) begin
@@ -330,19 +370,20 @@
       end
     end
 
-    // Every walk admitted at the home answered within the walk bound of the admission, which is no later
-    // than its dispatch
-    note($sformatf("%s: longest admission to answer at tile %0d %0d cycles, walk bound %0d", phase, home,
-                   queue_longest, queue_walk_bound()));
+    // Every request admitted at the home answered within the walk bound of each entry ahead and its own
+    note($sformatf("%s: longest admission to answer at tile %0d %0d cycles, walk bound %0d, bound from admission %0d",
+                   phase, home, queue_longest, queue_walk_bound(), queue_admit_bound()));
     if (queue_admitted.size() != 0) begin
-      fail($sformatf("%s: %0d requests admitted at tile %0d left no answer within %0d cycles of the last lookup",
-                     phase, queue_admitted.size(), home, QueueSettleCycles), "held queue walk bound");
+      fail($sformatf("%s: %0d requests admitted at tile %0d left no answer within %0d cycles of their admission",
+                     phase, queue_admitted.size(), home, queue_admit_bound()), "held queue walk bound");
     end else if (queue_over != 0) begin
-      fail($sformatf("%s: %0d walks at tile %0d answered past the walk bound of %0d cycles, the longest after %0d",
-                     phase, queue_over, home, queue_walk_bound(), queue_longest), "held queue walk bound");
+      fail($sformatf("%s: %0d requests at tile %0d answered past %0d cycles of their admission, the longest after %0d",
+                     phase, queue_over, home, queue_admit_bound(), queue_longest), "held queue walk bound");
     end else begin
       pass_check();
     end
+    if (queue_discarded != 0) note($sformatf("%s: %0d requests reached tile %0d with their tile at its cap", phase,
+                                             queue_discarded, home));
     if (queue_unmatched != 0) note($sformatf("%s: %0d answers left tile %0d with no admission open", phase,
                                              queue_unmatched, home));
   endtask
@@ -360,24 +401,37 @@
     end
   endtask
 
-  // Both runs of one queue: without fences, where the target must be answered before its seventh reissue,
-  // and under the fence stream, where it must still be open then
-  task automatic queue_both(int stream, int home, int requester, wren_lookup_req_t targets[2],
+  // Both runs of one queue: without fences at the shipped miss timeout, where the target must be answered
+  // with its translation within its service time, and under the fence stream at the given timeout, which must
+  // leave the target open after its seventh reissue
+  task automatic queue_both(int stream, int home, int requester, wren_lookup_req_t targets[2], int accesses,
                             longint unsigned timeout, logic [AsidWidth-1:0] asid, logic [VmidWidth-1:0] vmid,
                             int first_pool);
     bit open_late;
+    longint unsigned service = queue_service_bound(accesses);
     queue_next = first_pool;
-    queue_run("legal load", QueueStreamNone, home, requester, targets[0], timeout, asid, vmid, open_late);
-    if (open_late) begin
-      fail($sformatf("legal load: target %h still open after its seventh reissue without fences", targets[0].vaddr),
-           "held queue legal load");
+    queue_miss_timeout("legal load", Cfg.miss_timeout);
+    queue_run("legal load", QueueStreamNone, home, requester, targets[0], Cfg.miss_timeout, asid, vmid, open_late);
+    if (done_log[requester][PortData0].size() == 0) begin
+      fail($sformatf("legal load: target %h unanswered, expected its translation within %0d cycles", targets[0].vaddr,
+                     service), "held queue legal load");
     end else begin
-      pass_check();
+      lookup_done_t entry = done_log[requester][PortData0][0];
+      longint unsigned taken = entry.answered - entry.accepted;
+      if (entry.rsp.fault != FaultNone || taken > service) begin
+        fail($sformatf("legal load: %0d tiles, target %h answered %s after %0d cycles, expected its translation within the service time of %0d cycles (%0d accesses a walk)",
+                       NumTiles, targets[0].vaddr, rsp_text(entry.rsp), taken, service, accesses),
+             "held queue legal load");
+      end else begin
+        note($sformatf("legal load: target answered after %0d cycles, service time %0d cycles", taken, service));
+        pass_check();
+      end
     end
-    queue_check("legal load", home, requester, timeout, 1'b0);
+    queue_check("legal load", home, requester, Cfg.miss_timeout, 1'b0);
     queue_no_records("legal load");
     clear_logs();
 
+    queue_miss_timeout("fence stream", timeout);
     queue_run("fence stream", stream, home, requester, targets[1], timeout, asid, vmid, open_late);
     expect_reached(open_late, $sformatf("the target %h open after its seventh reissue under the fence stream",
                                         targets[1].vaddr), 32'(7 * timeout + 256));
@@ -421,8 +475,7 @@
     end
     wait_drain();
     void'($value$plusargs("queue_timeout=%d", timeout));
-    queue_miss_timeout(timeout);
-    queue_both(QueueStreamAsid, home, requester, targets, timeout, asid, '0, 0);
+    queue_both(QueueStreamAsid, home, requester, targets, 3, timeout, asid, '0, 0);
   endtask
 
   // Fifteen nested misses of VMID 3 and one of VMID 5 in one slice, under fences of VMID 3 only from every
@@ -497,6 +550,5 @@
     lookup(requester, PortData0, warm);
     wait_idle("warm-up");
     void'($value$plusargs("queue_timeout=%d", timeout));
-    queue_miss_timeout(timeout);
-    queue_both(QueueStreamVmid, home, requester, targets, timeout, asid, fenced, 0);
+    queue_both(QueueStreamVmid, home, requester, targets, 15, timeout, asid, fenced, 0);
   endtask
