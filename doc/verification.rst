@@ -382,27 +382,39 @@ load allows.
        admission tokens for tile 0's slice with single-stage misses of one
        ASID whose leaves have A and D set, so that a miss of the last tile
        queues behind 15 entries (design review row 61). The queue runs
-       twice, first without fences and then with ASID fences looping from
-       every tile. Every tile's miss timeout is set to 1,000 cycles, so that
-       the seventh reissue (7,000 cycles) lies about 1.4 times past the
-       answer of the first run, as the shipped 458,745 lies 1.49 times past
-       the longest answer under legal load. The test checks that the miss
-       is answered before its seventh reissue in the first run and is still
-       open then under the fences, that every miss is answered once within
-       ``B``, that an access fault comes only at the retry limit with a
-       fatal ``MISS_RETRY_D`` record counting it, that every request
-       admitted at tile 0 is answered within the walk bound under a fence
-       stream (Longest answer under legal load), counted from its admission,
-       that the first run raises no record, and that every miss gets the
-       translation of its page. It prints the generation of every request
-       and answer of the queued miss on the ring
+       twice. The first run sends no fences and keeps the shipped miss
+       timeout, and the test checks that the queued miss is answered with
+       its translation within its service time (Longest answer under legal
+       load) and that no record is raised. That service time counts the
+       ring both ways, the wait for dispatch, the walk and the answers
+       ahead, at three accesses a walk, which is 18,400 cycles on eight
+       tiles. The second run loops ASID fences from every tile and sets
+       every tile's miss timeout to 1,000 cycles, so that the seventh
+       reissue comes at 7,000 cycles, and it fails unless the queued miss is
+       still open then. In both runs the test checks that every miss is
+       answered once within ``B``, that an access fault comes only at the
+       retry limit with a fatal ``MISS_RETRY_D`` record counting it, and
+       that every request admitted at tile 0 is answered within
+       ``ceil(mtq_entries / walkers)`` times the walk bound under a fence
+       stream (Longest answer under legal load) plus the 2,048 cycles of
+       answers ahead (2,865,056 cycles on eight tiles), counted from its
+       admission because the testbench cannot see its dispatch. A request
+       that reaches tile 0 while its tile is at its token cap counts as
+       discarded, not admitted. Every miss of the first run must get the
+       translation of its page, and every miss of the second run its
+       translation or the access fault at its retry limit. The test prints
+       the generation of every request and answer of the queued miss on the
+       ring
    * - ``hold_two_contexts``
-     - runs the queue of ``hold_slow_queue`` with nested misses of VMID 3
-       and a queued miss of VMID 5, whose tables are warmed first, with
-       HFENCE.VVMA and HFENCE.GVMA of VMID 3 looping from every tile, so
-       that no fence names the queued miss (design review row 68). The miss
-       timeout is 3,000 cycles, so that the seventh reissue lies about 1.4
-       times past the answer of the first run. It makes the same checks
+     - runs the queue of ``hold_slow_queue`` with nested Sv39 over Sv39x4
+       misses of VMID 3 and a queued miss of VMID 5, whose tables are warmed
+       first, so that no fence names the queued miss (design review row
+       68). In the second run HFENCE.VVMA of VMID 3 loops from every tile's
+       fence port and HFENCE.GVMA of VMID 3 from the command port of every
+       tile but the last, and the miss timeout is 3,000 cycles, so that the
+       seventh reissue comes at 21,000 cycles. The service time of the first
+       run counts 15 accesses a walk, 81,760 cycles on eight tiles. It makes
+       the same checks
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every
