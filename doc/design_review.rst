@@ -714,7 +714,15 @@ it stands is listed, with its reason, in the README's known issues.
        legal load) states the threshold and that it applies to every walk
        kind under a sustained fence stream, and the README lists it as a
        known issue.
-     - none, the cluster test with 16 queued misses is not written
+     - cluster test ``hold_slow_queue`` on two and eight tiles, with a
+       miss timeout of 1,000 cycles in place of the shipped one, which
+       accepts the translation or the access fault at the retry limit with
+       its fatal record. On both sizes the miss was still open at its
+       seventh reissue and was then answered with its translation, 10,024
+       (two tiles) and 10,036 (eight tiles) cycles after acceptance, by a
+       request of the current generation after the L1 had dropped the
+       answer of an earlier one. No miss reached its retry limit, so the
+       access fault has not been seen in a test
    * - 62
      - The longest walk was counted at 42 accesses, leaving out exclusive
        writes that fail because another walker set a bit of a shared table
@@ -804,8 +812,14 @@ it stands is listed, with its reason, in the README's known issues.
      - None in the RTL. The interface specification and the README state
        that the exposure of row 61 reaches address spaces that no fence
        names.
-     - none, the cluster test with an unfenced address space in a held
-       slice is not written
+     - cluster test ``hold_two_contexts`` on two and eight tiles, with a
+       miss timeout of 3,000 cycles in place of the shipped one and the same
+       checks as row 61. On both sizes the miss of VMID 5 was still open at
+       its seventh reissue and was then answered with its translation,
+       36,026 (two tiles) and 36,038 (eight tiles) cycles after acceptance,
+       by a request of the current generation after the L1 had dropped the
+       answer of an earlier one. No miss reached its retry limit, so the
+       access fault has not been seen in a test
    * - 69
      - While tile 5 never acknowledges, every broadcast fails and marks
        every 10,352 cycles with no hold, so no nested walk of the fenced
