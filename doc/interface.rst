@@ -581,10 +581,11 @@ through its miss timeout.
 
 The ``UNEXPECTED`` record takes one event a cycle. When events meet in a
 cycle, the tile records an unexpected invalidation message first, then a
-stray ack on the cluster port, then a discarded request. Each event that
-waits is recorded in a later cycle with no event ahead of it, so ``COUNT``
-includes it. While discarded requests wait, each is recorded with the
-information of the first of them.
+stray ack on the cluster port, then a discarded request from the ring, then a
+discarded request from the tile itself. Each event that waits is recorded in a
+later cycle with no event ahead of it, so ``COUNT`` includes it. While
+discarded requests wait, each is recorded with the information of the first
+of them.
 Up to 65,535 stray acks and 65,535 discarded requests can wait, and a
 further one that meets a full wait is not recorded.
 

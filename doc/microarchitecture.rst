@@ -774,13 +774,16 @@ Admission:
   record. It is a reissue while an earlier generation is still inside, and
   the L1 takes that generation's answer as a late fill.
 * A request from a tile whose set bits already number its cap (``T``, or
-  ``L`` for the own tile) is dropped and recorded on ``err_admit_o`` as
-  uncorrected, with info bit 9 set, bit 8 set for a local request, and bits
-  7:0 holding the requester's tile, port and entry. This happens only after
-  a requester reset or a retry-limit answer left an old request inside, and
-  the L1 entry recovers through its timeout. The tile shares the
-  ``UNEXPECTED`` record with the shootdown engine through ``wren_err_merge``,
-  which reports the shootdown engine's event first and holds this one.
+  ``L`` for the own tile) is dropped and recorded as uncorrected on
+  ``err_admit_ring_o`` or ``err_admit_local_o``, with info bit 9 set, bit 8
+  set for a local request, and bits 7:0 holding the requester's tile, port
+  and entry. A ring drop and a local drop in one cycle give one event on
+  each. This happens only after a requester reset or a retry-limit answer
+  left an old request inside, and the L1 entry recovers through its
+  timeout. The tile merges the two with a ``wren_err_merge`` that reports
+  the ring drop first and holds the local one. A second ``wren_err_merge``
+  shares the ``UNEXPECTED`` record with the shootdown engine, reporting the
+  shootdown engine's event first and holding the admission event.
 * The per-tile caps are registered from the next state of the bits, so the
   compare on the arriving request reads flops only.
 * Admitted ring requests enter the admission queue of ``(N - 1) * T``
@@ -858,10 +861,10 @@ the only context held in flops.
      - out
      - ``wren_err_t``
      - SECDED events
-   * - ``err_admit_o``
+   * - ``err_admit_ring_o``, ``err_admit_local_o``
      - out
      - ``wren_err_t``
-     - a request dropped over its tile's cap, registered
+     - a ring or local request dropped over its tile's cap, registered
 
 .. list-table::
    :header-rows: 1

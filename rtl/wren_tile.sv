@@ -138,6 +138,8 @@ module wren_tile
   wren_inject_t inject_done;
   wren_err_t errors[NumErrSources];
   wren_err_t sdn_unexpected;
+  wren_err_t admit_ring_unexpected;
+  wren_err_t admit_local_unexpected;
   wren_err_t admit_unexpected;
   wren_events_t events;
 
@@ -433,7 +435,8 @@ module wren_tile
       .inject_done_o      ({inject_done.l2_double, inject_done.l2_single}),
       .err_single_o       (errors[ErrL2Single]),
       .err_double_o       (errors[ErrL2Double]),
-      .err_admit_o        (admit_unexpected),
+      .err_admit_ring_o   (admit_ring_unexpected),
+      .err_admit_local_o  (admit_local_unexpected),
       .resv_take_o        (resv_take),
       .resv_return_o      (resv_return),
       .resv_avail_i       (resv_avail),
@@ -659,6 +662,15 @@ module wren_tile
       .retransmit_event_o      (events.retransmit)
   );
 
+  // Hold a local admission drop behind a ring drop of the same cycle
+  wren_err_merge u_admit_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .first_i (admit_ring_unexpected),
+      .second_i(admit_local_unexpected),
+      .err_o   (admit_unexpected)
+  );
+
   // Share the unexpected-message record between the shootdown engine and slice admission
   wren_err_merge u_unexpected_merge (
       .clk_i   (clk_i),
@@ -718,5 +730,13 @@ module wren_tile
   // Assertions
   TileIdSteady :
   assert property (@(posedge clk_i) disable iff (!rst_n) tile_id == tile_id_i);
+
+  RingDropAhead :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    admit_ring_unexpected.valid |-> admit_unexpected == admit_ring_unexpected);
+
+  LocalDropHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_n)
+    admit_ring_unexpected.valid && admit_local_unexpected.valid |=> admit_unexpected.valid);
 
 endmodule

@@ -92,7 +92,8 @@ module wren_l2s_tb;
   logic [1:0] inject_done;
   wren_err_t err_single;
   wren_err_t err_double;
-  wren_err_t err_admit;
+  wren_err_t err_admit_ring;
+  wren_err_t err_admit_local;
 
   // Private interface
   logic resv_take;
@@ -150,6 +151,9 @@ module wren_l2s_tb;
   int err_double_count;
   int err_admit_count;
   wren_err_t last_admit_err;
+  wren_err_t last_ring_admit_err;
+  wren_err_t last_local_admit_err;
+  int admit_pairs;
   int inject_done_count[2];
   int next_requester;
   longint last_local_handshake;
@@ -209,7 +213,8 @@ module wren_l2s_tb;
       .inject_done_o      (inject_done),
       .err_single_o       (err_single),
       .err_double_o       (err_double),
-      .err_admit_o        (err_admit),
+      .err_admit_ring_o   (err_admit_ring),
+      .err_admit_local_o  (err_admit_local),
       .resv_take_o        (resv_take),
       .resv_return_o      (resv_return),
       .resv_avail_i       (resv_avail),
@@ -793,8 +798,16 @@ module wren_l2s_tb;
       end
       err_single_count += int'(err_single.valid);
       err_double_count += int'(err_double.valid);
-      err_admit_count += int'(err_admit.valid);
-      if (err_admit.valid) last_admit_err = err_admit;
+      err_admit_count += int'(err_admit_ring.valid) + int'(err_admit_local.valid);
+      admit_pairs += int'(err_admit_ring.valid && err_admit_local.valid);
+      if (err_admit_ring.valid) begin
+        last_admit_err = err_admit_ring;
+        last_ring_admit_err = err_admit_ring;
+      end
+      if (err_admit_local.valid) begin
+        last_admit_err = err_admit_local;
+        last_local_admit_err = err_admit_local;
+      end
       inject_done_count[0] += int'(inject_done[0]);
       inject_done_count[1] += int'(inject_done[1]);
       if (glookup_rsp_valid) begin
@@ -1283,6 +1296,75 @@ module wren_l2s_tb;
     check(err_admit_count == admit_before + RemoteCap, "no drop once under the cap");
   endtask
 
+  // A ring request and a local request over their caps in one cycle give two drop records
+  task automatic test_both_drops();
+    wren_l2_req_t req;
+    wren_l2_req_t late_ring;
+    wren_l2_req_t late_local;
+    logic [ErrInfoWidth-1:0] expect_ring;
+    logic [ErrInfoWidth-1:0] expect_local;
+    int region;
+    int admit_before;
+    int pairs_before;
+    progress("test: ring and local drops in one cycle");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    flash_all();
+    walker_stalled = 1'b1;
+    admit_before = err_admit_count;
+    pairs_before = admit_pairs;
+
+    // Make the late requests while the tiles still have tokens
+    region = small_region(2, 7 + 2 * RemoteCap + 1);
+    wait_requester(1);
+    late_ring = make_req(region, 0, AccLoad, tile_epoch, 1);
+    late_ring.requester = '{tile: 3'd1, port: PortD, entry: MissIndexWidth'(RemoteCap), gen: '0};
+    wait_requester(0);
+    late_local = make_req(region, 1, AccLoad, tile_epoch, 0);
+    late_local.requester = '{tile: 3'd0, port: PortD, entry: MissIndexWidth'(LocalCap), gen: '0};
+
+    // Fill tile 1's cap and the tile's own cap
+    for (int e = 0; e < RemoteCap; e++) begin
+      region = small_region(2, 7 + e);
+      wait_requester(1);
+      req = make_req(region, 0, AccLoad, tile_epoch, 1);
+      req.requester = '{tile: 3'd1, port: PortD, entry: MissIndexWidth'(e), gen: '0};
+      send_req(req, region, 1);
+    end
+    for (int e = 0; e < LocalCap; e++) begin
+      region = small_region(2, 7 + RemoteCap + e);
+      wait_requester(0);
+      req = make_req(region, 0, AccLoad, tile_epoch, 0);
+      req.requester = '{tile: 3'd0, port: PortD, entry: MissIndexWidth'(e), gen: '0};
+      send_req(req, region, 0);
+    end
+    repeat (30) @(posedge clk);
+    check(err_admit_count == admit_before, "no drop while filling the caps");
+
+    // Send both late requests into the same cycle
+    ring_queue.push_back(late_ring);
+    local_queue.push_back(late_local);
+    repeat (20) @(posedge clk);
+    check(err_admit_count == admit_before + 2, $sformatf(
+          "%0d drop records for a ring and a local request over their caps in one cycle, expected 2",
+          err_admit_count - admit_before));
+    check(admit_pairs == pairs_before + 1, "both drops recorded in the same cycle");
+    expect_ring = ErrInfoWidth'(1) << (TileWidth + 2 + MissIndexWidth);
+    expect_ring[MissIndexWidth+TileWidth:0] = {3'd1, PortD, MissIndexWidth'(RemoteCap)};
+    expect_local = expect_ring;
+    expect_local[TileWidth+1+MissIndexWidth] = 1'b1;
+    expect_local[MissIndexWidth+TileWidth:0] = {3'd0, PortD, MissIndexWidth'(LocalCap)};
+    check((last_ring_admit_err.severity == SevUncorrected) &&
+          (last_ring_admit_err.info == expect_ring), $sformatf(
+          "ring drop record %h, expected %h", last_ring_admit_err.info, expect_ring));
+    check((last_local_admit_err.severity == SevUncorrected) &&
+          (last_local_admit_err.info == expect_local), $sformatf(
+          "local drop record %h, expected %h", last_local_admit_err.info, expect_local));
+
+    // The misses inside are answered
+    walker_stalled = 1'b0;
+    drain("misses inside at the double drop");
+  endtask
+
   // Reads during cleaning carry the old epoch, newer requests wait for the epoch
   task automatic test_epoch_clean();
     int region;
@@ -1513,6 +1595,7 @@ module wren_l2s_tb;
     test_shared_result();
     test_reservation();
     test_over_cap();
+    test_both_drops();
     test_epoch_clean();
     test_secded();
     test_glookup();
@@ -1523,9 +1606,9 @@ module wren_l2s_tb;
     test_random(3000, 1'b0);
     test_random(1500, 1'b1);
 
-    check(err_admit_count == RemoteCap, $sformatf(
-          "%0d admission drops in the whole run, expected only the test's %0d", err_admit_count,
-          RemoteCap));
+    check(err_admit_count == RemoteCap + 2, $sformatf(
+          "%0d admission drops in the whole run, expected only the tests' %0d", err_admit_count,
+          RemoteCap + 2));
     $display("wren_l2s_tb: %0d responses, %0d walks, %0d single and %0d double errors", responses,
              total_walks, err_single_count, err_double_count);
     $display("wren_l2s_tb: longest dispatch wait %0d other walks", dispatch_wait_max);

@@ -59,7 +59,8 @@ module wren_l2s
     output logic      [1:0] inject_done_o,
     output wren_err_t       err_single_o,
     output wren_err_t       err_double_o,
-    output wren_err_t       err_admit_o,
+    output wren_err_t       err_admit_ring_o,
+    output wren_err_t       err_admit_local_o,
 
     // Reservations
     output logic resv_take_o,
@@ -250,7 +251,8 @@ module wren_l2s
       .answer_valid_i    (rsp_valid_o && rsp_ready_i),
       .answer_requester_i(rsp_o.requester),
       .epoch_valid_i     (epoch_valid_i),
-      .err_admit_o       (err_admit_o),
+      .err_admit_ring_o  (err_admit_ring_o),
+      .err_admit_local_o (err_admit_local_o),
       .free_i            (lookup_free),
       .local_take_o      (local_take),
       .ring_take_o       (ring_take),

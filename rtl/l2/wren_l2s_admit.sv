@@ -27,7 +27,8 @@ module wren_l2s_admit
     input requester_t answer_requester_i,
 
     // Over-cap drops
-    output wren_err_t err_o
+    output wren_err_t err_ring_o,
+    output wren_err_t err_local_o
 );
 
   localparam int unsigned Tiles = Cfg.num_tiles;
@@ -114,19 +115,27 @@ module wren_l2s_admit
     end
   end
 
-  // Record a drop, the ring's first when both drop
+  // Record each drop on its own output
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_o <= '0;
+      err_ring_o  <= '0;
+      err_local_o <= '0;
     end else begin
-      err_o.valid <= ring_drop || local_drop;
-      err_o.severity <= SevUncorrected;
-      err_o.info <= '0;
-      err_o.info[InfoMarker] <= 1'b1;
-      err_o.info[InfoLocal] <= !ring_drop;
-      err_o.info[MissIndexWidth+TileWidth:0] <= ring_drop ?
-          {ring_requester_i.tile, ring_requester_i.port, ring_requester_i.entry} :
-          {local_requester_i.tile, local_requester_i.port, local_requester_i.entry};
+      err_ring_o.valid <= ring_drop;
+      err_ring_o.severity <= SevUncorrected;
+      err_ring_o.info <= '0;
+      err_ring_o.info[InfoMarker] <= 1'b1;
+      err_ring_o.info[MissIndexWidth+TileWidth:0] <= {
+        ring_requester_i.tile, ring_requester_i.port, ring_requester_i.entry
+      };
+      err_local_o.valid <= local_drop;
+      err_local_o.severity <= SevUncorrected;
+      err_local_o.info <= '0;
+      err_local_o.info[InfoMarker] <= 1'b1;
+      err_local_o.info[InfoLocal] <= 1'b1;
+      err_local_o.info[MissIndexWidth+TileWidth:0] <= {
+        local_requester_i.tile, local_requester_i.port, local_requester_i.entry
+      };
     end
   end
 
@@ -158,6 +167,21 @@ module wren_l2s_admit
   InsideWithinCaps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     $countones(inside_q) <= Cfg.mtq_entries);
+
+  RingDropRecorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_drop |=> err_ring_o.valid && !err_ring_o.info[InfoLocal]);
+
+  LocalDropRecorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    local_drop |=> err_local_o.valid && err_local_o.info[InfoLocal]);
+
+  BothDropsRecorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ring_drop && local_drop |=> err_ring_o.valid && err_local_o.valid);
+
+  BothDropped :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) ring_drop && local_drop);
   // verilog_format: on
 
 endmodule

@@ -26,7 +26,8 @@ module wren_l2s_input
 
     // Admission
     input  logic      epoch_valid_i,
-    output wren_err_t err_admit_o,
+    output wren_err_t err_admit_ring_o,
+    output wren_err_t err_admit_local_o,
 
     // Lookup slot of the arbitration cycle
     input  logic free_i,
@@ -74,7 +75,8 @@ module wren_l2s_input
       .local_admit_o     (local_admit),
       .answer_valid_i    (answer_valid_i),
       .answer_requester_i(answer_requester_i),
-      .err_o             (err_admit_o)
+      .err_ring_o        (err_admit_ring_o),
+      .err_local_o       (err_admit_local_o)
   );
 
   // Queue local misses, discarding those not admitted
