@@ -492,10 +492,12 @@ may carry its ack, until its first ack. An ack that arrives with no outbound
 invalidate outstanding is ignored and recorded as an unexpected message. This
 covers an ack while no command is in progress, an ack before the handshake
 and a second ack of the same invalidate. The tile records it in the
-``UNEXPECTED`` record as uncorrected, with bit 10 of the information set and
-every other bit clear, which no other unexpected event sets. An ack that
-meets another unexpected event in the same cycle may be recorded in a later
-cycle (see Admission).
+``UNEXPECTED`` record as uncorrected, with bit 10 of the information set,
+bit 0 set when ``cluster_out_ack_failed_i`` came with the ack (for an ack that
+waited, when it came with any stray ack that has waited since the wait was
+last empty), and every other bit clear. No other unexpected event sets bit 10.
+An ack that meets another unexpected event in the same cycle may be recorded
+in a later cycle (see Admission).
 
 Ring
 ----

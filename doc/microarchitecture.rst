@@ -1401,9 +1401,12 @@ without its releases.
 
 ``err_unexpected_o`` is an uncorrected event for a ring message that neither
 the sequencer nor the tile takes, and for a stray acknowledgement on
-``cluster_out_ack_i``, which ``wren_sdn_slots`` registers. The ring message
-is reported first. A stray acknowledgement that meets one waits in a 16-bit
-count and is reported in the next cycle without a ring message.
+``cluster_out_ack_i``, which ``wren_sdn_slots`` registers with its
+``cluster_out_ack_failed_i`` in info bit 0. The ring message is reported
+first. A stray acknowledgement that meets one waits in a 16-bit count and is
+reported in the next cycle without a ring message. The waiting
+acknowledgements share one failed flag, the OR of their flags, which clears
+when the count empties.
 
 Errors and registers (wren_ras, wren_csr)
 -----------------------------------------

@@ -102,6 +102,7 @@ module wren_sdn
   localparam int unsigned StrayCountWidth = 16;
   localparam logic [StrayCountWidth-1:0] StrayCountLimit = '1;
   localparam logic [ErrInfoWidth-1:0] StrayAckInfo = ErrInfoWidth'(1) << 10;
+  localparam int unsigned StrayFailedBit = 0;
 
   logic [NumSources-1:0] source_valid;
   logic [NumSources-1:0] source_ready;
@@ -128,8 +129,11 @@ module wren_sdn
   logic rx_own;
   logic rx_unexpected;
   logic stray_ack;
+  logic stray_ack_failed;
   logic stray_report;
+  logic stray_failed;
   logic [StrayCountWidth-1:0] stray_held_q;
+  logic stray_held_failed_q;
 
   logic local_valid;
   inv_msg_t local_msg;
@@ -362,7 +366,8 @@ module wren_sdn
       .start_event_o           (start_event),
       .retransmit_o            (slot_retransmit),
       .give_up_o               (slot_give_up),
-      .stray_ack_o             (stray_ack)
+      .stray_ack_o             (stray_ack),
+      .stray_ack_failed_o      (stray_ack_failed)
   );
 
   wren_sdn_clean #(
@@ -585,15 +590,25 @@ module wren_sdn
   // cycle, so a stray acknowledgement that meets one waits for a free cycle and is counted then.
   assign stray_report = (stray_ack || (stray_held_q != '0)) && !rx_unexpected;
 
+  // Report the failed flag of a held acknowledgement as the OR of all those held
+  assign stray_failed = (stray_held_q != '0) ? stray_held_failed_q : stray_ack_failed;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stray_held_q <= '0;
+      stray_held_failed_q <= 1'b0;
     end else if (stray_ack && rx_unexpected) begin
       if (stray_held_q != StrayCountLimit) begin
         stray_held_q <= stray_held_q + 1'b1;
+        stray_held_failed_q <= stray_held_failed_q || stray_ack_failed;
       end
     end else if (!stray_ack && stray_report) begin
       stray_held_q <= stray_held_q - 1'b1;
+      if (stray_held_q == StrayCountWidth'(1)) begin
+        stray_held_failed_q <= 1'b0;
+      end
+    end else if (stray_ack && (stray_held_q != '0)) begin
+      stray_held_failed_q <= stray_held_failed_q || stray_ack_failed;
     end
   end
 
@@ -626,6 +641,7 @@ module wren_sdn
       err_unexpected_o.valid = 1'b1;
       err_unexpected_o.severity = SevUncorrected;
       err_unexpected_o.info = StrayAckInfo;
+      err_unexpected_o.info[StrayFailedBit] = stray_failed;
     end
   end
   assign shootdown_event_o = start_event;
@@ -669,7 +685,22 @@ module wren_sdn
 
   StrayAckRecorded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stray_report |-> err_unexpected_o.valid && (err_unexpected_o.info == StrayAckInfo));
+    stray_report |-> err_unexpected_o.valid &&
+        ((err_unexpected_o.info & ~(ErrInfoWidth'(1) << StrayFailedBit)) == StrayAckInfo));
+
+  StrayAckFailedRecorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stray_report && (stray_held_q == '0) |->
+        err_unexpected_o.info[StrayFailedBit] == stray_ack_failed);
+
+  StrayHeldFailedKept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stray_ack && stray_ack_failed && !stray_report && (stray_held_q != StrayCountLimit) |=>
+        stray_held_failed_q);
+
+  StrayHeldFailedClear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (stray_held_q == '0) |-> !stray_held_failed_q);
 
   StrayAckHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

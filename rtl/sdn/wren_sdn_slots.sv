@@ -67,7 +67,8 @@ module wren_sdn_slots
     output logic                               start_event_o,
     output logic             [            1:0] retransmit_o,
     output logic             [            1:0] give_up_o,
-    output logic                               stray_ack_o
+    output logic                               stray_ack_o,
+    output logic                               stray_ack_failed_o
 );
 
   localparam int unsigned NumSlots = 2;
@@ -100,6 +101,7 @@ module wren_sdn_slots
   logic cluster_in_ack_q;
   logic cluster_in_ack_failed_q;
   logic stray_ack_q;
+  logic stray_ack_failed_q;
 
   logic take_fence;
   logic take_cmd;
@@ -326,6 +328,7 @@ module wren_sdn_slots
       cluster_in_ack_q <= 1'b0;
       cluster_in_ack_failed_q <= 1'b0;
       stray_ack_q <= 1'b0;
+      stray_ack_failed_q <= 1'b0;
     end else begin
       if (fence_rsp_valid_q && fence_rsp_ready_i) begin
         fence_rsp_valid_q <= 1'b0;
@@ -377,6 +380,7 @@ module wren_sdn_slots
       cluster_in_ack_failed_q <= give_up[Inbound] ||
           (done_match[Inbound] && (done_i.status == StatusFailed));
       stray_ack_q <= stray_ack;
+      stray_ack_failed_q <= stray_ack && cluster_out_ack_failed_i;
     end
   end
 
@@ -404,6 +408,7 @@ module wren_sdn_slots
   assign cluster_in_ack_failed_o = cluster_in_ack_q && cluster_in_ack_failed_q;
   assign start_event_o = take_fence || take_cmd || take_inbound;
   assign stray_ack_o = stray_ack_q;
+  assign stray_ack_failed_o = stray_ack_failed_q;
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_retransmit
     assign retransmit_o[slot] = retransmit[slot];
     assign give_up_o[slot] = give_up[slot];
@@ -491,6 +496,13 @@ module wren_sdn_slots
 
   StrayAckReported :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stray_ack |=> stray_ack_o);
+
+  StrayAckFailedReported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stray_ack |=> stray_ack_failed_o == $past(cluster_out_ack_failed_i));
+
+  StrayAckFailedOnlyWithAck :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stray_ack_failed_o |-> stray_ack_o);
 
   SlotStateKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
