@@ -504,10 +504,13 @@ command port busy until the tile is reset, while fences and inbound
 invalidates go on.
 
 The tile records a stray ack in the ``UNEXPECTED`` record as uncorrected,
-with bit 10 of the information set and every other bit clear, which no other
-unexpected event sets. The stray ack is an event of the cycle after it
-arrives, and one that meets another unexpected event may be recorded later
-still (see Admission).
+with bit 10 of the information set, bit 0 set when
+``cluster_out_ack_failed_i`` came with the ack, and every other bit clear. No
+other unexpected event sets bit 10. The stray ack is an event of the cycle
+after it arrives, and one that meets another unexpected event may be
+recorded later still (see Admission). An ack that waits is recorded with bit
+0 set when any stray ack that has waited since the wait was last empty came
+with the failed flag.
 
 Ring
 ----
@@ -593,15 +596,17 @@ through its miss timeout.
 
 The ``UNEXPECTED`` record takes one event a cycle. When events meet in a
 cycle, the tile records an unexpected invalidation message first, then a
-stray ack on the cluster port, then a discarded request. Each event that
-waits is recorded in a later cycle with no event ahead of it, so ``COUNT``
-includes it. While discarded requests wait, each is recorded with the
-information of the first of them.
-Up to 65,535 stray acks and 65,535 discarded requests can wait, and a
-further one that meets a full wait is not recorded. Such an event follows at
-least 65,535 recorded ones, so ``COUNT`` has saturated unless you cleared the
-record while events waited. A reset of the tile clears the events that wait,
-as it clears the records.
+stray ack on the cluster port, then a discarded request from the ring, then a
+discarded request from the tile itself. Each event that waits is recorded in a
+later cycle with no event ahead of it, so ``COUNT`` includes it. While
+discarded requests wait, each is recorded with the information of the first
+of them.
+Up to 65,535 stray acks, 65,535 discarded requests and, behind the ring's
+discards, 65,535 discards of the tile's own requests can wait, and a further
+one that meets a full wait is not recorded. A wait is full only when 65,535
+events of its kind wait ahead of it, which ``COUNT`` no longer tells apart
+from more once it saturates. A reset of the tile clears the events that
+wait, as it clears the records.
 
 Home routing
 ~~~~~~~~~~~~
