@@ -556,7 +556,8 @@ load allows.
    * - ``audit_cluster_port``
      - sends a global invalidate of every fence kind with every operand
        combination and full-width identifiers, and checks that each one
-       leaves its tile's cluster port once with its operands, and that local
+       leaves its tile's cluster port once with its operands, the whole
+       address field included, and that local
        fences and inbound invalidates send nothing out. It checks that global
        HFENCE.GVMA and HFENCE.VVMA commands reach the L1s of every tile, and
        that two acknowledgements with no outbound invalidate outstanding are

@@ -542,7 +542,7 @@
   // Whether an outbound invalidate names the same entries as the command
   function automatic bit audit_same_op(wren_fence_req_t seen, wren_fence_req_t want);
     if (seen.kind != want.kind || seen.use_addr != want.use_addr || seen.use_id != want.use_id) return 1'b0;
-    if (want.use_addr && seen.addr[49:12] != want.addr[49:12]) return 1'b0;
+    if (want.use_addr && seen.addr != want.addr) return 1'b0;
     if (want.use_id && want.kind != FenceHfenceGvma && seen.asid != want.asid) return 1'b0;
     if ((want.kind == FenceHfenceVvma || (want.kind == FenceHfenceGvma && want.use_id)) && seen.vmid != want.vmid) begin
       return 1'b0;
