@@ -569,7 +569,11 @@ load allows.
        register read whose setup phase is the first cycle out of reset, that
        each port's first request is taken in its first ready cycle and
        answered once, the fence, command and inbound status, and that no
-       lookup port opens before the tile's sync
+       lookup port of a tile other than tile 0 opens before the done of its
+       sync reaches it. Tile 0 sends no sync and takes its own copy of the
+       recovery flush inside the tile, so the test checks that the recovery
+       flush leaves tile 0 and that no port of tile 0 opens before every
+       other tile's reply to the epoch query has reached it
    * - ``audit_records``
      - walks into a leaf table that answers SLVERR and a level-1 table that
        answers DECERR from every tile, and checks the access faults, that

@@ -754,6 +754,55 @@
     end
   end
 
+  // Sync requests leaving each tile after the reset, the first done of one of them to reach it, and the
+  // first reply of each tile to tile 0's epoch query to reach tile 0
+  typedef struct {
+    wren_slot_e slot;
+    logic [ReqNumWidth-1:0] reqnum;
+  } audit_sync_t;
+
+  audit_sync_t audit_syncs[MaxTiles][$];
+  longint unsigned audit_sync_done[MaxTiles];
+  longint unsigned audit_reply_in[MaxTiles];
+
+  function automatic void audit_sync_clear(int tile);
+    audit_syncs[tile].delete();
+    audit_sync_done[tile] = 0;
+    audit_reply_in[tile] = 0;
+  endfunction
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_audit_sync
+    localparam int unsigned Up = (t + NumTiles - 1) % NumTiles;
+
+    always @(posedge clk_i) begin
+      wren_ring_flits_t in;
+      wren_ring_flits_t out;
+      in = tb_top.ring_flits[Up];
+      out = tb_top.ring_flits[t];
+      if (rst_first_on[t] && rst_no[t] && cycle >= tile_up_cycle[t]) begin
+        if (out.inv_valid && out.inv.msg == InvRequest && int'(out.inv.src) == t && out.inv.sync) begin
+          audit_sync_t sent;
+          sent.slot = out.inv.slot;
+          sent.reqnum = out.inv.reqnum;
+          audit_syncs[t].push_back(sent);
+        end
+        if (audit_sync_done[t] == 0 && in.inv_valid && in.inv.msg == InvDone && int'(in.inv.dst) == t &&
+            in.inv.sync) begin
+          foreach (audit_syncs[t][k]) begin
+            if (audit_syncs[t][k].slot == in.inv.slot && audit_syncs[t][k].reqnum == in.inv.reqnum) begin
+              audit_sync_done[t] = cycle;
+            end
+          end
+        end
+      end
+      if (t == NumTiles - 1 && rst_first_on[0] && rst_no[0] && cycle >= tile_up_cycle[0] && out.inv_valid &&
+          out.inv.msg == InvQuery && !out.inv.bcast && int'(out.inv.src) != 0 &&
+          audit_reply_in[int'(out.inv.src)] == 0) begin
+        audit_reply_in[int'(out.inv.src)] = cycle;
+      end
+    end
+  end
+
   // Check one tile's first register read, lookups, fence and command after the reset
   task automatic audit_first_checks(int tile, apb_result_t result, logic [31:0] walk_ctrl);
     int index;
@@ -784,15 +833,46 @@
         note($sformatf("tile %0d port %s: lookup taken in the first ready cycle, %0d cycles after the reset", tile,
                        port_name(p), rst_first_ready[tile][p] - tile_up_cycle[tile]));
       end
-      if (tile != 0 && rst_first_ready[tile][p] <= rst_bcast_in[tile]) begin
-        fail($sformatf("tile %0d port %s ready at cycle %0d, before any broadcast reached it after the cluster reset (first at cycle %0d)",
-                       tile, port_name(p), rst_first_ready[tile][p], rst_bcast_in[tile]),
+    end
+
+    // The lookup ports open only once the tile's sync has completed at its done. Tile 0 sends no sync
+    // and takes its own copy of the recovery flush inside the tile, possibly before the ring copy
+    // leaves, so its ports are held only to the replies to the epoch query that the flush follows.
+    if (tile != 0) begin
+      note($sformatf("tile %0d sent %0d syncs after the reset, the done of one reached it at cycle %0d", tile,
+                     audit_syncs[tile].size(), audit_sync_done[tile]));
+      for (int p = 0; p < NumPorts; p++) begin
+        if (audit_sync_done[tile] == 0 || rst_first_ready[tile][p] <= audit_sync_done[tile]) begin
+          fail($sformatf("tile %0d port %s ready at cycle %0d, the done of one of its %0d syncs reached it at cycle %0d (0 for none), expected ready only after that done",
+                         tile, port_name(p), rst_first_ready[tile][p], audit_syncs[tile].size(),
+                         audit_sync_done[tile]), "lookup before the sync after a cluster reset");
+        end else begin
+          pass_check();
+        end
+      end
+    end else begin
+      longint unsigned replied = 0;
+      int missing = 0;
+      for (int t = 1; t < NumTiles; t++) begin
+        if (audit_reply_in[t] == 0) missing++;
+        else if (audit_reply_in[t] > replied) replied = audit_reply_in[t];
+      end
+      note($sformatf("tile 0: last reply to the epoch query reached it at cycle %0d, recovery flush left it at cycle %0d",
+                     replied, (recovery_flush_cycle >= tile_up_cycle[0]) ? recovery_flush_cycle : 0));
+      if (recovery_flush_cycle < tile_up_cycle[0]) begin
+        fail($sformatf("no recovery flush left tile 0 after it left reset at cycle %0d", tile_up_cycle[0]),
              "lookup before the sync after a cluster reset");
-      end else if (tile == 0 && rst_first_ready[tile][p] <= recovery_flush_cycle) begin
-        fail($sformatf("tile 0 port %s ready at cycle %0d, before the recovery flush left it (cycle %0d)", port_name(p),
-                       rst_first_ready[tile][p], recovery_flush_cycle), "lookup before the sync after a cluster reset");
       end else begin
         pass_check();
+      end
+      for (int p = 0; p < NumPorts; p++) begin
+        if (missing != 0 || rst_first_ready[tile][p] <= replied) begin
+          fail($sformatf("tile 0 port %s ready at cycle %0d, %0d tiles sent no reply to the epoch query, the last reply reached tile 0 at cycle %0d, expected ready only after every reply",
+                         port_name(p), rst_first_ready[tile][p], missing, replied),
+               "lookup before the sync after a cluster reset");
+        end else begin
+          pass_check();
+        end
       end
     end
     if (audit_in_ready[tile] == 0 || !audit_in_offered[tile] || audit_in_acks[tile] != audit_in_expected[tile]) begin
@@ -874,6 +954,7 @@
         rst_no[t] = 1'b0;
         tile_in_reset[t] = 1'b1;
         rst_first_clear(t);
+        audit_sync_clear(t);
         rst_first_on[t] = 1'b1;
         audit_in_ready[t] = 0;
         audit_in_offered[t] = 1'b0;
