@@ -780,8 +780,10 @@ it stands is listed, with its reason, in the README's known issues.
        waits behind it (on two tiles, with no third tile, the held walk's
        home instead), and checks that the hold ends at its limit, that the
        miss is answered once with its translation before its retry limit,
-       and that no tile returns the old translation after the command that
-       moved the page has completed
+       that the requester returns the old translation only from a fill that
+       reached it before it had cleaned the broadcast of the command that
+       moved the page, and that no tile returns the old translation after
+       the command has completed
    * - 67
      - The message model restarts and asks for a walk marked while its
        answer is ready, where the RTL answers it with its older epoch and

@@ -529,8 +529,11 @@ load allows.
        and a command from tile 0 fences it. The test checks that tile 0
        records a hold at its limit during the reset, that the lookup is
        answered once, with the old or the new frame, before its retry
-       limit, and with the new frame if it is answered after the command
-       completed, that the command completes with ``StatusOk``, that no tile
+       limit, and with the old frame only if a fill of it reached tile 3
+       before tile 3 acknowledged the command's broadcast (on two tiles,
+       where tile 0 is the requester and its acknowledgement stays inside
+       the tile, before the command's response), that the command
+       completes with ``StatusOk``, that no tile
        holds an ``SDN_FATAL`` record, and that every port of every tile then
        translates the page to its new frame. It prints whether the held
        answer or the next broadcast reached tile 3 first, and how many

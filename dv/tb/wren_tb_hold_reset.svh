@@ -22,6 +22,7 @@
   hr_flit_t hr_from_victim[$];
   hr_flit_t hr_to_victim[$];
   hr_flit_t hr_to_requester[$];
+  hr_flit_t hr_from_requester[$];
   hr_rsp_t hr_rsp_in[$];
   longint unsigned hr_ask_cycle;
   logic [EpochWidth-1:0] hr_ask_epoch;
@@ -33,6 +34,7 @@
     hr_from_victim.delete();
     hr_to_victim.delete();
     hr_to_requester.delete();
+    hr_from_requester.delete();
     hr_rsp_in.delete();
     hr_ask_cycle = 0;
     hr_ask_epoch = '0;
@@ -40,8 +42,8 @@
   endfunction
 
   // Log the broadcasts and dones leaving tile 0, the acknowledgements and releases reaching it, the
-  // requests leaving the reset tile and the dones and broadcasts reaching it, and the answers that the
-  // held walk's home sends to the requester
+  // requests leaving the reset tile and the dones and broadcasts reaching it, the answers that the
+  // held walk's home sends to the requester, and the requester's acknowledgements
   always @(posedge clk_i) begin
     if (hr_tap_on) begin
       wren_ring_flits_t flits;
@@ -89,6 +91,11 @@
           answer.cycle = cycle;
           answer.rsp = flits.rsp.rsp;
           hr_rsp_in.push_back(answer);
+        end
+        flits = tb_top.ring_flits[hr_requester];
+        if (flits.inv_valid && flits.inv.msg == InvAck && int'(flits.inv.src) == hr_requester) begin
+          seen.inv = flits.inv;
+          hr_from_requester.push_back(seen);
         end
       end
 
@@ -525,8 +532,13 @@
     longint unsigned next_poll = 0;
     longint unsigned held_in = 0;
     longint unsigned cmd_done;
+    longint unsigned cleaned = 0;
+    longint unsigned old_fill = 0;
     longint unsigned retry_limit = miss_limit(requester);
     wren_fence_req_t cmd_op;
+    logic [EpochWidth-1:0] cmd_epoch = '0;
+    bit cmd_seen = 1'b0;
+    string clean_how = "no broadcast of the command was seen";
     bit timed_out = 1'b0;
     int unsigned others = 0;
     int held_bcast;
@@ -716,6 +728,35 @@
     note($sformatf("the data L1 of tile %0d sent %0d requests for the page to tile %0d", requester,
                    watch_reqs[requester][int'(PortD)], home));
 
+    // Find when the requester had cleaned the command's broadcast, and the first fill of the old frame
+    // that reached it. Tile 0's acknowledgement stays inside the tile, so on tile 0 the command's
+    // response, which follows it, stands in for it.
+    foreach (hr_from_seq[i]) begin
+      wren_inv_msg_t inv = hr_from_seq[i].inv;
+      if (!cmd_seen && hr_from_seq[i].cycle >= moved && inv.msg == InvBroadcast && !inv.sync && inv.origin == 0 &&
+          rst_same_op(inv.op, cmd_op)) begin
+        cmd_seen = 1'b1;
+        cmd_epoch = inv.epoch;
+        note($sformatf("[%0d] broadcast of the command with epoch %h left tile 0", hr_from_seq[i].cycle, cmd_epoch));
+      end
+    end
+    if (cmd_seen && requester != 0) begin
+      foreach (hr_from_requester[i]) begin
+        if (cleaned == 0 && hr_from_requester[i].inv.epoch == cmd_epoch) cleaned = hr_from_requester[i].cycle;
+      end
+      clean_how = $sformatf("tile %0d's acknowledgement of epoch %h left it", requester, cmd_epoch);
+    end else if (cmd_seen) begin
+      cleaned = cmd_done;
+      clean_how = "tile 0 took the command's response";
+    end
+    foreach (hr_rsp_in[i]) begin
+      if (old_fill == 0 && hr_rsp_in[i].rsp.fault == FaultNone && longint'(hr_rsp_in[i].rsp.xlate.ppn) == old_frame) begin
+        old_fill = hr_rsp_in[i].cycle;
+      end
+    end
+    note($sformatf("%s at cycle %0d, the first fill of the old frame reached tile %0d at cycle %0d (0 for none)",
+                   clean_how, cleaned, requester, old_fill));
+
     // One answer with a translation, before the retry limit, and the new frame once the command is done
     if (done_log[requester][PortData0].size() != 1) begin
       fail($sformatf("the lookup of %h logged %0d responses, expected one", sp.page_va[index],
@@ -733,9 +774,13 @@
         fail($sformatf("tile %0d va %h answered %0d cycles after acceptance, at or past its retry limit of %0d",
                        requester, sp.page_va[index], entry.answered - entry.accepted, retry_limit),
              "path reset lookup");
-      end else if (entry.answered > cmd_done && longint'(entry.rsp.ppn) != new_frame) begin
-        fail($sformatf("tile %0d va %h answered at cycle %0d with the invalidated frame %h, after the command that moved it completed at cycle %0d",
-                       requester, sp.page_va[index], entry.answered, old_frame, cmd_done), "path reset stale answer");
+      end else if (cleaned == 0) begin
+        fail($sformatf("no cycle found by which tile %0d had cleaned the broadcast of the command that moved %h (broadcast seen %0d)",
+                       requester, sp.page_va[index], cmd_seen), "path reset stale answer");
+      end else if (longint'(entry.rsp.ppn) != new_frame && (old_fill == 0 || old_fill >= cleaned)) begin
+        fail($sformatf("tile %0d va %h answered at cycle %0d with the invalidated frame %h, whose first fill reached the tile at cycle %0d, after %s at cycle %0d",
+                       requester, sp.page_va[index], entry.answered, old_frame, old_fill, clean_how, cleaned),
+             "path reset stale answer");
       end else begin
         pass_check();
       end
