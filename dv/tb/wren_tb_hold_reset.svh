@@ -728,8 +728,8 @@
     note($sformatf("the data L1 of tile %0d sent %0d requests for the page to tile %0d", requester,
                    watch_reqs[requester][int'(PortD)], home));
 
-    // Find when the requester had cleaned the command's broadcast, and the first fill of the old frame
-    // that reached it. Tile 0's acknowledgement stays inside the tile, so on tile 0 the command's
+    // Find when the requester had cleaned the command's broadcast, and the fill of the old frame that
+    // could have answered the lookup. Tile 0's acknowledgement stays inside the tile, so on tile 0 the command's
     // response, which follows it, stands in for it.
     foreach (hr_from_seq[i]) begin
       wren_inv_msg_t inv = hr_from_seq[i].inv;
@@ -750,11 +750,13 @@
       clean_how = "tile 0 took the command's response";
     end
     foreach (hr_rsp_in[i]) begin
-      if (old_fill == 0 && hr_rsp_in[i].rsp.fault == FaultNone && longint'(hr_rsp_in[i].rsp.xlate.ppn) == old_frame) begin
+      if (hr_rsp_in[i].rsp.fault == FaultNone && longint'(hr_rsp_in[i].rsp.xlate.ppn) == old_frame &&
+          (done_log[requester][PortData0].size() == 0 ||
+           hr_rsp_in[i].cycle <= done_log[requester][PortData0][0].answered)) begin
         old_fill = hr_rsp_in[i].cycle;
       end
     end
-    note($sformatf("%s at cycle %0d, the first fill of the old frame reached tile %0d at cycle %0d (0 for none)",
+    note($sformatf("%s at cycle %0d, the last fill of the old frame to reach tile %0d before the lookup's answer came at cycle %0d (0 for none)",
                    clean_how, cleaned, requester, old_fill));
 
     // One answer with a translation, before the retry limit, and the new frame once the command is done
@@ -778,7 +780,7 @@
         fail($sformatf("no cycle found by which tile %0d had cleaned the broadcast of the command that moved %h (broadcast seen %0d)",
                        requester, sp.page_va[index], cmd_seen), "path reset stale answer");
       end else if (longint'(entry.rsp.ppn) != new_frame && (old_fill == 0 || old_fill >= cleaned)) begin
-        fail($sformatf("tile %0d va %h answered at cycle %0d with the invalidated frame %h, whose first fill reached the tile at cycle %0d, after %s at cycle %0d",
+        fail($sformatf("tile %0d va %h answered at cycle %0d with the invalidated frame %h, whose last fill before the answer reached the tile at cycle %0d, after %s at cycle %0d",
                        requester, sp.page_va[index], entry.answered, old_frame, old_fill, clean_how, cleaned),
              "path reset stale answer");
       end else begin
