@@ -543,8 +543,11 @@ load allows.
        and a command from tile 0 fences it. The test checks that tile 0
        records a hold at its limit during the reset, that the lookup is
        answered once, with the old or the new frame, before its retry
-       limit, and with the new frame if it is answered after the command
-       completed, that the command completes with ``StatusOk``, that no tile
+       limit, and with the old frame only if a fill of it reached tile 3
+       before tile 3 acknowledged the command's broadcast (on two tiles,
+       where tile 0 is the requester and its acknowledgement stays inside
+       the tile, before the command's response), that the command
+       completes with ``StatusOk``, that no tile
        holds an ``SDN_FATAL`` record, and that every port of every tile then
        translates the page to its new frame. It prints whether the held
        answer or the next broadcast reached tile 3 first, and how many
@@ -570,7 +573,8 @@ load allows.
    * - ``audit_cluster_port``
      - sends a global invalidate of every fence kind with every operand
        combination and full-width identifiers, and checks that each one
-       leaves its tile's cluster port once with its operands, and that local
+       leaves its tile's cluster port once with its operands, the whole
+       address field included, and that local
        fences and inbound invalidates send nothing out. It checks that global
        HFENCE.GVMA and HFENCE.VVMA commands reach the L1s of every tile, and
        that two acknowledgements with no outbound invalidate outstanding are
@@ -582,7 +586,11 @@ load allows.
        register read whose setup phase is the first cycle out of reset, that
        each port's first request is taken in its first ready cycle and
        answered once, the fence, command and inbound status, and that no
-       lookup port opens before the tile's sync
+       lookup port of a tile other than tile 0 opens before the done of its
+       sync reaches it. Tile 0 sends no sync and takes its own copy of the
+       recovery flush inside the tile, so the test checks that the recovery
+       flush leaves tile 0 and that no port of tile 0 opens before every
+       other tile's reply to the epoch query has reached it
    * - ``audit_records``
      - walks into a leaf table that answers SLVERR and a level-1 table that
        answers DECERR from every tile, and checks the access faults, that
