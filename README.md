@@ -186,7 +186,18 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   (interface specification, Longest answer under legal load). The walk
   itself completes within its stated bound. It also reaches misses of an
   address space that no fence names, when they wait behind held walks in the
-  same slice. No test reaches this yet.
+  same slice. `hold_slow_queue` and `hold_two_contexts` bring a queued miss
+  past its seventh reissue under a fence stream, with the miss timeout
+  scaled down, and accept the access fault at the retry limit. In their runs
+  the miss was answered with its translation by the current generation, so
+  no test has yet shown the fault.
+- After the fence stream of `hold_slow_queue` and `hold_two_contexts`, fence
+  completions stop for 63,000 to 69,000 cycles once every lookup has been
+  answered, about `sdn_hold_limit`. This fits a starvation hold that ends at
+  its limit and not at its releases, for example after an L1 drops a tagged
+  answer of an earlier generation and so sends no release. The cause is not
+  analysed, and the tests do not read the hold's record. Each fence still
+  completes within the bound of the interface specification (Lost messages).
 - While a tile never acknowledges, every broadcast fails and no starvation
   hold follows a failed broadcast, so nested walks at the longest latency
   under a fence stream can fill a slice's walkers until the stream ends, and
