@@ -348,35 +348,45 @@ load allows.
        and no tile holds an ``SDN_FATAL`` record, and that every tile then
        translates the page
    * - ``hold_dead_tile_slice``
-     - drops every acknowledgement of the last tile and loops HFENCE.VVMA
-       and HFENCE.GVMA of one guest from every tile, with reads in 150 to
-       250 cycles, while six cold Sv48 over Sv48x4 misses of that guest fill
-       the walkers of slice 0. Misses of a guest that no fence names then go
-       to slice 0 from the healthy tiles and to every other slice from every
-       tile. ``SDN_CTRL`` is set to a timeout of 64 and two retries, so that
-       a failed broadcast and its catch-up take a few hundred cycles, and
-       ``MISS_CTRL`` to a timeout of 8,192 and three retries. The test
-       checks that every fence ends with ``StatusFailed``, that tile 0's
-       ``SDN_FATAL`` record names the silent tile alone and counts every
-       failed fence, that no other tile gives up, that every lookup is
-       answered once within the response bound at those values, with its
-       translation or with an access fault at the retry limit and a fatal
-       ``MISS_RETRY`` record for each, and that the healthy tiles' lookups
-       of other slices and the unfenced misses in slice 0 get their
-       translations. Once the stream ends it misses slice 0 again from both
-       guests, requires translations, and fences once more with
-       ``StatusOk`` after the tile acknowledges again
+     - drops every acknowledgement of the last tile and loops HFENCE.GVMA
+       of one guest by VMID from every tile, with reads in 700 to 1,000
+       cycles, while six cold Sv48 over Sv48x4 misses of that guest go to
+       slice 0. ``SDN_CTRL`` stays at its reset value, so that a failed
+       broadcast and its catch-up take about 10,240 cycles, and each
+       broadcast cleans the guest's walk cache entries, so that no walk of
+       24 reads of at least 700 cycles completes between two of them.
+       ``MISS_CTRL`` is set to a timeout of 16,384 and three retries on
+       every tile. Misses of a guest that no fence names then go to slice 0
+       from the healthy tiles and to every other slice from every tile. The
+       test requires that at least as many fenced misses as the slice has
+       walkers are still open 4,000 cycles after they were sent, and that at
+       least one unfenced miss in slice 0 ends with an access fault at the
+       retry limit. It checks that every fence ends with ``StatusFailed``,
+       that tile 0's ``SDN_FATAL`` record names the silent tile alone and
+       counts every failed fence, that no other tile gives up, that every
+       lookup is answered once within the response bound at those values,
+       with its translation or with an access fault at the retry limit and a
+       fatal ``MISS_RETRY`` record for each, and that the healthy tiles'
+       lookups of other slices get their translations. Once the stream ends
+       it misses slice 0 again from both guests, requires translations, and
+       fences once more with ``StatusOk`` after the tile acknowledges again
    * - ``hold_slow_nested``
-     - answers every read and write in 700 to 1,000 cycles and loops fences
-       of one guest from every tile against a cold Sv48 over Sv48x4 store on
-       tile 0 for the last tile, alone in its slice, whose VS-stage leaf and
-       five G-stage leaves have A and D clear. It checks that the walk's
-       last memory access is answered within ``L × (W_ad + C) + N_w``
-       cycles of the lookup's acceptance (Longest answer under legal load,
-       353,082 at the shipped values on eight tiles), that the lookup is
-       answered once with its translation (an access fault only at the
-       retry limit with its fatal record), that every A and D bit the walk
-       needs is set, and that no hold ends at its limit
+     - answers every read and write in 700 to 1,000 cycles and loops
+       HFENCE.GVMA of one guest by VMID from every tile against a cold Sv48
+       over Sv48x4 store on tile 0 for the last tile, alone in its slice,
+       whose VS-stage leaf and five G-stage leaves have A and D clear. The
+       VS root alone lies in its G-stage root entry, so that each start of
+       the walk reads that entry once. The test requires more than
+       ``WALK_CTRL.RESTART_LIMIT`` reads of it, and checks that an
+       ``InvRelease`` carrying the epoch of the last broadcast before the
+       answer reaches tile 0, that the walk's last memory access is answered
+       within ``L × (W_ad + C) + N_w`` cycles of the lookup's acceptance
+       (Longest answer under legal load, 353,082 at the shipped values on
+       eight tiles), that the lookup is answered once with its translation
+       and no ``MISS_RETRY_D`` record, since that bound ends before the
+       458,745 cycles after which the L1 takes only the current generation,
+       that every A and D bit the walk needs is set, and that no hold ends
+       at its limit
    * - ``hold_slow_queue``
      - answers every read in 700 to 1,000 cycles and keeps every tile at its
        admission tokens for tile 0's slice with single-stage misses of one

@@ -18,14 +18,17 @@
   localparam int unsigned DeadSliceMisses = 4;
   localparam int unsigned DeadReadMin = 700;
   localparam int unsigned DeadReadMax = 1000;
+  localparam longint unsigned RootRegionPage = 64'h800_0000;
 
-  bit stream_turn[MaxTiles];
   longint unsigned stream_done_seen[MaxTiles];
   int unsigned stream_failed;
   int unsigned stream_ok;
   int unsigned dead_faults[MaxTiles][2];
   bit access_watch_on = 1'b0;
   longint unsigned access_last_open[MaxTiles];
+  bit release_watch_on = 1'b0;
+  longint unsigned release_watch_count;
+  logic [EpochWidth-1:0] release_epochs[$];
 
   // Note the last cycle in which each tile's memory port had an access open
   always @(posedge clk_i) begin
@@ -33,6 +36,14 @@
       for (int t = 0; t < NumTiles; t++) begin
         if (axi_reads_open[t] != 0 || axi_writes_open[t] != 0) access_last_open[t] = cycle;
       end
+    end
+  end
+
+  // Note the epoch of every release that reaches tile 0
+  always @(negedge clk_i) begin
+    if (release_watch_on && inv_seen_count[0][int'(InvRelease)] != release_watch_count) begin
+      release_watch_count = inv_seen_count[0][int'(InvRelease)];
+      release_epochs.push_back(inv_seen_epoch[0][int'(InvRelease)]);
     end
   end
 
@@ -54,14 +65,13 @@
     end
   endfunction
 
-  // Keep a fence of one guest queued at every fence port, by VMID and ASID and by VMID alone in turn
-  function automatic void stream_feed(logic [VmidWidth-1:0] vmid, logic [AsidWidth-1:0] asid);
+  // Keep an HFENCE.GVMA of one guest queued at every fence port. A fence by VMID also cleans the guest's
+  // G-stage entries in the walk caches, so every walk it marks starts again from its first access.
+  function automatic void stream_feed(logic [VmidWidth-1:0] vmid);
     stream_count();
     for (int t = 0; t < NumTiles; t++) begin
       if (fence_q[t].size() == 0 && !fence_busy[t]) begin
-        wren_fence_e kind = stream_turn[t] ? FenceHfenceGvma : FenceHfenceVvma;
-        fence_q[t].push_back(make_fence(kind, 1'b0, '0, 1'b1, asid, vmid));
-        stream_turn[t] = !stream_turn[t];
+        fence_q[t].push_back(make_fence(FenceHfenceGvma, 1'b0, '0, 1'b1, '0, vmid));
       end
     end
   endfunction
@@ -126,6 +136,22 @@
       if (!found) open++;
     end
     return open;
+  endfunction
+
+  // Count the listed lookups of one group and home answered with an access fault at the retry limit
+  function automatic int dead_faulted(dead_lookup_t items[$], string group, int home);
+    int faulted = 0;
+    foreach (items[i]) begin
+      if (items[i].group != group || items[i].home != home) continue;
+      for (int k = 0; k < done_log[items[i].tile][items[i].port].size(); k++) begin
+        lookup_done_t entry = done_log[items[i].tile][items[i].port][k];
+        if (entry.req.vaddr == items[i].va && entry.rsp.fault == FaultAccess &&
+            entry.answered - entry.accepted >= miss_limit(items[i].tile)) begin
+          faulted++;
+        end
+      end
+    end
+    return faulted;
   endfunction
 
   // Check that each listed lookup was answered once within the bound, with its frame or with an access
@@ -267,6 +293,7 @@
     longint unsigned reads;
     int open;
     int next;
+    int starved;
     bit answered;
     bit done;
 
@@ -341,7 +368,7 @@
     stream_start();
     start = cycle;
     while (stream_failed == 0 && cycle - start < longint'(FailLimit)) begin
-      stream_feed(vmid, asid);
+      stream_feed(vmid);
       step(1);
     end
     expect_reached(stream_failed > 0, "a failed fence", FailLimit);
@@ -355,7 +382,7 @@
                  1'b0, "", fenced_ctx);
     end
     while (cycle - start < 4 * DeadReadMax) begin
-      stream_feed(vmid, asid);
+      stream_feed(vmid);
       step(1);
     end
     open = dead_open(items, "fenced");
@@ -367,7 +394,7 @@
     // Miss the other guest on the filled slice from healthy tiles, and on every other slice from every tile
     for (int k = 0; k < DeadSliceMisses; k++) begin
       dead_issue(items, k % (NumTiles - 1), (k + 1) % NumPorts, other_va[slice][k] + 64'h48, slice, "unfenced",
-                 other_ppn[slice][k], 1'b1, "unfenced miss in the filled slice", other_ctx);
+                 other_ppn[slice][k], 1'b0, "", other_ctx);
     end
     for (int t = 0; t < NumTiles; t++) begin
       for (int s = 0; s < NumTiles; s++) begin
@@ -381,7 +408,7 @@
 
     // Keep the stream going until every lookup is answered
     while (!lookups_idle() && cycle - start < bound + 4096) begin
-      stream_feed(vmid, asid);
+      stream_feed(vmid);
       step(1);
     end
     answered = lookups_idle();
@@ -409,6 +436,14 @@
     dead_check_sdn_records(silent);
     dead_check(items, bound, "under the stream");
     dead_check_retry_records();
+
+    // The unfenced misses in the slice waited behind the fenced walks for a whole retry limit
+    starved = dead_faulted(items, "unfenced", slice);
+    note($sformatf("%0d of %0d unfenced misses in slice %0d and %0d of %0d fenced misses ended at the retry limit of %0d cycles",
+                   starved, DeadSliceMisses, slice, dead_faulted(items, "fenced", slice), fenced_misses, limit));
+    expect_reached(starved > 0,
+                   $sformatf("an access fault at the retry limit for an unfenced miss in slice %0d behind the fenced walks",
+                             slice), 32'(bound));
 
     // The slice recovers once the walks left in it have ended
     start = cycle;
@@ -477,6 +512,7 @@
     longint unsigned frame = data_ppn(Size4K);
     longint unsigned vs_leaf;
     logic [63:0] va = '0;
+    longint unsigned tables[$];
     longint unsigned leaves[$];
     logic [63:0] needs[$];
     string names[$];
@@ -486,15 +522,22 @@
     longint unsigned broadcasts;
     longint unsigned releases;
     longint unsigned root_reads;
+    longint unsigned starts;
+    logic [EpochWidth-1:0] held_epoch;
+    bit held_known = 1'b0;
+    bit released = 1'b0;
     longint unsigned reads;
     longint unsigned writes;
     bit timed_out = 1'b0;
     int unsigned others = 0;
 
-    // Find an address homed on the walker's slice, then map it with A and D clear at both stages
+    // Find an address homed on the walker's slice, then map it with A and D clear at both stages. The VS root
+    // alone lies in the second G-stage root entry, so that the walk reads that entry once at each start.
     ptb.set_guest(TbSv48x4, g_root);
     first_page = ptb.next_guest_page;
+    ptb.next_guest_page = RootRegionPage;
     vs_root = ptb.new_guest_root();
+    ptb.next_guest_page = first_page;
     for (int i = 0; i < 64 * NumTiles && va == '0; i++) begin
       logic [63:0] candidate = 64'h30_0000_0000 + 64'(i) * 64'h4000_0000;
       if (home_of(candidate, vmid) == walker) va = candidate;
@@ -508,7 +551,10 @@
     vs_leaf = ptb.slot(TbSv48, vs_root, 1'b1, va, 0);
 
     // Clear A and D in the G-stage leaves of the VS-stage tables
-    for (longint unsigned page = first_page; page < ptb.next_guest_page; page++) begin
+    tables.push_back(vs_root);
+    for (longint unsigned page = first_page; page < ptb.next_guest_page; page++) tables.push_back(page);
+    foreach (tables[i]) begin
+      longint unsigned page = tables[i];
       longint unsigned leaf = ptb.slot(TbSv48x4, g_root, 1'b0, page << 12, 0);
       bit leaf_table = ptb.guest_frame[page] == (vs_leaf >> 12);
       ptb.put(leaf, mem.read(leaf) & ~(PteA | PteD));
@@ -524,7 +570,7 @@
     names.push_back("VS-stage leaf");
     ctx = nested_ctx(TbSv48, TbSv48x4, vs_root, g_root, vmid);
     ctx.vsatp_asid = asid;
-    count_lo = ptb.slot(TbSv48, vs_root, 1'b1, va, 3);
+    count_lo = ptb.slot(TbSv48x4, g_root, 1'b0, vs_root << 12, 3);
     count_hi = count_lo + 8;
 
     // Slow every read and write to near the memory's latency bound
@@ -553,13 +599,23 @@
     root_reads = range_reads[walker];
     access_last_open[walker] = 0;
     access_watch_on = 1'b1;
+    release_epochs.delete();
+    release_watch_count = inv_seen_count[0][int'(InvRelease)];
+    release_watch_on = 1'b1;
     lookup(requester, PortData0, guest_req(va + 64'h38, AccStore, ctx));
     while (done_log[requester][PortData0].size() == 0 && cycle - start < bound + 4096) begin
-      stream_feed(vmid, asid);
+      stream_feed(vmid);
       step(1);
       if ((cycle - start) % 16 == 0 && !timed_out) poll_hold_record(timed_out, others);
     end
     broadcasts = inv_seen_count[walker][int'(InvBroadcast)] - broadcasts;
+
+    // The last broadcast to reach the walker's tile before the answer is the held one, since the next waits for
+    // the answer's release
+    if (done_log[requester][PortData0].size() != 0 && inv_seen_count[walker][int'(InvBroadcast)] != 0) begin
+      held_epoch = inv_seen_epoch[walker][int'(InvBroadcast)];
+      held_known = 1'b1;
+    end
     note($sformatf("lookup %s after %0d cycles with the fences looping, %0d broadcasts reached tile %0d, %0d fences done, %s",
                    (done_log[requester][PortData0].size() != 0) ? string'("answered") : string'("unanswered"),
                    cycle - start, broadcasts, walker, stream_ok + stream_failed,
@@ -570,21 +626,27 @@
     wait_idle("the slow nested lookup");
     step(2 * Cfg.mem_latency_bound);
     access_watch_on = 1'b0;
+    release_watch_on = 1'b0;
     walk_end = access_last_open[walker];
 
-    // Count the releases once the answer's own release has had time to reach tile 0
+    // Count the walk's starts by its first access, the G-stage root entry of the VS root
     releases = inv_seen_count[0][int'(InvRelease)] - releases;
-    note($sformatf("%0d releases reached tile 0 by the end of the stream", releases));
-    note($sformatf("walk on tile %0d: %0d reads, %0d of them of the VS root entry, and %0d writes, its last access answered %0d cycles after the lookup was accepted",
-                   walker, ar_count[walker] - reads, range_reads[walker] - root_reads, aw_count[walker] - writes,
-                   walk_end - start));
-    expect_reached(broadcasts > longint'(Cfg.walk_restart_limit),
-                   $sformatf("more than %0d broadcasts during the walk", Cfg.walk_restart_limit), 32'(bound));
+    starts = range_reads[walker] - root_reads;
+    foreach (release_epochs[i]) if (held_known && release_epochs[i] == held_epoch) released = 1'b1;
+    note($sformatf("%0d releases reached tile 0 by the end of the stream, %s",
+                   releases, held_known ? $sformatf("the last broadcast before the answer had epoch %h", held_epoch) :
+                                          string'("no broadcast before the answer")));
+    note($sformatf("walk on tile %0d: %0d reads, %0d of them of its first entry, and %0d writes, its last access answered %0d cycles after the lookup was accepted",
+                   walker, ar_count[walker] - reads, starts, aw_count[walker] - writes, walk_end - start));
+    expect_reached(starts > longint'(Cfg.walk_restart_limit),
+                   $sformatf("%0d restarts of the walk, seen as more than %0d reads of its first entry,",
+                             Cfg.walk_restart_limit, Cfg.walk_restart_limit), 32'(bound));
 
-    // Each broadcast of the guest restarts the walk from the root, so the walk must have been held
-    if (broadcasts > longint'(Cfg.walk_restart_limit) && releases == 0) begin
-      fail($sformatf("tile %0d va %h: %0d broadcasts of VMID %h reached tile %0d during the walk, expected the walk to be held after %0d restarts and a release of its answer from tile %0d to reach tile 0, seen none",
-                     requester, va, broadcasts, vmid, walker, Cfg.walk_restart_limit, requester), "held walk release");
+    // A walk restarted that often is held, and its answer's release carries the held broadcast's epoch
+    if (starts > longint'(Cfg.walk_restart_limit) && !released) begin
+      fail($sformatf("tile %0d va %h: the walk started %0d times, expected it to be held after %0d restarts and a release from tile %0d with the held broadcast's epoch %h to reach tile 0, seen %0d releases with epochs %p",
+                     requester, va, starts, Cfg.walk_restart_limit, requester, held_epoch, releases, release_epochs),
+           "held walk release");
     end else begin
       pass_check();
     end
@@ -597,7 +659,8 @@
       pass_check();
     end
 
-    // One answer, the translation or an access fault at the retry limit with its record
+    // One answer with the translation, since the walk bound ends before the L1 stops taking an earlier
+    // generation's answer
     if (done_log[requester][PortData0].size() != 1) begin
       fail($sformatf("the lookup of %h logged %0d responses, expected one", va, done_log[requester][PortData0].size()),
            "answers of the slow nested miss");
@@ -607,27 +670,9 @@
       logic [31:0] status;
       read_reg(requester, 12'(12'h100 + 8 * RecordMissRetryD), status);
       note($sformatf("answered %s after %0d cycles, MISS_RETRY_D record %h", rsp_text(entry.rsp), taken, status));
-      if (entry.rsp.fault == FaultNone) begin
-        if (longint'(entry.rsp.ppn) != frame || status[0]) begin
-          fail($sformatf("tile %0d va %h expected {ok ppn %h} with no retry record, seen %s and record %h", requester, va,
-                         frame, rsp_text(entry.rsp), status), "answer of the slow nested miss");
-        end else begin
-          pass_check();
-        end
-      end else if (entry.rsp.fault == FaultAccess) begin
-        if (taken < miss_limit(requester) || !status[0] || status[2:1] != 2'd3) begin
-          fail($sformatf("tile %0d va %h access fault after %0d cycles with MISS_RETRY_D %h, expected only at the retry limit of %0d with a fatal record",
-                         requester, va, taken, status, miss_limit(requester)), "answer of the slow nested miss");
-        end else begin
-          pass_check();
-        end
-      end else begin
-        fail($sformatf("tile %0d va %h expected {ok ppn %h} seen %s", requester, va, frame, rsp_text(entry.rsp)),
-             "answer of the slow nested miss");
-      end
-      if (entry.rsp.fault != FaultNone) begin
-        fail($sformatf("tile %0d va %h expected {ok ppn %h} seen %s after %0d cycles", requester, va, frame,
-                       rsp_text(entry.rsp), taken), "slow nested miss translated");
+      if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != frame || status[0]) begin
+        fail($sformatf("tile %0d va %h expected {ok ppn %h} with no retry record, seen %s after %0d cycles and record %h",
+                       requester, va, frame, rsp_text(entry.rsp), taken, status), "slow nested miss translated");
       end else begin
         pass_check();
       end
