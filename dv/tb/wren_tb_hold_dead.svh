@@ -633,9 +633,9 @@
     releases = inv_seen_count[0][int'(InvRelease)] - releases;
     starts = range_reads[walker] - root_reads;
     foreach (release_epochs[i]) if (held_known && release_epochs[i] == held_epoch) released = 1'b1;
-    note($sformatf("%0d releases reached tile 0 by the end of the stream, %s",
-                   releases, held_known ? $sformatf("the last broadcast before the answer had epoch %h", held_epoch) :
-                                          string'("no broadcast before the answer")));
+    note($sformatf("%0d releases reached tile 0 by the end of the stream with epochs %p, %s", releases,
+                   release_epochs, held_known ? $sformatf("the last broadcast before the answer had epoch %h", held_epoch) :
+                                               string'("no broadcast before the answer")));
     note($sformatf("walk on tile %0d: %0d reads, %0d of them of its first entry, and %0d writes, its last access answered %0d cycles after the lookup was accepted",
                    walker, ar_count[walker] - reads, starts, aw_count[walker] - writes, walk_end - start));
     expect_reached(starts > longint'(Cfg.walk_restart_limit),
