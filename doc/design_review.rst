@@ -816,5 +816,14 @@ it stands is listed, with its reason, in the README's known issues.
      - None in the RTL, because the fatal record already names the silent
        tile. The interface specification tells software to stop fencing
        after it, and the README lists the outcome.
-     - none, the cluster test of a dead tile under a fence stream is not
-       written
+     - cluster test ``hold_dead_tile_slice`` on two and eight tiles, which
+       drops every acknowledgement of the last tile, loops HFENCE.GVMA of
+       one guest from every tile at the reset ``SDN_CTRL`` with reads in 700
+       to 1,000 cycles, sends six nested misses of that guest to slice 0 and
+       then misses of an unfenced guest to slice 0 and to the other slices.
+       It requires at least one unfenced miss in slice 0 to end with an
+       access fault at the retry limit, and accepts that answer with its
+       fatal record for every miss in slice 0. On both sizes every fenced
+       and every unfenced miss in slice 0 ended that way, the misses of the
+       other slices were translated, and slice 0 translated again once the
+       fences stopped
