@@ -12,7 +12,9 @@ slice model. Row 50 and the review of the cancel, the carried timing and the
 slots' repeats (rows 51 to 56) changed the shootdown protocol, and rows 45 and
 46 now give the fix that is in the design. Row 57 was found by a cluster test
 with slow memory, the review of its fix added rows 58 to 65, and the
-review of the fix as built added rows 66 to 69. Each row
+review of the fix as built added rows 66 to 69. The review of the cluster
+port's stray acknowledgements and of the error record's merge added rows 70
+to 76, and row 77 was seen in a cluster test. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues.
@@ -843,3 +845,78 @@ it stands is listed, with its reason, in the README's known issues.
        and every unfenced miss in slice 0 ended that way, the misses of the
        other slices were translated, and slice 0 translated again once the
        fences stopped
+   * - 70
+     - Command A's ack arrives and A completes. The fabric sends a second
+       ack of A after command B's handshake, and the tile takes it as B's,
+       so B completes before the fabric has applied it.
+     - Major
+     - None in the RTL, because the ack carries no tag. The interface
+       specification (Cluster port) requires exactly one ack for each
+       outbound invalidate and says that a second ack after the next
+       handshake completes the next command.
+     - none, the testbench's fabric model sends one ack for each
+       invalidate
+   * - 71
+     - Tile 0 is reset while the fabric's ack of command A is pending, takes
+       command B at once, and the late ack of A completes B, or, with no
+       command waiting, raises an uncorrected record.
+     - Major
+     - The interface specification (Cluster port) resets the fabric's end
+       of the port with the tile, so no ack follows a reset for an earlier
+       handshake, and the testbench's fabric model drops its pending ack in
+       reset.
+     - none, no test resets a tile while the fabric's ack is pending
+   * - 72
+     - The fabric sends its ack one cycle before the handshake while valid
+       is high and ready low, and no other. The ack is stray, and the
+       command never completes.
+     - Major
+     - None in the RTL. The interface specification (Cluster port) states
+       that the tile does not time the fabric and that such a command keeps
+       the command port busy until a reset, and the README lists it.
+     - cluster test ``audit_cluster_port`` (stray acks while no command is
+       in progress), not with a command waiting
+   * - 73
+     - A ring request of a reset tile and a local request after a
+       retry-limit answer are both over their caps in one cycle, and the
+       admission gives one event, so ``COUNT`` is short by one.
+     - Major
+     - The admission reports both, and the tile merges them behind the
+       shootdown engine's events without loss.
+     - ``test-l2s`` (both discards in one cycle), ``test-common`` (the
+       merge's collisions and saturation)
+   * - 74
+     - A stray ack at cycle t and an unexpected ring message at t + 1 meet
+       in the record at t + 1, because the ack is registered first.
+     - Minor
+     - The interface specification (Cluster port) makes the stray ack an
+       event of the cycle after it arrives.
+     - none, no test makes the two events meet
+   * - 75
+     - A stray ack with the failed flag after a good first ack is recorded
+       without the flag.
+     - Minor
+     - The record's information carries the flag in bit 0.
+     - none, no test sends a stray ack with the failed flag, and only the
+       shootdown engine's assertions check the bit
+   * - 76
+     - Events that meet a full wait are dropped, and a record cleared while
+       events waited shows a ``COUNT`` that never counts them.
+     - Minor
+     - The interface specification (Admission) states when a wait is full
+       and that a reset of the tile clears the events that wait.
+     - ``test-common`` (err_merge saturation)
+   * - 77
+     - Under a fence stream at slow memory, fence completions stop for
+       63,000 to 69,000 cycles once every lookup has been answered, about
+       ``sdn_hold_limit`` (67,584). A hold that ends at its limit and not at
+       its releases fits this, for example when an L1 drops a tagged answer
+       of an earlier generation after its seventh reissue and so sends no
+       release.
+     - Minor
+     - None yet. The cause is not analysed, and the fence still completes
+       within the interface specification's bound for a hold that does not
+       end at its releases (Lost messages). The README lists it.
+     - cluster tests ``hold_slow_queue`` and ``hold_two_contexts``, which
+       show the stall in their progress lines but do not read the hold's
+       record

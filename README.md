@@ -202,7 +202,9 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   hold follows a failed broadcast, so nested walks at the longest latency
   under a fence stream can fill a slice's walkers until the stream ends, and
   every miss to that slice then ends at the retry limit with an access fault
-  and a fatal record. No test reaches this yet.
+  and a fatal record. `hold_dead_tile_slice` shows it on both ring sizes:
+  every miss to the slice, fenced or not, ended at the retry limit while the
+  stream ran, and the slice translated again once the fences stopped.
 - The tile does not time the fabric's ack on the cluster port. A command
   whose ack came before its handshake, or never comes, keeps the command
   port busy until the tile is reset (interface specification, Cluster
