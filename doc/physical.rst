@@ -235,12 +235,12 @@ four macros of ``wren_l2s``.
      - 1,395.9
      - ``make synth-unit UNIT=wren_csr``
    * - ``wren_sdn``
-     - 24,077
-     - 3,100
-     - 3,110
-     - 788.7
-     - 536.6
-     - 422.9
+     - 24,368
+     - 3,119
+     - 3,148
+     - 733.2
+     - 521.8
+     - 372.6
      - ``make synth-unit UNIT=wren_sdn``
    * - ``wren_rni``
      - 24,834
@@ -308,7 +308,7 @@ Place and route
 ---------------
 
 At the layout configuration (``WrenCfgLayout``: 8-entry L1s, 64 L2 sets, 8
-MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 229,389
+MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 231,142
 cells (``make pnr-gate``), with four ``fakeram7_64x256`` macros. The router
 handles about 40,000 cells within 10 GB, so the tile is not laid out whole. ``make pnr`` lays out each of the eleven units as its own top
 instead, at the same configuration and from the same ``syn/config.mk`` and
@@ -442,22 +442,22 @@ not finished.
      - 38.9
      - ``make pnr-unit UNIT=wren_ras``
    * - ``wren_pwc``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 21,502
+     - 3,378
+     - 0
+     - 541.1
+     - 65.3
+     - 1,290.1
+     - 28.9
      - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_csr``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 9,465
+     - 1,268
+     - 0
+     - 982.5
+     - 83.1
+     - 1,379.6
+     - 37.5
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
      - \-
@@ -487,13 +487,13 @@ not finished.
      - \-
      - ``make pnr-unit UNIT=wren_sdn``
    * - ``wren_rni``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 26,294
+     - 3,743
+     - 0
+     - 530.6
+     - 72.3
+     - 1,018.8
+     - 30.5
      - ``make pnr-unit UNIT=wren_rni``
    * - ``wren_l1i``
      - 25,684
@@ -514,14 +514,14 @@ not finished.
      - 34.2
      - ``make pnr-unit UNIT=wren_l1d``
 
-``wren_pwc``, ``wren_csr``, ``wren_mtq``, ``wren_ptw``, ``wren_sdn`` and
-``wren_rni`` are not yet laid out on the present RTL.
+``wren_mtq``, ``wren_ptw`` and ``wren_sdn`` are not yet laid out on the
+present RTL.
 
 Every net of the units above with figures is routed and the router reports
 no violation. Utilization is the cell area over the core. Run time covers
 the flow's steps from synthesis to detailed route, and peak memory is the
-largest of any step. ``wren_axi`` and ``wren_ras`` ran with two threads
-(``PNR_CORES=2``) and the two L1s with four, on a machine shared with other
+largest of any step. ``wren_axi``, ``wren_ras``, ``wren_csr``, ``wren_pwc`` and
+``wren_rni`` ran with two threads (``PNR_CORES=2``) and the two L1s with four, on a machine shared with other
 builds, so the run times are long for the size.
 
 .. list-table::
@@ -549,18 +549,18 @@ builds, so the run times are long for the size.
      - 3.2 GB
      - ``make pnr-unit UNIT=wren_ras``
    * - ``wren_pwc``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 42.2%
+     - 0
+     - 126,191
+     - 94 min
+     - 7.4 GB
      - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_csr``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 46.0%
+     - 0
+     - 46,909
+     - 30 min
+     - 3.5 GB
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
      - \-
@@ -584,11 +584,11 @@ builds, so the run times are long for the size.
      - \-
      - ``make pnr-unit UNIT=wren_sdn``
    * - ``wren_rni``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 43.0%
+     - 0
+     - 120,703
+     - 109 min
+     - 8.3 GB
      - ``make pnr-unit UNIT=wren_rni``
    * - ``wren_l1i``
      - 41.2%
@@ -609,7 +609,9 @@ builds, so the run times are long for the size.
 is larger than the router's budget of about 40,000 cells, and its detailed
 router has not finished within the machine's memory. Its best
 attempt, with two threads, passed placement, clock tree synthesis and global
-routing and gave the figures below. The slack is the flow's estimate after
+routing and gave the figures below. It ran on the RTL before the admission
+reported two discards of one cycle as two events, which adds a few flops to
+the slice. The slack is the flow's estimate after
 global routing, before extraction.
 
 .. list-table::
@@ -658,10 +660,10 @@ layout configuration, with the figures below.
      - Value
      - Make target
    * - Cells of the tile
-     - 229,389
+     - 231,142
      - ``make pnr-gate``
    * - Synthesis time
-     - about 15 minutes
+     - 16 minutes with the Icarus test, 1.1 GB at most
      - ``make pnr-gate``
    * - Control outputs from unknown state
      - all 29 known and low at the end of the 8 reset cycles, and known in
@@ -683,10 +685,10 @@ layout configuration, with the figures below.
      - 217 passed, 0 failed
      - ``make gate-test``
    * - Verilating the ring test
-     - 12 min 20 s, 4.97 GB
+     - 9 min 15 s, 5.03 GB
      - ``make gate-test``
    * - Compiling the ring test
-     - 5 min 17 s, 0.72 GB
+     - 5 min 22 s, 0.74 GB
      - ``make gate-test``
 
 Known limits

@@ -1900,13 +1900,12 @@ Verilator simulates two states only, so the ring test starts from random
 values (``+verilator+rand+reset+2``), and the check from unknown state is the
 one of ``make pnr-gate``.
 
-Both tests passed on the netlist of 218,613 cells. The ring test ran 2,214
+Both tests passed on the netlist of 231,142 cells. The ring test ran 2,212
 cycles, checked 96 lookups against the page tables and the reference model
 (217 checks, none failed), saw all seven acknowledgements of the global
 invalidate, which completed 43 cycles after it was accepted, and read every
-register as expected. The figures below were measured with
-``/usr/bin/time -v`` on a machine shared with layout runs and proofs (load
-average 20 to 25 on 8 cores).
+register as expected. The figures below were measured on a machine shared
+with layout runs and cluster tests.
 
 .. list-table::
    :header-rows: 1
@@ -1916,20 +1915,20 @@ average 20 to 25 on 8 cores).
      - Largest process
      - Make target
    * - synthesis and the Icarus test
-     - 51 min
-     - 2.4 GB
+     - 16 min
+     - 1.1 GB
      - ``make pnr-gate``
    * - verilating the ring test
-     - 22 min 32 s
-     - 4.64 GB
+     - 9 min 15 s
+     - 5.03 GB
      - ``make gate-test``
-   * - compiling 176 files, 2 at a time
-     - 20 min 44 s
-     - 0.61 GB
+   * - compiling 185 files, 2 at a time
+     - 5 min 22 s
+     - 0.74 GB
      - ``make gate-test``
    * - running the ring test
-     - 7 s
-     - 22 MB
+     - 1 s
+     - 24 MB
      - ``make gate-test``
 
 ``make gate-test`` verilates again only when a source is newer than the

@@ -77,7 +77,7 @@ synth-unit:
 
 # Place and route at the layout build
 
-# The tile at the layout build maps to about 229,000 cells, past the router's
+# The tile at the layout build maps to about 231,000 cells, past the router's
 # budget of 40,000, so each unit is laid out as its own top, smallest first.
 PNR_BUILD := $(BUILD)/pnr
 PNR_PARAMS := Cfg WrenCfgLayout

@@ -140,10 +140,10 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the present RTL; worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 422.9 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 788.7 ps | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the present RTL; worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 372.6 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 733.2 ps | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 21.9 ps (the local miss, from the data L1's token count to the slice's per-tile cap register), no negative slack; 584,583 cells, 78,109 flops, 93,276 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met on the present RTL by `wren_axi`, `wren_ras`, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 32.5 ps hold slack at worst); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_csr`, `wren_mtq`, `wren_pwc`, `wren_ptw`, `wren_sdn` and `wren_rni` not yet laid out on the present RTL | `make pnr-unit` |
-| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | 229,389 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, 7 AXI reads by the walkers, global invalidate acknowledged by tiles 1 to 7 and completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it, every register read matched | `make gate-test`, `make pnr-gate` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met on the present RTL by `wren_axi`, `wren_ras`, `wren_csr`, `wren_pwc`, `wren_rni`, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 28.9 ps hold slack at worst); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn`, `wren_mtq` and `wren_ptw` not yet laid out on the present RTL | `make pnr-unit` |
+| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, 7 AXI reads by the walkers, global invalidate acknowledged by tiles 1 to 7 and completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it, every register read matched | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
 | Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 25 min 38 s, every stage passed (test 25 min 20 s, mutants 15 min 1 s, formal 6 min 59 s) | `.ci/run` |
 
@@ -246,16 +246,17 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   (verification document, Equivalence proofs), not on their modules alone.
 - `make pnr` has not passed as a whole, and has not been run as a whole
   because it needs a routed `wren_l2s`. The tile at the layout build maps to
-  229,389 cells (`make pnr-gate`), past the router's budget of about 40,000,
+  231,142 cells (`make pnr-gate`), past the router's budget of about 40,000,
   so each unit is laid out alone from one config and SDC. On the present
-  RTL, `wren_axi`, `wren_ras`, `wren_l1i` and `wren_l1d` were routed with no
-  DRC violation and no negative slack at WC and BC. `wren_l2s` misses the
-  layout target in two attempts, with 47,423 instances after placement,
-  above the router's budget. Its best attempt, with two threads, passed
-  placement, clock tree synthesis and global routing with +10.2 ps of WC
-  setup slack and no hold violation, and its detailed router was stopped at
-  15.1 GB halfway through its first iteration. `wren_csr`, `wren_mtq`,
-  `wren_pwc`, `wren_ptw`, `wren_sdn` and `wren_rni` are not yet laid out on
+  RTL, `wren_axi`, `wren_ras`, `wren_csr`, `wren_pwc`, `wren_rni`, `wren_l1i`
+  and `wren_l1d` were routed with no DRC violation and no negative slack at
+  WC and BC. `wren_l2s` misses the layout target in two attempts, with 47,423
+  instances after placement, above the router's budget. Its best attempt,
+  with two threads and on the RTL before the admission reported two discards
+  of one cycle as two events, passed placement, clock tree synthesis and
+  global routing with +10.2 ps of WC setup slack and no hold violation, and
+  its detailed router was stopped at 15.1 GB halfway through its first
+  iteration. `wren_sdn`, `wren_mtq` and `wren_ptw` are not yet laid out on
   the present RTL.
 - The synthesized tile of the present RTL passed both gate-level tests
   (`make pnr-gate` and `make gate-test`). Only the Icarus test of
