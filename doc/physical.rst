@@ -275,12 +275,12 @@ four macros of ``wren_l2s``.
      - 713.1
      - ``make synth-unit UNIT=wren_mtq``
    * - ``wren_l2s``
-     - 88,709
-     - 14,616
-     - 23,606
-     - 1,226.8
-     - 600.9
-     - 600.9
+     - 88,721
+     - 14,624
+     - 23,617
+     - 1,223.4
+     - 645.2
+     - 645.2
      - ``make synth-unit UNIT=wren_l2s``
    * - ``wren_l1d``
      - 139,027
