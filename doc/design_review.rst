@@ -12,7 +12,9 @@ slice model. Row 50 and the review of the cancel, the carried timing and the
 slots' repeats (rows 51 to 56) changed the shootdown protocol, and rows 45 and
 46 now give the fix that is in the design. Row 57 was found by a cluster test
 with slow memory, the review of its fix added rows 58 to 65, and the
-review of the fix as built added rows 66 to 69. Each row
+review of the fix as built added rows 66 to 69. The review of the cluster
+port's stray acknowledgements and of the error record's merge added rows 70
+to 76, and row 77 was seen in a cluster test. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues.
@@ -141,7 +143,7 @@ it stands is listed, with its reason, in the README's known issues.
    * - 14
      - About 48,000 flops and 130,000 cells take hours to route.
      - Minor
-     - The layout build is 218,613 cells, so each unit is laid out alone at
+     - The layout build is 231,142 cells, so each unit is laid out alone at
        that build from one config and SDC, and synthesis times the full
        size.
      - ``make pnr`` unit by unit (the physical design document, Layout
@@ -714,7 +716,15 @@ it stands is listed, with its reason, in the README's known issues.
        legal load) states the threshold and that it applies to every walk
        kind under a sustained fence stream, and the README lists it as a
        known issue.
-     - none, the cluster test with 16 queued misses is not written
+     - cluster test ``hold_slow_queue`` on two and eight tiles, with a
+       miss timeout of 1,000 cycles in place of the shipped one, which
+       accepts the translation or the access fault at the retry limit with
+       its fatal record. On both sizes the miss was still open at its
+       seventh reissue and was then answered with its translation, 10,024
+       (two tiles) and 10,036 (eight tiles) cycles after acceptance, by a
+       request of the current generation after the L1 had dropped the
+       answer of an earlier one. No miss reached its retry limit, so the
+       access fault has not been seen in a test
    * - 62
      - The longest walk was counted at 42 accesses, leaving out exclusive
        writes that fail because another walker set a bit of a shared table
@@ -780,8 +790,10 @@ it stands is listed, with its reason, in the README's known issues.
        waits behind it (on two tiles, with no third tile, the held walk's
        home instead), and checks that the hold ends at its limit, that the
        miss is answered once with its translation before its retry limit,
-       and that no tile returns the old translation after the command that
-       moved the page has completed
+       that the requester returns the old translation only from a fill that
+       reached it before it had cleaned the broadcast of the command that
+       moved the page, and that no tile returns the old translation after
+       the command has completed
    * - 67
      - The message model restarts and asks for a walk marked while its
        answer is ready, where the RTL answers it with its older epoch and
@@ -804,8 +816,14 @@ it stands is listed, with its reason, in the README's known issues.
      - None in the RTL. The interface specification and the README state
        that the exposure of row 61 reaches address spaces that no fence
        names.
-     - none, the cluster test with an unfenced address space in a held
-       slice is not written
+     - cluster test ``hold_two_contexts`` on two and eight tiles, with a
+       miss timeout of 3,000 cycles in place of the shipped one and the same
+       checks as row 61. On both sizes the miss of VMID 5 was still open at
+       its seventh reissue and was then answered with its translation,
+       36,026 (two tiles) and 36,038 (eight tiles) cycles after acceptance,
+       by a request of the current generation after the L1 had dropped the
+       answer of an earlier one. No miss reached its retry limit, so the
+       access fault has not been seen in a test
    * - 69
      - While tile 5 never acknowledges, every broadcast fails and marks
        every 10,352 cycles with no hold, so no nested walk of the fenced
@@ -816,5 +834,89 @@ it stands is listed, with its reason, in the README's known issues.
      - None in the RTL, because the fatal record already names the silent
        tile. The interface specification tells software to stop fencing
        after it, and the README lists the outcome.
-     - none, the cluster test of a dead tile under a fence stream is not
-       written
+     - cluster test ``hold_dead_tile_slice`` on two and eight tiles, which
+       drops every acknowledgement of the last tile, loops HFENCE.GVMA of
+       one guest from every tile at the reset ``SDN_CTRL`` with reads in 700
+       to 1,000 cycles, sends six nested misses of that guest to slice 0 and
+       then misses of an unfenced guest to slice 0 and to the other slices.
+       It requires at least one unfenced miss in slice 0 to end with an
+       access fault at the retry limit, and accepts that answer with its
+       fatal record for every miss in slice 0. On both sizes every fenced
+       and every unfenced miss in slice 0 ended that way, the misses of the
+       other slices were translated, and slice 0 translated again once the
+       fences stopped
+   * - 70
+     - Command A's ack arrives and A completes. The fabric sends a second
+       ack of A after command B's handshake, and the tile takes it as B's,
+       so B completes before the fabric has applied it.
+     - Major
+     - None in the RTL, because the ack carries no tag. The interface
+       specification (Cluster port) requires exactly one ack for each
+       outbound invalidate and says that a second ack after the next
+       handshake completes the next command.
+     - none, the testbench's fabric model sends one ack for each
+       invalidate
+   * - 71
+     - Tile 0 is reset while the fabric's ack of command A is pending, takes
+       command B at once, and the late ack of A completes B, or, with no
+       command waiting, raises an uncorrected record.
+     - Major
+     - The interface specification (Cluster port) resets the fabric's end
+       of the port with the tile, so no ack follows a reset for an earlier
+       handshake, and the testbench's fabric model drops its pending ack in
+       reset.
+     - none, no test resets a tile while the fabric's ack is pending
+   * - 72
+     - The fabric sends its ack one cycle before the handshake while valid
+       is high and ready low, and no other. The ack is stray, and the
+       command never completes.
+     - Major
+     - None in the RTL. The interface specification (Cluster port) states
+       that the tile does not time the fabric and that such a command keeps
+       the command port busy until a reset, and the README lists it.
+     - cluster test ``audit_cluster_port`` (stray acks while no command is
+       in progress), not with a command waiting
+   * - 73
+     - A ring request of a reset tile and a local request after a
+       retry-limit answer are both over their caps in one cycle, and the
+       admission gives one event, so ``COUNT`` is short by one.
+     - Major
+     - The admission reports both, and the tile merges them behind the
+       shootdown engine's events without loss.
+     - ``test-l2s`` (both discards in one cycle), ``test-common`` (the
+       merge's collisions and saturation)
+   * - 74
+     - A stray ack at cycle t and an unexpected ring message at t + 1 meet
+       in the record at t + 1, because the ack is registered first.
+     - Minor
+     - The interface specification (Cluster port) makes the stray ack an
+       event of the cycle after it arrives.
+     - none, no test makes the two events meet
+   * - 75
+     - A stray ack with the failed flag after a good first ack is recorded
+       without the flag.
+     - Minor
+     - The record's information carries the flag in bit 0.
+     - none, no test sends a stray ack with the failed flag, and only the
+       shootdown engine's assertions check the bit
+   * - 76
+     - Events that meet a full wait are dropped, and a record cleared while
+       events waited shows a ``COUNT`` that never counts them.
+     - Minor
+     - The interface specification (Admission) states when a wait is full
+       and that a reset of the tile clears the events that wait.
+     - ``test-common`` (err_merge saturation)
+   * - 77
+     - Under a fence stream at slow memory, fence completions stop for
+       63,000 to 69,000 cycles once every lookup has been answered, about
+       ``sdn_hold_limit`` (67,584). A hold that ends at its limit and not at
+       its releases fits this, for example when an L1 drops a tagged answer
+       of an earlier generation after its seventh reissue and so sends no
+       release.
+     - Minor
+     - None yet. The cause is not analysed, and the fence still completes
+       within the interface specification's bound for a hold that does not
+       end at its releases (Lost messages). The README lists it.
+     - cluster tests ``hold_slow_queue`` and ``hold_two_contexts``, which
+       show the stall in their progress lines but do not read the hold's
+       record

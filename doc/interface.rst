@@ -485,9 +485,32 @@ status of the shootdown in this cluster, and ``cluster_in_ack_failed_o``
 reports a failure with the same status rule as a fence response. Accepting
 and completing an inbound
 invalidate never waits on an outbound acknowledgement, so two clusters whose
-global invalidates cross do not wait on each other. An ack that arrives with
-no outbound invalidate outstanding is ignored and recorded as an unexpected
-message.
+global invalidates cross do not wait on each other.
+
+The fabric must send exactly one ack for each outbound invalidate, in or
+after the cycle of its handshake. Its end of the port is reset with the tile,
+so it sends no ack after a reset of the tile for an invalidate handed over
+before it. The ack carries no tag, and the tile takes the first ack from the
+handshake cycle on as the ack of the outstanding invalidate. An ack that
+arrives with no outbound invalidate outstanding is ignored and recorded as an
+unexpected message. This covers an ack while no command is in progress, an
+ack before the handshake and a second ack before the next command's
+handshake. A second ack after that handshake cannot be told from the next
+command's own ack and completes it.
+
+The tile does not time the fabric, as it does not time the AXI interconnect.
+A command whose ack came before its handshake, or never comes, keeps the
+command port busy until the tile is reset, while fences and inbound
+invalidates go on.
+
+The tile records a stray ack in the ``UNEXPECTED`` record as uncorrected,
+with bit 10 of the information set, bit 0 set when
+``cluster_out_ack_failed_i`` came with the ack, and every other bit clear. No
+other unexpected event sets bit 10. The stray ack is an event of the cycle
+after it arrives, and one that meets another unexpected event may be
+recorded later still (see Admission). An ack that waits is recorded with bit
+0 set when any stray ack that has waited since the wait was last empty came
+with the failed flag.
 
 Ring
 ----
@@ -570,6 +593,20 @@ reset, after a miss was answered at its retry limit while its request was
 still inside, or when a request sent for a miss that was already answered
 stays inside for longer than the miss timeout. The requester recovers
 through its miss timeout.
+
+The ``UNEXPECTED`` record takes one event a cycle. When events meet in a
+cycle, the tile records an unexpected invalidation message first, then a
+stray ack on the cluster port, then a discarded request from the ring, then a
+discarded request from the tile itself. Each event that waits is recorded in a
+later cycle with no event ahead of it, so ``COUNT`` includes it. While
+discarded requests wait, each is recorded with the information of the first
+of them.
+Up to 65,535 stray acks, 65,535 discarded requests and, behind the ring's
+discards, 65,535 discards of the tile's own requests can wait, and a further
+one that meets a full wait is not recorded. A wait is full only when 65,535
+events of its kind wait ahead of it, which ``COUNT`` no longer tells apart
+from more once it saturates. A reset of the tile clears the events that
+wait, as it clears the records.
 
 Home routing
 ~~~~~~~~~~~~

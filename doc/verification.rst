@@ -25,7 +25,9 @@ test a modified copy.
    * - ``test-common``
      - ``dv/common``
      - FIFO and arbiter against queue models, SECDED correction of every
-       single-bit error and detection of every double-bit error, RAM model
+       single-bit error and detection of every double-bit error, RAM model,
+       error event merge with both sources in one cycle, runs of collisions,
+       a saturated hold and random traffic against a hold model
    * - ``test-l1d``, ``test-l1i``
      - ``dv/l1d``, ``dv/l1i``
      - lookups on every port, merges, fills and their drop rules, parity,
@@ -349,61 +351,83 @@ load allows.
        and no tile holds an ``SDN_FATAL`` record, and that every tile then
        translates the page
    * - ``hold_dead_tile_slice``
-     - drops every acknowledgement of the last tile and loops HFENCE.VVMA
-       and HFENCE.GVMA of one guest from every tile, with reads in 150 to
-       250 cycles, while six cold Sv48 over Sv48x4 misses of that guest fill
-       the walkers of slice 0. Misses of a guest that no fence names then go
-       to slice 0 from the healthy tiles and to every other slice from every
-       tile. ``SDN_CTRL`` is set to a timeout of 64 and two retries, so that
-       a failed broadcast and its catch-up take a few hundred cycles, and
-       ``MISS_CTRL`` to a timeout of 8,192 and three retries. The test
-       checks that every fence ends with ``StatusFailed``, that tile 0's
-       ``SDN_FATAL`` record names the silent tile alone and counts every
-       failed fence, that no other tile gives up, that every lookup is
-       answered once within the response bound at those values, with its
-       translation or with an access fault at the retry limit and a fatal
-       ``MISS_RETRY`` record for each, and that the healthy tiles' lookups
-       of other slices and the unfenced misses in slice 0 get their
-       translations. Once the stream ends it misses slice 0 again from both
-       guests, requires translations, and fences once more with
-       ``StatusOk`` after the tile acknowledges again
+     - drops every acknowledgement of the last tile and loops HFENCE.GVMA
+       of one guest by VMID from every tile, with reads in 700 to 1,000
+       cycles, while six cold Sv48 over Sv48x4 misses of that guest go to
+       slice 0. ``SDN_CTRL`` stays at its reset value, so that a failed
+       broadcast and its catch-up take about 10,240 cycles, and each
+       broadcast cleans the guest's walk cache entries, so that no walk of
+       24 reads of at least 700 cycles completes between two of them.
+       ``MISS_CTRL`` is set to a timeout of 16,384 and three retries on
+       every tile. Misses of a guest that no fence names then go to slice 0
+       from the healthy tiles and to every other slice from every tile. The
+       test requires that at least as many fenced misses as the slice has
+       walkers are still open 4,000 cycles after they were sent, and that at
+       least one unfenced miss in slice 0 ends with an access fault at the
+       retry limit. It checks that every fence ends with ``StatusFailed``,
+       that tile 0's ``SDN_FATAL`` record names the silent tile alone and
+       counts every failed fence, that no other tile gives up, that every
+       lookup is answered once within the response bound at those values,
+       with its translation or with an access fault at the retry limit and a
+       fatal ``MISS_RETRY`` record for each, and that the healthy tiles'
+       lookups of other slices get their translations. Once the stream ends
+       it misses slice 0 again from both guests, requires translations, and
+       fences once more with ``StatusOk`` after the tile acknowledges again
    * - ``hold_slow_nested``
-     - answers every read and write in 700 to 1,000 cycles and loops fences
-       of one guest from every tile against a cold Sv48 over Sv48x4 store on
-       tile 0 for the last tile, alone in its slice, whose VS-stage leaf and
-       five G-stage leaves have A and D clear. It checks that the walk's
-       last memory access is answered within ``L × (W_ad + C) + N_w``
-       cycles of the lookup's acceptance (Longest answer under legal load,
-       353,082 at the shipped values on eight tiles), that the lookup is
-       answered once with its translation (an access fault only at the
-       retry limit with its fatal record), that every A and D bit the walk
-       needs is set, and that no hold ends at its limit
+     - answers every read and write in 700 to 1,000 cycles and loops
+       HFENCE.GVMA of one guest by VMID from every tile against a cold Sv48
+       over Sv48x4 store on tile 0 for the last tile, alone in its slice,
+       whose VS-stage leaf and five G-stage leaves have A and D clear. The
+       VS root alone lies in its G-stage root entry, so that each start of
+       the walk reads that entry once. The test requires more than
+       ``WALK_CTRL.RESTART_LIMIT`` reads of it, and checks that an
+       ``InvRelease`` carrying the epoch of the last broadcast before the
+       answer reaches tile 0, that the walk's last memory access is answered
+       within ``L × (W_ad + C) + N_w`` cycles of the lookup's acceptance
+       (Longest answer under legal load, 353,082 at the shipped values on
+       eight tiles), that the lookup is answered once with its translation
+       and no ``MISS_RETRY_D`` record, since that bound ends before the
+       458,745 cycles after which the L1 takes only the current generation,
+       that every A and D bit the walk needs is set, and that no hold ends
+       at its limit
    * - ``hold_slow_queue``
      - answers every read in 700 to 1,000 cycles and keeps every tile at its
        admission tokens for tile 0's slice with single-stage misses of one
        ASID whose leaves have A and D set, so that a miss of the last tile
        queues behind 15 entries (design review row 61). The queue runs
-       twice, first without fences and then with ASID fences looping from
-       every tile. Every tile's miss timeout is set to 1,000 cycles, so that
-       the seventh reissue (7,000 cycles) lies about 1.4 times past the
-       answer of the first run, as the shipped 458,745 lies 1.49 times past
-       the longest answer under legal load. The test checks that the miss
-       is answered before its seventh reissue in the first run and is still
-       open then under the fences, that every miss is answered once within
-       ``B``, that an access fault comes only at the retry limit with a
-       fatal ``MISS_RETRY_D`` record counting it, that every request
-       admitted at tile 0 is answered within the walk bound under a fence
-       stream (Longest answer under legal load), counted from its admission,
-       that the first run raises no record, and that every miss gets the
-       translation of its page. It prints the generation of every request
-       and answer of the queued miss on the ring
+       twice. The first run sends no fences and keeps the shipped miss
+       timeout, and the test checks that the queued miss is answered with
+       its translation within its service time (Longest answer under legal
+       load) and that no record is raised. That service time counts the
+       ring both ways, the wait for dispatch, the walk and the answers
+       ahead, at three accesses a walk, which is 18,400 cycles on eight
+       tiles. The second run loops ASID fences from every tile and sets
+       every tile's miss timeout to 1,000 cycles, so that the seventh
+       reissue comes at 7,000 cycles, and it fails unless the queued miss is
+       still open then. In both runs the test checks that every miss is
+       answered once within ``B``, that an access fault comes only at the
+       retry limit with a fatal ``MISS_RETRY_D`` record counting it, and
+       that every request admitted at tile 0 is answered within
+       ``ceil(mtq_entries / walkers)`` times the walk bound under a fence
+       stream (Longest answer under legal load) plus the 2,048 cycles of
+       answers ahead (2,865,056 cycles on eight tiles), counted from its
+       admission because the testbench cannot see its dispatch. A request
+       that reaches tile 0 while its tile is at its token cap counts as
+       discarded, not admitted. Every miss of the first run must get the
+       translation of its page, and every miss of the second run its
+       translation or the access fault at its retry limit. The test prints
+       the generation of every request and answer of the queued miss on the
+       ring
    * - ``hold_two_contexts``
-     - runs the queue of ``hold_slow_queue`` with nested misses of VMID 3
-       and a queued miss of VMID 5, whose tables are warmed first, with
-       HFENCE.VVMA and HFENCE.GVMA of VMID 3 looping from every tile, so
-       that no fence names the queued miss (design review row 68). The miss
-       timeout is 3,000 cycles, so that the seventh reissue lies about 1.4
-       times past the answer of the first run. It makes the same checks
+     - runs the queue of ``hold_slow_queue`` with nested Sv39 over Sv39x4
+       misses of VMID 3 and a queued miss of VMID 5, whose tables are warmed
+       first, so that no fence names the queued miss (design review row
+       68). In the second run HFENCE.VVMA of VMID 3 loops from every tile's
+       fence port and HFENCE.GVMA of VMID 3 from the command port of every
+       tile but the last, and the miss timeout is 3,000 cycles, so that the
+       seventh reissue comes at 21,000 cycles. The service time of the first
+       run counts 15 accesses a walk, 81,760 cycles on eight tiles. It makes
+       the same checks
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every
@@ -530,8 +554,11 @@ load allows.
        and a command from tile 0 fences it. The test checks that tile 0
        records a hold at its limit during the reset, that the lookup is
        answered once, with the old or the new frame, before its retry
-       limit, and with the new frame if it is answered after the command
-       completed, that the command completes with ``StatusOk``, that no tile
+       limit, and with the old frame only if a fill of it reached tile 3
+       before tile 3 acknowledged the command's broadcast (on two tiles,
+       where tile 0 is the requester and its acknowledgement stays inside
+       the tile, before the command's response), that the command
+       completes with ``StatusOk``, that no tile
        holds an ``SDN_FATAL`` record, and that every port of every tile then
        translates the page to its new frame. It prints whether the held
        answer or the next broadcast reached tile 3 first, and how many
@@ -557,7 +584,8 @@ load allows.
    * - ``audit_cluster_port``
      - sends a global invalidate of every fence kind with every operand
        combination and full-width identifiers, and checks that each one
-       leaves its tile's cluster port once with its operands, and that local
+       leaves its tile's cluster port once with its operands, the whole
+       address field included, and that local
        fences and inbound invalidates send nothing out. It checks that global
        HFENCE.GVMA and HFENCE.VVMA commands reach the L1s of every tile, and
        that two acknowledgements with no outbound invalidate outstanding are
@@ -569,7 +597,11 @@ load allows.
        register read whose setup phase is the first cycle out of reset, that
        each port's first request is taken in its first ready cycle and
        answered once, the fence, command and inbound status, and that no
-       lookup port opens before the tile's sync
+       lookup port of a tile other than tile 0 opens before the done of its
+       sync reaches it. Tile 0 sends no sync and takes its own copy of the
+       recovery flush inside the tile, so the test checks that the recovery
+       flush leaves tile 0 and that no port of tile 0 opens before every
+       other tile's reply to the epoch query has reached it
    * - ``audit_records``
      - walks into a leaf table that answers SLVERR and a level-1 table that
        answers DECERR from every tile, and checks the access faults, that
@@ -1913,13 +1945,12 @@ Verilator simulates two states only, so the ring test starts from random
 values (``+verilator+rand+reset+2``), and the check from unknown state is the
 one of ``make pnr-gate``.
 
-Both tests passed on the netlist of 218,613 cells. The ring test ran 2,214
+Both tests passed on the netlist of 231,142 cells. The ring test ran 2,212
 cycles, checked 96 lookups against the page tables and the reference model
 (217 checks, none failed), saw all seven acknowledgements of the global
 invalidate, which completed 43 cycles after it was accepted, and read every
-register as expected. The figures below were measured with
-``/usr/bin/time -v`` on a machine shared with layout runs and proofs (load
-average 20 to 25 on 8 cores).
+register as expected. The figures below were measured on a machine shared
+with layout runs and cluster tests.
 
 .. list-table::
    :header-rows: 1
@@ -1929,20 +1960,20 @@ average 20 to 25 on 8 cores).
      - Largest process
      - Make target
    * - synthesis and the Icarus test
-     - 51 min
-     - 2.4 GB
+     - 16 min
+     - 1.1 GB
      - ``make pnr-gate``
    * - verilating the ring test
-     - 22 min 32 s
-     - 4.64 GB
+     - 9 min 15 s
+     - 5.03 GB
      - ``make gate-test``
-   * - compiling 176 files, 2 at a time
-     - 20 min 44 s
-     - 0.61 GB
+   * - compiling 185 files, 2 at a time
+     - 5 min 22 s
+     - 0.74 GB
      - ``make gate-test``
    * - running the ring test
-     - 7 s
-     - 22 MB
+     - 1 s
+     - 24 MB
      - ``make gate-test``
 
 ``make gate-test`` verilates again only when a source is newer than the

@@ -140,10 +140,10 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit when last synthesized (the physical design document gives the RTL of each run); worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 422.9 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 788.7 ps | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the present RTL; worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 372.6 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 733.2 ps | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 21.9 ps (the local miss, from the data L1's token count to the slice's per-tile cap register), no negative slack; 584,583 cells, 78,109 flops, 93,276 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met by `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_pwc` with its registered ports, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 29.2 ps hold slack at worst), and by `wren_sdn` before the shootdown cancel; `wren_ptw`, `wren_rni` and `wren_l2s` not routed on the present RTL | `make pnr-unit` |
-| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups, 217 checks, none failed, global invalidate acknowledged by tiles 1 to 7); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles checked | `make gate-test`, `make pnr-gate` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met on the present RTL by `wren_axi`, `wren_ras`, `wren_csr`, `wren_pwc`, `wren_rni`, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 28.9 ps hold slack at worst); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn`, `wren_mtq` and `wren_ptw` not yet laid out on the present RTL | `make pnr-unit` |
+| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, 7 AXI reads by the walkers, global invalidate acknowledged by tiles 1 to 7 and completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it, every register read matched | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.3% of lines, 98.2% of branches, 88 of 88 cover points, without the data of the known failures | `make coverage` |
 | Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 25 min 38 s, every stage passed (test 25 min 20 s, mutants 15 min 1 s, formal 6 min 59 s) | `.ci/run` |
 
@@ -167,21 +167,18 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   specification (Lost messages) allows `D = B + H` for a starvation hold. A
   hold during its recovery would fail the test although the specification
   allows it. Every recorded run met the tighter bound.
-- `audit_cluster_port` fails on both ring sizes because an acknowledgement
-  on `cluster_out_ack_i` with no outbound invalidate outstanding leaves no
-  `UNEXPECTED` record, against the interface specification (Cluster port).
-  The acknowledgement is ignored as specified, so the next command still
-  waits for its own.
 - `make synth` meets 2500 ps on the full tile with only 21.9 ps to spare
   before placement, on a local miss path that crosses four units whose wires
   no layout covers. It met after the ring interface registers the local
   fill and the tile registers its `tile_id_i` strap in reset, which brings a
   local miss to the whole bound of 8 cycles, so a further register on that
-  path would miss the latency target. `wren_csr` has not been synthesized on
-  its own since a reset value changed with the 16-entry data miss buffer.
-- A power-on in which tile 0 leaves reset before another tile has not been
-  tested. Its epoch query could then reach a tile still in reset, and tile 0
-  would send the query again and record it as a retransmission.
+  path would miss the latency target.
+- A power-on in which tile 0 leaves reset before another tile makes tile 0
+  send its epoch query again while the query waits at a tile still in
+  reset, and record each repeat as a corrected retransmission in
+  `INV_RETRY`. On eight tiles `power_on_tile0_first` saw three copies of the
+  query and two retransmissions recorded, and every fence, lookup and the
+  global invalidate then completed as specified.
 - Under a sustained stream of fences that mark every walk, at memory near
   its latency bound, a miss of any walk kind can reach its retry limit and be
   answered with an access fault and a fatal record, because after its
@@ -189,12 +186,31 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   (interface specification, Longest answer under legal load). The walk
   itself completes within its stated bound. It also reaches misses of an
   address space that no fence names, when they wait behind held walks in the
-  same slice. No test reaches this yet.
+  same slice. `hold_slow_queue` and `hold_two_contexts` bring a queued miss
+  past its seventh reissue under a fence stream, with the miss timeout
+  scaled down, and accept the access fault at the retry limit. In their runs
+  the miss was answered with its translation by the current generation, so
+  no test has yet shown the fault.
+- After the fence stream of `hold_slow_queue` and `hold_two_contexts`, fence
+  completions stop for 63,000 to 69,000 cycles once every lookup has been
+  answered, about `sdn_hold_limit`. This fits a starvation hold that ends at
+  its limit and not at its releases, for example after an L1 drops a tagged
+  answer of an earlier generation and so sends no release. The cause is not
+  analysed, and the tests do not read the hold's record. Each fence still
+  completes within the bound of the interface specification (Lost messages).
 - While a tile never acknowledges, every broadcast fails and no starvation
   hold follows a failed broadcast, so nested walks at the longest latency
   under a fence stream can fill a slice's walkers until the stream ends, and
   every miss to that slice then ends at the retry limit with an access fault
-  and a fatal record. No test reaches this yet.
+  and a fatal record. `hold_dead_tile_slice` shows it on both ring sizes:
+  every miss to the slice, fenced or not, ended at the retry limit while the
+  stream ran, and the slice translated again once the fences stopped.
+- The tile does not time the fabric's ack on the cluster port. A command
+  whose ack came before its handshake, or never comes, keeps the command
+  port busy until the tile is reset (interface specification, Cluster
+  port). The ack carries no tag, so a second ack that the fabric sends
+  after the next command's handshake completes that command. No test sends
+  an ack with a command waiting.
 - Full-tile timing is measured before placement, with ideal clocks and no
   wire parasitics (`make synth`). How it holds after placement and routing
   at full size is not known.
@@ -228,27 +244,27 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
 - The mutants M07 and M22 are proved equivalent only within proof
   environments that constrain their modules' inputs as the tile does
   (verification document, Equivalence proofs), not on their modules alone.
-- `make pnr` has not passed as a whole. The tile at the layout build maps to
-  218,613 cells (`make pnr-gate`), so it lays out each unit alone from one
-  config and SDC. `wren_axi`, `wren_ras`, `wren_csr`, `wren_mtq`, `wren_sdn`,
-  `wren_pwc` (with its registered ports), `wren_l1i` and `wren_l1d` were
-  routed with no DRC violation and no negative slack at WC and BC. Only the
-  two L1s were laid out with the present SDC, whose port delays count from a
-  flop of the unit's own clock tree, so the others must be laid out again.
-  `wren_csr` and `wren_mtq` also predate the 16-entry data miss buffer, and
-  `wren_sdn` the shootdown cancel and the hold limit. `wren_ptw` and
-  `wren_rni` have no routed result of the present RTL. The detailed router
-  of `wren_l2s` was stopped by the machine's memory at 19.5 GB in its second
-  iteration (the physical design document gives the state each unit
-  reached).
-- The synthesized tile was last tested at gate level (`make pnr-gate` and
-  `make gate-test`, both passed) before the shorter walker, the sync fix, the
-  L1 reissue on a stale fill and the 16-entry data miss buffer were added to
-  the RTL. Only the Icarus test of `make pnr-gate` starts from unknown values,
-  and it checks reset and the registers only, because a lone tile cannot
-  complete a lookup. The ring test of `make gate-test` runs under Verilator,
-  which is two-state, and models the netlist's two flop cells itself instead
-  of reading the library's.
+- `make pnr` has not passed as a whole, and has not been run as a whole
+  because it needs a routed `wren_l2s`. The tile at the layout build maps to
+  231,142 cells (`make pnr-gate`), past the router's budget of about 40,000,
+  so each unit is laid out alone from one config and SDC. On the present
+  RTL, `wren_axi`, `wren_ras`, `wren_csr`, `wren_pwc`, `wren_rni`, `wren_l1i`
+  and `wren_l1d` were routed with no DRC violation and no negative slack at
+  WC and BC. `wren_l2s` misses the layout target in two attempts, with 47,423
+  instances after placement, above the router's budget. Its best attempt,
+  with two threads and on the RTL before the admission reported two discards
+  of one cycle as two events, passed placement, clock tree synthesis and
+  global routing with +10.2 ps of WC setup slack and no hold violation, and
+  its detailed router was stopped at 15.1 GB halfway through its first
+  iteration. `wren_sdn`, `wren_mtq` and `wren_ptw` are not yet laid out on
+  the present RTL.
+- The synthesized tile of the present RTL passed both gate-level tests
+  (`make pnr-gate` and `make gate-test`). Only the Icarus test of
+  `make pnr-gate` starts from unknown values, and it checks reset and the
+  registers only, because a lone tile cannot complete a lookup. The ring
+  test of `make gate-test` runs under Verilator, which is two-state, and
+  models the netlist's two flop cells itself instead of reading the
+  library's.
 
 ## Documents
 
