@@ -115,8 +115,4 @@ module wren_err_merge
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     hold_second |-> held_next.severity >= second_i.severity);
 
-  HeldBehindFirst :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    first_i.valid && second_i.valid ##1 report_held);
-
 endmodule

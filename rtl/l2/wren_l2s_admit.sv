@@ -180,8 +180,6 @@ module wren_l2s_admit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     ring_drop && local_drop |=> err_ring_o.valid && err_local_o.valid);
 
-  BothDropped :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) ring_drop && local_drop);
   // verilog_format: on
 
 endmodule

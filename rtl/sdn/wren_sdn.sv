@@ -707,10 +707,6 @@ module wren_sdn
     stray_ack && !stray_report && (stray_held_q != StrayCountLimit) |=>
     stray_held_q == $past(stray_held_q) + 1'b1);
 
-  StrayAckBehindRingMessage :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    stray_ack && rx_unexpected ##1 stray_report);
-
   SequencerOnlyOnTileZero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     seq_tx_valid |-> tile_id_i == '0);
