@@ -311,7 +311,7 @@
       report($sformatf("tile %0d got invalidation %h with a corrupted payload", tile, key));
     end
     sb_inv_mask[key][tile] = 1'b0;
-    if (sb_inv_mask[key] == '0 && !msg.bcast) begin
+    if (sb_inv_mask[key] == '0 && (!msg.bcast || 32'(msg.src) == tile)) begin
       sb_inv.delete(key);
     end
     note_watch(tile, ClassInv, msg.src, inv_issue_cycle[key]);
@@ -349,7 +349,15 @@
             report($sformatf(
                    "broadcast %h back at its source before reaching %b", key, sb_inv_mask[key]));
           end
-          sb_inv.delete(key);
+
+          // An epoch query is delivered once more at its source, other broadcasts end there
+          if (sb_inv[key].msg == InvQuery) begin
+            sb_inv_mask[key] = '0;
+            sb_inv_mask[key][tile] = 1'b1;
+            sb_inv_loc[key] = tile;
+          end else begin
+            sb_inv.delete(key);
+          end
         end else begin
           sb_inv_loc[key] = tile;
         end

@@ -205,6 +205,12 @@ module wren_sdn_tb
   } drop_rule_t;
 
   flight_t flights[NumTiles][$];
+
+  // Copies of a query waiting behind a tile in reset, and query copies on their way back to
+  // tile 0 round the ring
+  flight_t stalled[NumTiles][$];
+  flight_t query_back[$];
+  int unsigned query_copies;
   longint unsigned last_due[NumTiles];
   drop_rule_t drop_rules[$];
   int unsigned loss_percent;
@@ -254,7 +260,7 @@ module wren_sdn_tb
   for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_slot_view
     assign slot_busy[tile][0] = gen_tile[tile].u_sdn.u_slots.state_q[0] != 2'd0;
     assign slot_busy[tile][1] = gen_tile[tile].u_sdn.u_slots.state_q[1] != 2'd0;
-    assign slot_reqnum[tile] = gen_tile[tile].u_sdn.u_slots.reqnum_q;
+    assign slot_reqnum[tile]  = gen_tile[tile].u_sdn.u_slots.reqnum_q;
   end
   always @(posedge clk) begin
     if (rst_n[0] && gen_tile[0].u_sdn.u_seq.start && !gen_tile[0].u_sdn.u_seq.grant_entry.sync)
@@ -264,17 +270,26 @@ module wren_sdn_tb
       if (!(rst_n[origin] && slot_busy[origin][slot] &&
             (slot_reqnum[origin][slot] == gen_tile[0].u_sdn.u_seq.grant_entry.reqnum))) begin
         late_starts++;
-        $display("case: cycle %0d, broadcast of request %0d from tile %0d slot %0d after its answer",
-                 cycle, gen_tile[0].u_sdn.u_seq.grant_entry.reqnum, origin, slot);
+        $display(
+            "case: cycle %0d, broadcast of request %0d from tile %0d slot %0d after its answer",
+            cycle, gen_tile[0].u_sdn.u_seq.grant_entry.reqnum, origin, slot);
       end
     end
   end
 
-  task automatic send_flit(wren_inv_msg_t msg, int dst);
+  task automatic send_flit(wren_inv_msg_t msg, int dst, output bit lost);
     int hops;
     longint unsigned due;
+    lost = 1'b0;
+
+    // Keep a query for a tile in reset, as the ring stalls ahead of that tile
+    if (msg.bcast && (msg.msg == InvQuery) && !rst_n[dst]) begin
+      stalled[dst].push_back('{msg: msg, due: cycle});
+      return;
+    end
     if (take_drop(msg, dst) || !rst_n[dst]) begin
       dropped_flits++;
+      lost = 1'b1;
       return;
     end
     hops = (dst - int'(msg.src) + NumTiles) % NumTiles;
@@ -331,13 +346,35 @@ module wren_sdn_tb
       // Take flits from each tile's output
       if (inv_tx_valid[tile] && inv_tx_ready[tile]) begin
         if (inv_tx[tile].bcast) begin
+          automatic bit any_lost = 1'b0;
           for (int dst = 0; dst < NumTiles; dst++) begin
             if (dst != tile) begin
-              send_flit(inv_tx[tile], dst);
+              automatic bit lost;
+              send_flit(inv_tx[tile], dst, lost);
+              any_lost |= lost;
             end
           end
+
+          if (inv_tx[tile].msg == InvQuery) query_copies++;
+
+          // Return a query to its source after every tile, unless a copy was lost on the way
+          if ((inv_tx[tile].msg == InvQuery) && !any_lost) begin
+            query_back.push_back('{msg: inv_tx[tile], due: cycle + longint'(NumTiles * HopCycles)
+                                 });
+          end
         end else begin
-          send_flit(inv_tx[tile], int'(inv_tx[tile].dst));
+          automatic bit lost;
+          send_flit(inv_tx[tile], int'(inv_tx[tile].dst), lost);
+        end
+      end
+    end
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      // Release stalled queries once their tile is out of reset
+      if (rst_n[tile]) begin
+        while (stalled[tile].size() != 0) begin
+          automatic bit lost;
+          automatic flight_t held = stalled[tile].pop_front();
+          send_flit(held.msg, tile, lost);
         end
       end
     end
@@ -348,10 +385,16 @@ module wren_sdn_tb
       inv_rx_valid[tile] <= 1'b0;
       if (!rst_n[tile]) begin
         flights[tile].delete();
+        if (tile == 0) query_back.delete();
       end else if ((flights[tile].size() != 0) && (flights[tile][0].due <= cycle)) begin
         inv_rx_valid[tile] <= 1'b1;
         inv_rx[tile] <= flights[tile][0].msg;
         void'(flights[tile].pop_front());
+      end else if ((tile == 0) && (query_back.size() != 0) && (query_back[0].due <= cycle) &&
+                   (rst_n == '1)) begin
+        inv_rx_valid[tile] <= 1'b1;
+        inv_rx[tile] <= query_back[0].msg;
+        void'(query_back.pop_front());
       end
     end
   end
@@ -553,7 +596,7 @@ module wren_sdn_tb
     check(index >= 0, $sformatf("completion on tile %0d with nothing outstanding", tile));
     if (index < 0) return;
     works[index].done = 1'b1;
-    works[index].ok   = ok;
+    works[index].ok = ok;
     works[index].finished = cycle;
     completions++;
     check(ok || failures_allowed, $sformatf("shootdown from tile %0d failed", tile));
@@ -622,8 +665,9 @@ module wren_sdn_tb
           end
           if (!superseded) begin
             late_copies++;
-            $display("case: cycle %0d, copy of tile %0d slot %0d's broadcast with epoch %0d leaves tile %0d after its failed answer at cycle %0d",
-                     cycle, origin, slot, inv_tx[tile].epoch, tile, works[index].finished);
+            $display(
+                "case: cycle %0d, copy of tile %0d slot %0d's broadcast with epoch %0d leaves tile %0d after its failed answer at cycle %0d",
+                cycle, origin, slot, inv_tx[tile].epoch, tile, works[index].finished);
           end
         end
       end
@@ -891,6 +935,7 @@ module wren_sdn_tb
     for (int tile = 0; tile < NumTiles; tile++) tile_timeout[tile] = 0;
     retry_seen = 0;
     seq_retry_seen = 0;
+    query_copies = 0;
     hold_timeouts_seen = 0;
     backward_moves = 0;
   endtask
@@ -1123,13 +1168,15 @@ module wren_sdn_tb
     check(works[1].done == 1'b0, "next shootdown held while the walk is starved");
     walk_hold[2] <= 1'b0;
     repeat (Timeout / 4) @(posedge clk);
-    check(works[1].done == 1'b0, "next shootdown held after the walk answered, until a requester takes it");
+    check(works[1].done == 1'b0,
+          "next shootdown held after the walk answered, until a requester takes it");
     send_release(1, 0, epoch[2] - EpochWidth'(1));
     repeat (Timeout / 4) @(posedge clk);
     check(works[1].done == 1'b0, "a release of an older epoch leaves the hold in place");
     send_release(1, 1, epoch[2]);
     repeat (Timeout / 4) @(posedge clk);
-    check(works[1].done == 1'b0, "a release leaves the hold in place until the home tile gives its count");
+    check(works[1].done == 1'b0,
+          "a release leaves the hold in place until the home tile gives its count");
     send_count(2, 3, epoch[2]);
     repeat (Timeout / 4) @(posedge clk);
     check(works[1].done == 1'b0, "one release of three tagged answers leaves the hold in place");
@@ -1141,7 +1188,8 @@ module wren_sdn_tb
     wait_quiet(8000);
     check(l2_log[2][l2_log[2].size()-1].time_stamp > release_cycle,
           "held broadcast went out after the release of every tagged answer");
-    check(hold_timeouts_seen == 0, $sformatf("%0d hold timeout records, expected none", hold_timeouts_seen));
+    check(hold_timeouts_seen == 0, $sformatf(
+          "%0d hold timeout records, expected none", hold_timeouts_seen));
     check_epochs_agree();
     ctrl.sdn_timeout = TimeoutWidth'(Timeout);
   endtask
@@ -1386,19 +1434,33 @@ module wren_sdn_tb
         kind = msg_name == "fence" ? KindFence : msg_name == "command" ? KindCmd : KindInbound;
         if (word == "settle") begin
           value = 0;
-          while ((open_work(kind, tile) >= 0) && (value < 8000)) begin
+          while ((open_work(
+              kind, tile
+          ) >= 0) && (value < 8000)) begin
             @(posedge clk);
             value++;
           end
         end
-        check((open_work(kind, tile) >= 0) == (word == "pending"), $sformatf("%s from tile %0d %s", msg_name,
-              tile, (word == "pending") ? "still pending" : "completed"));
+        check((open_work(kind, tile) >= 0) == (word == "pending"), $sformatf(
+              "%s from tile %0d %s",
+              msg_name,
+              tile,
+              (word == "pending") ? "still pending" : "completed"
+              ));
       end else if (word == "noholdtimeouts") begin
-        check(hold_timeouts_seen == 0, $sformatf("%0d hold timeout records, expected none",
-              hold_timeouts_seen));
+        check(hold_timeouts_seen == 0, $sformatf(
+              "%0d hold timeout records, expected none", hold_timeouts_seen));
       end else if (word == "reset") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         reset_tile(tile, value);
+      end else if (word == "resetbehind") begin
+        // Reset a tile for a number of cycles while the case goes on
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        fork
+          automatic int reset_tile_index = tile;
+          automatic int reset_cycles = value;
+          reset_tile(reset_tile_index, reset_cycles);
+        join_none
       end else if (word == "command") begin
         void'($sscanf(line, "%s %d", word, tile));
         fork
@@ -1413,8 +1475,12 @@ module wren_sdn_tb
         fabric_fails[tile] = value[0];
       end else if (word == "seqretries") begin
         void'($sscanf(line, "%s %d", word, value));
-        check(seq_retry_seen == value, $sformatf("%0d repeats by the sequencer, expected %0d",
-              seq_retry_seen, value));
+        check(seq_retry_seen == value, $sformatf(
+              "%0d repeats by the sequencer, expected %0d", seq_retry_seen, value));
+      end else if (word == "queries") begin
+        void'($sscanf(line, "%s %d", word, value));
+        check(query_copies == value, $sformatf(
+              "%0d copies of the epoch query sent, expected %0d", query_copies, value));
       end else if (word == "retries") begin
         void'($sscanf(line, "%s %d", word, value));
         check(retry_seen == value, $sformatf("%0d retransmissions, expected %0d", retry_seen, value
@@ -1429,8 +1495,8 @@ module wren_sdn_tb
               ));
       end else if (word == "fatals") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
-        check(fatal_seen[tile] == value, $sformatf("tile %0d raised %0d fatal records, expected %0d",
-              tile, fatal_seen[tile], value));
+        check(fatal_seen[tile] == value, $sformatf(
+              "tile %0d raised %0d fatal records, expected %0d", tile, fatal_seen[tile], value));
       end else if (word == "ready") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         count = 0;
@@ -1440,8 +1506,8 @@ module wren_sdn_tb
           count++;
         end
         check(accept[tile] && fence_ready[tile] && cmd_ready[tile] && cluster_in_ready[tile],
-              $sformatf("tile %0d ports ready within %0d cycles (seen after %0d)", tile, value,
-                        count));
+              $sformatf(
+              "tile %0d ports ready within %0d cycles (seen after %0d)", tile, value, count));
         $display("case: tile %0d ports ready after %0d cycles", tile, count);
       end else if (word == "timeout") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
@@ -1453,21 +1519,25 @@ module wren_sdn_tb
         void'($sscanf(line, "%s %d", word, value));
         repeat (value * Timeout) @(posedge clk);
       end else if (word == "nolate") begin
-        check(late_starts == 0, $sformatf("%0d broadcasts started after their answer", late_starts));
+        check(late_starts == 0, $sformatf("%0d broadcasts started after their answer", late_starts
+              ));
       end else if (word == "nolatecopy") begin
-        check(late_copies == 0, $sformatf("%0d copies of broadcasts left after their failed answer",
-              late_copies));
+        check(late_copies == 0, $sformatf(
+              "%0d copies of broadcasts left after their failed answer", late_copies));
       end else if (word == "repeated") begin
         // Periods of the timeout, and the ring to tile 0 and back
         void'($sscanf(line, "%s %d", word, value));
         value = value * Timeout + 4 * NumTiles + 8;
         check(repeat_seen && (repeat_delay <= longint'(value)), $sformatf(
-              "lost flit sent again within %0d cycles (seen %0d, after %0d)", value, repeat_seen,
-              repeat_delay));
+              "lost flit sent again within %0d cycles (seen %0d, after %0d)",
+              value,
+              repeat_seen,
+              repeat_delay
+              ));
       end else if (word == "nofatal") begin
         void'($sscanf(line, "%s %d", word, tile));
-        check(fatal_seen[tile] == 0, $sformatf("tile %0d raised %0d fatal records, expected none",
-              tile, fatal_seen[tile]));
+        check(fatal_seen[tile] == 0, $sformatf(
+              "tile %0d raised %0d fatal records, expected none", tile, fatal_seen[tile]));
       end else if (word == "expect") begin
         void'($sscanf(line, "%s %s %d %s", word, msg_name, tile, status_name));
         kind  = msg_name == "fence" ? KindFence : msg_name == "command" ? KindCmd : KindInbound;

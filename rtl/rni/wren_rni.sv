@@ -441,9 +441,11 @@ module wren_rni
   assign ifill_o = ring_ifill ? rsp_eject_q : local_fill_q;
   assign dfill_o = ring_dfill ? rsp_eject_q : local_fill_q;
 
-  // Check arriving invalidations, removing own broadcasts
+  // Check arriving invalidations, removing own broadcasts. An own epoch query is ejected once
+  // more, so that tile 0 sees that every tile was offered it.
   assign inv_in_own = ring_in_i.inv.src == tile_id_i;
-  assign inv_in_eject = ring_in_i.inv.bcast ? !inv_in_own : ring_in_i.inv.dst == tile_id_i;
+  assign inv_in_eject = ring_in_i.inv.bcast ?
+      (!inv_in_own || (ring_in_i.inv.msg == InvQuery)) : ring_in_i.inv.dst == tile_id_i;
   assign inv_in_forward = ring_in_i.inv.bcast ? !inv_in_own : ring_in_i.inv.dst != tile_id_i;
   assign inv_in_mismatch = inv_parity(ring_in_i.inv) ^ ring_in_i.inv_parity;
   assign inv_inject_parity = inv_parity(inv_tx_i);

@@ -127,6 +127,7 @@ module wren_sdn
   logic rx_for_seq;
   logic rx_for_tile;
   logic rx_own;
+  logic rx_query_back;
   logic rx_unexpected;
   logic stray_ack;
   logic stray_ack_failed;
@@ -226,8 +227,11 @@ module wren_sdn
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Sort received flits, the sequencer's own messages never return to it
+  // Sort received flits. Of the sequencer's own messages only its query copies come back,
+  // round the ring.
   assign rx_own = inv_rx_i.src == tile_id_i;
+  assign rx_query_back = inv_rx_valid_i && (tile_id_i == '0) && rx_own &&
+      (inv_rx_i.msg == InvQuery) && inv_rx_i.bcast;
   assign rx_for_seq = inv_rx_valid_i && (tile_id_i == '0) && !rx_own &&
       ((inv_rx_i.msg == InvRequest) || (inv_rx_i.msg == InvCancel) ||
        (inv_rx_i.msg == InvAck) || (inv_rx_i.msg == InvRelease) ||
@@ -235,7 +239,7 @@ module wren_sdn
   assign rx_for_tile = inv_rx_valid_i && !rx_own &&
       ((inv_rx_i.msg == InvBroadcast) || (inv_rx_i.msg == InvDone) ||
        ((inv_rx_i.msg == InvQuery) && inv_rx_i.bcast));
-  assign rx_unexpected = inv_rx_valid_i && !rx_for_seq && !rx_for_tile;
+  assign rx_unexpected = inv_rx_valid_i && !rx_for_seq && !rx_for_tile && !rx_query_back;
 
   // Messages between the sequencer and this tile stay inside the tile
   assign local_valid = granted_valid && granted_local;
@@ -415,23 +419,25 @@ module wren_sdn
       .Cfg      (Cfg),
       .inv_msg_t(inv_msg_t)
   ) u_seq (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .tile_id_i        (tile_id_i),
-      .ctrl_i           (ctrl_i),
-      .ring_valid_i     (rx_for_seq),
-      .ring_i           (inv_rx_i),
-      .local_valid_i    (local_valid && local_for_seq),
-      .local_i          (local_msg),
-      .tx_valid_o       (seq_tx_valid),
-      .tx_ready_i       (seq_tx_ready),
-      .tx_o             (seq_tx),
-      .tx_pending_i     (tx_valid_q && tx_seq_q),
-      .cancelled_o      (seq_cancelled),
-      .cancelled_epoch_o(seq_cancelled_epoch),
-      .retransmit_o     (seq_retransmit),
-      .hold_timeout_o   (hold_timeout),
-      .err_fatal_o      (seq_fatal)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .tile_id_i         (tile_id_i),
+      .ctrl_i            (ctrl_i),
+      .ring_valid_i      (rx_for_seq),
+      .ring_i            (inv_rx_i),
+      .local_valid_i     (local_valid && local_for_seq),
+      .local_i           (local_msg),
+      .tx_valid_o        (seq_tx_valid),
+      .tx_ready_i        (seq_tx_ready),
+      .tx_o              (seq_tx),
+      .tx_pending_i      (tx_valid_q && tx_seq_q),
+      .query_back_valid_i(rx_query_back),
+      .query_back_copy_i (inv_rx_i.reqnum[RetryWidth-1:0]),
+      .cancelled_o       (seq_cancelled),
+      .cancelled_epoch_o (seq_cancelled_epoch),
+      .retransmit_o      (seq_retransmit),
+      .hold_timeout_o    (hold_timeout),
+      .err_fatal_o       (seq_fatal)
   );
 
   // Release the sequencer's hold for taken fills, counting them in count. A release of the

@@ -26,6 +26,9 @@ module wren_sdn_seq
     input  logic                        tx_ready_i,
     output inv_msg_t                    tx_o,
     input  logic                        tx_pending_i,
+    // Own query copies back round the ring
+    input  logic                        query_back_valid_i,
+    input  logic       [RetryWidth-1:0] query_back_copy_i,
     // Cancelled broadcast, whose copies not yet on the ring leave as a catch-up
     output logic                        cancelled_o,
     output logic       [EpochWidth-1:0] cancelled_epoch_o,
@@ -164,6 +167,10 @@ module wren_sdn_seq
   logic [TileWidth-1:0] retx_tile;
   logic query_found;
   logic [EpochWidth-1:0] query_best;
+  logic query_send;
+  logic query_repeat;
+  logic broadcast_retransmit;
+  logic query_retransmit;
   logic [EpochWidth-1:0] recovery_epoch;
 
   assign active = (tile_id_i == '0);
@@ -409,6 +416,7 @@ module wren_sdn_seq
       end
       timer_q <= unsent ? '0 : timer_q + 1'b1;
       cancel_q <= queue_cancel;
+      replied_q <= replied_q | reply_set;
       holders_q <= holders;
       announced_q <= announced;
       owed_q <= owed;
@@ -455,9 +463,8 @@ module wren_sdn_seq
 
         // Collect the highest valid epoch on the ring, then flush with the next one
         SeqQuery: begin
-          replied_q <= replied_q | reply_set;
           query_valid_q <= query_found;
-          query_max_q <= query_best;
+          query_max_q   <= query_best;
           if ((all_replied || (expired && out_of_retries)) && tx_free) begin
             epoch_q <= recovery_epoch;
             act_epoch_q <= recovery_epoch;
@@ -495,6 +502,7 @@ module wren_sdn_seq
             retries_q <= retries_q + 1'b1;
             timer_q <= '0;
             tx_valid_q <= 1'b1;
+            tx_q.reqnum <= ReqNumWidth'(retries_q + 1'b1);
           end
         end
 
@@ -661,8 +669,28 @@ module wren_sdn_seq
   assign cancelled_o = cancelled_q || ((state_q inside {SeqCollect, SeqRetx}) && busy_cancel);
   assign cancelled_epoch_o = act_epoch_q;
   assign hold_timeout_o = (state_q == SeqHold) && !released && hold_expired;
-  assign retransmit_o = ((state_q == SeqRetx) && tx_free && ((retx_q & ~ack_set) != '0)) ||
-      ((state_q == SeqQuery) && expired && !out_of_retries && !all_replied && tx_free);
+  // Number each query copy, and record a query repeat only once its ledger shows a loss
+  assign query_send = ((state_q == SeqBoot) && active) || query_repeat;
+  assign query_repeat = (state_q == SeqQuery) && !all_replied && expired && !out_of_retries &&
+      tx_free;
+
+  wren_sdn_query #(
+      .Cfg(Cfg)
+  ) u_query (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .send_valid_i (query_send),
+      .send_repeat_i(query_repeat),
+      .send_copy_i  ((state_q == SeqBoot) ? '0 : retries_q + 1'b1),
+      .back_valid_i (query_back_valid_i),
+      .back_copy_i  (query_back_copy_i),
+      .missing_i    (!all_replied),
+      .busy_i       (broadcast_retransmit),
+      .retransmit_o (query_retransmit)
+  );
+
+  assign broadcast_retransmit = (state_q == SeqRetx) && tx_free && ((retx_q & ~ack_set) != '0);
+  assign retransmit_o = broadcast_retransmit || query_retransmit;
 
   // Fatal record names the missing tiles
   always_comb begin
