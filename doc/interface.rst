@@ -353,8 +353,8 @@ sustained stream of fences that mark every walk, which breaks the fence rate
 above, every walk still completes within ``L × (W_ad + C) + walkers × N_w``
 cycles of its dispatch, where ``L`` is ``WALK_CTRL.RESTART_LIMIT``, ``C`` =
 2,080 the time from a marking to the restart, ``N_w = W_ad + 2C + B + H``
-and ``W_ad``, ``B`` and ``H`` are as under Lost messages. That is 715,752
-cycles at the shipped values for nested walks with every update, and 353,082
+and ``W_ad``, ``B`` and ``H`` are as under Lost messages. That is 717,824
+cycles at the shipped values for nested walks with every update, and 353,600
 for such a walk with no other held walk in its slice. The miss that waits
 for the walk is not bounded in the same way. An L1 takes the answer of an
 earlier generation of a miss only during its first seven reissues (458,745
@@ -667,7 +667,7 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
      - tile 0
      - epoch, hold
    * - ``InvRelease``
-     - a tile whose L1s took responses with the hold bit
+     - a tile whose L1s received responses with the hold bit
      - tile 0
      - the responses' epoch, their number in ``count``
    * - ``InvRelease`` count (``hold`` set)
@@ -680,8 +680,8 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
      - slot, request number, sync flag, status
    * - ``InvQuery``
      - tile 0, after its own reset
-     - every tile (``bcast`` set)
-     - none
+     - every tile and back to tile 0 (``bcast`` set)
+     - the copy number in ``reqnum``, 0 for the first copy
    * - ``InvQuery`` reply
      - each tile
      - tile 0
@@ -765,8 +765,30 @@ request reached the sequencer before that reset. At power-on every tile other
 than tile 0 therefore sends a new sync when it hears the query. The
 sequencer serves its queue only after the recovery flush, so the new sync
 takes the place of the first one and costs no broadcast. Every other repeat
-of a slot, and every repeat of a broadcast or query by the sequencer, is a
+of a slot, and every repeat of a broadcast by the sequencer, is a
 retransmission.
+
+A repeat of the epoch query is a retransmission only when a copy or a reply
+was lost. Each copy of the query comes back to tile 0 round the ring after
+the last tile has taken it, and the ring keeps the copies in order. With
+``G = 2 × num_tiles + 32`` cycles (48 shipped), which covers the wait of a
+reply behind its copy, the sequencer records a repeat of the query:
+
+* when it is sent, if the copy before it came back at least ``G`` cycles
+  earlier;
+* when a later copy comes back first, because the copy before the repeat
+  was then lost;
+* ``G`` cycles after the copy before it comes back, if a tile has still not
+  replied to any copy.
+
+A copy that waits on the ring ahead of a tile in reset, as at a power-on
+that releases tile 0 first, comes back after that reset, so the repeats sent
+meanwhile are recorded only if a reply is then missing. A query repeat can
+therefore raise its ``INV_RETRY`` event and ``RETRANSMIT`` count some time
+after it was sent. A copy from before a reset of tile 0 that comes back
+after it cannot be told apart from a copy of the new query, so a reset of
+tile 0 while copies of its earlier query wait on the ring can record up to
+``SDN_CTRL.RETRIES`` query repeats that follow no loss.
 
 A slot gives up when its tile has taken no broadcast or query for
 ``(sdn_retries + 1) × 2 × (sdn_retries + 2)`` periods and then
@@ -815,10 +837,22 @@ walk then starts again with that broadcast's epoch. Every answer of that one
 walk, to its first requester and to each requester merged behind it, carries
 the hold bit, and no other walk of the tile is tagged for the same hold. The
 home tile tells the sequencer how many answers it tagged, and each tile whose
-L1 takes a tagged answer sends ``InvRelease``, both with the walk's start
-epoch. The sequencer starts the next broadcast only when every tile that
-asked has sent its count and the releases make up the counts, so that
+L1 receives a tagged answer sends ``InvRelease`` for it, both with the walk's
+start epoch. The sequencer starts the next broadcast only when every tile
+that asked has sent its count and the releases make up the counts, so that
 broadcast cannot reach any of those L1s ahead of its answer.
+
+An L1 releases a tagged answer when it takes it, when the answer reports a
+fault, and when the miss entry that it names no longer waits for it (the
+entry was answered, is free or holds another miss, also after a reset of the
+tile). A miss entry that still waits but cannot take the answer, because it
+is of another generation or was read before the miss was issued or before a
+matching invalidation, sends its miss again at once and owes the release.
+The owed release is sent with the entry's next answer, whether the L1 takes,
+drops or ignores it, or when the entry reaches its retry limit, and a reset
+of the tile drops it. The ignored answer has just left the home, so the new
+request is admitted, and the slice still holds the page because no broadcast
+runs during the hold. The hold therefore lasts until the miss is answered.
 
 A hold that the releases do not end lasts ``sdn_hold_limit`` cycles from the
 cycle in which the broadcast's done leaves the sequencer, and then raises a
@@ -844,17 +878,19 @@ between two broadcast starts. The figures are for the shipped values (``T`` =
 1,024, ``r`` = 4, ``N`` = 8, ``L_h`` = 67,584) and assume that a tile cleans
 any broadcast within ``T`` cycles.
 
-``H`` is ``A + W_ad + E`` (59,682 shipped). ``A`` = ``mem_latency_bound`` +
+``H`` is ``A + W_ad + E`` (60,200 shipped). ``A`` = ``mem_latency_bound`` +
 32 is one walk access (1,056), and the restart of the held walk waits for at
 most one. ``W_ad`` is 53 accesses (55,968): the 24 reads of the nested walk,
 two more for each of the 7 A or D updates that it can need (five G-stage
 leaves, the VS-stage leaf and the G-stage leaf of its update), the 4
 reads that translate the VS-stage leaf's address for its update, and 11
 exclusive reads and writes again after another walker's update of a shared
-entry made one fail. ``E`` is the tail of the last answer (2,658): the MTQ
+entry made one fail. ``E`` is the tail of the last answer (3,176): the MTQ
 answers ahead of it and the core (2,048), the ring to the requester and from
-it to tile 0 (512), the L1 and its release register (2), and the wait at the
-tile's ring output behind two slot probes and a count (96). A hold that does
+it to tile 0 (512), the L1 and its release register (2), the wait at the
+tile's ring output behind two slot probes and a count (96), and the new
+request and its answer when the L1 owes the release of an answer that it
+could not take (518). A hold that does
 not end at its releases ends ``L_h`` after its done left the sequencer, so a
 fence always completes within ``Q × (B + L_h) + B`` (1,099,704) cycles plus
 the loss terms below.
@@ -869,33 +905,33 @@ the loss terms below.
    * - ``InvRequest`` (also a resend)
      - ``2T + R``
      - 2,088
-     - ``2T + R + Q × D + B`` (975,360)
+     - ``2T + R + Q × D + B`` (983,648)
    * - ``InvRequest`` of a sync
      - ``2 × (r + 2) × T + R``, or at once on a pass over its entry
      - 12,328
      - the sync completes within ``2 × (r + 2) × T + R + Q × D + B``
-       (985,600)
+       (993,888)
    * - ``InvBroadcast`` (first copy or repeat)
      - ``T + 2N + R``
      - 1,080
-     - ``Q × D + T + B`` (974,296)
+     - ``Q × D + T + B`` (982,584)
    * - ``InvAck``
      - ``T + 2N + R``, as the acknowledgement of the repeat
      - 1,080
-     - ``Q × D + T + B`` (974,296)
+     - ``Q × D + T + B`` (982,584)
    * - ``InvDone``
      - ``2T + R``, as the kept done sent again
      - 2,088
-     - ``Q × D + B + 2T + R`` (975,360)
+     - ``Q × D + B + 2T + R`` (983,648)
    * - ``InvDone`` of a sync
      - at the next broadcast, or ``2 × (r + 2) × T + R``, as a new sync
      - 12,328
      - the sync completes within ``Q × D + B + 2 × (r + 2) × T + R``
-       (985,600)
+       (993,888)
    * - ``InvRelease`` (release or count)
      - not repeated, the hold ends ``L_h`` after its done left the sequencer
      - none
-     - ``Q × D + B + L_h - H`` (981,174)
+     - ``Q × D + B + L_h - H`` (988,944)
    * - ``InvQuery`` or its reply
      - ``T + R``, as the next query
      - 1,064
@@ -906,8 +942,8 @@ the loss terms below.
      - at most one broadcast of the cancelled request after its answer,
        whose done is dropped
 
-With the shipped values ``D`` is 60,762 cycles, so a fence that loses one
-request completes within 975,360 cycles, and within 20,448 when no broadcast
+With the shipped values ``D`` is 61,280 cycles, so a fence that loses one
+request completes within 983,648 cycles, and within 20,448 when no broadcast
 is followed by a hold. A hold starts after the done of the broadcast that
 asked for it, so it never lengthens that shootdown, and the shootdown time
 of a single invalidate is not affected.
@@ -1084,7 +1120,7 @@ values and legal load.
        fence stream (Lost messages)
      - The sync is broadcast after the hold, and after the queue entries
        ahead of it with their holds, so it completes within ``L_h + (Q - 1)
-       × D + B`` (980,094) cycles of the done that started the hold, and the
+       × D + B`` (987,864) cycles of the done that started the hold, and the
        tile's lookup ports wait for it. After a hold with no other request
        queued the wait is at most ``L_h + B`` (68,664).
      - The sync is never given up. It is sent again with a new number, as

@@ -188,10 +188,12 @@ verification document).
      - out
      - per port
      - counter pulses
-   * - ``release_valid_o``, ``release_epoch_o``
+   * - ``release_valid_o``, ``release_epoch_o``, ``release_count_o``
      - out
-     - ``logic``, ``logic [EpochWidth-1:0]``
-     - a fill with the hold bit was taken, and its ``epoch``, registered
+     - ``logic``, ``logic [EpochWidth-1:0]``,
+       ``logic [ReleaseCountWidth-1:0]``
+     - releases of tagged fills, their ``epoch`` and number (1 to 3),
+       registered
 
 A lookup is accepted and compared in cycle 0, and a hit or a fault found
 there is answered in cycle 1. A miss takes the cycles below. While the lookup
@@ -313,9 +315,20 @@ Lookups, fills and cleaning:
   ``fill_i.gpa`` with the request's own page offset.
 * Address fences match entries at the larger of the entry's size and its
   VS-stage leaf size (``vs_size``), never at the combined size alone.
-* A fill with ``fill_i.hold`` set that is accepted (installed, or answering a
-  fault) pulses ``release_valid_o`` one cycle later with ``fill_i.epoch``. A
-  dropped or ignored fill releases nothing.
+* A fill with ``fill_i.hold`` set releases the hold when it is accepted
+  (installed, or answering a fault), when it reports a fault, and when its
+  entry is not in ``MissIssue``, ``MissOut`` or ``MissWait``. An entry in one
+  of those states that cannot take it (another generation, ``fill_drop`` or
+  ``late_drop``) owes the release instead: ``owed_q`` and ``owed_epoch_q``
+  keep one owed release for each entry, a later one replacing it, and an
+  entry in ``MissWait`` is issued again at once, keeping its token. The
+  entry's next fill, of any kind, or its retry limit sends the owed release,
+  and a reset drops it.
+* Up to three releases meet in a cycle: the fill's own, the owed release of
+  the fill's entry and that of the entry at its retry limit. The newest epoch
+  among them is given on ``release_epoch_o`` with the number that carry it
+  on ``release_count_o`` one cycle later, and the older ones are dropped,
+  because their hold has ended.
 
 Admission tokens:
 
@@ -1363,8 +1376,8 @@ ends it whatever its status once ``epoch_valid`` or ``adopting`` is high.
 A release from an L1 is loaded into a release register and leaves through
 the ring output as an ``InvRelease`` to tile 0, or inside the tile on tile
 0, with the number of releases it carries in ``count``. Releases of both
-L1s in one cycle with the same epoch count two, and with different epochs
-the newer one is kept. A release with the epoch of the one waiting in the
+L1s in one cycle with the same epoch add their numbers, and with different
+epochs the newer one is kept. A release with the epoch of the one waiting in the
 register adds to its number, saturating at 31, a release with a newer epoch
 replaces it, and one with an older epoch is dropped. A held walk's count
 from ``wren_mtq`` is loaded into a count register under the same rule and
@@ -1393,6 +1406,21 @@ the done has left the sequencer's output register and then counts every
 cycle, unaffected by kept dones that leave later. The hold ends as released
 or when the timer reaches ``sdn_hold_limit``, which raises the hold
 timeout. ``timer_q`` keeps its role for broadcasts and the query.
+
+``wren_sdn_query`` keeps the copies of the epoch query. The sequencer puts
+the copy number in ``reqnum``, and ``wren_rni`` ejects an own ``InvQuery``
+that comes back round the ring, which ``wren_sdn`` hands to the sequencer.
+The unit keeps a bit for each copy still out (``out_q``), each copy back
+(``back_q``) and each copy whose repeat is not yet judged (``pending_q``),
+and counts the cycles since the last copy came back up to the guard ``2 ×
+num_tiles + 32``. A repeat is recorded at once when the copy before it has
+been back for the guard. Otherwise that copy is pending. A copy that comes
+back marks every copy still out below it as lost, and each of those that is
+pending is recorded. Once the guard has passed, every pending copy that is
+back is recorded if a tile has not replied and dropped otherwise. The
+sequencer collects replies in every state for this. The recorded repeats
+wait in a 5-bit count and leave one a cycle, after the sequencer's own
+repeats of a broadcast.
 
 ``err_retry_o`` is a corrected event. Bits 1:0 of its information mark a
 repeat from the originator and inbound slots, bit 2 a repeat from the

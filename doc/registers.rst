@@ -387,8 +387,13 @@ first event.
 ``INV_RETRY`` is a corrected event of a slot or the sequencer that sends an
 invalidation message again after a sign of loss. The repeat of a request on
 an epoch query, which follows every sequencer reset and power-on, is not
-recorded (see Shootdown in the interface specification), so a fault-free
-power-on leaves ``RAS_STATUS`` at zero.
+recorded, and neither is a repeat of the query while its copy waits at a tile
+in reset (see Shootdown in the interface specification), so a fault-free
+power-on leaves ``RAS_STATUS`` at zero, whatever the order in which the tiles
+leave reset. A repeat of the query is recorded once a loss shows, which can
+be after the repeat was sent. A reset of tile 0 while copies of its earlier
+query wait on the ring can record up to ``SDN_CTRL.RETRIES`` query repeats
+that follow no loss.
 
 ``RAS_STATUS`` collects the records. Bit n of ``VALID`` (bits 13:0) is the
 ``VALID`` bit of record n, and ``IRQ`` (bit 16) is the level of the interrupt.

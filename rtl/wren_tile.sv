@@ -253,8 +253,10 @@ module wren_tile
   logic hold_marked;
   logic irelease_valid;
   logic [EpochWidth-1:0] irelease_epoch;
+  logic [ReleaseCountWidth-1:0] irelease_count;
   logic drelease_valid;
   logic [EpochWidth-1:0] drelease_epoch;
+  logic [ReleaseCountWidth-1:0] drelease_count;
   logic walk_hold_held;
   logic held_valid;
   logic [HoldCountWidth-1:0] held_count;
@@ -303,7 +305,8 @@ module wren_tile
       .lookup_event_o    (events.lookup[0]),
       .miss_event_o      (events.miss[0]),
       .release_valid_o   (irelease_valid),
-      .release_epoch_o   (irelease_epoch)
+      .release_epoch_o   (irelease_epoch),
+      .release_count_o   (irelease_count)
   );
 
   // Data TLB
@@ -341,7 +344,8 @@ module wren_tile
       .lookup_event_o    (events.lookup[2:1]),
       .miss_event_o      (events.miss[2:1]),
       .release_valid_o   (drelease_valid),
-      .release_epoch_o   (drelease_epoch)
+      .release_epoch_o   (drelease_epoch),
+      .release_count_o   (drelease_count)
   );
 
   // Ring interface
@@ -649,8 +653,10 @@ module wren_tile
       .walk_held_o             (walk_held),
       .irelease_valid_i        (irelease_valid),
       .irelease_epoch_i        (irelease_epoch),
+      .irelease_count_i        (irelease_count),
       .drelease_valid_i        (drelease_valid),
       .drelease_epoch_i        (drelease_epoch),
+      .drelease_count_i        (drelease_count),
       .held_valid_i            (held_valid),
       .held_count_i            (held_count),
       .held_epoch_i            (held_epoch),

@@ -129,6 +129,9 @@ module wren_l1_bench
   logic [Homes-1:0][TokenCountWidth-1:0] tokens_used;
   logic [Homes-1:0] token_wanted;
   logic [Homes-1:0] token_taken;
+  logic release_valid;
+  logic [EpochWidth-1:0] release_epoch;
+  logic [ReleaseCountWidth-1:0] release_count;
 
   // Model state
   ctx_t ctxs[NumCtx];
@@ -155,6 +158,8 @@ module wren_l1_bench
   int parity_events = 0;
   int retry_events = 0;
   int injections = 0;
+  int releases = 0;
+  logic [EpochWidth-1:0] last_release_epoch;
   int lookups_counted = 0;
   int lookups_seen = 0;
   int access_faults_allowed = 0;
@@ -201,6 +206,9 @@ module wren_l1_bench
   wren_severity_e sample_retry_severity;
   logic sample_inject_done;
   logic sample_fill;
+  logic sample_release;
+  logic [EpochWidth-1:0] sample_release_epoch;
+  logic [ReleaseCountWidth-1:0] sample_release_count;
   logic [Ports-1:0] sample_lookup_event;
 
   always #5 clk = ~clk;
@@ -239,7 +247,10 @@ module wren_l1_bench
         .err_parity_o      (err_parity),
         .err_retry_o       (err_retry),
         .lookup_event_o    (lookup_event),
-        .miss_event_o      (miss_event)
+        .miss_event_o      (miss_event),
+        .release_valid_o   (release_valid),
+        .release_epoch_o   (release_epoch),
+        .release_count_o   (release_count)
     );
   end else begin : g_dut
     wren_l1i #(
@@ -274,7 +285,10 @@ module wren_l1_bench
         .err_parity_o      (err_parity),
         .err_retry_o       (err_retry),
         .lookup_event_o    (lookup_event[0]),
-        .miss_event_o      (miss_event[0])
+        .miss_event_o      (miss_event[0]),
+        .release_valid_o   (release_valid),
+        .release_epoch_o   (release_epoch),
+        .release_count_o   (release_count)
     );
   end
 
@@ -286,8 +300,9 @@ module wren_l1_bench
   // Count the requests of the watched home between their miss and their fill
   always @(posedge clk) begin
     if (rst_n && (token_home >= 0)) begin
-      if (sample_miss && (home_hash(sample_miss_data.vpn, '0, TileBits) == TileWidth'(token_home)))
-      begin
+      if (sample_miss && (home_hash(
+              sample_miss_data.vpn, '0, TileBits
+          ) == TileWidth'(token_home))) begin
         token_inflight++;
       end
       if (sample_fill && (home_hash(fill_vpn, '0, TileBits) == TileWidth'(token_home))) begin
@@ -295,8 +310,12 @@ module wren_l1_bench
       end
       if (token_inflight > token_inflight_max) token_inflight_max = token_inflight;
       if (32'(tokens_used[token_home]) > token_cap) begin
-        fail($sformatf("home %0d holds %0d tokens over its cap of %0d", token_home,
-                       tokens_used[token_home], token_cap));
+        fail($sformatf(
+             "home %0d holds %0d tokens over its cap of %0d",
+             token_home,
+             tokens_used[token_home],
+             token_cap
+             ));
       end
     end
   end
@@ -852,6 +871,9 @@ module wren_l1_bench
     sample_retry_severity = err_retry.severity;
     sample_inject_done = inject_done;
     sample_fill = fill_valid;
+    sample_release = release_valid;
+    sample_release_epoch = release_epoch;
+    sample_release_count = release_count;
     sample_lookup_event = lookup_event;
   end
 
@@ -924,6 +946,10 @@ module wren_l1_bench
       if (sample_retry && (sample_retry_severity != SevFatal)) fail("retry event not fatal");
       if (sample_inject_done) injections++;
       if (sample_fill) last_fill = cycle;
+      if (sample_release) begin
+        releases += int'(sample_release_count);
+        last_release_epoch = sample_release_epoch;
+      end
     end
 
     // Read the tables for walks whose epoch the slice has reached
@@ -1424,6 +1450,139 @@ module wren_l1_bench
     finish_test("fill_across_reset", start_errors);
   endtask
 
+  // Deliver one fill of the first open walk, changed by the caller, in the next cycle
+  task automatic deliver_tagged(walk_t item);
+    item.deliver_at = cycle;
+    item.read_done  = 1'b1;
+    walks.push_front(item);
+    hold_fills = 1'b0;
+    step(1);
+    hold_fills = 1'b1;
+    step(4);
+  endtask
+
+  // Open one miss and return its walk with the answer read, as the slice would give it
+  task automatic open_miss(int c, logic [VpnWidth-1:0] page, output walk_t item);
+    send(0, c, page, DataSide ? AccLoad : AccExec, PrivS);
+    step(10);
+    if (walks.size() != 1)
+      fail($sformatf("release: miss of %h not seen, %0d walks open", page, walks.size()));
+    item = walks[0];
+    item.rsp = walk(item.req);
+  endtask
+
+  // Expect a number of releases since a count, with the epoch of the last
+  function automatic void expect_releases(string what, int earlier, int want,
+                                          logic [EpochWidth-1:0] epoch);
+    $display("release: %s gave %0d releases, want %0d", what, releases - earlier, want);
+    if (releases != earlier + want) begin
+      fail($sformatf("%s gave %0d releases, want %0d", what, releases - earlier, want));
+    end else if ((want != 0) && (last_release_epoch != epoch)) begin
+      fail($sformatf("%s released epoch %h, want %h", what, last_release_epoch, epoch));
+    end
+  endfunction
+
+  // A tagged fill that reaches the L1 releases the sequencer once. A waiting leader that
+  // cannot take it issues the miss again at once and owes the release until its next fill or
+  // its retry limit, so that the hold lasts until the miss is answered.
+  task automatic test_release();
+    int start_errors;
+    int r;
+    int earlier;
+    longint mark;
+    walk_t item;
+    walk_t stale;
+    logic [VpnWidth-1:0] page;
+    start_errors = errors;
+    $display("test releases of tagged fills");
+    r = find_region(HostSv39, regions[4].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    hold_fills = 1'b1;
+
+    // Fill of another generation to a waiting miss: owed, and the miss is issued again
+    page = regions[r].base;
+    mark = cycle;
+    open_miss(HostSv39, page, item);
+    item.rsp.hold = 1'b1;
+    item.rsp.requester.gen = item.req.requester.gen + GenWidth'(3);
+    earlier = releases;
+    deliver_tagged(item);
+    step(10);
+    expect_releases("another generation while waiting", earlier, 0, '0);
+    if (misses_since(mark, page) != 2) begin
+      fail($sformatf("ignored tagged fill: %0d misses, want 2", misses_since(mark, page)));
+    end
+
+    // The reissue's untagged answer settles the owed release
+    earlier = releases;
+    stale = walks[walks.size()-1];
+    stale.rsp = walk(stale.req);
+    deliver_tagged(stale);
+    expect_releases("answer after an ignored tagged fill", earlier, 1, item.rsp.epoch);
+    walks.delete();
+
+    // Fill read before the miss was issued: dropped, owed and issued again
+    r = find_region(HostSv39, regions[0].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page = regions[r].base;
+    mark = cycle;
+    open_miss(HostSv39, page, item);
+    item.rsp.hold = 1'b1;
+    item.rsp.issue_epoch = item.req.epoch - EpochWidth'(1);
+    earlier = releases;
+    deliver_tagged(item);
+    step(10);
+    expect_releases("dropped while waiting", earlier, 0, '0);
+    if (misses_since(mark, page) != 2) begin
+      fail($sformatf("dropped tagged fill: %0d misses, want 2", misses_since(mark, page)));
+    end
+    earlier = releases;
+    stale = walks[walks.size()-1];
+    stale.rsp = walk(stale.req);
+    stale.rsp.hold = 1'b1;
+    deliver_tagged(stale);
+    expect_releases("tagged answer after a dropped one", earlier, 2, item.rsp.epoch);
+    walks.delete();
+
+    // A tagged fill for an entry that no longer waits releases at once
+    earlier = releases;
+    item.rsp.issue_epoch = item.req.epoch;
+    deliver_tagged(item);
+    expect_releases("entry no longer waiting", earlier, 1, item.rsp.epoch);
+    walks.delete();
+
+    // Owed release of a miss whose reissues are lost, at its retry limit
+    r = find_region(HostSv48, regions[6].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    page = regions[r].base;
+    open_miss(HostSv48, page, item);
+    lossy[page] = 1'b1;
+    item.rsp.hold = 1'b1;
+    item.rsp.requester.gen = item.req.requester.gen + GenWidth'(3);
+    earlier = releases;
+    deliver_tagged(item);
+    expect_releases("ignored before the retry limit", earlier, 0, '0);
+    hold_fills = 1'b0;
+    settle(Timeout * (Retries + 3));
+    expect_releases("retry limit after an ignored tagged fill", earlier, 1, item.rsp.epoch);
+    lossy.delete();
+    retry_events = 0;
+    walks.delete();
+    hold_fills = 1'b1;
+
+    // A fill without the bit releases nothing
+    r = find_region(HostSv39, regions[5].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    open_miss(HostSv39, regions[r].base, item);
+    earlier = releases;
+    deliver_tagged(item);
+    expect_releases("untagged fill", earlier, 0, '0);
+    walks.delete();
+    hold_fills = 1'b0;
+    settle(400);
+    finish_test("release", start_errors);
+  endtask
+
   // Stores to a D-clear page miss, G-stage failures miss, VS-stage failures fault on a hit
   task automatic test_dirty_and_stages();
     int start_errors;
@@ -1784,11 +1943,14 @@ module wren_l1_bench
     faults_before = access_faults;
     for (int i = 0; i < 6; i++) send(i % Ports, HostSv39, pages[i], access, PrivS);
     settle(Timeout * 12);
-    $display("tokens: at most %0d misses of the home in flight, %0d retry events, %0d access faults",
-             token_inflight_max, retry_events - retries_before, access_faults - faults_before);
-    if (token_inflight_max != 1) fail($sformatf("%0d misses in flight with one token", token_inflight_max));
+    $display(
+        "tokens: at most %0d misses of the home in flight, %0d retry events, %0d access faults",
+        token_inflight_max, retry_events - retries_before, access_faults - faults_before);
+    if (token_inflight_max != 1)
+      fail($sformatf("%0d misses in flight with one token", token_inflight_max));
     if (retry_events != retries_before) fail("the wait for a token counted toward the retry limit");
-    if (access_faults != faults_before) fail("a miss waiting for its token ended in an access fault");
+    if (access_faults != faults_before)
+      fail("a miss waiting for its token ended in an access fault");
     if (tokens_used[token_home] != '0) fail("tokens still held after every miss was answered");
     token_cap = Cfg.l1d_miss_entries;
     token_home = -1;
@@ -1888,7 +2050,7 @@ module wren_l1_bench
         1);
 
     // Let the reissue go and miss on a second page of the same home
-    read_latency_min = 40;
+    read_latency_min   = 40;
     miss_ready_percent = 100;
     send(0, HostSv39, pages[1], access, PrivS);
     settle(Timeout * 6);
@@ -1972,7 +2134,7 @@ module wren_l1_bench
     window_open = 1'b1;
     step(1);
     clean_start = 1'b0;
-    hold_fills = 1'b0;
+    hold_fills  = 1'b0;
     step(1);
     fill_at = last_fill;
     $display("discarded_reissue: fill of the first generation at cycle %0d, epoch %0d, window %0d",
@@ -2001,12 +2163,19 @@ module wren_l1_bench
       first_gen = sent[0].req.requester.gen;
       if ((sent[1].req.requester.gen != first_gen + 1'b1)
           || (sent[2].req.requester.gen != first_gen + 2'd2)) begin
-        fail($sformatf("generations %0d, %0d, %0d are not consecutive", first_gen,
-                       sent[1].req.requester.gen, sent[2].req.requester.gen));
+        fail($sformatf(
+             "generations %0d, %0d, %0d are not consecutive",
+             first_gen,
+             sent[1].req.requester.gen,
+             sent[2].req.requester.gen
+             ));
       end
       if (sent[2].cycle - fill_at > longint'(DropReissueBound)) begin
-        fail($sformatf("reissue %0d cycles after the dropped fill, want at most %0d",
-                       sent[2].cycle - fill_at, DropReissueBound));
+        fail($sformatf(
+             "reissue %0d cycles after the dropped fill, want at most %0d",
+             sent[2].cycle - fill_at,
+             DropReissueBound
+             ));
       end
       if (sent[2].req.epoch != clean.epoch) begin
         fail($sformatf("reissue with issue epoch %0d, want %0d", sent[2].req.epoch, clean.epoch));
@@ -2021,8 +2190,11 @@ module wren_l1_bench
         fail($sformatf("answered with fault %0d, want a translation", found[0].fault));
       end
       if (found[0].answered - fill_at > longint'(DropAnswerBound)) begin
-        fail($sformatf("answered %0d cycles after the dropped fill, want at most %0d",
-                       found[0].answered - fill_at, DropAnswerBound));
+        fail($sformatf(
+             "answered %0d cycles after the dropped fill, want at most %0d",
+             found[0].answered - fill_at,
+             DropAnswerBound
+             ));
       end
       if (found[0].answered - found[0].accepted >= longint'(2 * Timeout)) begin
         fail("answered only after a second expiry, which spends a retry");
@@ -2206,12 +2378,16 @@ module wren_l1_bench
     $display("clean_start: %s reissued %0d cycles after the dropped fill, issue epoch %0d", name,
              sent[1].cycle - dropped, sent[1].req.epoch);
     if (sent[1].req.epoch != clean.epoch) begin
-      fail($sformatf("%s: reissue with issue epoch %0d, want %0d", name, sent[1].req.epoch,
-                     clean.epoch));
+      fail($sformatf(
+           "%s: reissue with issue epoch %0d, want %0d", name, sent[1].req.epoch, clean.epoch));
     end
     if ((sent[1].cycle <= dropped) || (sent[1].cycle - dropped > longint'(DropReissueBound))) begin
-      fail($sformatf("%s: reissue %0d cycles after the dropped fill, want 1 to %0d", name,
-                     sent[1].cycle - dropped, DropReissueBound));
+      fail($sformatf(
+           "%s: reissue %0d cycles after the dropped fill, want 1 to %0d",
+           name,
+           sent[1].cycle - dropped,
+           DropReissueBound
+           ));
     end
   endfunction
 
@@ -2281,7 +2457,7 @@ module wren_l1_bench
     if (lookups_seen != seen + 1) fail("allocation: lookup not accepted in the cycle before");
     window_started = cycle;
     push_version(r, 1'b1, 1'b1, 1'b1);
-    home_lag = 1'b1;
+    home_lag  = 1'b1;
     lag_epoch = epoch;
     lag_until = Never;
     open_window(page);
@@ -2502,6 +2678,7 @@ module wren_l1_bench
     test_fence_vs_size();
     test_miss_in_window();
     test_fill_across_reset();
+    test_release();
     if (DataSide) test_dirty_and_stages();
     test_timeout();
     test_follower_takeover();

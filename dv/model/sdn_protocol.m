@@ -57,6 +57,8 @@ const
   RULE_SYNC_AT_DONE: true;
   RULE_HOLD_OUTLASTS_WALK: true;
   RULE_CANCELLED_CATCH_UP: true;
+  RULE_RELEASE_DROPPED: true;
+  RULE_RELEASE_OWED: true;
 
 type
   Tile: 0..NUM_TILES-1;
@@ -152,6 +154,8 @@ type
     miss_ie: Epoch;
     miss_li: Epoch;
     orphans: 0..2;
+    owed_v: boolean;
+    owed_ep: Epoch;
     slot: array [Slot] of SlotState;
     l2_valid: boolean;
     l2_ver: Ver;
@@ -511,6 +515,7 @@ begin
        i < lrsp[r].cnt & lrsp[r].m[i].hold & lrsp[r].m[i].life = tiles[r].life
      endexists) |
     (tiles[r].orel_v & tiles[r].orel.epoch = seq.hold_epoch) |
+    (tiles[r].owed_v & tiles[r].owed_ep = seq.hold_epoch) |
     (exists i: ChanIdx do
        i < up[r].cnt & up[r].m[i].kind = MsgRelease & up[r].m[i].epoch = seq.hold_epoch
      endexists)
@@ -639,6 +644,7 @@ begin
     tl.miss := MissIdle;
     tl.miss_gen := 0;
     tl.orphans := 0;
+    tl.owed_v := false;
     for s: Slot do
       tl.slot[s].st := SlotIdle;
       tl.slot[s].num := 0;
@@ -1205,6 +1211,20 @@ endruleset;
 
 -- L1 lookups and fills
 
+-- A release joins an unsent release of the same hold, replaces one of an older hold and is
+-- dropped behind one of a newer hold
+procedure Release(t: Tile; e: Epoch);
+begin
+  alias tl: tiles[t] do
+    if tl.orel_v & tl.orel.epoch = e then
+      tl.orel.num := tl.orel.num + 1;
+    elsif !tl.orel_v | Newer(e, tl.orel.epoch) then
+      tl.orel := MkRelease(e, 1, false);
+      tl.orel_v := true;
+    endif;
+  end;
+end;
+
 ruleset t: Tile do
   rule "lookup misses"
     LOOKUPS & (t = 0 | LOOKUPS_TILE1) & Ready(t) & !tiles[t].l1_valid & tiles[t].miss = MissIdle &
@@ -1226,13 +1246,25 @@ ruleset t: Tile do
     lrsp[t].cnt > 0 & lreq[t].cnt < LCHAN_CAP
   ==>
   var m: LMsg;
+  var taken: boolean;
+  var owe: boolean;
   begin
     m := lrsp[t].m[0];
     LPop(lrsp[t]);
+    taken := false;
+    owe := false;
     alias tl: tiles[t] do
+      -- Any fill for the miss settles a release that it owes
+      if m.life = tl.life & tl.owed_v & RULE_RELEASE_OWED then
+        Release(t, tl.owed_ep);
+        tl.owed_v := false;
+      endif;
       if m.life != tl.life then
         -- Response to a request from before this tile's reset
       elsif tl.miss != MissWait | m.gen != tl.miss_gen | m.ie != tl.miss_ie then
+        -- A waiting miss owes the release of a tagged answer that it ignores, and its
+        -- current generation is already on its way
+        owe := tl.miss = MissWait;
         if tl.orphans > 0 then
           tl.orphans := tl.orphans - 1;
         else
@@ -1245,21 +1277,25 @@ ruleset t: Tile do
         endif;
         tl.miss_gen := 1 - tl.miss_gen;
         IssueMiss(t);
+        owe := true;
       else
         tl.miss := MissIdle;
         undefine tl.miss_ie;
         undefine tl.miss_li;
         tl.l1_valid := true;
         tl.l1_ver := m.ver;
-        if m.hold & RULE_RELEASE_AT_REQUESTER then
-          -- Release the sequencer once the held walk's answer is taken, joining an unsent
-          -- release of the same hold
-          if tl.orel_v & tl.orel.epoch = m.f then
-            tl.orel.num := tl.orel.num + 1;
-          else
-            tl.orel := MkRelease(m.f, 1, false);
-          endif;
-          tl.orel_v := true;
+        taken := true;
+      endif;
+
+      -- Release the sequencer once the held walk's answer has reached the L1, taken or, with
+      -- the later rules, dropped. A miss still waiting owes the release of an answer that it
+      -- could not take until its next fill, so that the hold lasts until it is answered.
+      if m.hold & RULE_RELEASE_AT_REQUESTER & (taken | RULE_RELEASE_DROPPED) then
+        if owe & RULE_RELEASE_OWED then
+          tl.owed_v := true;
+          tl.owed_ep := m.f;
+        else
+          Release(t, m.f);
         endif;
       endif;
     end;
@@ -1709,6 +1745,8 @@ rule "hold timeout"
 begin
   if (RULE_RELEASE_AT_REQUESTER ? HeldAnswerInFlight() : ReleaseInFlight(seq.hold_tile)) then
     early := early + 1;
+  elsif RULE_RELEASE_AT_REQUESTER & losses = 0 & tile_resets = 0 & seq_resets = 0 then
+    error "hold ran to its limit with nothing lost";
   endif;
   seq.st := SeqIdle;
   undefine seq.hold_tile;

@@ -22,6 +22,7 @@ package wren_pkg;
   localparam int unsigned GenWidth = 3;
   localparam int unsigned ReqNumWidth = 4;
   localparam int unsigned HoldCountWidth = 5;
+  localparam int unsigned ReleaseCountWidth = 2;
   localparam int unsigned CoreTagWidth = 8;
   localparam int unsigned MissIndexWidth = 4;
   localparam int unsigned TokenCountWidth = MissIndexWidth + 1;

@@ -61,8 +61,9 @@ module wren_l1
     output logic      [NumPorts-1:0] miss_event_o,
 
     // Starvation hold release
-    output logic                  release_valid_o,
-    output logic [EpochWidth-1:0] release_epoch_o
+    output logic                         release_valid_o,
+    output logic [       EpochWidth-1:0] release_epoch_o,
+    output logic [ReleaseCountWidth-1:0] release_count_o
 );
 
   // Decoded lookups
@@ -282,6 +283,7 @@ module wren_l1
       .ctrl_i         (ctrl_i),
       .release_valid_o(release_valid_o),
       .release_epoch_o(release_epoch_o),
+      .release_count_o(release_count_o),
       .err_retry_o    (err_retry_o)
   );
 

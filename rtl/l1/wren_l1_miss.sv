@@ -61,8 +61,9 @@ module wren_l1_miss
     input wren_ctrl_t                  ctrl_i,
 
     // Starvation hold release
-    output logic                  release_valid_o,
-    output logic [EpochWidth-1:0] release_epoch_o,
+    output logic                         release_valid_o,
+    output logic [       EpochWidth-1:0] release_epoch_o,
+    output logic [ReleaseCountWidth-1:0] release_count_o,
 
     // Errors
     output wren_err_t err_retry_o
@@ -86,6 +87,9 @@ module wren_l1_miss
   // Fill and retry outcome
   logic [Entries-1:0] fill_for;
   logic [Entries-1:0] fill_accept;
+  logic release_valid;
+  logic [EpochWidth-1:0] release_epoch;
+  logic [ReleaseCountWidth-1:0] release_count;
   logic [NumPorts-1:0] fill_join;
   wren_l1_miss_t leader_req;
   logic [Entries-1:0] at_limit;
@@ -360,49 +364,52 @@ module wren_l1_miss
       .Entries   (Entries),
       .Port      (Port)
   ) u_entries (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .alloc_valid_i (alloc_valid_i),
-      .alloc_i       (alloc_i),
-      .slot_i        (slot),
-      .direct_i      (direct_port),
-      .follows_i     (follows),
-      .follow_index_i(follow_index),
-      .alloc_home_i  (alloc_home),
-      .miss_ready_i  (miss_ready_i),
-      .issue_load_i  (issue_load),
-      .issue_grant_i (issue_grant),
-      .issue_sent_i  (issue_sent),
-      .out_index_i   (out_index_q),
-      .token_i       (token_q),
-      .issue_ok_i    (issue_ok_i),
-      .taken_i       (taken),
-      .fill_valid_i  (fill_valid_i),
-      .fill_i        (fill_i),
-      .clean_valid_i (clean_valid_i),
-      .clean_i       (clean_i),
-      .epoch_i       (epoch_i),
-      .tile_id_i     (tile_id_i),
-      .ctrl_i        (ctrl_i),
-      .state_o       (state_q),
-      .state_next_o  (state_d),
-      .port_o        (port_q),
-      .gen_o         (gen_q),
-      .issue_epoch_o (issue_q),
-      .req_o         (req_q),
-      .answer_o      (answer_q),
-      .home_o        (home_q),
-      .home_next_o   (home_d),
-      .fill_for_o    (fill_for),
-      .fill_accept_o (fill_accept),
-      .fill_join_o   (fill_join),
-      .leader_req_o  (leader_req),
-      .at_limit_o    (at_limit),
-      .limit_pick_o  (limit_pick),
-      .limit_index_o (limit_index),
-      .recall_o      (recall),
-      .drain_o       (drain_q),
-      .drain_next_o  (drain_d)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_i        (alloc_i),
+      .slot_i         (slot),
+      .direct_i       (direct_port),
+      .follows_i      (follows),
+      .follow_index_i (follow_index),
+      .alloc_home_i   (alloc_home),
+      .miss_ready_i   (miss_ready_i),
+      .issue_load_i   (issue_load),
+      .issue_grant_i  (issue_grant),
+      .issue_sent_i   (issue_sent),
+      .out_index_i    (out_index_q),
+      .token_i        (token_q),
+      .issue_ok_i     (issue_ok_i),
+      .taken_i        (taken),
+      .fill_valid_i   (fill_valid_i),
+      .fill_i         (fill_i),
+      .clean_valid_i  (clean_valid_i),
+      .clean_i        (clean_i),
+      .epoch_i        (epoch_i),
+      .tile_id_i      (tile_id_i),
+      .ctrl_i         (ctrl_i),
+      .state_o        (state_q),
+      .state_next_o   (state_d),
+      .port_o         (port_q),
+      .gen_o          (gen_q),
+      .issue_epoch_o  (issue_q),
+      .req_o          (req_q),
+      .answer_o       (answer_q),
+      .home_o         (home_q),
+      .home_next_o    (home_d),
+      .fill_for_o     (fill_for),
+      .fill_accept_o  (fill_accept),
+      .fill_join_o    (fill_join),
+      .leader_req_o   (leader_req),
+      .at_limit_o     (at_limit),
+      .limit_pick_o   (limit_pick),
+      .limit_index_o  (limit_index),
+      .recall_o       (recall),
+      .drain_o        (drain_q),
+      .drain_next_o   (drain_d),
+      .release_valid_o(release_valid),
+      .release_epoch_o(release_epoch),
+      .release_count_o(release_count)
   );
 
   // Load the miss output register
@@ -503,15 +510,16 @@ module wren_l1_miss
   assign install_valid_o = install_valid_q;
   assign install_o = install_q;
 
-  // Release the sequencer's hold once a tagged fill is taken, so that the next broadcast
-  // cannot overtake the starved walk's answer
+  // Register the releases of the sequencer's hold
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_o <= 1'b0;
       release_epoch_o <= '0;
+      release_count_o <= '0;
     end else begin
-      release_valid_o <= (fill_accept != '0) && fill_i.hold;
-      release_epoch_o <= fill_i.epoch;
+      release_valid_o <= release_valid;
+      release_epoch_o <= release_epoch;
+      release_count_o <= release_count;
     end
   end
 

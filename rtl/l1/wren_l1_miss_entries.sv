@@ -83,7 +83,12 @@ module wren_l1_miss_entries
 
     // Answered entries whose request may be inside the home
     output logic [Entries-1:0] drain_o,
-    output logic [Entries-1:0] drain_next_o
+    output logic [Entries-1:0] drain_next_o,
+
+    // Releases of the sequencer's hold
+    output logic                         release_valid_o,
+    output logic [       EpochWidth-1:0] release_epoch_o,
+    output logic [ReleaseCountWidth-1:0] release_count_o
 );
 
   // Entry state
@@ -174,6 +179,19 @@ module wren_l1_miss_entries
   logic [Entries-1:0] drain_d;
   logic [Entries-1:0] drain_start;
   logic [Entries-1:0] drain_end;
+
+  // Releases owed for tagged answers that a waiting entry could not take
+  logic [Entries-1:0] owed_q;
+  logic [Entries-1:0][EpochWidth-1:0] owed_epoch_q;
+  logic [Entries-1:0] fill_here;
+  logic [Entries-1:0] owe;
+  logic [Entries-1:0] settle;
+  logic release_fill;
+  logic settle_fill;
+  logic settle_limit;
+  logic [EpochWidth-1:0] settle_fill_epoch;
+  logic [EpochWidth-1:0] settle_limit_epoch;
+  logic [EpochWidth-1:0] release_newest;
 
   // Lowest set bit of a vector, one-hot
   function automatic logic [Entries-1:0] lowest(logic [Entries-1:0] bits);
@@ -358,12 +376,27 @@ module wren_l1_miss_entries
     end
   end
 
+  // Owe the release of a tagged answer that a leader still waiting for its allocation could
+  // not take, and issue a sent miss again at once. The answer has just left the home, so
+  // the new generation is admitted, and the slice still holds the page, because the hold
+  // keeps every broadcast back until the release. Releasing at once would end the hold
+  // before the miss is answered, and the next broadcast would clean the page again.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      fill_here[i] = fill_ours && (fill_index == MissIndexWidth'(i));
+      owe[i] = fill_here[i] && fill_i.hold && (fill_i.fault == FaultNone) && joinable(state_q[i]) &&
+          !fill_accept[i] && !limit_group[i];
+      settle[i] = owed_q[i] && (fill_here[i] || limit_group[i]);
+    end
+  end
+
   // Collect every reason to issue an entry again. A leader that reissues keeps leading, while
   // a follower or an answered entry starts leading its page.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      restart[i] = (waiting(state_q[i]) && (fill_own[i] || fill_drop[i] || late_drop[i] ||
-                                            reissue[i] || successor[i])) || recall_q[i];
+      restart[i] = (waiting(state_q[i]) &&
+                    (fill_own[i] || fill_drop[i] || late_drop[i] || reissue[i] || successor[i])) ||
+          recall_q[i] || (owe[i] && (state_q[i] == MissWait));
     end
   end
 
@@ -554,6 +587,47 @@ module wren_l1_miss_entries
     end
   end
 
+  // Keep one owed release for each entry, replaced by a later one
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= (owed_q & ~settle) | owe;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (owe[i]) owed_epoch_q[i] <= fill_i.epoch;
+    end
+  end
+
+  // Release for the fill itself, for the fill's entry and for the entry at its retry limit
+  assign release_fill = fill_ours && fill_i.hold && (owe == '0);
+  assign settle_fill = (settle & fill_here) != '0;
+  assign settle_fill_epoch = owed_epoch_q[fill_index[IndexWidth-1:0]];
+  assign settle_limit = (settle & limit_pick & ~fill_here) != '0;
+  assign settle_limit_epoch = owed_epoch_q[limit_index];
+
+  // Give the newest of the three with the number that carry it, since the older ones belong
+  // to a hold that has ended
+  always_comb begin
+    release_newest = release_fill ? fill_i.epoch :
+        (settle_fill ? settle_fill_epoch : settle_limit_epoch);
+    if (settle_fill && epoch_newer(settle_fill_epoch, release_newest)) begin
+      release_newest = settle_fill_epoch;
+    end
+    if (settle_limit && epoch_newer(settle_limit_epoch, release_newest)) begin
+      release_newest = settle_limit_epoch;
+    end
+    release_count_o = ReleaseCountWidth'(release_fill && (fill_i.epoch == release_newest)) +
+        ReleaseCountWidth'(settle_fill && (settle_fill_epoch == release_newest)) +
+        ReleaseCountWidth'(settle_limit && (settle_limit_epoch == release_newest));
+  end
+
+  assign release_valid_o = release_fill || settle_fill || settle_limit;
+  assign release_epoch_o = release_newest;
+
   // Drive the outputs
   assign state_o = state_q;
   assign state_next_o = state_d;
@@ -616,6 +690,15 @@ module wren_l1_miss_entries
 
   OneSuccessor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(successor));
+
+  for (genvar i = 0; i < Entries; i++) begin : g_owed_check
+    OwedOnlyWhileLeading :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !owed_q[i] || joinable(state_q[i]));
+
+    OwedSettledOnlyWithLimitPick :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(settle[i] && limit_group[i] && !fill_here[i]) || limit_pick[i]);
+  end
 
   // Cleaning in the cycle of its match and the recall a cycle later
   // verilog_format: off

@@ -55,8 +55,9 @@ module wren_l1d
     output logic      [DataPorts-1:0] miss_event_o,
 
     // Starvation hold release
-    output logic                  release_valid_o,
-    output logic [EpochWidth-1:0] release_epoch_o
+    output logic                         release_valid_o,
+    output logic [       EpochWidth-1:0] release_epoch_o,
+    output logic [ReleaseCountWidth-1:0] release_count_o
 );
 
   wren_l1 #(
@@ -102,7 +103,8 @@ module wren_l1d
       .lookup_event_o    (lookup_event_o),
       .miss_event_o      (miss_event_o),
       .release_valid_o   (release_valid_o),
-      .release_epoch_o   (release_epoch_o)
+      .release_epoch_o   (release_epoch_o),
+      .release_count_o   (release_count_o)
   );
 
   // Assertions

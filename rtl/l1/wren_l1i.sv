@@ -54,8 +54,9 @@ module wren_l1i
     output logic      miss_event_o,
 
     // Starvation hold release
-    output logic                  release_valid_o,
-    output logic [EpochWidth-1:0] release_epoch_o
+    output logic                         release_valid_o,
+    output logic [       EpochWidth-1:0] release_epoch_o,
+    output logic [ReleaseCountWidth-1:0] release_count_o
 );
 
   wren_l1 #(
@@ -101,7 +102,8 @@ module wren_l1i
       .lookup_event_o    (lookup_event_o),
       .miss_event_o      (miss_event_o),
       .release_valid_o   (release_valid_o),
-      .release_epoch_o   (release_epoch_o)
+      .release_epoch_o   (release_epoch_o),
+      .release_count_o   (release_count_o)
   );
 
   // Assertions

@@ -8,84 +8,86 @@ module wren_sdn
     parameter type fence_rsp_t = wren_fence_rsp_t,
     parameter type inv_msg_t = wren_inv_msg_t
 ) (
-    input  logic                                clk_i,
+    input  logic                                   clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
-    input  logic                                rst_ni,
+    input  logic                                   rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic           [     TileWidth-1:0] tile_id_i,
+    input  logic           [        TileWidth-1:0] tile_id_i,
     // Core fence port
-    input  logic                                fence_valid_i,
-    output logic                                fence_ready_o,
-    input  fence_req_t                          fence_i,
-    output logic                                fence_rsp_valid_o,
-    input  logic                                fence_rsp_ready_i,
-    output fence_rsp_t                          fence_rsp_o,
+    input  logic                                   fence_valid_i,
+    output logic                                   fence_ready_o,
+    input  fence_req_t                             fence_i,
+    output logic                                   fence_rsp_valid_o,
+    input  logic                                   fence_rsp_ready_i,
+    output fence_rsp_t                             fence_rsp_o,
     // Core command port
-    input  logic                                cmd_valid_i,
-    output logic                                cmd_ready_o,
-    input  fence_req_t                          cmd_i,
-    output logic                                cmd_rsp_valid_o,
-    input  logic                                cmd_rsp_ready_i,
-    output fence_rsp_t                          cmd_rsp_o,
+    input  logic                                   cmd_valid_i,
+    output logic                                   cmd_ready_o,
+    input  fence_req_t                             cmd_i,
+    output logic                                   cmd_rsp_valid_o,
+    input  logic                                   cmd_rsp_ready_i,
+    output fence_rsp_t                             cmd_rsp_o,
     // Cluster port
-    output logic                                cluster_out_valid_o,
-    input  logic                                cluster_out_ready_i,
-    output fence_req_t                          cluster_out_o,
-    input  logic                                cluster_out_ack_i,
-    input  logic                                cluster_out_ack_failed_i,
-    input  logic                                cluster_in_valid_i,
-    output logic                                cluster_in_ready_o,
-    input  fence_req_t                          cluster_in_i,
-    output logic                                cluster_in_ack_o,
-    output logic                                cluster_in_ack_failed_o,
+    output logic                                   cluster_out_valid_o,
+    input  logic                                   cluster_out_ready_i,
+    output fence_req_t                             cluster_out_o,
+    input  logic                                   cluster_out_ack_i,
+    input  logic                                   cluster_out_ack_failed_i,
+    input  logic                                   cluster_in_valid_i,
+    output logic                                   cluster_in_ready_o,
+    input  fence_req_t                             cluster_in_i,
+    output logic                                   cluster_in_ack_o,
+    output logic                                   cluster_in_ack_failed_o,
     // Invalidation class of the ring
-    output logic                                inv_tx_valid_o,
-    input  logic                                inv_tx_ready_i,
-    output inv_msg_t                            inv_tx_o,
-    input  logic                                inv_rx_valid_i,
-    input  inv_msg_t                            inv_rx_i,
+    output logic                                   inv_tx_valid_o,
+    input  logic                                   inv_tx_ready_i,
+    output inv_msg_t                               inv_tx_o,
+    input  logic                                   inv_rx_valid_i,
+    input  inv_msg_t                               inv_rx_i,
     // Tile-wide
-    output logic           [    EpochWidth-1:0] epoch_o,
-    output logic                                epoch_valid_o,
-    output logic                                accept_o,
+    output logic           [       EpochWidth-1:0] epoch_o,
+    output logic                                   epoch_valid_o,
+    output logic                                   accept_o,
     // L1 cleaning window
-    output logic                                l1i_clean_valid_o,
-    output logic                                l1d_clean_valid_o,
-    output logic                                l1_clean_start_o,
-    output wren_l1_clean_t                      l1_clean_o,
+    output logic                                   l1i_clean_valid_o,
+    output logic                                   l1d_clean_valid_o,
+    output logic                                   l1_clean_start_o,
+    output wren_l1_clean_t                         l1_clean_o,
     // Slice cleaning
-    output logic                                l2_clean_valid_o,
-    input  logic                                l2_clean_ready_i,
-    output wren_l2_clean_t                      l2_clean_o,
-    input  logic                                l2_clean_done_i,
+    output logic                                   l2_clean_valid_o,
+    input  logic                                   l2_clean_ready_i,
+    output wren_l2_clean_t                         l2_clean_o,
+    input  logic                                   l2_clean_done_i,
     // Walk caches
-    output logic                                pwc_inv_valid_o,
-    output wren_inv_op_t                        pwc_inv_o,
-    input  logic                                pwc_inv_done_i,
+    output logic                                   pwc_inv_valid_o,
+    output wren_inv_op_t                           pwc_inv_o,
+    input  logic                                   pwc_inv_done_i,
     // Walks and queued fills
-    output logic                                mark_valid_o,
-    output wren_inv_op_t                        mark_o,
-    output logic           [    EpochWidth-1:0] mark_epoch_o,
-    input  logic                                mark_done_i,
-    input  logic                                walk_hold_i,
-    input  logic                                hold_marked_i,
-    output logic                                walk_held_o,
+    output logic                                   mark_valid_o,
+    output wren_inv_op_t                           mark_o,
+    output logic           [       EpochWidth-1:0] mark_epoch_o,
+    input  logic                                   mark_done_i,
+    input  logic                                   walk_hold_i,
+    input  logic                                   hold_marked_i,
+    output logic                                   walk_held_o,
     // Taken answers of held walks, from the instruction and data L1s
-    input  logic                                irelease_valid_i,
-    input  logic           [    EpochWidth-1:0] irelease_epoch_i,
-    input  logic                                drelease_valid_i,
-    input  logic           [    EpochWidth-1:0] drelease_epoch_i,
+    input  logic                                   irelease_valid_i,
+    input  logic           [       EpochWidth-1:0] irelease_epoch_i,
+    input  logic           [ReleaseCountWidth-1:0] irelease_count_i,
+    input  logic                                   drelease_valid_i,
+    input  logic           [       EpochWidth-1:0] drelease_epoch_i,
+    input  logic           [ReleaseCountWidth-1:0] drelease_count_i,
     // Tagged answers of a held walk of this tile's slice
-    input  logic                                held_valid_i,
-    input  logic           [HoldCountWidth-1:0] held_count_i,
-    input  logic           [    EpochWidth-1:0] held_epoch_i,
+    input  logic                                   held_valid_i,
+    input  logic           [   HoldCountWidth-1:0] held_count_i,
+    input  logic           [       EpochWidth-1:0] held_epoch_i,
     // Control and events
-    input  wren_ctrl_t                          ctrl_i,
-    output wren_err_t                           err_retry_o,
-    output wren_err_t                           err_fatal_o,
-    output wren_err_t                           err_unexpected_o,
-    output logic                                shootdown_event_o,
-    output logic                                retransmit_event_o
+    input  wren_ctrl_t                             ctrl_i,
+    output wren_err_t                              err_retry_o,
+    output wren_err_t                              err_fatal_o,
+    output wren_err_t                              err_unexpected_o,
+    output logic                                   shootdown_event_o,
+    output logic                                   retransmit_event_o
 );
 
   // Transmit sources, in arbiter order
@@ -440,16 +442,17 @@ module wren_sdn
       .err_fatal_o       (seq_fatal)
   );
 
-  // Release the sequencer's hold for taken fills, counting them in count. A release of the
-  // same epoch joins an unsent one, a newer release replaces it and an older one is dropped,
-  // because no broadcast is newer than the one held after.
+  // Release the sequencer's hold for tagged fills that reached the L1s, counting them in
+  // count. A release of the same epoch joins an unsent one, a newer release replaces it and an
+  // older one is dropped, because no broadcast is newer than the one held after.
   assign drelease_newer = drelease_valid_i && (!irelease_valid_i || epoch_newer(
       drelease_epoch_i, irelease_epoch_i
   ));
   assign release_epoch = drelease_newer ? drelease_epoch_i : irelease_epoch_i;
   assign release_taken =
       (irelease_valid_i && drelease_valid_i && (irelease_epoch_i == drelease_epoch_i)) ?
-      HoldCountWidth'(2) : HoldCountWidth'(1);
+      HoldCountWidth'(irelease_count_i) + HoldCountWidth'(drelease_count_i) :
+      HoldCountWidth'(drelease_newer ? drelease_count_i : irelease_count_i);
   assign release_join = release_valid_q && !release_ready && (release_q.epoch == release_epoch);
   assign release_older = release_valid_q && !release_ready && epoch_newer(
       release_q.epoch, release_epoch
