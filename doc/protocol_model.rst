@@ -820,6 +820,21 @@ testbench's ring model.
        L1 dropped as older than its latest matching invalidation.
      - Every tagged answer is released, against the home tile's count
        (rule 10)
+   * - ``query_waits_on_reset.case``
+     - cluster test ``power_on_tile0_first`` on eight tiles
+     - Tile 0 left reset first, and its query waited on the ring ahead of a
+       tile still in reset. The sequencer repeated it at each period and
+       recorded every repeat as a retransmission, although nothing was lost.
+       The case holds tile 2 in reset while tile 0 resets, once past one
+       period and once so that the first copy comes back just before the
+       period ends.
+     - A query repeat is recorded only once a loss shows (rule 11)
+   * - ``query_lost_recorded.case``, ``query_reply_lost_recorded.case``
+     - the fix of ``query_waits_on_reset.case``
+     - A query copy lost on the way to tile 2, and tile 2's lost reply, must
+       still be recorded, once the next copy comes back and when the repeat
+       is sent.
+     - A query repeat is recorded only once a loss shows (rule 11)
    * - ``query_repeat_unrecorded.case``
      - cluster test ``registers``
      - After a fault-free power-on every tile other than 0 held an
@@ -892,7 +907,7 @@ fields that a message does not use are zero.
         - ``slot``, ``reqnum``, ``sync``, ``status``, ``epoch``, ``op``
       * - epoch query
         - ``InvQuery``, 1, any
-        - ``src``
+        - ``src``, ``reqnum`` (copy number)
       * - query reply
         - ``InvQuery``, 0, tile 0
         - ``src``, ``epoch_valid``, ``epoch``
@@ -1023,11 +1038,18 @@ fields that a message does not use are zero.
 
     After the last answer the home tile sends a count (``InvRelease`` with
     ``hold`` set) with the number of answers it tagged and the walk's start
-    epoch. The L1 that takes a response with ``hold`` set, by installing it
-    or answering the core from it, has its tile send a release
-    (``InvRelease``) with the response's ``epoch`` and the number of such
-    responses in ``count``. The releases come from the requesters, not from
-    the home tile, so they cannot overtake the answers. A tile keeps one
+    epoch. Every response with ``hold`` set that reaches an L1 is released
+    once: its tile sends a release (``InvRelease``) with the response's
+    ``epoch`` and the number of such responses in ``count``. The L1 releases
+    at once a response that it takes, one that reports a fault and one whose
+    miss entry no longer waits for it. A miss entry that still waits and
+    cannot take the response (another generation, or read too early) issues
+    its miss again at once and owes the release until its next response, of
+    any kind, or its retry limit. The ignored response has just left the
+    home, and the hold keeps every broadcast back, so the new request is
+    answered from the slice before the hold ends. The releases come from the
+    requesters, not from the home tile, so they cannot overtake the
+    answers. A tile keeps one
     unsent release and one unsent count. A new one of the same epoch adds
     its number to the unsent one (saturating at 31), one of a newer epoch
     replaces it, and one of an older epoch is dropped, because during a
@@ -1045,8 +1067,9 @@ fields that a message does not use are zero.
     releases may arrive in any order, and before the done. ``SDN_CTRL``
     does not time the hold.
 
-    A release or count that is lost, an answer that its L1 drops or ignores,
-    and a requester or home tile that is reset leave the hold to its limit.
+    A release or count that is lost, a tagged answer that is lost on the
+    ring, and a requester or home tile that is reset leave the hold to its
+    limit.
     A hold that ends at its limit raises a corrected event (bit 3 of the
     retry record's information). The hold is lost in a reset of the
     sequencer, and the recovery flush then marks the walk and asks again.
@@ -1056,7 +1079,11 @@ fields that a message does not use are zero.
     enabled only while no held answer is on its way. With
     ``RULE_HOLD_OUTLASTS_WALK`` false the rule is also enabled once per run
     while the held answer is on its way, which is the hold that ended at the
-    shootdown timeout before this rule.
+    shootdown timeout before this rule. The rule reports an error when it ends a
+    hold in a run with no loss and no reset, so a hold that waits for a
+    release that cannot come is found. With ``RULE_RELEASE_DROPPED`` false an
+    L1 releases only the responses that it takes, and with
+    ``RULE_RELEASE_OWED`` false it releases the others at once.
 
 11. **Request numbers and repeats.** Each slot counts its requests in a
     4-bit number. The tile keeps the timing of the last broadcast it took
@@ -1072,7 +1099,10 @@ fields that a message does not use are zero.
     own one without its done, when the round-robin turn passes its entry, or
     on an epoch query. Every repeat but the one on an epoch query raises a corrected
     retransmission event, because that one follows every sequencer reset,
-    power-on included, whether or not a message was lost. The turn is followed from a *reference*, the first broadcast of a
+    power-on included, whether or not a message was lost. The sequencer's repeat
+    of the query is recorded only once a copy or a reply shows lost
+    (interface specification, Shootdown), because at power-on a copy can wait
+    for a tile in reset for longer than a period. The turn is followed from a *reference*, the first broadcast of a
     queued request heard after the send. A later broadcast whose entry lies
     after the reference and not before the slot's entry, or any other entry
     when the reference is the slot's entry itself, passes it. This is exact
