@@ -1,4 +1,5 @@
 sdn/wren_sdn_wait.sv
+sdn/wren_sdn_fabric.sv
 sdn/wren_sdn_slots.sv
 sdn/wren_sdn_queue.sv
 sdn/wren_sdn_seq.sv

@@ -9,6 +9,7 @@ module wren_tile
     parameter type lookup_rsp_t = wren_lookup_rsp_t,
     parameter type fence_req_t = wren_fence_req_t,
     parameter type fence_rsp_t = wren_fence_rsp_t,
+    parameter type cluster_tag_t = wren_cluster_tag_t,
     parameter type ring_flits_t = wren_ring_flits_t,
     parameter type ring_credits_t = wren_ring_credits_t,
     parameter type axi_ax_t = wren_axi_ax_t,
@@ -53,16 +54,18 @@ module wren_tile
     output fence_rsp_t cmd_rsp_o,
 
     // Cluster port
-    output logic       cluster_out_valid_o,
-    input  logic       cluster_out_ready_i,
-    output fence_req_t cluster_out_o,
-    input  logic       cluster_out_ack_i,
-    input  logic       cluster_out_ack_failed_i,
-    input  logic       cluster_in_valid_i,
-    output logic       cluster_in_ready_o,
-    input  fence_req_t cluster_in_i,
-    output logic       cluster_in_ack_o,
-    output logic       cluster_in_ack_failed_o,
+    output logic         cluster_out_valid_o,
+    input  logic         cluster_out_ready_i,
+    output fence_req_t   cluster_out_o,
+    output cluster_tag_t cluster_out_tag_o,
+    input  logic         cluster_out_ack_i,
+    input  cluster_tag_t cluster_out_ack_tag_i,
+    input  logic         cluster_out_ack_failed_i,
+    input  logic         cluster_in_valid_i,
+    output logic         cluster_in_ready_o,
+    input  fence_req_t   cluster_in_i,
+    output logic         cluster_in_ack_o,
+    output logic         cluster_in_ack_failed_o,
 
     // Ring
     output ring_flits_t   ring_out_o,
@@ -594,7 +597,10 @@ module wren_tile
 
   // Shootdown engine
   wren_sdn #(
-      .Cfg(Cfg)
+      .Cfg          (Cfg),
+      .fence_req_t  (fence_req_t),
+      .fence_rsp_t  (fence_rsp_t),
+      .cluster_tag_t(cluster_tag_t)
   ) u_sdn (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_n),
@@ -614,7 +620,9 @@ module wren_tile
       .cluster_out_valid_o     (cluster_out_valid_o),
       .cluster_out_ready_i     (cluster_out_ready_i),
       .cluster_out_o           (cluster_out_o),
+      .cluster_out_tag_o       (cluster_out_tag_o),
       .cluster_out_ack_i       (cluster_out_ack_i),
+      .cluster_out_ack_tag_i   (cluster_out_ack_tag_i),
       .cluster_out_ack_failed_i(cluster_out_ack_failed_i),
       .cluster_in_valid_i      (cluster_in_valid_i),
       .cluster_in_ready_o      (cluster_in_ready_o),

@@ -45,6 +45,7 @@ module wren_csr_model
   int unsigned miss_ctrl;
   int unsigned sdn_ctrl;
   int unsigned walk_ctrl;
+  int unsigned fabric_ctrl;
   int unsigned enable;
   int unsigned irq_enable;
   int unsigned armed;
@@ -82,6 +83,7 @@ module wren_csr_model
       return h("WREN_SDN_CTRL_TIMEOUT_MASK") | h("WREN_SDN_CTRL_RETRIES_MASK");
     end
     if (offset == h("WREN_WALK_CTRL")) return h("WREN_WALK_CTRL_RESTART_LIMIT_MASK");
+    if (offset == h("WREN_FABRIC_CTRL")) return h("WREN_FABRIC_CTRL_TIMEOUT_MASK");
     if (offset == h("WREN_ENABLE")) return h("WREN_ENABLE_PWC_MASK") | h("WREN_ENABLE_L2_MASK");
     if (offset == h("WREN_RAS_IRQ_ENABLE")) return h("WREN_RAS_IRQ_ENABLE_SEVERITY_MASK");
     return 0;
@@ -150,6 +152,8 @@ module wren_csr_model
         ), h(
             "WREN_ENABLE"
         ), h(
+            "WREN_FABRIC_CTRL"
+        ), h(
             "WREN_RAS_STATUS"
         ), h(
             "WREN_RAS_IRQ_ENABLE"
@@ -192,6 +196,7 @@ module wren_csr_model
     if (addr == h("WREN_SDN_CTRL")) return sdn_ctrl;
     if (addr == h("WREN_WALK_CTRL")) return walk_ctrl;
     if (addr == h("WREN_ENABLE")) return enable;
+    if (addr == h("WREN_FABRIC_CTRL")) return fabric_ctrl;
     if (addr == h("WREN_RAS_STATUS")) begin
       for (int s = 0; s < NumErrSources; s++) begin
         if (rec_valid[s]) value |= 1 << s;
@@ -267,6 +272,7 @@ module wren_csr_model
     sdn_ctrl = field("WREN_SDN_CTRL_TIMEOUT", Cfg.sdn_timeout) |
         field("WREN_SDN_CTRL_RETRIES", Cfg.sdn_retries);
     walk_ctrl = field("WREN_WALK_CTRL_RESTART_LIMIT", Cfg.walk_restart_limit);
+    fabric_ctrl = field("WREN_FABRIC_CTRL_TIMEOUT", Cfg.fabric_timeout);
     enable = h("WREN_ENABLE_PWC_MASK") | h("WREN_ENABLE_L2_MASK");
     irq_enable = 0;
     armed = 0;
@@ -309,6 +315,8 @@ module wren_csr_model
             "WREN_ENABLE_PWC", enable
         ) || ctrl_i.l2_enable != get_field(
             "WREN_ENABLE_L2", enable
+        ) || ctrl_i.fabric_timeout != get_field(
+            "WREN_FABRIC_CTRL_TIMEOUT", fabric_ctrl
         )) begin
       fail($sformatf("ctrl_o %p differs from the control registers", ctrl_i));
     end
@@ -397,6 +405,8 @@ module wren_csr_model
             walk_ctrl = (walk_ctrl & ~mask) | (bits & writable(write_addr));
           end else if (write_addr == h("WREN_ENABLE")) begin
             enable = (enable & ~mask) | (bits & writable(write_addr));
+          end else if (write_addr == h("WREN_FABRIC_CTRL")) begin
+            fabric_ctrl = (fabric_ctrl & ~mask) | (bits & writable(write_addr));
           end else if (write_addr == h("WREN_RAS_IRQ_ENABLE")) begin
             irq_enable = (irq_enable & ~mask) | (bits & writable(write_addr));
           end else if (write_addr == h("WREN_RAS_INJECT")) begin

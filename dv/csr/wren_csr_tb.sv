@@ -340,6 +340,7 @@ module wren_csr_tb;
       h("WREN_SDN_CTRL"),
       h("WREN_WALK_CTRL"),
       h("WREN_ENABLE"),
+      h("WREN_FABRIC_CTRL"),
       h("WREN_RAS_STATUS"),
       h("WREN_RAS_IRQ_ENABLE"),
       h("WREN_RAS_INJECT")
@@ -393,6 +394,7 @@ module wren_csr_tb;
     wren_timeout_reg_t timeout;
     wren_walk_ctrl_reg_t walk;
     wren_enable_reg_t enable;
+    wren_fabric_ctrl_reg_t fabric;
     wren_ras_status_reg_t status;
     wren_irq_enable_reg_t irq_en;
     wren_inject_reg_t inj;
@@ -408,6 +410,7 @@ module wren_csr_tb;
     compare_define("WREN_SDN_CTRL", RegSdnCtrl);
     compare_define("WREN_WALK_CTRL", RegWalkCtrl);
     compare_define("WREN_ENABLE", RegEnable);
+    compare_define("WREN_FABRIC_CTRL", RegFabricCtrl);
     compare_define("WREN_RAS_STATUS", RegRasStatus);
     compare_define("WREN_RAS_IRQ_ENABLE", RegRasIrqEnable);
     compare_define("WREN_RAS_INJECT", RegRasInject);
@@ -493,6 +496,9 @@ module wren_csr_tb;
     enable = '0;
     enable.l2_enable = 1'b1;
     compare_field("WREN_ENABLE_L2", 32'(enable));
+    fabric = '0;
+    fabric.timeout = '1;
+    compare_field("WREN_FABRIC_CTRL_TIMEOUT", 32'(fabric));
 
     status = '0;
     status.valid = '1;
@@ -603,6 +609,7 @@ module wren_csr_tb;
     check(get_field("WREN_CONFIG0_TILE_ID", value) == tile_id, "CONFIG0 tile ID");
     check(ctrl.miss_timeout == TimeoutWidth'(Cfg.miss_timeout), "ctrl_o miss timeout");
     check(ctrl.pwc_enable && ctrl.l2_enable, "ctrl_o enables");
+    check(ctrl.fabric_timeout == FabricTimeoutWidth'(Cfg.fabric_timeout), "ctrl_o fabric timeout");
     end_test();
   endtask
 
@@ -633,6 +640,7 @@ module wren_csr_tb;
       h("WREN_SDN_CTRL"),
       h("WREN_WALK_CTRL"),
       h("WREN_ENABLE"),
+      h("WREN_FABRIC_CTRL"),
       h("WREN_RAS_IRQ_ENABLE")
     };
     for (int i = 0; i < 400; i++) begin
@@ -652,6 +660,10 @@ module wren_csr_tb;
     check(ctrl.miss_timeout == '1 && ctrl.miss_retries == '1, "ctrl_o follows MISS_CTRL");
     apb_write(h("WREN_ENABLE"), 0);
     check(!ctrl.pwc_enable && !ctrl.l2_enable, "ctrl_o enables cleared");
+    apb_write(h("WREN_FABRIC_CTRL"), 32'hffff_ffff);
+    apb_read(h("WREN_FABRIC_CTRL"), value);
+    check(value == h("WREN_FABRIC_CTRL_TIMEOUT_MASK"), "FABRIC_CTRL keeps only its field");
+    check(ctrl.fabric_timeout == '1, "ctrl_o follows FABRIC_CTRL");
     end_test();
   endtask
 
@@ -673,7 +685,7 @@ module wren_csr_tb;
       end
     end
     note($sformatf("%0d of 1024 word addresses answered PSLVERR", unmapped));
-    check(unmapped == 1024 - 11 - 2 * NumErrSources - 2 * NumCounters, "unmapped word count");
+    check(unmapped == 1024 - 12 - 2 * NumErrSources - 2 * NumCounters, "unmapped word count");
     for (int i = 0; i < 200; i++) begin
       value = $urandom_range(4095);
       apb_access(1'($urandom), value, $urandom, 4'($urandom), rdata, error, aborted);

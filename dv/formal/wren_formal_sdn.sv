@@ -15,6 +15,7 @@ module wren_formal_sdn
     input wren_fence_req_t [           1:0] inbound_op_i,
     input logic            [           1:0] fabric_go_i,
     input logic            [           1:0] fabric_failed_i,
+    input logic            [           1:0] fabric_stray_i,
     input logic            [1:0][      3:0] clean_go_i,
     input logic            [           1:0] walk_hold_i,
     input logic            [           1:0] release_i,
@@ -26,6 +27,7 @@ module wren_formal_sdn
 
   logic [1:0] fence_once;
   logic [1:0] cmd_once;
+  logic [1:0] cmd_after_ack;
   logic [1:0] inbound_once;
   logic [1:0] done_after_all;
   logic ack_for_broadcast;
@@ -83,6 +85,7 @@ module wren_formal_sdn
       .inbound_op_i        (booting ? '0 : inbound_op_i),
       .fabric_go_i         (booting ? '1 : fabric_go_i),
       .fabric_failed_i     (booting ? '0 : fabric_failed_i),
+      .fabric_stray_i      (booting ? '0 : fabric_stray_i),
       .clean_go_i          (booting ? '1 : clean_go_i),
       .walk_hold_i         (booting ? '0 : walk_hold_i),
       .release_i           (booting ? '0 : release_i),
@@ -92,6 +95,7 @@ module wren_formal_sdn
       .silent_i            (booting ? '0 : silent_i),
       .fence_once_o        (fence_once),
       .cmd_once_o          (cmd_once),
+      .cmd_after_ack_o     (cmd_after_ack),
       .inbound_once_o      (inbound_once),
       .done_after_all_o    (done_after_all),
       .ack_for_broadcast_o (ack_for_broadcast),
@@ -200,6 +204,7 @@ module wren_formal_sdn
     if (rst_ni) begin
       FenceAnsweredOnce : assert (fence_once == '1);
       CommandAnsweredOnce : assert (cmd_once == '1);
+      CommandAfterItsAck : assert (cmd_after_ack == '1);
       InboundAckedOnce : assert (inbound_once == '1);
       DoneAfterEveryTile : assert (done_after_all == '1);
       AckCountedForItsBroadcast : assert (ack_for_broadcast);

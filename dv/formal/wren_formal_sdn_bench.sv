@@ -29,6 +29,7 @@ module wren_formal_sdn_bench
     input  wren_fence_req_t [           1:0] inbound_op_i,
     input  logic            [           1:0] fabric_go_i,
     input  logic            [           1:0] fabric_failed_i,
+    input  logic            [           1:0] fabric_stray_i,
     input  logic            [1:0][      3:0] clean_go_i,
     input  logic            [           1:0] walk_hold_i,
     input  logic            [           1:0] release_i,
@@ -39,6 +40,7 @@ module wren_formal_sdn_bench
     // Properties, each high when it holds
     output logic            [           1:0] fence_once_o,
     output logic            [           1:0] cmd_once_o,
+    output logic            [           1:0] cmd_after_ack_o,
     output logic            [           1:0] inbound_once_o,
     output logic            [           1:0] done_after_all_o,
     output logic                             ack_for_broadcast_o,
@@ -75,6 +77,7 @@ module wren_formal_sdn_bench
   logic [1:0] cmd_rsp_go;
   logic [1:0] inbound_new;
   logic [1:0] fabric_go;
+  logic [1:0] fabric_stray;
   logic [1:0][3:0] clean_go;
   logic [1:0] walk_hold;
   logic [1:0] release_valid;
@@ -87,6 +90,7 @@ module wren_formal_sdn_bench
   assign cmd_rsp_go = Prompt ? '1 : cmd_rsp_ready_i;
   assign inbound_new = Prompt ? '0 : inbound_new_i;
   assign fabric_go = Prompt ? '1 : fabric_go_i;
+  assign fabric_stray = Prompt ? '0 : fabric_stray_i;
   assign clean_go = Prompt ? '1 : clean_go_i;
   assign walk_hold = Prompt ? '0 : walk_hold_i;
   assign release_valid = Prompt ? '0 : release_i;
@@ -104,6 +108,7 @@ module wren_formal_sdn_bench
   localparam logic [1:0] SlotWait = 2'd1;
   localparam int unsigned Originator = 0;
   localparam int unsigned Inbound = 1;
+  localparam logic [ErrInfoWidth-2:0] StrayAckBits = (ErrInfoWidth - 1)'(1) << 9;
 
   wren_ctrl_t ctrl;
 
@@ -121,8 +126,13 @@ module wren_formal_sdn_bench
   wren_fence_rsp_t [NumTiles-1:0] cmd_rsp;
   logic [NumTiles-1:0] out_valid;
   logic [NumTiles-1:0] out_ready;
+  wren_cluster_tag_t [NumTiles-1:0] out_tag;
   logic [NumTiles-1:0] out_ack;
+  wren_cluster_tag_t [NumTiles-1:0] out_ack_tag;
   logic [NumTiles-1:0] out_ack_failed;
+  logic [NumTiles-1:0] out_ack_own;
+  logic [NumTiles-1:0] out_ack_own_failed;
+  logic [NumTiles-1:0] stray_sent_q;
   logic [NumTiles-1:0] in_valid;
   logic [NumTiles-1:0] in_ready;
   wren_fence_req_t [NumTiles-1:0] in_req;
@@ -161,6 +171,7 @@ module wren_formal_sdn_bench
     ctrl.miss_timeout = TimeoutWidth'(Cfg.miss_timeout);
     ctrl.miss_retries = RetryWidth'(Cfg.miss_retries);
     ctrl.walk_restart_limit = RetryWidth'(Cfg.walk_restart_limit);
+    ctrl.fabric_timeout = FabricTimeoutWidth'(Cfg.fabric_timeout);
   end
 
   // Keep the operand fields that steer the cleaning, and one address and ASID bit
@@ -181,6 +192,8 @@ module wren_formal_sdn_bench
     logic [WaitWidth-1:0] cmd_rsp_wait_q;
     logic [WaitWidth-1:0] out_wait_q;
     logic out_pending_q;
+    wren_cluster_tag_t own_tag_q;
+    wren_cluster_tag_t earlier_tag_q;
     logic [WaitWidth-1:0] ack_wait_q;
     logic mark_pending_q;
     logic [WaitWidth-1:0] mark_wait_q;
@@ -211,7 +224,9 @@ module wren_formal_sdn_bench
         .cluster_out_valid_o     (out_valid[tile]),
         .cluster_out_ready_i     (out_ready[tile]),
         .cluster_out_o           (),
+        .cluster_out_tag_o       (out_tag[tile]),
         .cluster_out_ack_i       (out_ack[tile]),
+        .cluster_out_ack_tag_i   (out_ack_tag[tile]),
         .cluster_out_ack_failed_i(out_ack_failed[tile]),
         .cluster_in_valid_i      (in_valid[tile]),
         .cluster_in_ready_o      (in_ready[tile]),
@@ -300,24 +315,40 @@ module wren_formal_sdn_bench
       end
     end
 
-    // Fabric side of the cluster port, acknowledging each outbound invalidate once
+    // Fabric side of the cluster port, acknowledging each outbound invalidate once with its
+    // tag. A stray ack, when chosen, names the tag on offer before its handshake, the previous
+    // invalidate's while one waits, or else the last one's, so it never names a waiting
+    // invalidate after its handshake.
     assign out_ready[tile] = fabric_go[tile] || (out_wait_q == WaitLimit);
-    assign out_ack[tile] = out_pending_q && (fabric_go[tile] || (ack_wait_q == WaitLimit));
+    assign out_ack_own[tile] = out_pending_q && (fabric_go[tile] || (ack_wait_q == WaitLimit));
+    assign out_ack_own_failed[tile] = out_ack_own[tile] && fabric_failed_i[tile];
+    assign out_ack[tile] = out_ack_own[tile] || fabric_stray[tile];
     assign out_ack_failed[tile] = out_ack[tile] && fabric_failed_i[tile];
+    assign out_ack_tag[tile] = out_ack_own[tile] ? own_tag_q :
+        (out_valid[tile] && !out_ready[tile]) ? out_tag[tile] :
+        out_pending_q ? earlier_tag_q : own_tag_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         out_wait_q <= '0;
         out_pending_q <= 1'b0;
+        own_tag_q <= '0;
+        earlier_tag_q <= '0;
         ack_wait_q <= '0;
+        stray_sent_q[tile] <= 1'b0;
       end else begin
         out_wait_q <= (out_valid[tile] && !out_ready[tile]) ? out_wait_q + 1'b1 : '0;
         if (out_valid[tile] && out_ready[tile]) begin
           out_pending_q <= 1'b1;
-        end else if (out_ack[tile]) begin
+          own_tag_q <= out_tag[tile];
+          earlier_tag_q <= own_tag_q;
+        end else if (out_ack_own[tile]) begin
           out_pending_q <= 1'b0;
         end
-        ack_wait_q <= (out_pending_q && !out_ack[tile]) ? ack_wait_q + 1'b1 : '0;
+        ack_wait_q <= (out_pending_q && !out_ack_own[tile]) ? ack_wait_q + 1'b1 : '0;
+        if (fabric_stray[tile] && !out_ack_own[tile]) begin
+          stray_sent_q[tile] <= 1'b1;
+        end
       end
     end
 
@@ -497,6 +528,7 @@ module wren_formal_sdn_bench
   logic [NumTiles-1:0] inbound_open_q;
   logic [NumTiles-1:0][EpochWidth-1:0] orig_floor_q;
   logic [NumTiles-1:0][EpochWidth-1:0] inbound_floor_q;
+  logic [NumTiles-1:0] cmd_acked_q;
   logic [NumTiles-1:0] fence_take;
   logic [NumTiles-1:0] cmd_take;
   logic [NumTiles-1:0] inbound_take;
@@ -513,6 +545,7 @@ module wren_formal_sdn_bench
     if (!rst_ni) begin
       fence_open_q <= '0;
       cmd_open_q <= '0;
+      cmd_acked_q <= '0;
       inbound_open_q <= '0;
       orig_floor_q <= '0;
       inbound_floor_q <= '0;
@@ -535,6 +568,11 @@ module wren_formal_sdn_bench
         end else if (cmd_end[tile]) begin
           cmd_open_q[tile] <= 1'b0;
         end
+        if (cmd_take[tile]) begin
+          cmd_acked_q[tile] <= 1'b0;
+        end else if (out_ack_own[tile]) begin
+          cmd_acked_q[tile] <= 1'b1;
+        end
         if (inbound_take[tile]) begin
           inbound_open_q[tile] <= 1'b1;
         end else if (in_ack[tile]) begin
@@ -551,6 +589,10 @@ module wren_formal_sdn_bench
         !(fence_take[tile] && fence_open_q[tile]);
     assign cmd_once_o[tile] = (!cmd_rsp_valid[tile] || cmd_open_q[tile]) &&
         !(cmd_take[tile] && cmd_open_q[tile]);
+
+    // A command is answered only after the fabric's own ack of its invalidate, since that ack
+    // comes well within the fabric timeout
+    assign cmd_after_ack_o[tile] = !cmd_rsp_valid[tile] || cmd_acked_q[tile];
     assign inbound_once_o[tile] = (!in_ack[tile] || inbound_open_q[tile]) &&
         !(inbound_take[tile] && inbound_open_q[tile]);
 
@@ -785,7 +827,7 @@ module wren_formal_sdn_bench
         end
         if (cmd_take[tile]) begin
           fabric_failed_seen_q[tile] <= 1'b0;
-        end else if (out_ack_failed[tile]) begin
+        end else if (out_ack_own_failed[tile]) begin
           fabric_failed_seen_q[tile] <= 1'b1;
         end
       end
@@ -885,8 +927,10 @@ module wren_formal_sdn_bench
 
     assign inbound_ok_o[tile] = inbound_good;
 
-    // Every message reaches a receiver that takes it
-    assign no_unexpected_o[tile] = !err_unexpected[tile].valid;
+    // Every message reaches a receiver that takes it, and only a stray ack that the fabric sent
+    // is recorded as one
+    assign no_unexpected_o[tile] = !err_unexpected[tile].valid ||
+        (stray_sent_q[tile] && (err_unexpected[tile].info[ErrInfoWidth-1:1] == StrayAckBits));
   end
 
   // The sequencer's fatal record names at least one tile, and a tile that it does not name holds

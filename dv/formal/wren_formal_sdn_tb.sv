@@ -48,6 +48,7 @@ module wren_formal_sdn_tb
   wren_fence_req_t [1:0] inbound_op;
   logic [1:0] fabric_go;
   logic [1:0] fabric_failed;
+  logic [1:0] fabric_stray;
   logic [1:0][3:0] clean_go;
   logic [1:0] walk_hold;
   logic [1:0] release_valid;
@@ -84,6 +85,7 @@ module wren_formal_sdn_tb
       .inbound_op_i         (inbound_op),
       .fabric_go_i          (fabric_go),
       .fabric_failed_i      (fabric_failed),
+      .fabric_stray_i       (fabric_stray),
       .clean_go_i           (clean_go),
       .walk_hold_i          (walk_hold),
       .release_i            (release_valid),
@@ -93,6 +95,7 @@ module wren_formal_sdn_tb
       .silent_i             (silent),
       .fence_once_o         (),
       .cmd_once_o           (),
+      .cmd_after_ack_o      (),
       .inbound_once_o       (),
       .done_after_all_o     (),
       .ack_for_broadcast_o  (),
@@ -139,6 +142,7 @@ module wren_formal_sdn_tb
       inbound_op[tile] = wren_fence_req_t'({$urandom, $urandom, $urandom, $urandom});
       fabric_go[tile] = $urandom_range(1);
       fabric_failed[tile] = ($urandom_range(7) == 0);
+      fabric_stray[tile] = ($urandom_range(31) == 0);
       clean_go[tile] = 4'($urandom);
       walk_hold[tile] = ($urandom_range(15) == 0);
       release_valid[tile] = ($urandom_range(15) == 0);
@@ -207,6 +211,10 @@ module wren_formal_sdn_tb
       (u_bench.cmd_rsp_valid[tile] |-> u_bench.cmd_open_q[tile]) and
       (u_bench.cmd_take[tile] |-> !u_bench.cmd_open_q[tile]));
 
+    CommandAfterItsAck :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_bench.cmd_rsp_valid[tile] |-> u_bench.cmd_acked_q[tile]);
+
     InboundAckedOnce :
     assert property (@(posedge clk) disable iff (!rst_n)
       (u_bench.in_ack[tile] |-> u_bench.inbound_open_q[tile]) and
@@ -272,7 +280,9 @@ module wren_formal_sdn_tb
 
   for (genvar tile = 0; tile < 2; tile++) begin : gen_message_twin
     NoUnexpectedMessage :
-    assert property (@(posedge clk) disable iff (!rst_n) !u_bench.err_unexpected[tile].valid);
+    assert property (@(posedge clk) disable iff (!rst_n)
+      u_bench.err_unexpected[tile].valid |-> u_bench.stray_sent_q[tile] &&
+      (u_bench.err_unexpected[tile].info[ErrInfoWidth-1:1] == u_bench.StrayAckBits));
   end
 
   // Counted on the bench's age of the failed broadcast's done

@@ -10,6 +10,7 @@ module wren_sdn_tb
   localparam int unsigned Timeout = 32 * NumTiles;
   localparam int unsigned Retries = 2;
   localparam int unsigned HoldLimit = 32 * Timeout;
+  localparam int unsigned FabricTimeout = (1 << FabricTimeoutWidth) - 1;
 
   function automatic wren_cfg_t tb_cfg();
     wren_cfg_t cfg;
@@ -57,7 +58,9 @@ module wren_sdn_tb
   logic cluster_out_valid[NumTiles];
   logic cluster_out_ready[NumTiles];
   wren_fence_req_t cluster_out[NumTiles];
+  wren_cluster_tag_t cluster_out_tag[NumTiles];
   logic cluster_out_ack[NumTiles];
+  wren_cluster_tag_t cluster_out_ack_tag[NumTiles];
   logic cluster_out_ack_failed[NumTiles];
   logic cluster_in_valid[NumTiles];
   logic cluster_in_ready[NumTiles];
@@ -122,7 +125,9 @@ module wren_sdn_tb
         .cluster_out_valid_o     (cluster_out_valid[tile]),
         .cluster_out_ready_i     (cluster_out_ready[tile]),
         .cluster_out_o           (cluster_out[tile]),
+        .cluster_out_tag_o       (cluster_out_tag[tile]),
         .cluster_out_ack_i       (cluster_out_ack[tile]),
+        .cluster_out_ack_tag_i   (cluster_out_ack_tag[tile]),
         .cluster_out_ack_failed_i(cluster_out_ack_failed[tile]),
         .cluster_in_valid_i      (cluster_in_valid[tile]),
         .cluster_in_ready_o      (cluster_in_ready[tile]),
@@ -213,6 +218,23 @@ module wren_sdn_tb
   bit tile_stuck[NumTiles];
   bit fabric_silent[NumTiles];
   bit fabric_fails[NumTiles];
+
+  // Fabric controls of the cases: acks kept through a reset of the tile, the ready level (0 low,
+  // 1 random) and one ack to send with a chosen tag
+  typedef enum int {
+    AckLast,
+    AckPrevious,
+    AckOther,
+    AckOffered
+  } ack_pick_e;
+  bit fabric_keep[NumTiles];
+  bit fabric_ready_random[NumTiles];
+  bit inject_pending[NumTiles];
+  ack_pick_e inject_pick[NumTiles];
+  bit inject_failed[NumTiles];
+  bit ready_next[NumTiles];
+  wren_cluster_tag_t fabric_last_tag[NumTiles];
+  wren_cluster_tag_t fabric_previous_tag[NumTiles];
   bit tx_blocked[NumTiles];
   int unsigned dropped_flits;
 
@@ -389,9 +411,15 @@ module wren_sdn_tb
   int hold_timeouts_seen;
   int unexpected_seen;
   int fabric_delay[NumTiles][$];
+  wren_cluster_tag_t fabric_tag[NumTiles][$];
+  int strays_seen[NumTiles];
+  int fabric_fatals_seen[NumTiles];
+  logic [ErrInfoWidth-1:0] fabric_fatal_info[NumTiles];
 
   always @(posedge clk) begin
     for (int tile = 0; tile < NumTiles; tile++) begin
+      bit raise_ready;
+      raise_ready = 1'b0;
       l2_clean_done[tile] <= 1'b0;
       pwc_inv_done[tile] <= 1'b0;
       mark_done[tile] <= 1'b0;
@@ -401,7 +429,10 @@ module wren_sdn_tb
         l2_delay[tile].delete();
         pwc_delay[tile].delete();
         mark_delay[tile].delete();
-        fabric_delay[tile].delete();
+        if (!fabric_keep[tile]) begin
+          fabric_delay[tile].delete();
+          fabric_tag[tile].delete();
+        end
         l2_clean_ready[tile] <= 1'b0;
       end else begin
         l2_clean_ready[tile] <= !tile_stuck[tile] && ($urandom_range(3) != 0);
@@ -446,19 +477,54 @@ module wren_sdn_tb
                                  epoch: l1_clean[tile].epoch});
         end
 
-        // Fabric acknowledges a global invalidate after a delay
+        // Fabric acknowledges a global invalidate after a delay, returning its tag
         if (cluster_out_valid[tile] && cluster_out_ready[tile]) begin
           fabric_delay[tile].push_back(1 + $urandom_range(6));
+          fabric_tag[tile].push_back(cluster_out_tag[tile]);
+          fabric_previous_tag[tile] = fabric_last_tag[tile];
+          fabric_last_tag[tile] = cluster_out_tag[tile];
         end
         foreach (fabric_delay[tile][index]) fabric_delay[tile][index]--;
         if ((fabric_delay[tile].size() != 0) && (fabric_delay[tile][0] <= 0) &&
             !fabric_silent[tile]) begin
           void'(fabric_delay[tile].pop_front());
           cluster_out_ack[tile] <= 1'b1;
+          cluster_out_ack_tag[tile] <= fabric_tag[tile].pop_front();
           cluster_out_ack_failed[tile] <= fabric_fails[tile];
         end
+
+        raise_ready = ready_next[tile];
+        ready_next[tile] = 1'b0;
+
+        // Send the ack a case asks for. An ack with the offered tag goes out while valid is
+        // high and ready low, and ready rises in the next cycle, so it comes one cycle before
+        // the handshake.
+        if (inject_pending[tile]) begin
+          if (inject_pick[tile] != AckOffered) begin
+            cluster_out_ack[tile] <= 1'b1;
+            cluster_out_ack_failed[tile] <= inject_failed[tile];
+            cluster_out_ack_tag[tile] <= fabric_last_tag[tile];
+            if (inject_pick[tile] == AckPrevious) begin
+              cluster_out_ack_tag[tile] <= fabric_previous_tag[tile];
+            end else if (inject_pick[tile] == AckOther) begin
+              cluster_out_ack_tag[tile] <= fabric_last_tag[tile] ^ wren_cluster_tag_t'(1);
+            end
+            inject_pending[tile] = 1'b0;
+          end else if (cluster_out_valid[tile] && !cluster_out_ready[tile]) begin
+            cluster_out_ack[tile] <= 1'b1;
+            cluster_out_ack_failed[tile] <= inject_failed[tile];
+            cluster_out_ack_tag[tile] <= cluster_out_tag[tile];
+            inject_pending[tile] = 1'b0;
+            ready_next[tile] = 1'b1;
+          end
+        end
       end
-      cluster_out_ready[tile] <= $urandom_range(1) != 0;
+      if (raise_ready) begin
+        fabric_ready_random[tile] = 1'b1;
+        cluster_out_ready[tile] <= 1'b1;
+      end else begin
+        cluster_out_ready[tile] <= fabric_ready_random[tile] && ($urandom_range(1) != 0);
+      end
       fence_rsp_ready[tile] <= $urandom_range(3) != 0;
       cmd_rsp_ready[tile] <= $urandom_range(3) != 0;
 
@@ -473,6 +539,13 @@ module wren_sdn_tb
       if (rst_n[tile] && err_retry[tile].valid && err_retry[tile].info[2]) seq_retry_seen++;
       if (rst_n[tile] && err_retry[tile].valid && err_retry[tile].info[3]) hold_timeouts_seen++;
       if (rst_n[tile] && err_unexpected[tile].valid) unexpected_seen++;
+      if (rst_n[tile] && err_unexpected[tile].valid && err_unexpected[tile].info[10]) begin
+        strays_seen[tile]++;
+      end
+      if (rst_n[tile] && err_fatal[tile].valid && err_fatal[tile].info[8]) begin
+        fabric_fatals_seen[tile]++;
+        fabric_fatal_info[tile] = err_fatal[tile].info;
+      end
     end
   end
 
@@ -699,10 +772,19 @@ module wren_sdn_tb
     end
   end
 
-  // Check command responses
+  // Check command responses against the cluster port's rules: the one ack that names the
+  // command's tag, in or after its handshake cycle and within the timeout, answers it, and every
+  // other ack is stray
   bit cmd_open[NumTiles];
   bit cmd_sent[NumTiles];
   bit cmd_fabric_acked[NumTiles];
+  bit cmd_fabric_failed[NumTiles];
+  bit cmd_timed_out[NumTiles];
+  int unsigned cmd_age[NumTiles];
+  wren_cluster_tag_t cmd_tag[NumTiles];
+  int strays_expected[NumTiles];
+  int fabric_fatals_expected[NumTiles];
+  wren_cluster_tag_t timed_out_tag[NumTiles];
   bit cmd_slice_seen[NumTiles][NumTiles];
   int cmd_rsp_errors;
   always @(posedge clk) begin
@@ -717,12 +799,25 @@ module wren_sdn_tb
         cmd_open[tile] = 1'b0;
         cmd_sent[tile] = 1'b0;
         cmd_fabric_acked[tile] = 1'b0;
+        cmd_fabric_failed[tile] = 1'b0;
+        cmd_timed_out[tile] = 1'b0;
       end else begin
+        bit waiting;
+        bit taken;
+        int unsigned limit;
+
         // Check an offered response
-        if (cmd_rsp_valid[tile] && cmd_open[tile] && !cmd_fabric_acked[tile]) begin
+        if (cmd_rsp_valid[tile] && cmd_open[tile] && !cmd_fabric_acked[tile] &&
+            !cmd_timed_out[tile]) begin
           cmd_rsp_errors++;
           $display("FAIL [%s] cycle %0d: tile %0d command response before its fabric ack",
                    test_name, cycle, tile);
+        end
+        if (cmd_rsp_valid[tile] && cmd_open[tile] && (cmd_rsp[tile].status == StatusOk) &&
+            (cmd_timed_out[tile] || cmd_fabric_failed[tile])) begin
+          cmd_rsp_errors++;
+          $display("FAIL [%s] cycle %0d: tile %0d command answered OK after its fabric %s",
+                   test_name, cycle, tile, cmd_timed_out[tile] ? "timed out" : "failed");
         end
         for (int other = 0; other < NumTiles; other++) begin
           if (cmd_rsp_valid[tile] && cmd_open[tile] && (cmd_rsp[tile].status == StatusOk) &&
@@ -734,13 +829,39 @@ module wren_sdn_tb
         end
         if (cmd_rsp_valid[tile] && cmd_rsp_ready[tile]) cmd_open[tile] = 1'b0;
 
-        // Track the command in progress
-        if (cmd_sent[tile] && cluster_out_ack[tile]) cmd_fabric_acked[tile] = 1'b1;
-        if (cluster_out_valid[tile] && cluster_out_ready[tile]) cmd_sent[tile] = 1'b1;
+        // Age the wait, and start it at the handshake
+        waiting = cmd_sent[tile] && !cmd_fabric_acked[tile] && !cmd_timed_out[tile];
+        if (waiting) cmd_age[tile]++;
+        if (cluster_out_valid[tile] && cluster_out_ready[tile]) begin
+          cmd_sent[tile] = 1'b1;
+          cmd_tag[tile]  = cluster_out_tag[tile];
+          cmd_age[tile]  = 0;
+          waiting = 1'b1;
+        end
+
+        // Take the ack that names the waiting command, call every other one stray
+        taken = waiting && cluster_out_ack[tile] && (cluster_out_ack_tag[tile] == cmd_tag[tile]);
+        if (taken) begin
+          cmd_fabric_acked[tile]  = 1'b1;
+          cmd_fabric_failed[tile] = cluster_out_ack_failed[tile];
+        end else if (cluster_out_ack[tile]) begin
+          strays_expected[tile]++;
+        end
+
+        // Time the wait out, a timeout below one cycle acting as one
+        limit = (tile_ctrl[tile].fabric_timeout == '0) ? 1 : int'(tile_ctrl[tile].fabric_timeout);
+        if (waiting && !taken && (cmd_age[tile] >= limit)) begin
+          cmd_timed_out[tile] = 1'b1;
+          fabric_fatals_expected[tile]++;
+          timed_out_tag[tile] = cmd_tag[tile];
+        end
+
         if (cmd_valid[tile] && cmd_ready[tile]) begin
           cmd_open[tile] = 1'b1;
           cmd_sent[tile] = 1'b0;
           cmd_fabric_acked[tile] = 1'b0;
+          cmd_fabric_failed[tile] = 1'b0;
+          cmd_timed_out[tile] = 1'b0;
           for (int other = 0; other < NumTiles; other++) cmd_slice_seen[tile][other] = 1'b0;
         end
       end
@@ -854,6 +975,21 @@ module wren_sdn_tb
     end
   endtask
 
+  // Check the stray acks and fabric timeouts of the last test against those the rules call for,
+  // and take the stray acks off the unexpected count
+  task automatic settle_fabric(int tile);
+    check((strays_seen[tile] == strays_expected[tile]) &&
+          (fabric_fatals_seen[tile] == fabric_fatals_expected[tile]), $sformatf(
+          "[%s] tile %0d recorded %0d stray acks and %0d fabric timeouts, expected %0d and %0d",
+          test_name, tile, strays_seen[tile], fabric_fatals_seen[tile], strays_expected[tile],
+          fabric_fatals_expected[tile]));
+    unexpected_seen -= strays_seen[tile];
+    strays_seen[tile] = 0;
+    strays_expected[tile] = 0;
+    fabric_fatals_seen[tile] = 0;
+    fabric_fatals_expected[tile] = 0;
+  endtask
+
   task automatic begin_test(string name);
     test_name = name;
     $display("test %s: started at cycle %0d", name, cycle);
@@ -868,6 +1004,11 @@ module wren_sdn_tb
       tile_stuck[tile] = 1'b0;
       fabric_silent[tile] = 1'b0;
       fabric_fails[tile] = 1'b0;
+      fabric_keep[tile] = 1'b0;
+      fabric_ready_random[tile] = 1'b1;
+      inject_pending[tile] = 1'b0;
+      ready_next[tile] = 1'b0;
+      settle_fabric(tile);
       tx_blocked[tile] = 1'b0;
       fatal_missing_at[tile] = '0;
       walk_hold[tile] <= 1'b0;
@@ -1408,6 +1549,68 @@ module wren_sdn_tb
       end else if (word == "block") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         tx_blocked[tile] = value[0];
+      end else if (word == "fabricsilent") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        fabric_silent[tile] = value[0];
+      end else if (word == "fabrickeep") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        fabric_keep[tile] = value[0];
+      end else if (word == "fabricready") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        fabric_ready_random[tile] = value[0];
+      end else if (word == "fabrictimeout") begin
+        // A timeout of 0 returns to the testbench's own value
+        void'($sscanf(line, "%s %d", word, value));
+        ctrl.fabric_timeout = FabricTimeoutWidth'((value == 0) ? FabricTimeout : value);
+      end else if (word == "fabricack") begin
+        // Send one ack with the tag of the last or the previous handshake, another tag, or the
+        // tag on offer before its handshake
+        count = 0;
+        void'($sscanf(line, "%s %d %s %d", word, tile, msg_name, count));
+        inject_pick[tile] = msg_name == "last" ? AckLast : msg_name == "previous" ? AckPrevious :
+            msg_name == "other" ? AckOther : AckOffered;
+        inject_failed[tile] = count[0];
+        if (inject_pick[tile] == AckOffered) fabric_ready_random[tile] = 1'b0;
+        inject_pending[tile] = 1'b1;
+        value = 0;
+        while (inject_pending[tile] && (value < 8000)) begin
+          @(posedge clk);
+          value++;
+        end
+        check(!inject_pending[tile], $sformatf("tile %0d fabric sent the %s ack", tile, msg_name));
+        inject_pending[tile] = 1'b0;
+        @(posedge clk);
+      end else if (word == "handed") begin
+        void'($sscanf(line, "%s %d", word, tile));
+        value = 0;
+        while (!(cmd_open[tile] && cmd_sent[tile]) && (value < 8000)) begin
+          @(posedge clk);
+          value++;
+        end
+        check(cmd_open[tile] && cmd_sent[tile], $sformatf(
+              "tile %0d handed its command to the fabric", tile));
+      end else if (word == "strays") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        repeat (4) @(posedge clk);
+        check((strays_seen[tile] == value) && (strays_expected[tile] == value), $sformatf(
+              "tile %0d recorded %0d stray acks and sent %0d, expected %0d", tile,
+              strays_seen[tile], strays_expected[tile], value));
+        unexpected_seen -= strays_seen[tile];
+        strays_seen[tile] = 0;
+        strays_expected[tile] = 0;
+      end else if (word == "fabricfatals") begin
+        void'($sscanf(line, "%s %d %d", word, tile, value));
+        repeat (4) @(posedge clk);
+        check((fabric_fatals_seen[tile] == value) && (fabric_fatals_expected[tile] == value),
+              $sformatf("tile %0d raised %0d fabric timeouts with %0d due, expected %0d", tile,
+                        fabric_fatals_seen[tile], fabric_fatals_expected[tile], value));
+        if (value != 0) begin
+          check(fabric_fatal_info[tile] == ({timed_out_tag[tile].epoch, 16'h0100}), $sformatf(
+                "tile %0d fabric timeout information %h, expected epoch %h and bit 8", tile,
+                fabric_fatal_info[tile], timed_out_tag[tile].epoch));
+        end
+        fabric_fatals_seen[tile] = 0;
+        fabric_fatals_expected[tile] = 0;
       end else if (word == "fabricfail") begin
         void'($sscanf(line, "%s %d %d", word, tile, value));
         fabric_fails[tile] = value[0];
@@ -1593,6 +1796,7 @@ module wren_sdn_tb
     ctrl.sdn_timeout = TimeoutWidth'(Timeout);
     ctrl.sdn_retries = RetryWidth'(Retries);
     ctrl.walk_restart_limit = 4'd2;
+    ctrl.fabric_timeout = FabricTimeoutWidth'(FabricTimeout);
     for (int tile = 0; tile < NumTiles; tile++) begin
       fence_valid[tile] = 1'b0;
       cmd_valid[tile] = 1'b0;
@@ -1656,6 +1860,7 @@ module wren_sdn_tb
       test_random(150, 5);
     end
 
+    for (int tile = 0; tile < NumTiles; tile++) settle_fabric(tile);
     check(order_errors == 0, $sformatf("%0d epoch or marking order errors", order_errors));
     check(unexpected_seen == 0, $sformatf("%0d unexpected messages", unexpected_seen));
     check(cmd_rsp_errors == 0, $sformatf("%0d early command responses", cmd_rsp_errors));

@@ -69,7 +69,9 @@ module tb_top
     logic cluster_out_valid;
     logic cluster_out_ready;
     wren_fence_req_t cluster_out;
+    wren_cluster_tag_t cluster_out_tag;
     logic cluster_out_ack;
+    wren_cluster_tag_t cluster_out_ack_tag;
     logic cluster_out_ack_failed;
     logic cluster_in_valid;
     logic cluster_in_ready;
@@ -263,7 +265,9 @@ module tb_top
       .cluster_out_valid_o(cluster_out_valid),
       .cluster_out_ready_i(cluster_out_ready),
       .cluster_out_o(cluster_out),
+      .cluster_out_tag_o(cluster_out_tag),
       .cluster_out_ack_i(cluster_out_ack),
+      .cluster_out_ack_tag_i(cluster_out_ack_tag),
       .cluster_out_ack_failed_i(cluster_out_ack_failed),
       .cluster_in_valid_i(cluster_in_valid),
       .cluster_in_ready_o(cluster_in_ready),
@@ -368,7 +372,9 @@ module tb_top
       .cluster_out_valid_i(cluster_out_valid),
       .cluster_out_ready_o(cluster_out_ready),
       .cluster_out_i(cluster_out),
+      .cluster_out_tag_i(cluster_out_tag),
       .cluster_out_ack_o(cluster_out_ack),
+      .cluster_out_ack_tag_o(cluster_out_ack_tag),
       .cluster_out_ack_failed_o(cluster_out_ack_failed),
       .cluster_in_valid_o(cluster_in_valid),
       .cluster_in_ready_i(cluster_in_ready),

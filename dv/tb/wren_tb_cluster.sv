@@ -13,7 +13,9 @@ module wren_tb_cluster
   input  logic             cluster_out_valid_i,
   output logic             cluster_out_ready_o,
   input  wren_fence_req_t  cluster_out_i,
+  input  wren_cluster_tag_t cluster_out_tag_i,
   output logic             cluster_out_ack_o,
+  output wren_cluster_tag_t cluster_out_ack_tag_o,
   output logic             cluster_out_ack_failed_o,
   output logic             cluster_in_valid_o,
   input  logic             cluster_in_ready_i,
@@ -24,6 +26,7 @@ module wren_tb_cluster
 
   longint unsigned ack_due;
   bit ack_pending;
+  wren_cluster_tag_t ack_tag;
   bit in_handed;
   wren_fence_req_t in_sent;
   longint unsigned in_issue;
@@ -31,10 +34,12 @@ module wren_tb_cluster
   initial begin
     cluster_out_ready_o = 1'b0;
     cluster_out_ack_o = 1'b0;
+    cluster_out_ack_tag_o = '0;
     cluster_out_ack_failed_o = 1'b0;
     cluster_in_valid_o = 1'b0;
     cluster_in_o = '0;
     ack_pending = 1'b0;
+    ack_tag = '0;
     in_handed = 1'b0;
     ack_due = 0;
     in_issue = 0;
@@ -63,7 +68,7 @@ module wren_tb_cluster
       ack_pending = 1'b0;
     end
 
-    // Outbound invalidate, acknowledged after a delay
+    // Outbound invalidate, acknowledged after a delay with its tag
     if (cluster_out_valid_i && cluster_out_ready_o && rst_ni) begin
       if (ack_pending || cl_out_busy[Tile]) begin
         fail($sformatf("tile %0d sent a second outbound invalidate before the first was acknowledged", Tile));
@@ -72,11 +77,13 @@ module wren_tb_cluster
       cl_out_accept_cycle[Tile] = cycle;
       cl_out_count[Tile]++;
       ack_pending = 1'b1;
+      ack_tag = cluster_out_tag_i;
       ack_due = cycle + cl_ack_delay[Tile];
       progress();
     end
     if (ack_pending && cycle >= ack_due) begin
       cluster_out_ack_o <= 1'b1;
+      cluster_out_ack_tag_o <= ack_tag;
 
       // Fail the acknowledgement when the test asks for it
       cl_out_ack_failed[Tile] = cl_ack_fail_count[Tile] > 0;
@@ -90,9 +97,11 @@ module wren_tb_cluster
       ack_pending = 1'b0;
     end
 
-    // Send an acknowledgement with no outbound invalidate outstanding when the test asks for it
+    // Send an acknowledgement with no outbound invalidate outstanding when the test asks for it,
+    // repeating the tag of the last one
     if (cl_stray_acks[Tile] > 0 && !ack_pending && !cl_out_busy[Tile] && !cluster_out_valid_i && rst_ni) begin
       cluster_out_ack_o <= 1'b1;
+      cluster_out_ack_tag_o <= ack_tag;
       cl_stray_acks[Tile]--;
       note($sformatf("tile %0d: fabric acknowledges with no outbound invalidate outstanding", Tile));
     end

@@ -1591,6 +1591,7 @@ module wren_tb_tests
       expect_reg(t, 12'h044, (32'(Cfg.sdn_retries) << 16) | 32'(Cfg.sdn_timeout), 1'b0, "SDN_CTRL");
       expect_reg(t, 12'h048, 32'(Cfg.walk_restart_limit), 1'b0, "WALK_CTRL");
       expect_reg(t, 12'h04c, 32'h3, 1'b0, "ENABLE");
+      expect_reg(t, 12'h050, 32'(Cfg.fabric_timeout), 1'b0, "FABRIC_CTRL");
       expect_reg(t, 12'h080, 32'h0, 1'b0, "RAS_STATUS");
       expect_reg(t, 12'h010, 32'h0, 1'b1, "unmapped offset");
       expect_reg(t, 12'h002, 32'h0, 1'b1, "unaligned offset");

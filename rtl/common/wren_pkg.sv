@@ -35,6 +35,7 @@ package wren_pkg;
   localparam int unsigned AxiDataWidth = 64;
   localparam int unsigned ErrInfoWidth = 32;
   localparam int unsigned TimeoutWidth = 16;
+  localparam int unsigned FabricTimeoutWidth = 24;
   localparam int unsigned RetryWidth = 4;
   localparam int unsigned ParityGroup = 32;
   /* verilator lint_on UNUSEDPARAM */
@@ -63,6 +64,8 @@ package wren_pkg;
     int unsigned axi_drain;
     int unsigned mem_latency_bound;
     int unsigned sdn_hold_limit;
+    int unsigned fabric_timeout;
+    int unsigned fabric_latency_bound;
   } wren_cfg_t;
 
   // Shipped build
@@ -89,7 +92,9 @@ package wren_pkg;
       walk_restart_limit: 4,
       axi_drain: 1100,
       mem_latency_bound: 1024,
-      sdn_hold_limit: 67584
+      sdn_hold_limit: 67584,
+      fabric_timeout: 1179648,
+      fabric_latency_bound: 65536
   };
 
   // Layout build, under the router's cell budget
@@ -115,7 +120,9 @@ package wren_pkg;
       walk_restart_limit: 4,
       axi_drain: 1100,
       mem_latency_bound: 1024,
-      sdn_hold_limit: 67584
+      sdn_hold_limit: 67584,
+      fabric_timeout: 1179648,
+      fabric_latency_bound: 65536
   };
 
   // Formal build, two tiles and small tables
@@ -141,7 +148,9 @@ package wren_pkg;
       walk_restart_limit: 2,
       axi_drain: 40,
       mem_latency_bound: 32,
-      sdn_hold_limit: 6
+      sdn_hold_limit: 6,
+      fabric_timeout: 1024,
+      fabric_latency_bound: 32
   };
   /* verilator lint_on UNUSEDPARAM */
 
@@ -253,6 +262,12 @@ package wren_pkg;
   } wren_fence_req_t;
 
   typedef struct packed {wren_status_e status;} wren_fence_rsp_t;
+
+  // Tag of an outbound invalidate on the cluster port, returned with the fabric's ack
+  typedef struct packed {
+    logic [EpochWidth-1:0] epoch;
+    logic [FabricTimeoutWidth-1:0] serial;
+  } wren_cluster_tag_t;
 
   // Invalidation operands as they travel and reach the arrays
   typedef struct packed {
@@ -688,6 +703,7 @@ package wren_pkg;
     logic [RetryWidth-1:0] walk_restart_limit;
     logic pwc_enable;
     logic l2_enable;
+    logic [FabricTimeoutWidth-1:0] fabric_timeout;
   } wren_ctrl_t;
 
   // Event counter pulses

@@ -56,7 +56,7 @@ module wren_csr
 
   localparam wren_id_reg_t IdValue = '{ident: IdIdent, major: IdMajor, minor: IdMinor};
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SelNone,
     SelId,
     SelConfig0,
@@ -66,6 +66,7 @@ module wren_csr
     SelSdnCtrl,
     SelWalkCtrl,
     SelEnable,
+    SelFabricCtrl,
     SelRasStatus,
     SelIrqEnable,
     SelInject,
@@ -86,6 +87,7 @@ module wren_csr
     value.walk_restart_limit = RetryWidth'(Cfg.walk_restart_limit);
     value.pwc_enable = 1'b1;
     value.l2_enable = 1'b1;
+    value.fabric_timeout = FabricTimeoutWidth'(Cfg.fabric_timeout);
     return value;
   endfunction
 
@@ -127,6 +129,7 @@ module wren_csr
   wren_timeout_reg_t sdn_image;
   wren_walk_ctrl_reg_t walk_image;
   wren_enable_reg_t enable_image;
+  wren_fabric_ctrl_reg_t fabric_image;
   wren_ras_status_reg_t ras_status_image;
   wren_irq_enable_reg_t irq_enable_image;
   wren_inject_reg_t inject_image;
@@ -136,6 +139,7 @@ module wren_csr
   wren_timeout_reg_t timeout_written;
   wren_walk_ctrl_reg_t walk_written;
   wren_enable_reg_t enable_written;
+  wren_fabric_ctrl_reg_t fabric_written;
   wren_irq_enable_reg_t irq_enable_written;
   wren_inject_reg_t inject_written;
   wren_rec_status_reg_t rec_status_written;
@@ -180,6 +184,7 @@ module wren_csr
         RegSdnCtrl: access_sel = SelSdnCtrl;
         RegWalkCtrl: access_sel = SelWalkCtrl;
         RegEnable: access_sel = SelEnable;
+        RegFabricCtrl: access_sel = SelFabricCtrl;
         RegRasStatus: access_sel = SelRasStatus;
         RegRasIrqEnable: access_sel = SelIrqEnable;
         RegRasInject: access_sel = SelInject;
@@ -225,6 +230,9 @@ module wren_csr
     enable_image = '0;
     enable_image.pwc_enable = ctrl_q.pwc_enable;
     enable_image.l2_enable = ctrl_q.l2_enable;
+
+    fabric_image = '0;
+    fabric_image.timeout = ctrl_q.fabric_timeout;
 
     ras_status_image = '0;
     for (int s = 0; s < NumErrSources; s++) begin
@@ -272,6 +280,7 @@ module wren_csr
       SelSdnCtrl: read_value = sdn_image;
       SelWalkCtrl: read_value = walk_image;
       SelEnable: read_value = enable_image;
+      SelFabricCtrl: read_value = fabric_image;
       SelRasStatus: read_value = ras_status_image;
       SelIrqEnable: read_value = irq_enable_image;
       SelInject: read_value = inject_image;
@@ -345,6 +354,7 @@ module wren_csr
     timeout_written = '0;
     walk_written = wren_walk_ctrl_reg_t'(merge_bytes(walk_image, write_data_q, write_mask_q));
     enable_written = wren_enable_reg_t'(merge_bytes(enable_image, write_data_q, write_mask_q));
+    fabric_written = wren_fabric_ctrl_reg_t'(merge_bytes(fabric_image, write_data_q, write_mask_q));
     unique case (write_sel_q)
       SelMissCtrl: begin
         timeout_written = wren_timeout_reg_t'(merge_bytes(miss_image, write_data_q, write_mask_q));
@@ -362,6 +372,9 @@ module wren_csr
       SelEnable: begin
         ctrl_next.pwc_enable = enable_written.pwc_enable;
         ctrl_next.l2_enable  = enable_written.l2_enable;
+      end
+      SelFabricCtrl: begin
+        ctrl_next.fabric_timeout = fabric_written.timeout;
       end
       default: ;
     endcase
@@ -448,7 +461,8 @@ module wren_csr
   initial begin
     assert (Cfg.num_tiles < (1 << TilesFieldWidth) && Cfg.l2_sets < (1 << SetsFieldWidth))
     else $error("wren_csr: configuration does not fit the identification fields");
-    assert (Cfg.miss_timeout < (1 << TimeoutWidth) && Cfg.sdn_timeout < (1 << TimeoutWidth))
+    assert (Cfg.miss_timeout < (1 << TimeoutWidth) && Cfg.sdn_timeout < (1 << TimeoutWidth) &&
+            Cfg.fabric_timeout < (1 << FabricTimeoutWidth))
     else $error("wren_csr: timeout reset value does not fit its field");
     assert (EntryStride == (1 << EntryStrideBits) && NumCounters < (1 << RegIndexWidth))
     else $error("wren_csr: record and counter blocks do not match their index fields");

@@ -30,6 +30,7 @@ package wren_regs_pkg;
   localparam logic [RegAddrWidth-1:0] RegSdnCtrl = 12'h044;
   localparam logic [RegAddrWidth-1:0] RegWalkCtrl = 12'h048;
   localparam logic [RegAddrWidth-1:0] RegEnable = 12'h04c;
+  localparam logic [RegAddrWidth-1:0] RegFabricCtrl = 12'h050;
   localparam logic [RegAddrWidth-1:0] RegRasStatus = 12'h080;
   localparam logic [RegAddrWidth-1:0] RegRasIrqEnable = 12'h084;
   localparam logic [RegAddrWidth-1:0] RegRasInject = 12'h088;
@@ -125,6 +126,11 @@ package wren_regs_pkg;
     logic l2_enable;
     logic pwc_enable;
   } wren_enable_reg_t;
+
+  typedef struct packed {
+    logic [RegDataWidth-FabricTimeoutWidth-1:0] reserved;
+    logic [FabricTimeoutWidth-1:0] timeout;
+  } wren_fabric_ctrl_reg_t;
 
   typedef struct packed {
     logic [RegDataWidth-18:0] reserved1;

@@ -6,7 +6,8 @@ module wren_sdn
     parameter wren_cfg_t Cfg = WrenCfgDefault,
     parameter type fence_req_t = wren_fence_req_t,
     parameter type fence_rsp_t = wren_fence_rsp_t,
-    parameter type inv_msg_t = wren_inv_msg_t
+    parameter type inv_msg_t = wren_inv_msg_t,
+    parameter type cluster_tag_t = wren_cluster_tag_t
 ) (
     input  logic                                clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
@@ -31,7 +32,9 @@ module wren_sdn
     output logic                                cluster_out_valid_o,
     input  logic                                cluster_out_ready_i,
     output fence_req_t                          cluster_out_o,
+    output cluster_tag_t                        cluster_out_tag_o,
     input  logic                                cluster_out_ack_i,
+    input  cluster_tag_t                        cluster_out_ack_tag_i,
     input  logic                                cluster_out_ack_failed_i,
     input  logic                                cluster_in_valid_i,
     output logic                                cluster_in_ready_o,
@@ -103,6 +106,7 @@ module wren_sdn
   localparam logic [StrayCountWidth-1:0] StrayCountLimit = '1;
   localparam logic [ErrInfoWidth-1:0] StrayAckInfo = ErrInfoWidth'(1) << 10;
   localparam int unsigned StrayFailedBit = 0;
+  localparam int unsigned FabricTimeoutBit = 8;
 
   logic [NumSources-1:0] source_valid;
   logic [NumSources-1:0] source_ready;
@@ -134,6 +138,12 @@ module wren_sdn
   logic stray_failed;
   logic [StrayCountWidth-1:0] stray_held_q;
   logic stray_held_failed_q;
+  logic fabric_timeout;
+  logic [EpochWidth-1:0] fabric_timeout_epoch;
+  logic fabric_held_q;
+  logic [EpochWidth-1:0] fabric_held_epoch_q;
+  logic other_fatal;
+  logic fabric_report;
 
   logic local_valid;
   inv_msg_t local_msg;
@@ -316,10 +326,11 @@ module wren_sdn
   end
 
   wren_sdn_slots #(
-      .Cfg        (Cfg),
-      .fence_req_t(fence_req_t),
-      .fence_rsp_t(fence_rsp_t),
-      .inv_msg_t  (inv_msg_t)
+      .Cfg          (Cfg),
+      .fence_req_t  (fence_req_t),
+      .fence_rsp_t  (fence_rsp_t),
+      .inv_msg_t    (inv_msg_t),
+      .cluster_tag_t(cluster_tag_t)
   ) u_slots (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
@@ -340,8 +351,11 @@ module wren_sdn
       .cluster_out_valid_o     (cluster_out_valid_o),
       .cluster_out_ready_i     (cluster_out_ready_i),
       .cluster_out_o           (cluster_out_o),
+      .cluster_out_tag_o       (cluster_out_tag_o),
       .cluster_out_ack_i       (cluster_out_ack_i),
+      .cluster_out_ack_tag_i   (cluster_out_ack_tag_i),
       .cluster_out_ack_failed_i(cluster_out_ack_failed_i),
+      .fabric_timeout_i        (ctrl_i.fabric_timeout),
       .cluster_in_valid_i      (cluster_in_valid_i),
       .cluster_in_ready_o      (cluster_in_ready_o),
       .cluster_in_i            (cluster_in_i),
@@ -357,6 +371,7 @@ module wren_sdn
       .heard_sync_i            (heard_sync_q),
       .taken_i                 (taken_q),
       .query_i                 (query_taken_q),
+      .epoch_i                 (epoch_o),
       .epoch_valid_i           (epoch_valid),
       .adopting_i              (adopting),
       .req_valid_o             (req_valid),
@@ -367,7 +382,9 @@ module wren_sdn
       .retransmit_o            (slot_retransmit),
       .give_up_o               (slot_give_up),
       .stray_ack_o             (stray_ack),
-      .stray_ack_failed_o      (stray_ack_failed)
+      .stray_ack_failed_o      (stray_ack_failed),
+      .fabric_timeout_o        (fabric_timeout),
+      .fabric_timeout_epoch_o  (fabric_timeout_epoch)
   );
 
   wren_sdn_clean #(
@@ -612,6 +629,23 @@ module wren_sdn
     end
   end
 
+  // Hold a fabric timeout behind the fatal events of the sequencer and the slots, so that the
+  // record counts it apart. A timeout that finds an earlier one held joins it.
+  assign other_fatal   = seq_fatal.valid || (slot_give_up != '0);
+  assign fabric_report = (fabric_timeout || fabric_held_q) && !other_fatal;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fabric_held_q <= 1'b0;
+      fabric_held_epoch_q <= '0;
+    end else if (fabric_timeout && other_fatal && !fabric_held_q) begin
+      fabric_held_q <= 1'b1;
+      fabric_held_epoch_q <= fabric_timeout_epoch;
+    end else if (fabric_report) begin
+      fabric_held_q <= 1'b0;
+    end
+  end
+
   // Events
   always_comb begin
     err_retry_o = '0;
@@ -630,6 +664,13 @@ module wren_sdn
       if (!seq_fatal.valid) begin
         err_fatal_o.info[ErrInfoWidth-1-:EpochWidth] = epoch_o;
       end
+    end else if (fabric_report) begin
+      err_fatal_o = '0;
+      err_fatal_o.valid = 1'b1;
+      err_fatal_o.severity = SevFatal;
+      err_fatal_o.info[FabricTimeoutBit] = 1'b1;
+      err_fatal_o.info[ErrInfoWidth-1-:EpochWidth] =
+          fabric_held_q ? fabric_held_epoch_q : fabric_timeout_epoch;
     end
 
     err_unexpected_o = '0;
@@ -706,6 +747,15 @@ module wren_sdn
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stray_ack && !stray_report && (stray_held_q != StrayCountLimit) |=>
     stray_held_q == $past(stray_held_q) + 1'b1);
+
+  FabricTimeoutRecorded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fabric_report |-> err_fatal_o.valid && err_fatal_o.info[FabricTimeoutBit] &&
+        (err_fatal_o.info[FabricTimeoutBit-1:0] == '0));
+
+  FabricTimeoutHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fabric_timeout && other_fatal |=> fabric_held_q);
 
   SequencerOnlyOnTileZero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -7,68 +7,75 @@ module wren_sdn_slots
     parameter type fence_req_t = wren_fence_req_t,
     parameter type fence_rsp_t = wren_fence_rsp_t,
     parameter type inv_msg_t = wren_inv_msg_t,
+    parameter type cluster_tag_t = wren_cluster_tag_t,
     localparam int unsigned EntryWidth = $clog2(2 * Cfg.num_tiles)
 ) (
-    input  logic                               clk_i,
+    input  logic                                      clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
-    input  logic                               rst_ni,
+    input  logic                                      rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic             [  TileWidth-1:0] tile_id_i,
+    input  logic             [         TileWidth-1:0] tile_id_i,
     // Timing of the last broadcast taken, or this tile's own until the first one
-    input  wren_sdn_timing_t                   timing_i,
+    input  wren_sdn_timing_t                          timing_i,
     // Core fence port
-    input  logic                               fence_valid_i,
-    output logic                               fence_ready_o,
-    input  fence_req_t                         fence_i,
-    output logic                               fence_rsp_valid_o,
-    input  logic                               fence_rsp_ready_i,
-    output fence_rsp_t                         fence_rsp_o,
+    input  logic                                      fence_valid_i,
+    output logic                                      fence_ready_o,
+    input  fence_req_t                                fence_i,
+    output logic                                      fence_rsp_valid_o,
+    input  logic                                      fence_rsp_ready_i,
+    output fence_rsp_t                                fence_rsp_o,
     // Core command port
-    input  logic                               cmd_valid_i,
-    output logic                               cmd_ready_o,
-    input  fence_req_t                         cmd_i,
-    output logic                               cmd_rsp_valid_o,
-    input  logic                               cmd_rsp_ready_i,
-    output fence_rsp_t                         cmd_rsp_o,
+    input  logic                                      cmd_valid_i,
+    output logic                                      cmd_ready_o,
+    input  fence_req_t                                cmd_i,
+    output logic                                      cmd_rsp_valid_o,
+    input  logic                                      cmd_rsp_ready_i,
+    output fence_rsp_t                                cmd_rsp_o,
     // Cluster port
-    output logic                               cluster_out_valid_o,
-    input  logic                               cluster_out_ready_i,
-    output fence_req_t                         cluster_out_o,
-    input  logic                               cluster_out_ack_i,
-    input  logic                               cluster_out_ack_failed_i,
-    input  logic                               cluster_in_valid_i,
-    output logic                               cluster_in_ready_o,
-    input  fence_req_t                         cluster_in_i,
-    output logic                               cluster_in_ack_o,
-    output logic                               cluster_in_ack_failed_o,
+    output logic                                      cluster_out_valid_o,
+    input  logic                                      cluster_out_ready_i,
+    output fence_req_t                                cluster_out_o,
+    output cluster_tag_t                              cluster_out_tag_o,
+    input  logic                                      cluster_out_ack_i,
+    input  cluster_tag_t                              cluster_out_ack_tag_i,
+    input  logic                                      cluster_out_ack_failed_i,
+    input  logic             [FabricTimeoutWidth-1:0] fabric_timeout_i,
+    input  logic                                      cluster_in_valid_i,
+    output logic                                      cluster_in_ready_o,
+    input  fence_req_t                                cluster_in_i,
+    output logic                                      cluster_in_ack_o,
+    output logic                                      cluster_in_ack_failed_o,
     // Dones from the sequencer, always accepted
-    input  logic                               done_valid_i,
+    input  logic                                      done_valid_i,
     // Broadcast of a new epoch or a query taken by this tile
-    input  logic                               heard_valid_i,
-    input  logic                               heard_entry_i,
-    input  logic                               heard_recovery_i,
-    input  logic             [ EntryWidth-1:0] heard_index_i,
-    input  logic             [ReqNumWidth-1:0] heard_reqnum_i,
-    input  logic                               heard_sync_i,
-    input  logic                               taken_i,
-    input  logic                               query_i,
+    input  logic                                      heard_valid_i,
+    input  logic                                      heard_entry_i,
+    input  logic                                      heard_recovery_i,
+    input  logic             [        EntryWidth-1:0] heard_index_i,
+    input  logic             [       ReqNumWidth-1:0] heard_reqnum_i,
+    input  logic                                      heard_sync_i,
+    input  logic                                      taken_i,
+    input  logic                                      query_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a done is matched on its slot, number and sync
-    input  inv_msg_t                           done_i,
+    input  inv_msg_t                                  done_i,
     /* verilator lint_on UNUSEDSIGNAL */
     // Requests to the sequencer, one register per slot
-    output logic             [            1:0] req_valid_o,
-    input  logic             [            1:0] req_ready_i,
-    output inv_msg_t         [            1:0] req_o,
+    output logic             [                   1:0] req_valid_o,
+    input  logic             [                   1:0] req_ready_i,
+    output inv_msg_t         [                   1:0] req_o,
     // Tile state
-    input  logic                               epoch_valid_i,
-    input  logic                               adopting_i,
-    output logic                               synced_o,
+    input  logic             [        EpochWidth-1:0] epoch_i,
+    input  logic                                      epoch_valid_i,
+    input  logic                                      adopting_i,
+    output logic                                      synced_o,
     // Events
-    output logic                               start_event_o,
-    output logic             [            1:0] retransmit_o,
-    output logic             [            1:0] give_up_o,
-    output logic                               stray_ack_o,
-    output logic                               stray_ack_failed_o
+    output logic                                      start_event_o,
+    output logic             [                   1:0] retransmit_o,
+    output logic             [                   1:0] give_up_o,
+    output logic                                      stray_ack_o,
+    output logic                                      stray_ack_failed_o,
+    output logic                                      fabric_timeout_o,
+    output logic             [        EpochWidth-1:0] fabric_timeout_epoch_o
 );
 
   localparam int unsigned NumSlots = 2;
@@ -92,16 +99,13 @@ module wren_sdn_slots
   logic fence_rsp_valid_q;
   fence_rsp_t fence_rsp_q;
   logic cmd_busy_q;
-  logic cmd_out_pending_q;
-  logic cmd_fabric_acked_q;
-  logic cmd_fabric_failed_q;
   logic cmd_local_done_q;
   wren_status_e cmd_status_q;
   logic cmd_rsp_valid_q;
   logic cluster_in_ack_q;
   logic cluster_in_ack_failed_q;
-  logic stray_ack_q;
-  logic stray_ack_failed_q;
+  logic fabric_answered;
+  logic fabric_failed;
 
   logic take_fence;
   logic take_cmd;
@@ -115,8 +119,6 @@ module wren_sdn_slots
   logic [NumSlots-1:0] sent;
   logic [NumSlots-1:0] start_wait;
   logic take_sync;
-  logic take_ack;
-  logic stray_ack;
   logic sync_complete;
   logic sync_again;
 
@@ -152,15 +154,16 @@ module wren_sdn_slots
     return msg;
   endfunction
 
-  // Accept new work
+  // Accept new work. A command waits for a valid tile epoch, which its tag carries, and a fence
+  // waits behind an offered command.
   assign orig_free = synced_q && (state_q[Originator] == SlotIdle) && !fence_rsp_valid_q;
-  assign take_cmd = orig_free && cmd_valid_i && !cmd_busy_q;
-  assign take_fence = orig_free && fence_valid_i && !take_cmd;
+  assign cmd_ready_o = orig_free && !cmd_busy_q && epoch_valid_i;
+  assign fence_ready_o = orig_free && !(cmd_valid_i && !cmd_busy_q);
+  assign take_cmd = cmd_valid_i && cmd_ready_o;
+  assign take_fence = fence_valid_i && fence_ready_o;
   assign take_inbound = synced_q && (state_q[Inbound] == SlotIdle) && cluster_in_valid_i &&
       !cluster_in_ack_q;
 
-  assign fence_ready_o = orig_free && !(cmd_valid_i && !cmd_busy_q);
-  assign cmd_ready_o = orig_free && !cmd_busy_q;
   assign cluster_in_ready_o = synced_q && (state_q[Inbound] == SlotIdle) && !cluster_in_ack_q;
 
   // Match dones against each slot's outstanding number
@@ -307,11 +310,32 @@ module wren_sdn_slots
     end
   end
 
-  // Take the first acknowledgement of a command from its handshake cycle on, and call every
-  // other one stray
-  assign take_ack = cluster_out_ack_i && cmd_busy_q && !cmd_fabric_acked_q &&
-      (!cmd_out_pending_q || cluster_out_ready_i);
-  assign stray_ack = cluster_out_ack_i && !take_ack;
+  // Hand the command to the fabric and wait for its ack
+  wren_sdn_fabric #(
+      .fence_req_t  (fence_req_t),
+      .cluster_tag_t(cluster_tag_t)
+  ) u_fabric (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .take_i                  (take_cmd),
+      .cmd_i                   (cmd_i),
+      .epoch_i                 (epoch_i),
+      .done_i                  (cmd_rsp_valid_q && cmd_rsp_ready_i),
+      .timeout_i               (fabric_timeout_i),
+      .cluster_out_valid_o     (cluster_out_valid_o),
+      .cluster_out_ready_i     (cluster_out_ready_i),
+      .cluster_out_o           (cluster_out_o),
+      .cluster_out_tag_o       (cluster_out_tag_o),
+      .cluster_out_ack_i       (cluster_out_ack_i),
+      .cluster_out_ack_tag_i   (cluster_out_ack_tag_i),
+      .cluster_out_ack_failed_i(cluster_out_ack_failed_i),
+      .answered_o              (fabric_answered),
+      .failed_o                (fabric_failed),
+      .timeout_o               (fabric_timeout_o),
+      .timeout_epoch_o         (fabric_timeout_epoch_o),
+      .stray_ack_o             (stray_ack_o),
+      .stray_ack_failed_o      (stray_ack_failed_o)
+  );
 
   // Fence responses and the command tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -319,16 +343,11 @@ module wren_sdn_slots
       fence_rsp_valid_q <= 1'b0;
       fence_rsp_q <= '0;
       cmd_busy_q <= 1'b0;
-      cmd_out_pending_q <= 1'b0;
-      cmd_fabric_acked_q <= 1'b0;
-      cmd_fabric_failed_q <= 1'b0;
       cmd_local_done_q <= 1'b0;
       cmd_status_q <= StatusOk;
       cmd_rsp_valid_q <= 1'b0;
       cluster_in_ack_q <= 1'b0;
       cluster_in_ack_failed_q <= 1'b0;
-      stray_ack_q <= 1'b0;
-      stray_ack_failed_q <= 1'b0;
     end else begin
       if (fence_rsp_valid_q && fence_rsp_ready_i) begin
         fence_rsp_valid_q <= 1'b0;
@@ -341,20 +360,10 @@ module wren_sdn_slots
         fence_rsp_q.status <= StatusFailed;
       end
 
-      // Send the command to the fabric and collect both acknowledgements
+      // Track the command until both its local done and the fabric's side have ended
       if (take_cmd) begin
         cmd_busy_q <= 1'b1;
-        cmd_out_pending_q <= 1'b1;
-        cmd_fabric_acked_q <= 1'b0;
-        cmd_fabric_failed_q <= 1'b0;
         cmd_local_done_q <= 1'b0;
-      end
-      if (cmd_out_pending_q && cluster_out_ready_i) begin
-        cmd_out_pending_q <= 1'b0;
-      end
-      if (take_ack) begin
-        cmd_fabric_acked_q  <= 1'b1;
-        cmd_fabric_failed_q <= cluster_out_ack_failed_i;
       end
       if (done_match[Originator] && (state_q[Originator] == SlotWait) && orig_is_cmd_q) begin
         cmd_local_done_q <= 1'b1;
@@ -363,15 +372,13 @@ module wren_sdn_slots
         cmd_local_done_q <= 1'b1;
         cmd_status_q <= StatusFailed;
       end
-      if (cmd_busy_q && cmd_local_done_q && cmd_fabric_acked_q && !cmd_rsp_valid_q) begin
+      if (cmd_busy_q && cmd_local_done_q && fabric_answered && !cmd_rsp_valid_q) begin
         cmd_rsp_valid_q <= 1'b1;
       end
       if (cmd_rsp_valid_q && cmd_rsp_ready_i) begin
         cmd_rsp_valid_q <= 1'b0;
         cmd_busy_q <= 1'b0;
         cmd_local_done_q <= 1'b0;
-        cmd_fabric_acked_q <= 1'b0;
-        cmd_fabric_failed_q <= 1'b0;
       end
 
       // Acknowledge an inbound invalidate at its local done, or when its slot gives up
@@ -379,18 +386,6 @@ module wren_sdn_slots
           give_up[Inbound];
       cluster_in_ack_failed_q <= give_up[Inbound] ||
           (done_match[Inbound] && (done_i.status == StatusFailed));
-      stray_ack_q <= stray_ack;
-      stray_ack_failed_q <= stray_ack && cluster_out_ack_failed_i;
-    end
-  end
-
-  // Command operands held for the fabric
-  fence_req_t cmd_q;
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cmd_q <= '0;
-    end else if (take_cmd) begin
-      cmd_q <= cmd_i;
     end
   end
 
@@ -401,14 +396,10 @@ module wren_sdn_slots
   assign fence_rsp_valid_o = fence_rsp_valid_q;
   assign fence_rsp_o = fence_rsp_q;
   assign cmd_rsp_valid_o = cmd_rsp_valid_q;
-  assign cmd_rsp_o.status = cmd_fabric_failed_q ? StatusFailed : cmd_status_q;
-  assign cluster_out_valid_o = cmd_out_pending_q;
-  assign cluster_out_o = cmd_q;
+  assign cmd_rsp_o.status = fabric_failed ? StatusFailed : cmd_status_q;
   assign cluster_in_ack_o = cluster_in_ack_q;
   assign cluster_in_ack_failed_o = cluster_in_ack_q && cluster_in_ack_failed_q;
   assign start_event_o = take_fence || take_cmd || take_inbound;
-  assign stray_ack_o = stray_ack_q;
-  assign stray_ack_failed_o = stray_ack_failed_q;
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_retransmit
     assign retransmit_o[slot] = retransmit[slot];
     assign give_up_o[slot] = give_up[slot];
@@ -423,10 +414,6 @@ module wren_sdn_slots
   CmdRspHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     cmd_rsp_valid_o && !cmd_rsp_ready_i |=> cmd_rsp_valid_o && $stable(cmd_rsp_o));
-
-  ClusterOutHeld :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    cluster_out_valid_o && !cluster_out_ready_i |=> cluster_out_valid_o && $stable(cluster_out_o));
 
   ReqHeld0 :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -460,6 +447,17 @@ module wren_sdn_slots
   OneCommandAtATime :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take_cmd |-> !cmd_busy_q);
 
+  CommandWithEpoch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_cmd |-> epoch_valid_i);
+
+  FenceOnlyWhenReady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(take_fence && take_cmd) && (!take_fence || fence_ready_o));
+
+  CommandAnsweredAfterFabric :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cmd_rsp_valid_o |-> fabric_answered && cmd_local_done_q);
+
   GiveUpOnlyWaiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     give_up_o[Originator] |-> !fence_rsp_valid_q && (orig_is_cmd_q -> !cmd_local_done_q));
@@ -488,21 +486,6 @@ module wren_sdn_slots
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done_match[Inbound] |=>
     cluster_in_ack_o && (cluster_in_ack_failed_o == ($past(done_i.status) == StatusFailed)));
-
-  StrayAckIgnored :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stray_ack && !(cmd_rsp_valid_q && cmd_rsp_ready_i) |=>
-    $stable(cmd_fabric_acked_q) && $stable(cmd_fabric_failed_q));
-
-  StrayAckReported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stray_ack |=> stray_ack_o);
-
-  StrayAckFailedReported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    stray_ack |=> stray_ack_failed_o == $past(cluster_out_ack_failed_i));
-
-  StrayAckFailedOnlyWithAck :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stray_ack_failed_o |-> stray_ack_o);
 
   SlotStateKnown :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -66,6 +66,10 @@
 #define WREN_ENABLE_L2_SHIFT                1u
 #define WREN_ENABLE_L2_MASK                 0x00000002u
 
+#define WREN_FABRIC_CTRL                    0x050u
+#define WREN_FABRIC_CTRL_TIMEOUT_SHIFT      0u
+#define WREN_FABRIC_CTRL_TIMEOUT_MASK       0x00ffffffu
+
 /* Errors and injection */
 #define WREN_RAS_STATUS                     0x080u
 #define WREN_RAS_STATUS_VALID_SHIFT         0u
