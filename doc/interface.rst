@@ -96,6 +96,14 @@ Configuration
        must be at least ``64 × (mem_latency_bound + 32)``, and
        ``mem_latency_bound`` at least 234, so that it outlasts the longest
        hold that ends at its releases (see Lost messages)
+   * - ``fabric_latency_bound``
+     - 65536
+     - longest time the fabric adds to the completion of a global
+       invalidate in the other clusters, from the handshake to the ack
+   * - ``fabric_timeout``
+     - 1179648
+     - reset value of the fabric timeout (``FABRIC_CTRL``), 0 or at least
+       the bound given under Cluster port
 
 Lookup ports
 ------------
@@ -434,12 +442,15 @@ The command port (``cmd_*``, same signals and types as the fence port) takes
 a global invalidate with the operands of a fence. A global invalidate also
 invalidates the L1s of every tile and is sent out of the cluster port. Its
 response comes once every tile has acknowledged and the fabric's
-acknowledgement has arrived on ``cluster_out_ack_i``, with ``StatusFailed``
-when either the shootdown in this cluster failed or the fabric reported a
-failure with ``cluster_out_ack_failed_i``. The command port and the
-fence port share the tile's originator slot, so one of them is in progress at
-a time, and a new command is also held until the fabric has acknowledged the
-previous one.
+acknowledgement of it has arrived on ``cluster_out_ack_i`` or timed out (see
+Cluster port). The status is ``StatusFailed`` when the shootdown in this
+cluster failed, when the fabric reported a failure with
+``cluster_out_ack_failed_i`` or when the acknowledgement timed out. The
+command port and the fence port share the tile's originator slot, so one of
+them is in progress at a time. A new command is also held until the previous
+one has been answered. The command port takes a command only while the
+tile's epoch is valid, so after a reset it waits for the tile's sync, and on
+tile 0 for the recovery flush (see Reset of one tile alone).
 
 Cluster port
 ------------
@@ -455,10 +466,19 @@ Cluster port
      - out, in, out
      - ``wren_fence_req_t``
      - global invalidate to the fabric
+   * - ``cluster_out_tag_o``
+     - out
+     - ``wren_cluster_tag_t``
+     - tag of the outbound invalidate, part of its payload
    * - ``cluster_out_ack_i``
      - in
      - ``logic``
-     - one-cycle pulse, the fabric has applied the last outbound invalidate
+     - one-cycle pulse, the fabric has applied the outbound invalidate named
+       by ``cluster_out_ack_tag_i``
+   * - ``cluster_out_ack_tag_i``
+     - in
+     - ``wren_cluster_tag_t``
+     - valid with ``cluster_out_ack_i``, the tag of the invalidate it answers
    * - ``cluster_out_ack_failed_i``
      - in
      - ``logic``
@@ -487,21 +507,89 @@ and completing an inbound
 invalidate never waits on an outbound acknowledgement, so two clusters whose
 global invalidates cross do not wait on each other.
 
-The fabric must send exactly one ack for each outbound invalidate, in or
-after the cycle of its handshake. Its end of the port is reset with the tile,
-so it sends no ack after a reset of the tile for an invalidate handed over
-before it. The ack carries no tag, and the tile takes the first ack from the
-handshake cycle on as the ack of the outstanding invalidate. An ack that
-arrives with no outbound invalidate outstanding is ignored and recorded as an
-unexpected message. This covers an ack while no command is in progress, an
-ack before the handshake and a second ack before the next command's
-handshake. A second ack after that handshake cannot be told from the next
-command's own ack and completes it.
+Each outbound invalidate carries a tag in ``cluster_out_tag_o``, held with
+``cluster_out_o`` from the cycle valid rises until the handshake. The fabric
+returns the tag unchanged in ``cluster_out_ack_tag_i`` with the ack, and
+treats it as opaque. The fabric must send one ack for each outbound
+invalidate, in or after the cycle of its handshake. The fabric's end of the
+port is reset with the tile, which is how the fabric learns that an inbound
+invalidate in progress was dropped (see Reset of one tile alone). An ack that
+the fabric still sends after a reset of the tile, for an invalidate handed
+over before it, is stray and changes nothing.
 
-The tile does not time the fabric, as it does not time the AXI interconnect.
-A command whose ack came before its handshake, or never comes, keeps the
-command port busy until the tile is reset, while fences and inbound
-invalidates go on.
+.. list-table:: ``wren_cluster_tag_t``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 39:24
+     - ``epoch``
+     - the tile's epoch when the command was taken
+   * - 23:0
+     - ``serial``
+     - the command's number since the tile's reset, starting at 1
+
+The tile takes an ack as the answer of the outstanding invalidate only when
+its tag equals the invalidate's tag, the handshake has taken place in that
+cycle or earlier, no ack of the invalidate has been taken yet and the
+invalidate has not timed out. Every other ack is stray, and it is dropped
+without changing the command in progress. Stray acks include:
+
+* an ack while no command is in progress, or after its command has been
+  answered or has timed out;
+* an ack before the handshake, the cycle before it included, whatever its
+  tag;
+* a second ack of an invalidate, also one that arrives after the next
+  invalidate's handshake;
+* an ack whose tag is not the outstanding invalidate's;
+* an ack after a reset of the tile for an invalidate handed over before it.
+
+The serial field advances by one for each command, and at most one command
+is handed over a cycle, so two commands with the same serial are handed over
+at least 2^24 cycles apart, which is more than the largest timeout (2^24 - 1
+cycles). An ack that arrives within 2^24 - 1 cycles of its own invalidate's
+handshake, and so every ack that comes within the timeout, therefore never
+names a later invalidate. The epoch field separates the lives of a tile.
+After a reset the tile takes a command only while its epoch is valid, and
+that epoch is newer than every epoch the tile held before the reset (see
+Reset of one tile alone), so a tag from before the reset never equals one
+after it while fewer than 32,768 broadcasts lie between them. A late ack can
+name a later invalidate only if it arrives 2^24 or more cycles after its own
+handshake and the tile has taken no new epoch in between.
+
+The tile times the fabric. The wait for an ack starts at the handshake, and
+an ack is taken up to and including the cycle that lies
+``FABRIC_CTRL.TIMEOUT`` cycles after the handshake cycle. If none has been
+taken by the end of that cycle, the invalidate times out. The command then
+completes with ``StatusFailed`` once its shootdown in this cluster has also
+completed, and the tile raises a fatal event in the ``SDN_FATAL`` record. Its
+information has bit 8 set and bits 31:16 hold the epoch field of the
+invalidate's tag. Every other bit is clear, so no tile is named. The event
+belongs to the cycle after the timeout, or to the first later cycle in which
+neither the sequencer nor a slot raises a fatal event.
+
+A value of 0 turns the timer off, so a command whose ack never comes then
+keeps the command port busy until the tile is reset. A write of
+``FABRIC_CTRL`` applies to a waiting invalidate from the cycle after the
+write's access phase, so a smaller value can time it out at once. The tile
+does not time the handshake itself, and ``cluster_out_valid_o`` stays high
+until the fabric takes the invalidate. Fences and inbound invalidates go on
+while a command waits for its ack.
+
+The ack of a global invalidate comes once the invalidate has completed in
+every other cluster. In another cluster of this design it takes an inbound
+slot and completes within ``Q × (B + L_h) + B`` cycles (1,099,704 shipped),
+the bound of a fence whose hold ends at its limit (see Lost messages). The
+fabric must add at most ``fabric_latency_bound`` cycles (65,536 shipped) to
+that, for its own transit and for clusters of other designs. A timeout of at
+least ``Q × (B + L_h) + B + fabric_latency_bound`` (1,165,240 shipped)
+therefore times out only a fabric that breaks its bound or a cluster that
+loses a message. The shipped reset value, 1,179,648 cycles (2.95 ms at 400
+MHz), meets it, and the tile checks the rule on its configuration when it
+is built. Each lost invalidation message in the other cluster adds its loss
+term from the Lost messages table, so you raise the timeout, or turn it off,
+if the other clusters may lose messages while your commands wait.
 
 The tile records a stray ack in the ``UNEXPECTED`` record as uncorrected,
 with bit 10 of the information set, bit 0 set when
@@ -1012,11 +1100,15 @@ A tile can be reset while the rest of the cluster runs.
        request has completed, and responses to requests from before the
        reset are dropped (see below).
    * - Fence and command ports
-     - A fence or command in progress is dropped without a response.
+     - A fence or command in progress is dropped without a response. After
+       reset the command port takes no command until the tile's epoch is
+       valid.
    * - Cluster port
-     - An outbound invalidate in progress is not repeated. An inbound
-       invalidate in progress is not acknowledged, and the fabric must
-       send it again.
+     - The fabric's end of the port is reset with the tile. An outbound
+       invalidate in progress is not repeated, and the wait for its ack is
+       dropped. An ack that arrives after the reset for an invalidate handed
+       over before it is stray. An inbound invalidate in progress is not
+       acknowledged, and the fabric must send it again.
    * - Ring
      - ``link_ready_o`` is low, so the neighbours neither send to the tile
        nor count its credits, and the ring stalls behind it. Other tiles

@@ -1230,6 +1230,10 @@ Shootdown engine (wren_sdn)
      -
      - ``wren_fence_req_t``
      - cluster port
+   * - ``cluster_out_tag_o``, ``cluster_out_ack_tag_i``
+     - out, in
+     - ``wren_cluster_tag_t``
+     - tag of the outbound invalidate and of the fabric's ack
    * - ``inv_tx_valid_o``, ``inv_tx_ready_i``, ``inv_tx_o``, ``inv_rx_valid_i``,
        ``inv_rx_i``
      -
@@ -1399,9 +1403,29 @@ repeat from the originator and inbound slots, bit 2 a repeat from the
 sequencer and bit 3 a starvation hold that ended at ``sdn_hold_limit``
 without its releases.
 
+``wren_sdn_fabric``, inside ``wren_sdn_slots``, holds the outbound side of
+the cluster port for the command in progress. Its state is idle, offered
+(valid high before the handshake), waiting (handed over, no ack taken) or
+answered (ack taken or timed out, until the command's response is taken).
+At each command it advances a 24-bit serial register and loads the tag with
+the tile epoch and the new serial. An ack is taken when its tag equals the
+tag and the state is waiting, or offered with ``cluster_out_ready_i`` high,
+and ``take_ack`` moves the state to answered with the ack's failed flag.
+A 24-bit saturating age counter is 1 in the cycle after the handshake and
+counts while waiting, and the wait expires when it reaches a nonzero
+``ctrl_i.fabric_timeout`` without a taken ack. The expiry is registered as
+``timeout_o`` with the tag's epoch. ``wren_sdn`` keeps a timeout that meets
+a fatal event of the sequencer or a slot in a one-bit register, with its
+epoch, and raises it in the first cycle without one. ``wren_sdn_slots``
+raises ``cmd_ready_o`` only while ``epoch_valid_i`` is high, so the tag's
+epoch field is always a valid tile epoch, and answers the command once both
+the local done and the fabric side have ended. An elaboration check in
+``wren_sdn`` holds ``fabric_timeout`` to the bound of the interface
+specification (Cluster port).
+
 ``err_unexpected_o`` is an uncorrected event for a ring message that neither
 the sequencer nor the tile takes, and for a stray acknowledgement on
-``cluster_out_ack_i``, which ``wren_sdn_slots`` registers with its
+``cluster_out_ack_i``, which ``wren_sdn_fabric`` registers with its
 ``cluster_out_ack_failed_i`` in info bit 0. The ring message is reported
 first. A stray acknowledgement that meets one waits in a 16-bit count and is
 reported in the next cycle without a ring message. The waiting

@@ -237,8 +237,9 @@ What the models leave out
   short, which only the ``timing`` runs reach. The sequencer and each
   originator slot give up after one repeat. The ``sync`` run has two resets of
   tile 1 and no lookups, and every other run has at most one reset.
-* The cluster port and the fabric are not modelled. The inbound slot is
-  modelled as a second originator on tile 1.
+* The cluster port and the fabric are not modelled, and neither are the
+  ack's tag and the fabric timeout. The inbound slot is modelled as a second
+  originator on tile 1.
 * Timers are not counted. A timeout is a rule, so starting the sequencer's
   timer when its flit leaves changes nothing in the model. The slots'
   round-robin turns and probes are not modelled either: a pass over the
@@ -751,6 +752,30 @@ testbench's ring model.
        when its shootdown failed, and a command ignored a failure in the
        fabric.
      - Failed status on the cluster port (rule 15)
+   * - ``fabric_ack_duplicate.case``
+     - the cluster port as first built
+     - A second ack of a command after the next command's handshake
+       completed the next command before the fabric had applied it.
+     - Tagged acks on the cluster port (rule 15)
+   * - ``fabric_ack_early.case``
+     - the cluster port as first built
+     - An ack one cycle before the handshake was stray, and the command
+       then waited for ever, which kept the command port busy.
+     - Tagged acks on the cluster port (rule 15)
+   * - ``fabric_ack_other_tag.case``
+     - the cluster port's tag
+     - An ack with another tag must not complete the waiting command.
+     - Tagged acks on the cluster port (rule 15)
+   * - ``fabric_ack_after_reset.case``
+     - the cluster port as first built
+     - A late ack of a command from before a tile reset completed the first
+       command after it.
+     - Tagged acks on the cluster port (rule 15)
+   * - ``fabric_timeout.case``
+     - the cluster port as first built
+     - A command whose ack never came kept the command port busy until a
+       reset.
+     - The fabric timeout (rule 15)
    * - ``stalled_ring_repeat.case``
      - rule 4 as first built
      - The sequencer's timer started when a broadcast was loaded, so a stalled
@@ -1157,11 +1182,15 @@ fields that a message does not use are zero.
 
 15. **Global invalidates and the cluster port.** A command takes the
     originator slot with ``global_inv`` set and is sent out of the cluster
-    port at the same time. The slot is freed at the local done. The command
-    port accepts no new command until the response of the previous one, which
-    is given when both the local done and ``cluster_out_ack_i`` have arrived.
-    Its status is ``StatusFailed`` when the local done failed or
-    ``cluster_out_ack_failed_i`` was high with the fabric's acknowledgement.
+    port at the same time with a tag of the tile's epoch and a serial number.
+    The slot is freed at the local done. The command port accepts no new
+    command until the response of the previous one, which is given when both
+    the local done and the fabric's side have ended. The fabric's side ends
+    at the first ``cluster_out_ack_i`` that names the command's tag in or
+    after its handshake cycle, or at the fabric timeout, and every other ack
+    is stray. Its status is ``StatusFailed`` when the local done failed,
+    when ``cluster_out_ack_failed_i`` was high with the fabric's
+    acknowledgement or when the fabric timed out.
     An inbound invalidate takes the inbound slot, with ``global_inv`` set,
     and ``cluster_in_ack_o`` pulses at its local done whatever its status,
     with ``cluster_in_ack_failed_o`` high when that status is

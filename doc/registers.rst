@@ -108,6 +108,11 @@ Register map
      - RW
      - 0x00000003
      - walk cache and L2 enables
+   * - 0x050
+     - ``FABRIC_CTRL``
+     - RW
+     - 0x00120000
+     - cluster port acknowledgement timeout
    * - 0x080
      - ``RAS_STATUS``
      - RO
@@ -233,7 +238,8 @@ Control
 
 The control registers drive the tile's units directly. Their reset values are
 the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
-``sdn_retries`` and ``walk_restart_limit``, with both enables set.
+``sdn_retries``, ``walk_restart_limit`` and ``fabric_timeout``, with both
+enables set.
 
 .. list-table:: Control fields
    :header-rows: 1
@@ -277,6 +283,12 @@ the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
      - 1
      - ``L2``
      - the L2 slice is used
+   * - ``FABRIC_CTRL``
+     - 23:0
+     - ``TIMEOUT``
+     - cycles after its handshake within which the fabric's ack of an
+       outbound invalidate is taken, after which the command times out. 0
+       turns the timer off (see Cluster port in the interface specification)
 
 Error records
 ^^^^^^^^^^^^^
@@ -383,6 +395,16 @@ in the next cycle returns it.
 
 ``REC_INFO[n]`` holds the information word that the source attached to the
 first event.
+
+``SDN_FATAL`` is raised by the sequencer when a broadcast fails, with the
+missing tiles in bits 7:0 and the broadcast's epoch in bits 31:16, by a slot
+that gives up, with bit 0 set and the tile's epoch in bits 31:16, and by a
+command whose fabric ack timed out, with bit 8 set and the epoch field of the
+command's tag in bits 31:16. A slot's event that meets the sequencer's in the
+same cycle is recorded as one event, with the sequencer's epoch. A fabric
+timeout is recorded on its own, in the first cycle without another fatal
+event, and one that finds an earlier one still waiting for such a cycle is
+recorded with it as one event.
 
 ``INV_RETRY`` is a corrected event of a slot or the sequencer that sends an
 invalidation message again after a sign of loss. The repeat of a request on

@@ -85,7 +85,10 @@ test a modified copy.
      - the shootdown engine on a ring model, each counterexample of the
        protocol models, and the starvation hold's limit, requests, release
        and count registers and the slots' allowance through a hold, with a
-       hold limit of 32 periods
+       hold limit of 32 periods. A fabric model returns each outbound
+       invalidate's tag with its ack, and the cases send duplicate, early,
+       mistagged and post-reset acks and withhold an ack past the fabric
+       timeout, each judged against the cluster port's rules
    * - ``test-csr``
      - ``dv/csr``
      - every register, counter snapshots, error records, injection, and the

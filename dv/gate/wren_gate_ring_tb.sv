@@ -80,7 +80,9 @@ module wren_gate_ring_tb
     logic cluster_out_valid;
     logic cluster_out_ready;
     wren_fence_req_t cluster_out;
+    wren_cluster_tag_t cluster_out_tag;
     logic cluster_out_ack;
+    wren_cluster_tag_t cluster_out_ack_tag;
     logic cluster_out_ack_failed;
     logic cluster_in_valid;
     logic cluster_in_ready;
@@ -148,7 +150,9 @@ module wren_gate_ring_tb
         .cluster_out_valid_o     (cluster_out_valid),
         .cluster_out_ready_i     (cluster_out_ready),
         .cluster_out_o           (cluster_out),
+        .cluster_out_tag_o       (cluster_out_tag),
         .cluster_out_ack_i       (cluster_out_ack),
+        .cluster_out_ack_tag_i   (cluster_out_ack_tag),
         .cluster_out_ack_failed_i(cluster_out_ack_failed),
         .cluster_in_valid_i      (cluster_in_valid),
         .cluster_in_ready_o      (cluster_in_ready),
@@ -223,7 +227,9 @@ module wren_gate_ring_tb
         .cluster_out_valid_o     (cluster_out_valid),
         .cluster_out_ready_i     (cluster_out_ready),
         .cluster_out_o           (cluster_out),
+        .cluster_out_tag_o       (cluster_out_tag),
         .cluster_out_ack_i       (cluster_out_ack),
+        .cluster_out_ack_tag_i   (cluster_out_ack_tag),
         .cluster_out_ack_failed_i(cluster_out_ack_failed),
         .cluster_in_valid_i      (cluster_in_valid),
         .cluster_in_ready_o      (cluster_in_ready),
@@ -329,7 +335,9 @@ module wren_gate_ring_tb
       .cluster_out_valid_i     (cluster_out_valid),
       .cluster_out_ready_o     (cluster_out_ready),
       .cluster_out_i           (cluster_out),
+      .cluster_out_tag_i       (cluster_out_tag),
       .cluster_out_ack_o       (cluster_out_ack),
+      .cluster_out_ack_tag_o   (cluster_out_ack_tag),
       .cluster_out_ack_failed_o(cluster_out_ack_failed),
       .cluster_in_valid_o      (cluster_in_valid),
       .cluster_in_ready_i      (cluster_in_ready),

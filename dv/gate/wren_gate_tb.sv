@@ -9,6 +9,7 @@ module wren_gate_tb;
   localparam integer LookupRspWidth = 110;
   localparam integer FenceReqWidth = 98;
   localparam integer FenceRspWidth = 1;
+  localparam integer ClusterTagWidth = 40;
   localparam integer FlitsWidth = 527;
   localparam integer CreditsWidth = 3;
   localparam integer AxiAxWidth = 85;
@@ -59,6 +60,7 @@ module wren_gate_tb;
   reg cmd_rsp_ready;
   reg cluster_out_ready;
   reg cluster_out_ack;
+  reg [ClusterTagWidth-1:0] cluster_out_ack_tag;
   reg cluster_out_ack_failed;
   reg cluster_in_valid;
   reg [FenceReqWidth-1:0] cluster_in;
@@ -96,6 +98,7 @@ module wren_gate_tb;
   wire [FenceRspWidth-1:0] cmd_rsp;
   wire cluster_out_valid;
   wire [FenceReqWidth-1:0] cluster_out;
+  wire [ClusterTagWidth-1:0] cluster_out_tag;
   wire cluster_in_ready;
   wire cluster_in_ack;
   wire cluster_in_ack_failed;
@@ -147,7 +150,9 @@ module wren_gate_tb;
       .cluster_out_valid_o     (cluster_out_valid),
       .cluster_out_ready_i     (cluster_out_ready),
       .cluster_out_o           (cluster_out),
+      .cluster_out_tag_o       (cluster_out_tag),
       .cluster_out_ack_i       (cluster_out_ack),
+      .cluster_out_ack_tag_i   (cluster_out_ack_tag),
       .cluster_out_ack_failed_i(cluster_out_ack_failed),
       .cluster_in_valid_i      (cluster_in_valid),
       .cluster_in_ready_o      (cluster_in_ready),
@@ -326,6 +331,7 @@ module wren_gate_tb;
       cmd_rsp_ready = 1'b1;
       cluster_out_ready = 1'b1;
       cluster_out_ack = 1'b0;
+      cluster_out_ack_tag = {ClusterTagWidth{1'b0}};
       cluster_out_ack_failed = 1'b0;
       cluster_in_valid = 1'b0;
       cluster_in = {FenceReqWidth{1'b0}};

@@ -685,10 +685,23 @@ module wren_sdn
       err_unexpected_o.info[StrayFailedBit] = stray_failed;
     end
   end
-  assign shootdown_event_o = start_event;
+  assign shootdown_event_o  = start_event;
   assign retransmit_event_o = seq_retransmit || (slot_retransmit != '0);
 
   // Assertions
+  // The reset timeout must outlast a global invalidate in another cluster whose hold ends at
+  // its limit, and the fabric's own latency, as the interface specification derives it.
+  localparam longint unsigned BroadcastCycles =
+      longint'(Cfg.sdn_timeout) + longint'(2 * Cfg.num_tiles) + 64'd40;
+  localparam longint unsigned RemoteCycles =
+      longint'(2 * Cfg.num_tiles) * (BroadcastCycles + longint'(Cfg.sdn_hold_limit)) +
+      BroadcastCycles + longint'(Cfg.fabric_latency_bound);
+
+  initial begin
+    assert ((Cfg.fabric_timeout == 0) || (longint'(Cfg.fabric_timeout) >= RemoteCycles))
+    else $error("wren_sdn: fabric timeout below the completion bound of a global invalidate");
+  end
+
   // verilog_format: off
   InvTxHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
