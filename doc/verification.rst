@@ -2275,6 +2275,12 @@ M24's text and anchor also match the clear of the command tracker after its
 answer, which lay nearer its old line hint, and the mutant survived there,
 so its line hint was moved to the command start, as was M26's.
 
+The command tracker's acked flag has since moved into ``wren_sdn_fabric``
+as the state of the command's fabric side, so M24 now starts that side as
+answered, and a command would be answered without its ack. Run alone with
+``dv/mutants/run_one.sh`` at a load average of about 20, it was killed by
+``test-sdn`` in 1,225 s. The table above gives the mutant as it was before.
+
 Continuous integration
 ----------------------
 
