@@ -85,7 +85,10 @@ test a modified copy.
      - the shootdown engine on a ring model, each counterexample of the
        protocol models, and the starvation hold's limit, requests, release
        and count registers and the slots' allowance through a hold, with a
-       hold limit of 32 periods
+       hold limit of 32 periods. A fabric model returns each outbound
+       invalidate's tag with its ack, and the cases send duplicate, early,
+       mistagged and post-reset acks and withhold an ack past the fabric
+       timeout, each judged against the cluster port's rules
    * - ``test-csr``
      - ``dv/csr``
      - every register, counter snapshots, error records, injection, and the
@@ -2271,6 +2274,12 @@ were killed, and ``dv/mutants/prove.sh`` proved M26 equivalent again in 52 s.
 M24's text and anchor also match the clear of the command tracker after its
 answer, which lay nearer its old line hint, and the mutant survived there,
 so its line hint was moved to the command start, as was M26's.
+
+The command tracker's acked flag has since moved into ``wren_sdn_fabric``
+as the state of the command's fabric side, so M24 now starts that side as
+answered, and a command would be answered without its ack. Run alone with
+``dv/mutants/run_one.sh`` at a load average of about 20, it was killed by
+``test-sdn`` in 1,225 s. The table above gives the mutant as it was before.
 
 Continuous integration
 ----------------------
