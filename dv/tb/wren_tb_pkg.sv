@@ -263,6 +263,25 @@ package wren_tb_pkg;
   localparam int InStatusOk = 0;
   localparam int InStatusFailed = 1;
 
+  // Link model: the link into this tile withholds the credit returns of the classes set, -1 for none
+  int link_stall_tile = -1;
+  bit link_stall_class[3];
+
+  // Scripted fabric acks. While cl_ack_scripted is set the fabric sends no ack of its own. It sends each
+  // queued ack in its cycle, answering the outbound invalidate of the handshake it names by index, and
+  // with cl_ack_early it holds ready low until an invalidate is offered, acks once and takes it a cycle later.
+  typedef struct {
+    longint unsigned at;
+    int handshake;
+    bit failed;
+  } cl_ack_t;
+
+  bit cl_ack_scripted[MaxTiles];
+  bit cl_ack_early[MaxTiles];
+  cl_ack_t cl_ack_script[MaxTiles][$];
+  longint unsigned cl_out_handshakes[MaxTiles][$];
+  longint unsigned cl_early_ack_cycle[MaxTiles];
+
   // Invalidation flits dropped at their destination tile's ring input, by source tile and message
   bit inv_drop[MaxTiles][8];
   longint unsigned inv_dropped[MaxTiles];
@@ -308,10 +327,12 @@ package wren_tb_pkg;
   longint unsigned link_busy[MaxTiles][3];
 
   // Credits of the sender of each link as its ports show them, by receiving tile and class, with the cycles
-  // in which it held none, the cycles in which it sent a flit or held none, and flits sent without a credit
+  // in which it held none, the cycles in which it sent a flit or held none, the cycles in which it sent a flit
+  // or held fewer than the two that a local flit needs, and flits sent without a credit
   int unsigned link_credits[MaxTiles][3];
   longint unsigned link_dry[MaxTiles][3];
   longint unsigned link_full[MaxTiles][3];
+  longint unsigned link_short[MaxTiles][3];
   longint unsigned link_overdrawn[MaxTiles][3];
 
   // Slice requests for one watched page, counted at their home by requesting tile and L1
@@ -400,6 +421,11 @@ package wren_tb_pkg;
       cl_out_count[t] = 0;
       cl_ack_fail_count[t] = 0;
       cl_stray_acks[t] = 0;
+      cl_ack_scripted[t] = 1'b0;
+      cl_ack_early[t] = 1'b0;
+      cl_ack_script[t].delete();
+      cl_out_handshakes[t].delete();
+      cl_early_ack_cycle[t] = 0;
       cl_out_ack_failed[t] = 1'b0;
       cl_in_expect[t] = InStatusOk;
       cl_in_failed_count[t] = 0;
@@ -424,6 +450,7 @@ package wren_tb_pkg;
         link_credits[t][c] = 0;
         link_dry[t][c] = 0;
         link_full[t][c] = 0;
+        link_short[t][c] = 0;
         link_overdrawn[t][c] = 0;
       end
     end
