@@ -27,6 +27,7 @@ module wren_tb_cluster
   bit in_handed;
   wren_fence_req_t in_sent;
   longint unsigned in_issue;
+  bit early_taking;
 
   initial begin
     cluster_out_ready_o = 1'b0;
@@ -38,6 +39,7 @@ module wren_tb_cluster
     in_handed = 1'b0;
     ack_due = 0;
     in_issue = 0;
+    early_taking = 1'b0;
   end
 
   logic reset_seen = 1'b0;
@@ -61,17 +63,19 @@ module wren_tb_cluster
       end
       cl_out_busy[Tile] = 1'b0;
       ack_pending = 1'b0;
+      early_taking = 1'b0;
     end
 
     // Outbound invalidate, acknowledged after a delay
     if (cluster_out_valid_i && cluster_out_ready_o && rst_ni) begin
-      if (ack_pending || cl_out_busy[Tile]) begin
+      if (!cl_ack_scripted[Tile] && (ack_pending || cl_out_busy[Tile])) begin
         fail($sformatf("tile %0d sent a second outbound invalidate before the first was acknowledged", Tile));
       end
       cl_out_busy[Tile] = 1'b1;
       cl_out_accept_cycle[Tile] = cycle;
+      cl_out_handshakes[Tile].push_back(cycle);
       cl_out_count[Tile]++;
-      ack_pending = 1'b1;
+      ack_pending = !cl_ack_scripted[Tile];
       ack_due = cycle + cl_ack_delay[Tile];
       progress();
     end
@@ -96,7 +100,44 @@ module wren_tb_cluster
       cl_stray_acks[Tile]--;
       note($sformatf("tile %0d: fabric acknowledges with no outbound invalidate outstanding", Tile));
     end
-    cluster_out_ready_o <= chance(cl_out_ready_pct[Tile]);
+
+    // Send the scripted acks, each in its own cycle
+    if (cl_ack_scripted[Tile] && cl_ack_script[Tile].size() > 0 && cl_ack_script[Tile][0].at <= cycle + 1) begin
+      cl_ack_t ack;
+      ack = cl_ack_script[Tile].pop_front();
+      if (ack.at < cycle + 1) begin
+        fail($sformatf("tile %0d: scripted ack due in cycle %0d sent in cycle %0d", Tile, ack.at, cycle + 1),
+             "scripted fabric ack");
+      end
+      cluster_out_ack_o <= 1'b1;
+      cluster_out_ack_failed_o <= ack.failed;
+      if (ack.handshake == cl_out_handshakes[Tile].size() - 1) begin
+        cl_out_ack_cycle[Tile] = cycle + 1;
+        cl_out_ack_failed[Tile] = ack.failed;
+        cl_out_busy[Tile] = 1'b0;
+      end
+      note($sformatf("tile %0d: fabric acks the outbound invalidate of handshake %0d in cycle %0d%s", Tile,
+                     ack.handshake, cycle + 1, ack.failed ? " as failed" : ""));
+    end
+
+    // Ack an offered invalidate one cycle before its handshake
+    if (cl_ack_early[Tile] && !early_taking && cluster_out_valid_i && !cluster_out_ready_o && rst_ni) begin
+      cluster_out_ack_o <= 1'b1;
+      cluster_out_ack_failed_o <= 1'b0;
+      cl_early_ack_cycle[Tile] = cycle + 1;
+      early_taking = 1'b1;
+      note($sformatf("tile %0d: fabric acks the offered outbound invalidate in cycle %0d, before taking it", Tile,
+                     cycle + 1));
+    end
+    if (early_taking && cycle == cl_early_ack_cycle[Tile]) begin
+      cluster_out_ready_o <= 1'b1;
+      early_taking = 1'b0;
+      cl_ack_early[Tile] = 1'b0;
+    end else if (cl_ack_early[Tile]) begin
+      cluster_out_ready_o <= 1'b0;
+    end else begin
+      cluster_out_ready_o <= chance(cl_out_ready_pct[Tile]);
+    end
 
     // Inbound invalidate in flight must hold ready low until its acknowledgement
     if (cluster_in_ready_i && !cluster_in_ack_i && rst_ni && in_handed) begin

@@ -2261,6 +2261,7 @@ module wren_tb_tests
   `include "wren_tb_power_on.svh"
   `include "wren_tb_audit.svh"
   `include "wren_tb_ctrl.svh"
+  `include "wren_tb_cluster_ack.svh"
 
   // Select and run the test
 
@@ -2379,6 +2380,10 @@ module wren_tb_tests
       "audit_records": fork test_audit_records(); join
       "ctrl_enable_traffic": fork test_ctrl_enable_traffic(); join
       "ctrl_miss_walk_traffic": fork test_ctrl_miss_walk_traffic(); join
+      "cluster_ack_duplicate": fork test_cluster_ack_duplicate(); join
+      "cluster_ack_early": fork test_cluster_ack_early(); join
+      "cluster_ack_missing": fork test_cluster_ack_missing(); join
+      "cluster_ack_reset": fork test_cluster_ack_reset(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
