@@ -280,6 +280,7 @@ package wren_tb_pkg;
   bit cl_ack_early[MaxTiles];
   cl_ack_t cl_ack_script[MaxTiles][$];
   longint unsigned cl_out_handshakes[MaxTiles][$];
+  wren_cluster_tag_t cl_out_tags[MaxTiles][$];
   longint unsigned cl_early_ack_cycle[MaxTiles];
 
   // Invalidation flits dropped at their destination tile's ring input, by source tile and message
@@ -425,6 +426,7 @@ package wren_tb_pkg;
       cl_ack_early[t] = 1'b0;
       cl_ack_script[t].delete();
       cl_out_handshakes[t].delete();
+      cl_out_tags[t].delete();
       cl_early_ack_cycle[t] = 0;
       cl_out_ack_failed[t] = 1'b0;
       cl_in_expect[t] = InStatusOk;
