@@ -9,6 +9,11 @@
   // Cycles from the fabric side's answer to the response handshake, with the core's own wait
   localparam int unsigned AckResponseSlack = 4 + 16;
 
+  // SDN_FATAL information of a fabric timeout, with the epoch field of the command's tag
+  function automatic logic [31:0] ack_timeout_info(int tile, int handshake);
+    return FabricTimeoutInfo | (32'(cl_out_tags[tile][handshake].epoch) << 16);
+  endfunction
+
   // Commands of the tests, each on a page of its own
   function automatic wren_fence_req_t ack_command(int index);
     return make_fence(FenceSfenceVma, 1'b1, 64'h6100_0000 + 64'(index) * 64'h1000, 1'b0, '0, '0);
@@ -236,7 +241,7 @@
     if (taken < 0) return;
     ack_expect_timeout("command acked only early", tile, cl_out_handshakes[tile][taken]);
     allow_failed_status = 1'b0;
-    ack_expect_records("early ack only", tile, 1, StrayAckInfo, 1'b1, FabricTimeoutInfo);
+    ack_expect_records("early ack only", tile, 1, StrayAckInfo, 1'b1, ack_timeout_info(tile, taken));
 
     // The next command completes at its own ack
     ack_expect_next("command after the early acks", tile, 4);
@@ -278,7 +283,7 @@
     ack_wait_others(tile, cl_out_handshakes[tile][taken] + AckTimeout);
     ack_expect_timeout("command never acked", tile, cl_out_handshakes[tile][taken]);
     allow_failed_status = 1'b0;
-    ack_expect_records("no ack", tile, 0, '0, 1'b1, FabricTimeoutInfo);
+    ack_expect_records("no ack", tile, 0, '0, 1'b1, ack_timeout_info(tile, taken));
 
     // The next command completes at its own ack
     ack_expect_next("command after the timeout", tile, 6 + 2 * NumTiles);
@@ -339,6 +344,14 @@
     // Ack the command from before the reset after the next command's handshake, then the next command
     ack_wait_handshake("command after the reset", tile, 20000, new_command);
     if (new_command < 0) return;
+    note($sformatf("tile %0d: tag %h before the reset, %h after it", tile, cl_out_tags[tile][old_command],
+                   cl_out_tags[tile][new_command]));
+    if (cl_out_tags[tile][new_command] == cl_out_tags[tile][old_command]) begin
+      fail($sformatf("tile %0d: the command after the reset carries tag %h, the tag of the command before it", tile,
+                     cl_out_tags[tile][new_command]), "tag after a reset");
+    end else begin
+      pass_check();
+    end
     ack_send(tile, old_command, cl_out_handshakes[tile][new_command] + 5);
     ack_send(tile, new_command, cl_out_handshakes[tile][new_command] + 300);
     ack_wait_command(tile, 20000, done);

@@ -328,7 +328,9 @@ module wren_tb_core
           cmd_done_cycle[Tile] = cycle;
           cmd_status[Tile] = cmd_rsp_i.status;
           fences_done++;
-          if (cl_out_ack_cycle[Tile] < cmd_issue_cycle[Tile] || cl_out_accept_cycle[Tile] < cmd_issue_cycle[Tile]) begin
+          // A test that scripts the fabric's acks checks each completion against its own ack or timeout
+          if (!cl_ack_scripted[Tile] &&
+              (cl_out_ack_cycle[Tile] < cmd_issue_cycle[Tile] || cl_out_accept_cycle[Tile] < cmd_issue_cycle[Tile])) begin
             fail($sformatf("tile %0d command issued %0d completed before its cluster-port invalidate was acknowledged",
                            Tile, cmd_issue_cycle[Tile]));
           end

@@ -154,14 +154,17 @@ Each check that fails in a cluster test is listed with its reason in
 that failed matches its entries, and `make test` prints each failed check as
 known or unexpected. A cycle watchdog matches only an entry that names it.
 
-- `corner_inv_drop` fails on eight tiles only the test's own figure of a
-  full ring. Traffic at the ports alone keeps the request or response class
-  of some links full in only 70% to just under 75% of the 500 cycles before
-  the loss, against 75%, although the tokens would allow every cycle, and on
-  seed 3 the window before the lost acknowledgement reached only 57 to 62%
-  on the response class. Every lost message is sent again within its bound
-  of the interface specification (Lost messages) on both ring sizes, and the
-  recovery, ordering, record and moved-page checks pass.
+- `corner_inv_drop` fails the test's own figure of a full ring. It stalls
+  the request and response classes of the link into tile 0 from 600 cycles
+  before the invalidate is queued until the loss. On two tiles (seeds 1 to
+  3) no request or response flit then crosses either link in the 500
+  cycles before the loss, because the waiting responses hold every
+  admission token and the sender on the stalled link keeps its last credit,
+  so every class is full in 0% of the cycles against 75%. The test has not
+  been run on eight tiles with the stall. With port traffic alone it reached
+  70% to just under 75% there. Every lost message is sent again within its
+  bound of the interface specification (Lost messages), and the recovery,
+  ordering, record and moved-page checks pass.
 - `corner_inv_drop` bounds the completion of the invalidate after a lost
   message with `D = B + T` between two broadcast starts, where the interface
   specification (Lost messages) allows `D = B + H` for a starvation hold. A
