@@ -173,7 +173,6 @@ module tb_top
         end else begin
           if (link_credits[t][c] == 0) link_dry[t][c]++;
           if (sent[c] || link_credits[t][c] == 0) link_full[t][c]++;
-          if (sent[c] || link_credits[t][c] < 2) link_short[t][c]++;
           if (sent[c] && link_credits[t][c] == 0) link_overdrawn[t][c]++;
           link_credits[t][c] = link_credits[t][c] + int'(returned[c]) - ((link_credits[t][c] > 0) ? int'(sent[c]) : 0);
         end
@@ -188,13 +187,11 @@ module tb_top
       end
     end
 
-    // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free, and hold back
-    // every credit of the classes that the test stalls on this link. The owed credits go back one a cycle
-    // once the stall ends, so the link passes every credit through in its own cycle whenever none is owed.
+    // Return the credit of each dropped flit to the sender, in a cycle the tile leaves free
     always_comb begin
       credit_from_tile = {ring_credits[t].inv, ring_credits[t].rsp, ring_credits[t].req};
       for (int c = 0; c < 3; c++) begin
-        credit_to_sender[c] = (credits_owed[c] > 0 || credit_from_tile[c]) && !(link_stall_tile == t && link_stall_class[c]);
+        credit_to_sender[c] = credits_owed[c] > 0 || credit_from_tile[c];
       end
       ring_credits_up[t].req = credit_to_sender[0];
       ring_credits_up[t].rsp = credit_to_sender[1];

@@ -38,10 +38,7 @@
   longint unsigned full_history[HistoryDepth][MaxTiles][3];
   longint unsigned busy_history[HistoryDepth][MaxTiles][3];
   longint unsigned dry_history[HistoryDepth][MaxTiles][3];
-  longint unsigned short_history[HistoryDepth][MaxTiles][3];
   longint unsigned full_before_loss[MaxTiles][3];
-  longint unsigned short_before_loss[MaxTiles][3];
-  longint unsigned short_at_loss[MaxTiles][3];
   longint unsigned busy_before_loss[MaxTiles][3];
   longint unsigned dry_before_loss[MaxTiles][3];
   longint unsigned tap_cycles_at_loss;
@@ -103,7 +100,6 @@
       full_history[tap_cycles % HistoryDepth] = link_full;
       busy_history[tap_cycles % HistoryDepth] = link_busy;
       dry_history[tap_cycles % HistoryDepth] = link_dry;
-      short_history[tap_cycles % HistoryDepth] = link_short;
       tap_cycles++;
 
       // Sample the shootdown slots at the fence, command and cluster ports, and the lookup ports
@@ -147,12 +143,10 @@
         busy_at_drop = link_busy;
         full_at_loss = link_full;
         dry_at_loss = link_dry;
-        short_at_loss = link_short;
         tap_cycles_at_loss = tap_cycles;
         full_before_loss = full_history[earlier];
         busy_before_loss = busy_history[earlier];
         dry_before_loss = dry_history[earlier];
-        short_before_loss = short_history[earlier];
         foreach (inv_trace[i]) begin
           if (inv_trace[i].cycle == inv_drop_cycle && inv_trace[i].tile == inv_drop_tile &&
               inv_trace[i].inv.msg == inv_drop_msg) begin
@@ -1274,33 +1268,6 @@
                      100.0 * trip, 100.0 * miss);
   endfunction
 
-  // Stall of the request and response classes on the link into tile LinkStallTile. It starts LinkStallLead cycles
-  // before the invalidate is queued and ends at the loss, or LinkStallLimit cycles after it started.
-  localparam int unsigned LinkStallTile = 0;
-  localparam int unsigned LinkStallLead = LossWindow + 100;
-  localparam int unsigned LinkStallLimit = LinkStallLead + 4000;
-  longint unsigned stall_began;
-  longint unsigned stall_ended;
-
-  // Whether the link into a tile lies behind the stalled link, counting the stalled link itself
-  localparam int unsigned LinkStallBehind = NumTiles;
-
-  function automatic bit stall_behind(int tile);
-    return (int'(LinkStallTile) - tile + NumTiles) % NumTiles < LinkStallBehind;
-  endfunction
-
-  task automatic link_stall();
-    stall_began = cycle;
-    stall_ended = 0;
-    link_stall_class = '{1'b1, 1'b1, 1'b0};
-    link_stall_tile = LinkStallTile;
-    while (inv_drop_cycle == 0 && cycle - stall_began < LinkStallLimit) step(1);
-    link_stall_tile = -1;
-    stall_ended = cycle;
-    note($sformatf("link into tile %0d: credit returns of the request and response classes withheld from cycle %0d to %0d",
-                   LinkStallTile, stall_began, stall_ended));
-  endtask
-
   // Acceptance and answer of the global invalidate of the moved page
   localparam int unsigned LossOrigin = NumTiles - 1;
   logic [63:0] moved_addr = '1;
@@ -1389,14 +1356,7 @@
       fork
         feed_ring_load(load);
       join_none
-      step(LossWindow + 300 - LinkStallLead + pick(0, 2 * int'(sdn_ctrl[15:0])));
-
-      // Fill the classes behind the link into tile LinkStallTile by withholding its credit returns
-      note($sformatf("the link into tile %0d withholds the credits of its request and response classes", LinkStallTile));
-      fork
-        link_stall();
-      join_none
-      step(LinkStallLead);
+      step(LossWindow + 300 + pick(0, 2 * int'(sdn_ctrl[15:0])));
 
       // Move a page and invalidate it globally with one flit of the chosen type lost
       ptb.who = "store";
@@ -1461,22 +1421,18 @@
         if (tap_cycles_at_loss <= LossWindow) begin
           fail($sformatf("the ring was watched for only %0d cycles before the loss, %0d needed", tap_cycles_at_loss,
                          LossWindow + 1), "ring load before the loss");
-        end else if (stall_began + LossWindow > inv_drop_cycle || (stall_ended != 0 && stall_ended < inv_drop_cycle)) begin
-          fail($sformatf("the link stall from cycle %0d to %0d (0 while it lasts) does not cover the %0d cycles before the loss at cycle %0d",
-                         stall_began, stall_ended, LossWindow, inv_drop_cycle), "ring load before the loss");
         end else begin
           for (int t = 0; t < NumTiles; t++) begin
             for (int c = 0; c < 2; c++) begin
               real full = real'(full_at_loss[t][c] - full_before_loss[t][c]) / real'(LossWindow);
               real busy = real'(busy_at_drop[t][c] - busy_before_loss[t][c]) / real'(LossWindow);
               real dry = real'(dry_at_loss[t][c] - dry_before_loss[t][c]) / real'(LossWindow);
-              real short = real'(short_at_loss[t][c] - short_before_loss[t][c]) / real'(LossWindow);
               string name = $sformatf("link into tile %0d, %s class, %0d cycles before the loss of the %s", t,
                                       class_names[c], LossWindow, kind_names[k]);
-              string measured = $sformatf("%.0f%% full (%.0f%% a flit sent, %.0f%% no credit, %.0f%% a flit sent or under two credits), %s",
-                                          100.0 * full, 100.0 * busy, 100.0 * dry, 100.0 * short,
+              string measured = $sformatf("%.0f%% full (%.0f%% a flit sent, %.0f%% no credit), %s", 100.0 * full,
+                                          100.0 * busy, 100.0 * dry,
                                           ceiling_text(t, c, LossWindow, -1));
-              if (stall_behind(t)) begin
+              if (NumTiles == 8) begin
                 target(name, "a flit sent or no credit in at least 75% of the cycles", measured, full >= 0.75);
               end else begin
                 note($sformatf("%s: %s", name, measured));

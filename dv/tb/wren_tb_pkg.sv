@@ -263,10 +263,6 @@ package wren_tb_pkg;
   localparam int InStatusOk = 0;
   localparam int InStatusFailed = 1;
 
-  // Link model: the link into this tile withholds the credit returns of the classes set, -1 for none
-  int link_stall_tile = -1;
-  bit link_stall_class[3];
-
   // Scripted fabric acks. While cl_ack_scripted is set the fabric sends no ack of its own. It sends each
   // queued ack in its cycle, answering the outbound invalidate of the handshake it names by index, and
   // with cl_ack_early it holds ready low until an invalidate is offered, acks once and takes it a cycle later.
@@ -328,12 +324,10 @@ package wren_tb_pkg;
   longint unsigned link_busy[MaxTiles][3];
 
   // Credits of the sender of each link as its ports show them, by receiving tile and class, with the cycles
-  // in which it held none, the cycles in which it sent a flit or held none, the cycles in which it sent a flit
-  // or held fewer than the two that a local flit needs, and flits sent without a credit
+  // in which it held none, the cycles in which it sent a flit or held none, and flits sent without a credit
   int unsigned link_credits[MaxTiles][3];
   longint unsigned link_dry[MaxTiles][3];
   longint unsigned link_full[MaxTiles][3];
-  longint unsigned link_short[MaxTiles][3];
   longint unsigned link_overdrawn[MaxTiles][3];
 
   // Slice requests for one watched page, counted at their home by requesting tile and L1
@@ -452,7 +446,6 @@ package wren_tb_pkg;
         link_credits[t][c] = 0;
         link_dry[t][c] = 0;
         link_full[t][c] = 0;
-        link_short[t][c] = 0;
         link_overdrawn[t][c] = 0;
       end
     end
