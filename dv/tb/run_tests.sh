@@ -43,8 +43,10 @@ run_one() {
   # Name the coverage file of each test in a coverage build
   local coverage=
   [ -n "${TB_COVERAGE_DIR:-}" ] && coverage=+verilator+coverage+file+$TB_COVERAGE_DIR/$name.$seed.dat
+  local start=$SECONDS
   timeout "$limit" "$bin" +test="$name" +seed="$seed" +verilator+seed+"$seed" $plusargs $coverage > "$log" 2>&1
   rc=$?
+  echo $((SECONDS - start)) > "$log.seconds"
   if [ $rc -eq 0 ] && grep -q '^1 passed, 0 failed$' "$log"; then
     echo pass > "$log.verdict"
   elif [ $rc -eq 124 ]; then
@@ -52,6 +54,7 @@ run_one() {
   else
     echo "fail, exit $rc" > "$log.verdict"
   fi
+  echo "$label: done  $entry in $(cat "$log.seconds") s, $(cat "$log.verdict")"
 }
 
 # Print each failed check of a failed run as known or unexpected. A run is known only when it
@@ -93,6 +96,7 @@ if [ $# -eq 0 ]; then
 fi
 
 echo "$label: running $# tests, $jobs at a time"
+run_start=$SECONDS
 for entry in "$@"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   echo "$label: start $entry"
@@ -126,6 +130,17 @@ for entry in "$@"; do
   fi
   echo "$report"
   echo "$label:   log $log"
+done
+
+# List the slowest tests, so that a test that grows is seen
+echo "$label: slowest tests, wall-clock seconds of each, $((SECONDS - run_start)) s for all $# at $jobs at a time"
+for entry in "$@"; do
+  name=${entry%%:*}
+  seed=1
+  [[ $entry == *:* ]] && seed=${entry#*:}
+  echo "$(cat "$build/$name.$seed.log.seconds" 2>/dev/null || echo 0) $entry"
+done | sort -rn | head -n "${TB_SLOWEST:-15}" | while read -r seconds entry; do
+  printf '%s:   %5d s  %s\n' "$label" "$seconds" "$entry"
 done
 
 echo "$label: $passed passed, $failed failed, of which $known are known failures"
