@@ -18,15 +18,32 @@ listed() {
   [ -f "$2" ] && awk -F'\t' -v id="$1" '$1 == id && $NF != "" { print $NF; found = 1 } END { exit !found }' "$2"
 }
 
-# Prove the rows listed as equivalent first, since their tests cannot kill them
+# Start the proofs of the rows listed as equivalent, and beside them the tests of every other
+# row, the slowest tests first, so that the jobs end close together
+slow_first="test-ptw test-sdn test-l1d test-csr test-rni test-pwc test-l2s test-axi test-common"
+job() {
+  case $1 in
+    prove:*) bash dv/mutants/prove.sh "${1#prove:}" | sed 's/^/proof /' ;;
+    *) bash dv/mutants/run_one.sh "$1" ;;
+  esac
+}
+export -f job
 echo "mutants: $(($(wc -l < "$table") - 1)) mutants, $jobs at a time"
-tail -n +2 "$equivalent" | cut -f1 \
-  | xargs -r -P "$jobs" -n 1 bash dv/mutants/prove.sh | tee "$BUILD/mutants/proofs.txt"
+listed_ids=" $(tail -n +2 "$equivalent" | cut -f1 | tr '\n' ' ')"
+{
+  tail -n +2 "$equivalent" | cut -f1 | sed 's/^/prove:/'
+  tail -n +2 "$table" | awk -F'\t' -v order="$slow_first" -v listed="$listed_ids" '
+    BEGIN { n = split(order, names, " "); for (i = 1; i <= n; i++) rank[names[i]] = i }
+    index(listed, " " $1 " ") == 0 { print ($8 in rank ? rank[$8] : n + 1) "\t" NR "\t" $0 }' \
+    | sort -t "$(printf '\t')" -k1,1n -k2,2n | cut -f3-
+} | tr '\n' '\0' | xargs -0 -r -P "$jobs" -I{} bash -c 'job "$1"' _ {} | tee "$BUILD/mutants/first.txt"
+sed -n 's/^proof //p' "$BUILD/mutants/first.txt" > "$BUILD/mutants/proofs.txt"
+grep -v '^proof ' "$BUILD/mutants/first.txt" > "$BUILD/mutants/results.txt"
 
-# Run every mutant without a finished proof against its test
-tail -n +2 "$table" | tr '\n' '\0' \
-  | xargs -0 -P "$jobs" -I{} bash dv/mutants/run_one.sh {} \
-  | tee "$BUILD/mutants/results.txt"
+# Run the listed rows whose proof did not finish against their tests
+tail -n +2 "$table" | awk -F'\t' -v listed="$listed_ids" 'index(listed, " " $1 " ") > 0' | tr '\n' '\0' \
+  | xargs -0 -r -P "$jobs" -I{} bash dv/mutants/run_one.sh {} \
+  | tee -a "$BUILD/mutants/results.txt"
 
 # Count outcomes, a survivor passes only with a waiver
 killed=0
