@@ -28,5 +28,10 @@ include $(sort $(wildcard mk/*.mk))
 test: $(filter test-top%,$(TESTS)) $(filter-out test-top%,$(TESTS))
 	@echo "test: $(words $(TESTS)) test groups passed"
 
+# The unit testbenches of make test alone, which CI runs beside the cluster testbenches
+.PHONY: test-units
+test-units: $(filter-out test-top%,$(TESTS))
+	@echo "test-units: $(words $(filter-out test-top%,$(TESTS))) test groups passed"
+
 clean:
 	rm -rf $(BUILD)

@@ -95,9 +95,22 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 
+# Start the tests named in TB_FIRST before the others and in its order, so that the longest
+# ones do not end last
+first=" ${TB_FIRST:-} "
+order=()
+for name in ${TB_FIRST:-}; do
+  for entry in "$@"; do
+    [ "${entry%%:*}" = "$name" ] && order+=("$entry")
+  done
+done
+for entry in "$@"; do
+  [[ $first == *" ${entry%%:*} "* ]] || order+=("$entry")
+done
+
 echo "$label: running $# tests, $jobs at a time"
 run_start=$SECONDS
-for entry in "$@"; do
+for entry in "${order[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done
   echo "$label: start $entry"
   run_one "$entry" &
