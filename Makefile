@@ -11,11 +11,9 @@ YOSYS ?= yosys
 TIME ?= /usr/bin/time
 
 # Simulation options shared by every testbench, two build jobs each because
-# make runs several testbench builds at once. Pure functions are called rather than
-# inlined at each call site, which cut the C++ of the walker testbench by a quarter
-# and its build and run time by a third.
+# make runs several testbench builds at once
 VSIM_FLAGS := --binary --timing --assert -j 2 -O2 \
-  --x-assign unique --x-initial unique -Wno-fatal -fno-inline-funcs-eager
+  --x-assign unique --x-initial unique -Wno-fatal
 SIM_PLUSARGS := +verilator+rand+reset+2
 
 TESTS :=
