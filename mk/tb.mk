@@ -36,6 +36,11 @@ TB_TESTS ?= \
 # Compiler jobs of each cluster testbench build
 TB_BUILD_JOBS ?= 4
 
+# Cluster tests that ran longest on two tiles, which run_tests.sh starts first
+TB_FIRST ?= hold_tile_reset sdn_no_sequencer row45_reset_giveup hold_two_contexts hold_dead_tile_slice \
+  backpressure tile_reset sequencer_reset hold_release_lost dr_credit_reset hold_slow_queue
+export TB_FIRST
+
 # Compile the testbench at low optimization. The generated files are large, and at
 # Verilator's default of -Os the compile took longer than the tests it builds.
 TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
