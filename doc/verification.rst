@@ -97,6 +97,13 @@ test a modified copy.
        mid-traffic and shootdown failures forced on the ring and at the
        cluster port
 
+``make test-units`` runs every target of the table except the two cluster
+targets. ``dv/tb/run_tests.sh`` runs the cluster tests of ``TB_TESTS``,
+``TB_JOBS`` at a time (the machine's cores unless you set it). It prints each
+test's wall time as the test ends and, at the end, the slowest 15 with the
+time of the whole run. The tests named in ``TB_FIRST`` start before the others
+and in that order, so that the longest ones do not end last.
+
 Known failures
 ~~~~~~~~~~~~~~
 
@@ -136,69 +143,138 @@ Cluster testbench builds
 ------------------------
 
 The two cluster testbenches are built by Verilator from the same sources
-with ``NumTiles`` set to 2 and to 8. Every tile instance shares one compiled
-tile model, so the eight-tile build differs from the two-tile one mainly in
-the testbench's own bus models. Each test runs in a process of its own
+with ``NumTiles`` set to 2 and to 8. Each test runs in a process of its own
 (``fork`` around each branch of the test dispatch), so the simulator compiles
 each test as a separate function instead of inlining every test into one.
 
-Each build runs in two steps. Verilator writes the C++ model to
-``build/tb2`` or ``build/tb8`` and exits, which frees its own memory (1.6 to
-1.9 GB for the eight-tile model) before the compiler jobs start. The model's
-own makefile then compiles it with ``TB_BUILD_JOBS`` compiler jobs (4 unless
-you set it), at the optimization levels of ``TB_OPT`` (``-O1``, and ``-O0``
-for the slow paths). Every generated file is compiled on its own
-(``--output-groups 0``), because Verilator otherwise joins its output into
-one compile unit for each build job, and a few compiler processes then run
-for most of the build. The target prints the wall time and the largest
-process of each step, which ``/usr/bin/time`` writes to ``verilate.time``
-and ``compile.time`` in the build folder. The two-tile build is also the
-coverage model (see Coverage).
+Verilator flattens the design before it writes C++, so every tile instance
+has code of its own. ``wren_tile`` is not inlined into the testbench and has
+one C++ class, but each instance's logic is scheduled and written out
+separately (for example ``nba_comb`` functions for ``g_tile[0]`` to
+``g_tile[7]``), and the eight-tile model holds eight copies of the tile's
+code, about 227,000 lines each. A ``no_inline`` setting for the tile or its
+units does not change this. Only Verilator's hierarchical build
+(``--hierarchical``) compiles a module once for all its instances, and it
+does not allow the references into the tile that the probe tests and the
+cover points of the coverage build make (for example
+``g_tile[t].u_tile.u_mtq.free_q``).
 
-The largest generated file bounds the compile step, whatever the number of
-jobs. It holds one test of the eight-tile testbench as a single coroutine of
-about 34,000 lines, because Verilator inlines the testbench's tasks into each
-test and unrolls their loops over the tiles. Compiled alone, this file took
-14 min 41 s and 0.65 GB at Verilator's default ``-Os`` (load average about
-28) and 1 min 45 s at ``-O0`` (load average about 20). Further tests of that
-size lengthen the eight-tile build directly.
+Verilator's ``-fno-inline-funcs-eager`` shrinks the code, because Verilator
+then calls each pure function (one that refers to nothing outside itself)
+instead of inlining it at every call site. The testbenches are not built with
+it, because it changes the random stimulus of a fixed seed. With it,
+``hold_tile_reset`` seed 26 on two tiles accepted 479 lookups by cycle 5,000
+against 486 without it, and then failed a translation check after the tile
+reset ("tile 1 port D1 lookup of 000000081003c2d8 taken in the first ready
+cycle", PPN ``1b084dfc`` against ``3628a5a3`` expected), while the same seed
+passes without it. Which random draws move, and whether that failure is one
+of the design or of the test, is not yet analysed. The largest test coroutine
+comes from the tasks inlined into each test and their loops over the tiles
+unrolled (``corner_l2_double`` is 164,000 lines on eight tiles and
+``audit_ids`` 141,000).
+
+Each build runs in two steps. Verilator writes the C++ model to
+``build/tb2`` or ``build/tb8`` and exits, which frees its own memory before
+the compiler jobs start. The model's own makefile then compiles it with
+``TB_BUILD_JOBS`` compiler jobs (4 unless you set it), at the optimization
+levels of ``TB_OPT`` (``-O1``, and ``-O0`` for the slow paths). Every
+generated file is compiled on its own (``--output-groups 0``), because
+Verilator otherwise joins its output into one compile unit for each build
+job, and a few compiler processes then run for most of the build. The target
+prints the wall time and the largest process of each step, which
+``/usr/bin/time`` writes to ``verilate.time`` and ``compile.time`` in the
+build folder. The two-tile build is also the coverage model (see Coverage).
+
+The table gives both builds as they are made and, for comparison, with
+``-fno-inline-funcs-eager``, each with two compiler jobs. The size of the
+generated C++ does not depend on the machine. The times were measured with
+``/usr/bin/time -v`` on an 8-core machine with 24 GiB that was running other
+testbench builds, proofs and layouts at the same time, at a load average of
+12 to 20 for the first two rows and 20 to 37 for the last two, with the memory
+at times full. The CPU time is the sum of user and system time.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Jobs
-     - Wall time
+     - Generated C++
+     - Largest test coroutine
+     - Verilating
+     - Compiling
      - Largest process
-     - Load average
-   * - ``build/tb2/Vtb_top``, with coverage
-     - 2
-     - 10 min 47 s (1 min 22 s verilating, 9 min 25 s compiling 156 files)
-     - 0.69 GB
-     - 4 to 22
-   * - ``build/tb2/Vtb_top``, with coverage
-     - 3
-     - 3 min 6 s (57 s verilating, 2 min 9 s compiling 163 files)
-     - 0.78 GB
-     - about 9
+   * - ``build/tb2/Vtb_top`` with coverage
+     - 1,329,833 lines in 175 files
+     - 40,536 lines (``audit_ids``)
+     - 1 min 38 s, 98 s CPU
+     - 17 min 1 s, 617 s CPU
+     - 0.90 GB, Verilator
    * - ``build/tb8/Vtb_top``
-     - 3
-     - 8 min 4 s (2 min 50 s verilating, 5 min 14 s compiling 254 files)
-     - 1.94 GB
-     - 9 to 15
+     - 3,565,308 lines in 269 files
+     - 164,133 lines (``corner_l2_double``)
+     - 19 min 41 s, 448 s CPU
+     - stopped after 14 of 269 files
+     - 2.38 GB, Verilator
+   * - ``build/tb2/Vtb_top`` with coverage and ``-fno-inline-funcs-eager``
+     - 822,999 lines in 144 files
+     - 10,952 lines (``corner_l2_double``)
+     - 6 min 51 s, 161 s CPU
+     - 41 min 17 s, 785 s CPU (324 s of it system time)
+     - 0.60 GB, a compiler job
+   * - ``build/tb8/Vtb_top`` with ``-fno-inline-funcs-eager``
+     - 2,216,904 lines in 196 files
+     - 13,666 lines (``corner_l2_double``)
+     - 17 min 36 s, 314 s CPU
+     - 55 min 57 s, 1,322 s CPU (348 s of it system time)
+     - 1.64 GB, Verilator
 
-These were measured with ``/usr/bin/time -v`` on the make target, on an
-8-core machine with 24 GiB that was running other builds, proofs and layouts
-at the same time, so they do not show what the builds take on a machine of
-their own. The first row comes from the coverage run described under
-Coverage, and the last two from the full cluster run below, with
-``TB_BUILD_JOBS=3``. The largest process of those two was Verilator's.
+The option cut the C++ of both builds by 38 %, in the eight-tile build the
+tile code by 27 % (from 2,467,035 to 1,815,330 lines) and the test code by
+64 %. The compilers' user time for the two-tile build fell from 570 s to
+461 s. The wall times of the last two rows grew with the load and the system
+time with the memory pressure, so they do not show the gain. On the walker's
+unit testbench the option cut the C++ from 430,400 to 317,600 lines and
+``make test-ptw`` from 220 s to 149 s of CPU time, and every seed passed.
+
+Cluster test times
+~~~~~~~~~~~~~~~~~~
+
+Every test of ``TB_TESTS`` (100 entries) was run on the two-tile build with
+``-fno-inline-funcs-eager`` by ``make test-top2 TB_JOBS=2``, at a load average
+of 28 to 35. The run took 21 min 37 s, 99 tests passed and
+``hold_tile_reset`` seed 26 failed as described above. The slowest tests,
+which ``TB_FIRST`` starts first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Wall time on two tiles
+   * - ``hold_tile_reset:26``
+     - 111 s
+   * - ``sdn_no_sequencer``
+     - 109 s
+   * - ``row45_reset_giveup:19``
+     - 86 s
+   * - ``hold_two_contexts:25``, ``hold_dead_tile_slice:28``
+     - 79 s each
+   * - ``backpressure`` seeds 1 to 12
+     - 55 to 76 s each
+   * - ``tile_reset:5``
+     - 67 s
+   * - ``sequencer_reset:6``
+     - 60 s
+   * - ``hold_release_lost:23``, ``dr_credit_reset:10``
+     - 59 s each
+   * - ``hold_slow_queue:24``
+     - 58 s
+
+TB8_TIMES_PLACEHOLDER
 
 Full cluster run
 ~~~~~~~~~~~~~~~~
 
 A full run of the cluster tests, made before the ring interface registered
-the local fill, built both testbenches as in the table above and ran ``make test-top2`` while the eight-tile testbench was
+the local fill, built both testbenches with three compiler jobs each and ran ``make test-top2`` while the eight-tile testbench was
 built, then ``make test-top8``, each with ``TB_JOBS=3``. Both lists hold the
 85 entries of ``TB_TESTS``.
 
@@ -2067,11 +2143,15 @@ table has 32 rows.
 Running the mutants
 ~~~~~~~~~~~~~~~~~~~
 
-``make mutants`` first runs the equivalence proof of every row listed in
-``dv/mutants/equivalent.tsv``. It then applies each other row to its own copy
-of the RTL in ``build/mutants/<id>`` and runs the row's test on that copy,
-``MUTANT_JOBS`` rows at a time (2 unless you set it). The test of a proved row
-is not run, because a test cannot kill an equivalent mutant. A failing test or
+``make mutants`` starts the equivalence proof of every row listed in
+``dv/mutants/equivalent.tsv`` and, beside them, the tests of the other rows.
+Each row is applied to its own copy of the RTL in ``build/mutants/<id>`` and
+the row's test runs on that copy, ``MUTANT_JOBS`` proofs and tests at a time
+(2 unless you set it). The tests start with the slowest of the last full run
+(``test-ptw``, then ``test-sdn``, ``test-l1d`` and ``test-csr``), so that the
+jobs end close together. After the proofs, the test of each listed row whose
+proof did not finish is run. The test of a proved row is not run, because a
+test cannot kill an equivalent mutant. A failing test or
 assertion, or the testbench's cycle watchdog, kills a mutant. A build error or
 a wall-clock time-out does not. The time-out (``MUTANT_TIMEOUT``, 3,600 s
 unless you set it) is only a backstop, because every unit testbench ends a hung
@@ -2279,110 +2359,95 @@ Continuous integration
 the Debian packages that it needs when they are missing (``make``,
 ``python3``, ``g++``, ``perl``, ``time``, ``qemu-system-riscv`` and
 ``gcc-riscv64-unknown-elf``), checks that Verilator, slang, Yosys, SymbiYosys,
-eqy and ``verible-verilog-format`` are on the path, and then runs eight stages in three lanes side by
-side:
+eqy and ``verible-verilog-format`` are on the path, and then runs ten stages
+in four lanes side by side. Each lane starts with its longest work:
 
-- ``make lint``, ``make test``, ``make coverage`` and ``make xcheck``, in that
-  order, because coverage and the cross-check use the two-tile build and the
-  coverage data of the test stage;
+- ``make test-top8``, the eight-tile cluster testbench, whose build and tests
+  take longest;
+- ``make test-top2``, then ``make test-units``, ``make xcheck`` and ``make
+  coverage``, because the cross-check and coverage use the two-tile build and
+  the coverage data of its tests;
 - ``make formal``, then ``make coverage-unit-data``, which builds and runs the
-  unit testbenches with coverage once for the current sources, so that
-  ``make coverage`` only reads their data (it waits for this stage);
-- ``make elab``, then ``make mutants``.
+  unit testbenches with coverage once for the current sources, so that ``make
+  coverage`` only reads their data (it waits for this stage);
+- ``make lint`` and ``make elab``, then ``make mutants``.
 
-A lane goes on after a failed stage, so that every stage reports. Each stage
-writes its log to ``build/ci/<stage>.log``. When a stage ends, its log is
-printed whole, followed by a line with its result and wall time, so the logs
-of stages that run at once never interleave. The run ends with a table of the
-stages' exit codes and wall times, the wall time of the whole run, and the
-sum of the ``N passed, N failed`` lines of every log. A failed stage counts
-as one more failure in that sum, and the run fails if any stage fails.
+``test-top8``, ``test-top2`` and ``test-units`` (every unit testbench of
+``make test``) together run what ``make test`` runs. A lane goes on after a
+failed stage, so that every stage reports. Each stage writes its log to
+``build/ci/<stage>.log``. When a stage ends, its log is printed whole,
+followed by a line with its result and wall time, so the logs of stages that
+run at once never interleave. The run ends with a table of the stages' exit
+codes and wall times, the wall time of the whole run, and the sum of the ``N
+passed, N failed`` lines of every log. A failed stage counts as one more
+failure in that sum, and the run fails if any stage fails. ``HOME`` is an
+empty folder for the whole run.
 
-These limits and shares apply. ``.ci/run`` fixes ``TB_TIMEOUT``,
-``PROOF_TIMEOUT`` and ``MUTANT_PROOF_TIMEOUT``, and you can set each of the
-others in the environment.
+The job counts are set for eight cores and scaled to the cores that
+``nproc`` reports, with at least one job each, so a two-core machine runs one
+job in each lane. ``.ci/run`` prints the counts that it chose, and you can
+set each of them in the environment. It fixes ``TB_TIMEOUT``,
+``PROOF_TIMEOUT`` and ``MUTANT_PROOF_TIMEOUT``.
 
 .. list-table::
    :header-rows: 1
 
    * - Variable
-     - Value in CI
+     - Eight cores
+     - Two cores
      - What it bounds
+   * - ``CI_TB8_JOBS``
+     - 3
+     - 1
+     - compiler jobs of the eight-tile build, then its cluster tests that run
+       at once
+   * - ``CI_TB2_JOBS``
+     - 2
+     - 1
+     - the same for the two-tile build
+   * - ``CI_UNIT_JOBS``
+     - 2
+     - 1
+     - unit testbench targets of ``make test-units`` that run at once
+   * - ``FORMAL_JOBS``
+     - 2
+     - 1
+     - proofs and twins that run at once
+   * - ``COV_UNIT_JOBS``
+     - 2
+     - 1
+     - unit coverage builds that run at once
+   * - ``MUTANT_JOBS``
+     - 3
+     - 1
+     - mutant proofs and tests that run at once
    * - ``TB_TIMEOUT``
+     - 900 s
      - 900 s
      - each cluster test
    * - ``PROOF_TIMEOUT``
      - 900 s
+     - 900 s
      - each proof of ``make formal``
    * - ``MUTANT_PROOF_TIMEOUT``
      - 1,800 s
-     - each equivalence proof of a mutant, which runs at the load of the
-       test stage beside it
+     - 1,800 s
+     - each equivalence proof of a mutant
    * - ``CI_STAGE_LIMIT``
-     - 6,000 s
+     - 7,200 s
+     - 7,200 s
      - each stage, which fails when it runs longer
-   * - ``CI_TEST_JOBS``
-     - 4
-     - targets of ``make test`` that run at once
-   * - ``TB_BUILD_JOBS``
-     - 4
-     - compiler jobs of each cluster testbench build
-   * - ``TB_JOBS``
-     - 3
-     - cluster tests that run at once on each ring size
-   * - ``COV_UNIT_JOBS``
-     - 2
-     - unit coverage builds that run at once
-   * - ``MUTANT_JOBS``
-     - 3
-     - mutants that run at once
 
 A proof that fails, is not decided within its limit or stops on an error
 fails ``make formal``. In ``make mutants``, a mutant whose test runs past its
 limit fails the stage, and so does a survivor whose equivalence proof does
 not finish, unless it is one of the at most two waived rows.
 
-The run must finish within 90 minutes on an 8-core machine with 24 GiB. The
-README's measured results give the latest run. An earlier ``.ci/run`` on a
-fresh clone, with 73 cluster tests, took 47 min 6 s on such a machine, with two
-paused layout runs holding about 10 GB of its memory but no processor time
-(load average 7 to 19). Each stage's wall time in that run:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Lane
-     - Stage
-     - Wall time
-   * - 1
-     - ``make lint``
-     - 0 min 32 s
-   * - 1
-     - ``make test``
-     - 46 min 26 s
-   * - 1
-     - ``make coverage``
-     - 0 min 3 s
-   * - 1
-     - ``make xcheck``
-     - 0 min 2 s
-   * - 2
-     - ``make formal``
-     - 20 min 32 s
-   * - 2
-     - ``make coverage-unit-data``
-     - 24 min 57 s
-   * - 3
-     - ``make elab``
-     - 1 min 30 s
-   * - 3
-     - ``make mutants``
-     - 35 min 34 s
-
-The test stage is the longest. In it the eight-tile testbench took 14 min 39 s
-to verilate (1.64 GB) and 21 min 51 s to compile (0.70 GB at most), and the
-two-tile coverage model 6 min 11 s and 11 min 47 s (0.69 GB). Its cluster
-tests ended 72 passed with one known failure on two tiles and 71 passed with
-two known failures on eight. The coverage stage only merges the data that the
-test stage and the unit coverage stage left, and the cross-check reuses the
-two-tile build.
+The run must finish within 60 minutes on an 8-core machine with 24 GiB, and
+within 120 minutes on two cores. The README's measured results give the
+latest run. A run of the earlier layout, in three lanes with ``make test``
+as one stage, on a clean clone stopped at its stage limit of 6,000 s: the
+eight-tile build alone ran 64 min and the two-tile build 18 min, both started
+together, while ``make formal`` took 14 min, ``make mutants`` 32 min and
+``make coverage-unit-data`` 25 min. The four lanes above have not yet been run
+together as ``.ci/run``, on eight cores or on two.
