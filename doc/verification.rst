@@ -268,7 +268,8 @@ which ``TB_FIRST`` starts first:
    * - ``hold_slow_queue:24``
      - 58 s
 
-TB8_TIMES_PLACEHOLDER
+The whole list has not been run on the eight-tile build since the tests of
+the last full cluster run below were added.
 
 Full cluster run
 ~~~~~~~~~~~~~~~~
