@@ -269,7 +269,15 @@ which ``TB_FIRST`` starts first:
      - 58 s
 
 The whole list has not been run on the eight-tile build since the tests of
-the last full cluster run below were added.
+the last full cluster run below were added. Twelve of the tests above were run
+on the eight-tile build with ``-fno-inline-funcs-eager``, two at a time at a
+load average of about 30, and every one passed, ``hold_tile_reset`` seed 26
+included. ``row45_reset_giveup:19`` took 226 s, ``hold_dead_tile_slice:28``
+218 s, ``hold_tile_reset:26`` 141 s, ``hold_two_contexts:25`` 132 s,
+``sdn_no_sequencer`` 123 s, ``hold_slow_queue:24`` 100 s,
+``hold_release_lost:23`` 65 s, ``backpressure:5`` 53 s and ``tile_reset:5``
+48 s. The power-on tests (5 and 8 s) and ``audit_cluster_reset`` (6 s) are
+short.
 
 Full cluster run
 ~~~~~~~~~~~~~~~~

@@ -36,9 +36,9 @@ TB_TESTS ?= \
 # Compiler jobs of each cluster testbench build
 TB_BUILD_JOBS ?= 4
 
-# Cluster tests that ran longest on two tiles, which run_tests.sh starts first
-TB_FIRST ?= hold_tile_reset sdn_no_sequencer row45_reset_giveup hold_two_contexts hold_dead_tile_slice \
-  backpressure tile_reset sequencer_reset hold_release_lost dr_credit_reset hold_slow_queue
+# Cluster tests that ran longest, which run_tests.sh starts first
+TB_FIRST ?= row45_reset_giveup hold_dead_tile_slice hold_tile_reset hold_two_contexts sdn_no_sequencer \
+  hold_slow_queue backpressure hold_release_lost tile_reset sequencer_reset dr_credit_reset
 export TB_FIRST
 
 # Compile the testbench at low optimization. The generated files are large, and at
