@@ -37,6 +37,11 @@ TB_TESTS ?= \
 # Compiler jobs of each cluster testbench build
 TB_BUILD_JOBS ?= 4
 
+# Cluster tests that ran longest, which run_tests.sh starts first
+TB_FIRST ?= row45_reset_giveup hold_dead_tile_slice hold_tile_reset hold_two_contexts sdn_no_sequencer \
+  hold_slow_queue backpressure hold_release_lost tile_reset sequencer_reset dr_credit_reset
+export TB_FIRST
+
 # Compile the testbench at low optimization. The generated files are large, and at
 # Verilator's default of -Os the compile took longer than the tests it builds.
 TB_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
