@@ -196,6 +196,10 @@ module wren_tile
   logic walk_valid;
   logic walk_ready;
   wren_walk_req_t walk;
+  logic walk_requeued;
+  logic reserve_valid;
+  logic reserve_ready;
+  wren_walk_req_t reserve;
   logic walk_rsp_valid;
   wren_walk_rsp_t walk_rsp;
 
@@ -482,6 +486,10 @@ module wren_tile
       .walk_valid_o    (walk_valid),
       .walk_ready_i    (walk_ready),
       .walk_o          (walk),
+      .walk_requeued_o (walk_requeued),
+      .reserve_valid_o (reserve_valid),
+      .reserve_ready_i (reserve_ready),
+      .reserve_o       (reserve),
       .walk_rsp_valid_i(walk_rsp_valid),
       .walk_rsp_i      (walk_rsp),
       .hold_valid_i    (walk_hold_held),
@@ -501,6 +509,10 @@ module wren_tile
       .walk_valid_i       (walk_valid),
       .walk_ready_o       (walk_ready),
       .walk_i             (walk),
+      .walk_requeued_i    (walk_requeued),
+      .reserve_valid_i    (reserve_valid),
+      .reserve_ready_o    (reserve_ready),
+      .reserve_i          (reserve),
       .walk_rsp_valid_o   (walk_rsp_valid),
       .walk_rsp_o         (walk_rsp),
       .fill_valid_o       (l2_fill_valid),

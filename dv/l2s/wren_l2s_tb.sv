@@ -55,6 +55,7 @@ module wren_l2s_tb;
     int start_epoch;
     longint done_cycle;
     bit nofill;
+    bit on_reserve;
   } walk_t;
 
   logic clk;
@@ -117,6 +118,10 @@ module wren_l2s_tb;
   logic walk_valid;
   logic walk_ready;
   wren_walk_req_t walk;
+  logic walk_requeued;
+  logic reserve_valid;
+  logic reserve_ready;
+  wren_walk_req_t reserve;
   logic walk_rsp_valid;
 
   // Held walk and its tagged answers
@@ -175,6 +180,16 @@ module wren_l2s_tb;
   int invalid_rate;
   bit walker_stalled;
   wren_fault_e answered_fault[int];
+
+  // Walks of the reserve walker that a mark sends back to the tracker
+  int requeue_rate;
+  int requeues;
+  bit requeued_entry[int];
+  bit requeue_target_valid;
+  logic [VpnWidth-1:0] requeue_target;
+  bit walk_gate_valid;
+  logic [VpnWidth-1:0] walk_gate;
+  int reserve_ready_rate;
 
   wren_glookup_rsp_t glookup_seen[$];
 
@@ -257,6 +272,10 @@ module wren_l2s_tb;
       .walk_valid_o    (walk_valid),
       .walk_ready_i    (walk_ready),
       .walk_o          (walk),
+      .walk_requeued_o (walk_requeued),
+      .reserve_valid_o (reserve_valid),
+      .reserve_ready_i (reserve_ready),
+      .reserve_o       (reserve),
       .walk_rsp_valid_i(walk_rsp_valid),
       .walk_rsp_i      (walk_rsp),
       .hold_valid_i    (hold_valid),
@@ -295,25 +314,45 @@ module wren_l2s_tb;
   int unsigned dispatch_wait_max = 0;
   int unsigned queued_at[wren_requester_t];
 
+  bit reserve_held = 1'b0;
+  bit requeued_waiting = 1'b0;
+
+  // A requeued entry goes to a walker again and is not counted twice
+  function automatic void count_dispatch(wren_walk_req_t started);
+    if (queued_at.exists(started.req.requester)) begin
+      int unsigned waited;
+      waited = dispatches - queued_at[started.req.requester];
+      if (waited > dispatch_wait_max) dispatch_wait_max = waited;
+      check(waited <= Cfg.mtq_entries - 1, $sformatf(
+            "miss dispatched after %0d other walks, more than the other %0d entries", waited,
+            Cfg.mtq_entries - 1));
+      queued_at.delete(started.req.requester);
+    end
+    dispatches++;
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
       queued_at.delete();
+      reserve_held <= 1'b0;
+      requeued_waiting <= 1'b0;
     end else begin
-      if (walk_valid && walk_ready) begin
-        if (queued_at.exists(walk.req.requester)) begin
-          int unsigned waited;
-          waited = dispatches - queued_at[walk.req.requester];
-          if (waited > dispatch_wait_max) dispatch_wait_max = waited;
-          check(waited <= Cfg.mtq_entries - 1, $sformatf(
-                "miss dispatched after %0d other walks, more than the other %0d entries", waited,
-                Cfg.mtq_entries - 1));
-          queued_at.delete(walk.req.requester);
-        end
-        dispatches++;
+      if (walk_valid && walk_ready && !walk_requeued) begin
+        count_dispatch(walk);
+      end
+      if (reserve_valid && reserve_ready) begin
+        count_dispatch(reserve);
       end
       if (outcome_valid && !outcome_hold && !outcome_hit && !merge_event) begin
         queued_at[outcome.req.requester] = dispatches;
       end
+
+      // Load the reserve port only while a requeued entry waits in the walk register
+      if (reserve_valid && !reserve_held && !requeued_waiting) begin
+        check(0, "reserve port loaded with no requeued entry waiting in the walk register");
+      end
+      reserve_held <= reserve_valid && !reserve_ready;
+      requeued_waiting <= walk_valid && walk_requeued && !walk_ready;
     end
   end
 
@@ -677,22 +716,38 @@ module wren_l2s_tb;
     end
   end
 
-  // Accept, run and answer walks
+  // Start a walk from either port
+  function automatic void start_walk(wren_walk_req_t request, bit on_reserve);
+    walk_t started;
+    started.walk = request;
+    started.start_epoch = tile_epoch;
+    started.done_cycle = cycle + longint'($urandom_range(walk_latency_max, walk_latency_min));
+    started.nofill = 1'b0;
+    started.on_reserve = on_reserve;
+    walks.push_back(started);
+    total_walks++;
+  endfunction
+
+  // Accept, run and answer walks. A walk from the walk register that is not requeued may run on
+  // the reserve walker, and one that is requeued never does.
   always @(posedge clk) begin
     if (!rst_n) begin
       walk_ready <= 1'b0;
+      reserve_ready <= 1'b0;
       walk_rsp_valid <= 1'b0;
       walks.delete();
+      requeued_entry.delete();
     end else begin
       walk_rsp_valid <= 1'b0;
       if (walk_valid && walk_ready) begin
-        walk_t started;
-        started.walk = walk;
-        started.start_epoch = tile_epoch;
-        started.done_cycle = cycle + longint'($urandom_range(walk_latency_max, walk_latency_min));
-        started.nofill = 1'b0;
-        walks.push_back(started);
-        total_walks++;
+        check(walk_requeued == requeued_entry.exists(int'(walk.entry)), $sformatf(
+              "entry %0d dispatched with walk_requeued %0d", walk.entry, walk_requeued));
+        start_walk(walk, !walk_requeued);
+      end
+      if (reserve_valid && reserve_ready) begin
+        check(!requeued_entry.exists(int'(reserve.entry)), $sformatf(
+              "requeued entry %0d offered to the reserve walker", reserve.entry));
+        start_walk(reserve, 1'b1);
       end
       foreach (walks[i]) begin
         if ((walks[i].done_cycle <= cycle) && !walker_stalled) begin
@@ -704,6 +759,19 @@ module wren_l2s_tb;
       walk_ready <= !walker_stalled && (walks.size() < MaxWalks - 1) && ($urandom_range(
           99
       ) < walk_ready_rate);
+      reserve_ready <= !walker_stalled && (walks.size() < MaxWalks - 1) && ($urandom_range(
+          99
+      ) < reserve_ready_rate);
+
+      // Take exactly one named walk from the walk register
+      if (walk_gate_valid) begin
+        if (walk_valid && walk_ready) begin
+          walk_gate_valid = 1'b0;
+          walk_ready <= 1'b0;
+        end else begin
+          walk_ready <= walk_valid && (walk.req.vpn == walk_gate);
+        end
+      end
     end
   end
 
@@ -718,6 +786,23 @@ module wren_l2s_tb;
     bit s2_ok;
     int leaf_pick;
     req = done.walk.req;
+
+    // Send a reserve walk back as a mark would
+    if (done.on_reserve && ((requeue_target_valid && (req.vpn == requeue_target)) ||
+                            ($urandom_range(99) < requeue_rate))) begin
+      result = '0;
+      result.entry = done.walk.entry;
+      result.epoch = EpochWidth'(done.start_epoch);
+      result.nofill = 1'b1;
+      result.requeue = 1'b1;
+      walk_rsp <= result;
+      walk_rsp_valid <= 1'b1;
+      requeued_entry[int'(done.walk.entry)] = 1'b1;
+      requeue_target_valid = 1'b0;
+      requeues++;
+      return;
+    end
+    requeued_entry.delete(int'(done.walk.entry));
     region = find_region(req.vpn, req.needs.virt, req.stage1.asid);
     check(region >= 0, $sformatf("walk for unknown page %h", req.vpn));
     if (region < 0) begin
@@ -948,6 +1033,7 @@ module wren_l2s_tb;
     request_rate = request;
     rsp_ready_rate = ready;
     walk_ready_rate = walker;
+    reserve_ready_rate = walker;
     fill_rate = fills;
     walk_latency_min = lat_min;
     walk_latency_max = lat_max;
@@ -1461,6 +1547,85 @@ module wren_l2s_tb;
     glookup_probe(gppn, GuestVmid, 1'b0, '0);
   endtask
 
+  // A scan gives a waiting G-stage lookup a slot within 16 cycles and still clears every set
+  task automatic test_scan_yield();
+    localparam int unsigned Pages = 48;
+    localparam int unsigned YieldBound = 16;
+    wren_l2_fill_t gfill;
+    wren_inv_op_t op;
+    logic [VpnWidth-1:0] gppn;
+    logic [VpnWidth-1:0] other;
+    int served;
+    int longest;
+    bit scan_done;
+    progress("test: G-stage lookups during a scan");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    other = VpnWidth'(38'h2_3456);
+    for (int i = 0; i <= Pages; i++) begin
+      gfill = '0;
+      gfill.word.vpn = (i == Pages) ? other : VpnWidth'(38'h1_0000 + 38'(i * 7));
+      gfill.word.vmid = (i == Pages) ? GuestVmid + 2 : GuestVmid;
+      gfill.word.guest = 1'b1;
+      gfill.word.kind = EntryGStage;
+      gfill.word.xlate.ppn = PpnWidth'(44'hc000 + 44'(i));
+      gfill.word.xlate.size = Size4K;
+      gfill.word.xlate.vs_size = Size4K;
+      gfill.word.xlate.s1_bare = 1'b1;
+      gfill.word.xlate.s2 = '{r: 1'b1, w: 1'b1, x: 1'b0, u: 1'b1, d: 1'b1};
+      fill_queue.push_back(gfill);
+    end
+    while (fill_queue.size() != 0 || fill_valid) @(posedge clk);
+    repeat (10) @(posedge clk);
+    for (int i = 0; i < 4; i++) begin
+      glookup_probe(VpnWidth'(38'h1_0000 + 38'(i * 7)), GuestVmid, 1'b1, PpnWidth'(44'hc000 + 44'(i)));
+    end
+
+    // Scan for the guest while lookups of another guest wait back to back
+    op = '0;
+    op.kind = FenceHfenceGvma;
+    op.use_id = 1'b1;
+    op.vmid = GuestVmid;
+    scan_done = 1'b0;
+    served = 0;
+    longest = 0;
+    fork
+      begin
+        run_clean(CleanScan, op);
+        scan_done = 1'b1;
+      end
+      begin
+        repeat (8) @(posedge clk);
+        while (!scan_done) begin
+          longint start;
+          glookup_seen.delete();
+          glookup <= '{walker: 2'd1, gppn: other, vmid: GuestVmid + 2};
+          glookup_valid <= 1'b1;
+          start = cycle;
+          @(posedge clk);
+          while (!glookup_ready) @(posedge clk);
+          glookup_valid <= 1'b0;
+          // Count the cycles in which the lookup was offered and not taken
+          if (int'(cycle - start) - 1 > longest) longest = int'(cycle - start) - 1;
+          served++;
+          while (glookup_seen.size() == 0) @(posedge clk);
+          check(glookup_seen[0].hit && (glookup_seen[0].xlate.ppn == PpnWidth'(44'hc000 + 44'(Pages))),
+                "lookup of the other guest during the scan hits");
+        end
+      end
+    join
+    progress($sformatf("%0d G-stage lookups served during the scan, the longest wait %0d cycles",
+                       served, longest));
+    check(served > 1, "G-stage lookups served during the scan");
+    check(longest <= YieldBound, $sformatf(
+          "G-stage lookup waited %0d cycles behind the scan, more than %0d", longest, YieldBound));
+
+    // The scan still cleared the guest in every set
+    for (int i = 0; i < Pages; i++) begin
+      glookup_probe(VpnWidth'(38'h1_0000 + 38'(i * 7)), GuestVmid, 1'b0, '0);
+    end
+    glookup_probe(other, GuestVmid + 2, 1'b1, PpnWidth'(44'hc000 + 44'(Pages)));
+  endtask
+
   task automatic glookup_probe(logic [VpnWidth-1:0] gppn, logic [VmidWidth-1:0] vmid, logic hit,
                                logic [PpnWidth-1:0] ppn);
     longint start;
@@ -1534,6 +1699,70 @@ module wren_l2s_tb;
     drain("random traffic");
   endtask
 
+
+  // Take one named walk from the walk register and wait until it has started
+  task automatic take_walk(logic [VpnWidth-1:0] vpn);
+    int started_before;
+    started_before = total_walks;
+    walk_gate = vpn;
+    walk_gate_valid = 1'b1;
+    for (int i = 0; (i < DrainLimit) && (total_walks == started_before); i++) begin
+      @(posedge clk);
+    end
+    check(total_walks == started_before + 1, $sformatf("walk of page %h taken", vpn));
+  endtask
+
+  // A reserve walk that a mark sends back is queued again at its age and goes only to another
+  // walker, while the reserve port offers the oldest entry that was not sent back
+  task automatic test_requeue();
+    int first;
+    int second;
+    int third;
+    int requeues_before;
+    logic [VpnWidth-1:0] first_vpn;
+    logic [VpnWidth-1:0] second_vpn;
+    logic [VpnWidth-1:0] third_vpn;
+    progress("test: requeue from the reserve walker");
+    flash_all();
+    set_knobs(100, 100, 0, 100, 100, 100);
+    first = small_region(1, 5);
+    second = small_region(1, 6);
+    third = small_region(1, 7);
+    first_vpn = regions[first].base;
+    second_vpn = regions[second].base;
+    third_vpn = regions[third].base;
+    requeues_before = requeues;
+
+    // The first miss starts from the walk register, on the reserve walker in the model
+    send(first, 0, AccLoad, 0, tile_epoch);
+    take_walk(first_vpn);
+    requeue_target = first_vpn;
+    requeue_target_valid = 1'b1;
+
+    // Two younger misses, one in the walk register and one queued behind it
+    send(second, 0, AccLoad, 1, tile_epoch);
+    send(third, 0, AccLoad, 1, tile_epoch);
+    for (int i = 0; (i < DrainLimit) && (requeues == requeues_before); i++) begin
+      @(posedge clk);
+    end
+    check(requeues == requeues_before + 1, "the reserve walk was sent back");
+    repeat (4) @(posedge clk);
+    check(walk_valid && (walk.req.vpn == second_vpn) && !walk_requeued,
+          "walk register keeps the younger miss that it held");
+    check(!reserve_valid, "reserve port idle while the walk register holds a miss not sent back");
+
+    // Once the walk register moves on, the sent-back miss is the oldest and waits there
+    take_walk(second_vpn);
+    repeat (4) @(posedge clk);
+    check(walk_valid && (walk.req.vpn == first_vpn) && walk_requeued,
+          "sent-back miss offered again first, marked as requeued");
+    check(reserve_valid && (reserve.req.vpn == third_vpn),
+          "reserve port offers the oldest miss that was not sent back");
+    set_knobs(100, 100, 100, 100, 2, 10);
+    drain("requeue from the reserve walker");
+    check(requeues == requeues_before + 1, "one requeue in the test");
+  endtask
+
   // Requests wait while the epoch is not valid, the ring's in the admission queue
   task automatic test_epoch_invalid();
     int region;
@@ -1574,6 +1803,10 @@ module wren_l2s_tb;
     arm_double = 1'b0;
     hold_valid = 1'b0;
     hold_requester = '0;
+    requeue_rate = 0;
+    requeues = 0;
+    requeue_target_valid = 1'b0;
+    walk_gate_valid = 1'b0;
     leaf_rate = 0;
     invalid_rate = 0;
     expect_tags = 1'b0;
@@ -1599,8 +1832,11 @@ module wren_l2s_tb;
     test_epoch_clean();
     test_secded();
     test_glookup();
+    test_scan_yield();
     test_epoch_invalid();
+    test_requeue();
     directed = 1'b0;
+    requeue_rate = 5;
     leaf_rate = 50;
     invalid_rate = 5;
     test_random(3000, 1'b0);
@@ -1611,7 +1847,8 @@ module wren_l2s_tb;
           RemoteCap + 2));
     $display("wren_l2s_tb: %0d responses, %0d walks, %0d single and %0d double errors", responses,
              total_walks, err_single_count, err_double_count);
-    $display("wren_l2s_tb: longest dispatch wait %0d other walks", dispatch_wait_max);
+    $display("wren_l2s_tb: longest dispatch wait %0d other walks, %0d walks requeued",
+             dispatch_wait_max, requeues);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "wren_l2s_tb failed");

@@ -19,6 +19,10 @@ module tb_ptw;
   logic walk_valid;
   logic walk_ready;
   wren_walk_req_t walk_req;
+  logic walk_requeued;
+  logic reserve_valid;
+  logic reserve_ready;
+  wren_walk_req_t reserve_req;
   logic walk_rsp_valid;
   wren_walk_rsp_t walk_rsp;
   logic fill_valid;
@@ -64,6 +68,10 @@ module tb_ptw;
       .walk_valid_i       (walk_valid),
       .walk_ready_o       (walk_ready),
       .walk_i             (walk_req),
+      .walk_requeued_i    (walk_requeued),
+      .reserve_valid_i    (reserve_valid),
+      .reserve_ready_o    (reserve_ready),
+      .reserve_i          (reserve_req),
       .walk_rsp_valid_o   (walk_rsp_valid),
       .walk_rsp_o         (walk_rsp),
       .fill_valid_o       (fill_valid),
@@ -112,7 +120,9 @@ module tb_ptw;
   // Check the counter events against the handshakes the testbench drives
   always @(posedge clk) begin
     if (rst_n) begin
-      if (walk_event != (walk_valid && walk_ready)) event_errors++;
+      if (walk_event != ((walk_valid && walk_ready) || (reserve_valid && reserve_ready))) begin
+        event_errors++;
+      end
       if (ad_update_event != (mem_rsp_valid && mem_rsp.write && mem_rsp.resp == RespExOkay)) begin
         event_errors++;
       end
@@ -860,6 +870,8 @@ module tb_ptw;
     wren_walk_req_t req;
     longint unsigned start;
     logic [EpochWidth-1:0] epoch_at_start;
+    bit requeued;
+    bit on_reserve;
   } walk_t;
   walk_t pending[$];
   walk_t outstanding[16];
@@ -951,7 +963,8 @@ module tb_ptw;
     if (t >= 0) begin
       pending[0].req.entry = MtqIndexWidth'(t);
       busy_tag[t] = 1;
-      walk_req   <= pending[0].req;
+      walk_req <= pending[0].req;
+      walk_requeued <= pending[0].requeued;
       walk_valid <= 1'b1;
     end
   endtask
@@ -966,6 +979,8 @@ module tb_ptw;
       w = pending.pop_front();
       w.start = cycle;
       w.epoch_at_start = epoch;
+      w.on_reserve = u_dut.start[Walkers-1];
+      if (w.requeued && w.on_reserve) fail("a requeued walk started on the reserve walker");
       outstanding[w.req.entry] = w;
       walks_issued++;
       walk_valid <= 1'b0;
@@ -973,6 +988,34 @@ module tb_ptw;
     end else if (!walk_valid) begin
       if (gap > 0) gap--;
       else if (pending.size() > 0) offer_walk();
+    end
+  end
+
+  // Reserve port, used by the directed requeue test only
+  walk_t reserve_pending[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reserve_valid <= 1'b0;
+    end else if (reserve_valid && reserve_ready) begin
+      walk_t w;
+      w = reserve_pending.pop_front();
+      w.start = cycle;
+      w.epoch_at_start = epoch;
+      w.on_reserve = 1'b1;
+      if (!u_dut.start[Walkers-1]) fail("a walk of the reserve port started on another walker");
+      outstanding[w.req.entry] = w;
+      walks_issued++;
+      reserve_valid <= 1'b0;
+    end else if (!reserve_valid && reserve_pending.size() > 0) begin
+      int t;
+      t = free_tag();
+      if (t >= 0) begin
+        reserve_pending[0].req.entry = MtqIndexWidth'(t);
+        busy_tag[t] = 1;
+        reserve_req <= reserve_pending[0].req;
+        reserve_valid <= 1'b1;
+      end
     end
   end
 
@@ -1443,6 +1486,8 @@ module tb_ptw;
   endtask
   bit expect_restart_epoch = 0;
 
+  int unsigned requeues = 0;
+
   task automatic check_walk_result();
     if (walk_rsp_valid) begin
       walk_t w;
@@ -1453,6 +1498,16 @@ module tb_ptw;
       t = walk_rsp.entry;
       if (!busy_tag[t]) begin
         fail($sformatf("walk result for idle entry %0d", t));
+      end else if (walk_rsp.requeue) begin
+        // Queue a walk that the reserve walker sent back ahead of the others, as the MTQ does
+        w = outstanding[t];
+        busy_tag[t] = 0;
+        requeues++;
+        if (!w.on_reserve) fail($sformatf("walk %0d requeued by a walker other than the reserve", t));
+        if (!walk_rsp.nofill) fail($sformatf("requeued walk %0d without no-fill", t));
+        w.requeued = 1'b1;
+        if (walk_valid) pending.insert(1, w);
+        else pending.push_front(w);
       end else begin
         w = outstanding[t];
         busy_tag[t] = 0;
@@ -2406,6 +2461,64 @@ module tb_ptw;
     finish_test("tagged requester sampled at the counting mark", start_errors);
   endtask
 
+
+  // The reserve walker sends a marked walk back instead of restarting it and never holds. The
+  // requeued walk then waits for another walker, while a new walk still starts on the reserve.
+  task automatic test_reserve_requeue();
+    int unsigned start_errors;
+    int unsigned requeues_before;
+    bit blocked;
+    bit reserve_held;
+    walk_t fresh;
+    start_errors = errors;
+    setup_contexts(1);
+    for (int k = 0; k < 5; k++) void'(map_page(0, 38'h60 + 38'(k), 0, 0, 44'h960 + 44'(k), 10'h0c3,
+                                             2'd0, 0));
+    set_restart_limit(4'd0);
+    lat_min = 200;
+    lat_max = 240;
+    requeues_before = requeues;
+    for (int k = 0; k < 4; k++) pending.push_back(tagged_walk(0, 38'h60 + 38'(k), AccLoad, 2, k));
+    while (u_dut.busy != '1) @(posedge clk);
+    repeat (20) @(posedge clk);
+
+    // Hold on every walker but the reserve at a restart limit of 0
+    reserve_held = 0;
+    for (int k = 0; k < 50; k++) begin
+      if (u_dut.hold[Walkers-1]) reserve_held = 1;
+      @(posedge clk);
+    end
+    if (reserve_held) fail("the reserve walker raised its hold at a restart limit of 0");
+    if (u_dut.hold[Walkers-2:0] != '1) fail("a walker other than the reserve is not held");
+
+    // Mark every walk of the context
+    shootdown(context_op(0), 0);
+    for (int k = 0; k < 4000 && requeues == requeues_before; k++) @(posedge clk);
+    $display("[%0d] reserve: %0d walk sent back after the mark", cycle, requeues - requeues_before);
+    if (requeues != requeues_before + 1) fail("the mark did not send exactly one walk back");
+
+    // The requeued walk waits while only the reserve is free
+    blocked = 1;
+    for (int k = 0; k < 100; k++) begin
+      @(posedge clk);
+      if (walk_valid && walk_ready) blocked = 0;
+    end
+    if (!blocked) fail("the requeued walk started while only the reserve walker was free");
+    if (!walk_valid || !walk_requeued) fail("the requeued walk is not offered as requeued");
+
+    // A walk that was not requeued starts on the reserve meanwhile
+    fresh = tagged_walk(0, 38'h64, AccLoad, 2, 4);
+    reserve_pending.push_back(fresh);
+    for (int k = 0; k < 100 && (reserve_pending.size() != 0 || reserve_valid); k++) @(posedge clk);
+    if (reserve_pending.size() != 0) fail("the reserve port walk did not start");
+
+    set_restart_limit(4'd4);
+    lat_min = 2;
+    lat_max = 60;
+    wait_idle(40000);
+    finish_test("reserve walker sends a marked walk back and never holds", start_errors);
+  endtask
+
   // A stream of marks restarts one walk until the hold
   task automatic test_restart_hold();
     int unsigned start_errors;
@@ -2709,6 +2822,8 @@ module tb_ptw;
     mark_valid = 1'b0;
     mark_op = '0;
     mark_epoch = '0;
+    walk_requeued = 1'b0;
+    reserve_req = '0;
     epoch = 16'd7;
     ctrl = '0;
     ctrl.walk_restart_limit = 4'd4;
@@ -2740,6 +2855,7 @@ module tb_ptw;
     test_hold_marked_write();
     test_hold_marked_answer();
     test_hold_requester_sampled();
+    test_reserve_requeue();
     test_reset();
 
     $display("tb_ptw: %0d walks, faults none/page/guest/access %0d/%0d/%0d/%0d", walks_done,
@@ -2750,6 +2866,7 @@ module tb_ptw;
              ad_writes, excl_fails, contends_done, releases);
     $display("tb_ptw: %0d error responses, %0d marks, %0d no-fill results, %0d dropped fills",
              errors_injected, marks_sent, nofill_results, fills_dropped);
+    $display("tb_ptw: %0d walks sent back by the reserve walker", requeues);
     $display("tb_ptw: %0d walk cache hits, %0d walk cache fills, %0d L2 fills", pwc_hits,
              pwc_fills, fills_seen);
     for (int c = 0; c < Contexts; c++) begin

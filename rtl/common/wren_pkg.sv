@@ -510,10 +510,12 @@ package wren_pkg;
 
   // Walk result to the MTQ. A fault with fault_shared set holds for every access to the page,
   // and leaf_valid says that xlate holds the page's whole translation even with a fault.
+  // requeue sends a walk that the reserve walker gave up back to the MTQ, with no result.
   typedef struct packed {
     logic [MtqIndexWidth-1:0] entry;
     logic [EpochWidth-1:0] epoch;
     logic nofill;
+    logic requeue;
     wren_fault_e fault;
     logic fault_shared;
     logic leaf_valid;

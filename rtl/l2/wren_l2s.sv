@@ -96,6 +96,8 @@ module wren_l2s
   localparam int unsigned TileBits = $clog2(Cfg.num_tiles);
   localparam int unsigned CodeWidth = L2WordWidth + secded_checks(L2WordWidth);
   localparam int unsigned RetryDepth = 4;
+  localparam int unsigned YieldWidth = 4;
+  localparam logic [YieldWidth-1:0] YieldLast = '1;
   localparam int unsigned InjectBitLow = 0;
   localparam int unsigned InjectBitHigh = 1;
 
@@ -144,6 +146,8 @@ module wren_l2s
   logic retry_push_ready;
   logic clean_issue;
   logic clean_take;
+  logic clean_yield;
+  logic [YieldWidth-1:0] yield_count_q;
   logic fill_take;
   logic glookup_take;
   logic replay_take;
@@ -310,13 +314,32 @@ module wren_l2s
       .count_o     (retry_count)
   );
 
+  // Give a waiting G-stage lookup every 16th slot of a scan, so that a walk of a context that
+  // the fence does not name waits at most 16 cycles behind a whole-slice scan. The lookup may
+  // meet entries that the scan has not yet cleared, but a walk of the fenced context is marked
+  // before the scan starts and never uses what it reads, and one that starts later bypasses
+  // the slice's G-stage entries.
+  assign clean_yield = clean_issue && (clean_mode == CleanScan) && glookup_valid_i &&
+      (yield_count_q == YieldLast);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      yield_count_q <= '0;
+    end else if (glookup_take || !glookup_valid_i) begin
+      yield_count_q <= '0;
+    end else if (clean_take && (clean_mode == CleanScan)) begin
+      yield_count_q <= yield_count_q + 1'b1;
+    end
+  end
+
   // Arbitrate in priority order
   assign wb_slot = retry_now;
   assign retry_take = !wb_slot && retry_valid;
-  assign clean_take = !wb_slot && !retry_valid && clean_issue;
+  assign clean_take = !wb_slot && !retry_valid && clean_issue && !clean_yield;
   assign fill_ready_o = !wb_slot && !retry_valid && !clean_issue;
   assign fill_take = fill_ready_o && fill_valid_i;
-  assign glookup_ready_o = fill_ready_o && !fill_valid_i;
+  assign glookup_ready_o = !wb_slot && !retry_valid && ((!clean_issue && !fill_valid_i) ||
+                                                         clean_yield);
   assign glookup_take = glookup_ready_o && glookup_valid_i;
   assign replay_ready_o = glookup_ready_o && !glookup_valid_i;
   assign replay_take = replay_ready_o && replay_valid_i;
@@ -709,6 +732,10 @@ module wren_l2s
   FillHeldUntilReady :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$past(fill_valid_i && !fill_ready_o) || (fill_valid_i && (fill_i == $past(fill_i))));
+
+  ScanYieldsToLookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clean_yield && !wb_slot && !retry_valid |-> glookup_take);
   // verilog_format: on
 
 endmodule

@@ -45,6 +45,10 @@ module wren_mtq
     output logic      walk_valid_o,
     input  logic      walk_ready_i,
     output walk_req_t walk_o,
+    output logic      walk_requeued_o,
+    output logic      reserve_valid_o,
+    input  logic      reserve_ready_i,
+    output walk_req_t reserve_o,
     input  logic      walk_rsp_valid_i,
     input  walk_rsp_t walk_rsp_i,
 
@@ -101,6 +105,8 @@ module wren_mtq
   logic [Entries-1:0] held_d;
   logic [Entries-1:0] closed_q;
   logic [Entries-1:0] closed_d;
+  logic [Entries-1:0] requeued_q;
+  logic [Entries-1:0] requeued_d;
 
   // Merge slots
   logic [Slots-1:0] slot_valid_q;
@@ -148,6 +154,16 @@ module wren_mtq
   logic [Entries-1:0][Entries-1:0] older_q;
   logic [Entries-1:0][Entries-1:0] older_d;
   logic enter_new;
+  logic walk_requeued_q;
+
+  // Reserve register
+  logic [Entries-1:0] spared;
+  logic [Entries-1:0] oldest_spared;
+  logic spared_found;
+  logic [MtqIndexWidth-1:0] spared_entry;
+  logic reserve_load;
+  logic reserve_valid_q;
+  logic requeue;
 
   // Answer engine
   logic active_q;
@@ -306,6 +322,28 @@ module wren_mtq
   assign walk_bypass = (!walk_valid_q || walk_ready_i) && !queued_found && enter_new && !promote;
   assign walk_valid_o = walk_valid_q;
 
+  // Pick the oldest queued miss that the reserve walker has not given back
+  for (genvar i = 0; i < Entries; i++) begin : gen_spared
+    logic [Entries-1:0] ahead;
+    assign spared[i] = queued[i] && !requeued_q[i];
+    for (genvar j = 0; j < Entries; j++) begin : gen_ahead
+      assign ahead[j] = (i != j) && spared[j] && older_q[j][i];
+    end
+    assign oldest_spared[i] = spared[i] && (ahead == '0);
+  end
+
+  assign spared_found = spared != '0;
+  assign spared_entry = first_index(oldest_spared);
+
+  // Load the reserve register only while the dispatch register holds a requeued miss that
+  // waits for another walker. Any other miss in the dispatch register is older than every
+  // entry that the reserve register could take, and the reserve walker takes it from there.
+  assign reserve_load = (!reserve_valid_q || reserve_ready_i) && spared_found && walk_valid_q &&
+      walk_requeued_q && !walk_ready_i;
+  assign reserve_valid_o = reserve_valid_q;
+  assign walk_requeued_o = walk_requeued_q;
+  assign requeue = walk_rsp_valid_i && walk_rsp_i.requeue;
+
   // Take finished walks round-robin, so that a busy low entry cannot hold back the answers of
   // a high one
   wren_rr_arb #(
@@ -433,6 +471,7 @@ module wren_mtq
     head_pending_d = head_pending_q;
     held_d = held_q;
     closed_d = closed_q;
+    requeued_d = requeued_q;
     slot_valid_d = slot_valid_q;
     slot_pending_d = slot_pending_q;
     slot_redo_d = slot_redo_q;
@@ -470,8 +509,15 @@ module wren_mtq
       free_d = free_d + 1'b1;
     end
 
+    // Queue a miss that the reserve walker gave back again at its age, for the other walkers
+    if (requeue) begin
+      state_d[walk_rsp_i.entry] = StateQueued;
+      requeued_d[walk_rsp_i.entry] = 1'b1;
+      held_d[walk_rsp_i.entry] = 1'b0;
+    end
+
     // Take the walk result
-    if (walk_rsp_valid_i) begin
+    if (walk_rsp_valid_i && !requeue) begin
       state_d[walk_rsp_i.entry] = StateAnswer;
       result_d[walk_rsp_i.entry] = walk_rsp_i;
       head_pending_d[walk_rsp_i.entry] = 1'b1;
@@ -504,6 +550,7 @@ module wren_mtq
         victim_valid_d[active_entry_q] = 1'b0;
         state_d[active_entry_q] = StateQueued;
         closed_d[active_entry_q] = 1'b1;
+        requeued_d[active_entry_q] = 1'b0;
         slot_valid_d[promote_slot] = 1'b0;
         for (int s = 0; s < Slots; s++) begin
           if (redo_slots[s]) begin
@@ -521,10 +568,14 @@ module wren_mtq
       state_d[release_entry] = StateReplay;
     end
 
-    // Hand a queued miss to the dispatch register
+    // Hand a queued miss to the dispatch register or the reserve register
     if (walk_load) begin
       state_d[queued_entry] = StateWalk;
       dispatch_epoch_d[queued_entry] = epoch_i;
+    end
+    if (reserve_load) begin
+      state_d[spared_entry] = StateWalk;
+      dispatch_epoch_d[spared_entry] = epoch_i;
     end
 
     // Resolve a lookup outcome
@@ -550,6 +601,7 @@ module wren_mtq
       end else begin
         state_d[outcome_entry] = walk_bypass ? StateWalk : StateQueued;
         closed_d[outcome_entry] = 1'b0;
+        requeued_d[outcome_entry] = 1'b0;
         req_d[outcome_entry] = outcome_i.req;
         victim_valid_d[outcome_entry] = outcome_i.victim_valid;
         victim_way_d[outcome_entry] = outcome_i.victim_way;
@@ -569,6 +621,7 @@ module wren_mtq
       head_pending_q <= '0;
       held_q <= '0;
       closed_q <= '0;
+      requeued_q <= '0;
       older_q <= '0;
       victim_valid_q <= '0;
       slot_valid_q <= '0;
@@ -581,6 +634,7 @@ module wren_mtq
       head_pending_q <= head_pending_d;
       held_q <= held_d;
       closed_q <= closed_d;
+      requeued_q <= requeued_d;
       older_q <= older_d;
       victim_valid_q <= victim_valid_d;
       slot_valid_q <= slot_valid_d;
@@ -640,8 +694,18 @@ module wren_mtq
     if (!rst_ni) begin
       answer_valid_q <= 1'b0;
       replay_valid_q <= 1'b0;
-      walk_valid_q   <= 1'b0;
+      walk_valid_q <= 1'b0;
+      walk_requeued_q <= 1'b0;
+      reserve_valid_q <= 1'b0;
     end else begin
+      if (walk_load) begin
+        walk_requeued_q <= requeued_q[queued_entry];
+      end else if (walk_bypass) begin
+        walk_requeued_q <= 1'b0;
+      end
+      if (reserve_ready_i || !reserve_valid_q) begin
+        reserve_valid_q <= reserve_load;
+      end
       if (answer_load) begin
         answer_valid_q <= answer_step && !step_redo;
       end
@@ -672,6 +736,12 @@ module wren_mtq
       walk_o.req <= outcome_i.req;
       walk_o.victim_valid <= outcome_i.victim_valid;
       walk_o.victim_way <= outcome_i.victim_way;
+    end
+    if (reserve_load) begin
+      reserve_o.entry <= spared_entry;
+      reserve_o.req <= req_q[spared_entry];
+      reserve_o.victim_valid <= victim_valid_q[spared_entry];
+      reserve_o.victim_way <= victim_way_q[spared_entry];
     end
   end
 
@@ -733,6 +803,26 @@ module wren_mtq
   OneOldestQueued :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (queued == '0) || $onehot(oldest));
+
+  OneOldestSpared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (spared == '0) || $onehot(oldest_spared));
+
+  OneRegisterLoads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(reserve_load && (walk_load || walk_bypass)));
+
+  ReserveNeverRequeued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !reserve_load || !requeued_q[spared_entry]);
+
+  ReserveHeldUntilReady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$past(reserve_valid_o && !reserve_ready_i) ||
+    (reserve_valid_o && (reserve_o == $past(reserve_o))));
+
+  RequeueNeverHeld :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !requeue || !held_q[walk_rsp_i.entry]);
 
   NoNewMergeIntoClosedEntry :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

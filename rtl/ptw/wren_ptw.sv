@@ -24,6 +24,10 @@ module wren_ptw
     input  logic      walk_valid_i,
     output logic      walk_ready_o,
     input  walk_req_t walk_i,
+    input  logic      walk_requeued_i,
+    input  logic      reserve_valid_i,
+    output logic      reserve_ready_o,
+    input  walk_req_t reserve_i,
     output logic      walk_rsp_valid_o,
     output walk_rsp_t walk_rsp_o,
 
@@ -81,12 +85,19 @@ module wren_ptw
   localparam int unsigned FillDepth = Cfg.walkers;
   localparam int unsigned PwcFillDepth = Cfg.walkers;
   localparam int unsigned WalkerSlots = 1 << WalkerIndexWidth;
+  localparam int unsigned ReserveWalker = Cfg.walkers - 1;
+  localparam logic [Walkers-1:0] ReserveMask = Walkers'(1) << ReserveWalker;
 
   // Walker-side signals, one bit or struct per walker
   logic [Walkers-1:0] start;
   logic [Walkers-1:0] busy;
   logic [Walkers-1:0] releasing;
   logic [Walkers-1:0] free;
+  logic [Walkers-1:0] free_other;
+  logic reserve_free;
+  logic reserve_take;
+  logic walk_take;
+  walk_req_t reserve_start_req;
   logic [WalkerSlots-1:0] busy_slots;
   logic [Walkers-1:0] hold;
   logic [Walkers-1:0] mark_restart;
@@ -168,25 +179,46 @@ module wren_ptw
   // Busy walkers by memory-port index, for the response check
   assign busy_slots = WalkerSlots'(busy);
 
-  // Dispatch to the lowest free walker
+  // Find free walkers
   // A walker whose answer is taken this cycle counts as free, so that the next walk starts
   // without an idle cycle in between.
   assign releasing = finish_grant & finish_answer;
   assign free = ~busy | releasing;
-  assign walk_ready_o = free != '0;
+  assign free_other = free & ~ReserveMask;
+  assign reserve_free = (free & ReserveMask) != '0;
+
+  // Start one walk a cycle. The reserve walker takes its own port first, then a walk that was
+  // never requeued from the walk port when every other walker is busy. The walk port goes to
+  // the lowest free walker otherwise.
+  assign reserve_take = reserve_valid_i && reserve_free;
+  assign reserve_ready_o = reserve_free;
+  assign walk_ready_o = ((free_other != '0) || (!reserve_valid_i && !walk_requeued_i && reserve_free))
+      && !reserve_take;
+  assign walk_take = walk_valid_i && walk_ready_o;
+
+  always_comb begin
+    start = '0;
+    if (reserve_take) begin
+      start = ReserveMask;
+    end else if (walk_take) begin
+      start = (free_other != '0) ? (free_other & (~free_other + 1'b1)) : ReserveMask;
+    end
+  end
+
+  assign reserve_start_req = reserve_valid_i ? reserve_i : walk_i;
 
   // Count walks, busy walkers and exclusive write outcomes
-  assign walk_event_o = walk_valid_i && walk_ready_o;
+  assign walk_event_o = walk_take || reserve_take;
   assign busy_count_o = (WalkerIndexWidth + 1)'($countones(busy));
   assign ad_update_event_o = mem_rsp_valid_i && mem_rsp_i.write && (mem_rsp_i.resp == RespExOkay);
   assign excl_fail_event_o = mem_rsp_valid_i && mem_rsp_i.write && (mem_rsp_i.resp == RespOkay);
-  assign start = walk_valid_i ? (free & (~free + 1'b1)) : '0;
 
   // Build the walkers
   for (genvar w = 0; w < Walkers; w++) begin : g_walker
     wren_ptw_walker #(
         .Cfg          (Cfg),
         .Index        (w),
+        .Reserve      (w == ReserveWalker),
         .walk_req_t   (walk_req_t),
         .walk_rsp_t   (walk_rsp_t),
         .fill_t       (fill_t),
@@ -201,7 +233,7 @@ module wren_ptw
         .clk_i(clk_i),
         .rst_ni(rst_ni),
         .start_i(start[w]),
-        .start_req_i(walk_i),
+        .start_req_i((w == ReserveWalker) ? reserve_start_req : walk_i),
         .busy_o(busy[w]),
         .pwc_req_valid_o(pwc_request[w]),
         .pwc_req_o(pwc_req[w]),
@@ -526,7 +558,7 @@ module wren_ptw
   always_ff @(posedge clk_i) begin
     for (int w = 0; w < Walkers; w++) begin
       if (start[w]) begin
-        walker_requester_q[w] <= walk_i.req.requester;
+        walker_requester_q[w] <= reserve_take ? reserve_i.req.requester : walk_i.req.requester;
       end
     end
   end
@@ -587,8 +619,8 @@ module wren_ptw
 
   // Assertions
   initial begin
-    assert (Cfg.walkers >= 1 && Cfg.walkers <= (1 << WalkerIndexWidth))
-    else $error("wren_ptw: walkers out of range");
+    assert (Cfg.walkers >= 2 && Cfg.walkers <= (1 << WalkerIndexWidth))
+    else $error("wren_ptw: walkers out of range, the reserve walker needs another beside it");
   end
 
   StartOneHot :
@@ -599,7 +631,21 @@ module wren_ptw
 
   StartOnlyOnTransfer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (start != '0) == (walk_valid_i && walk_ready_o));
+    (start != '0) == (walk_take || reserve_take));
+
+  ReserveNeverHolds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (hold & ReserveMask) == '0);
+
+  RequeuedNotOnReserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(walk_take && walk_requeued_i) || ((start & ReserveMask) == '0));
+
+  ReserveHeldUntilReady :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
+      reserve_valid_i && !reserve_ready_o
+  ) || (reserve_valid_i && (reserve_i == $past(
+      reserve_i
+  ))));
 
   WalkHeldUntilReady :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(

@@ -8,6 +8,7 @@ module wren_ptw_walker
     parameter wren_cfg_t Cfg = WrenCfgDefault,
     /* verilator lint_on UNUSEDPARAM */
     parameter int unsigned Index = 0,
+    parameter bit Reserve = 1'b0,
     parameter type walk_req_t = wren_walk_req_t,
     parameter type walk_rsp_t = wren_walk_rsp_t,
     parameter type fill_t = wren_l2_fill_t,
@@ -114,6 +115,7 @@ module wren_ptw_walker
   logic restart_bypass;
   logic epoch_wait;
   logic restart;
+  logic requeue;
   logic answering;
   logic mark_hit;
   logic counted_q;
@@ -152,6 +154,7 @@ module wren_ptw_walker
   // Step sequence
   wren_ptw_walker_control #(
       .Index      (Index),
+      .Reserve    (Reserve),
       .walk_req_t (walk_req_t),
       .pwc_rsp_t  (pwc_rsp_t),
       .mem_rsp_t  (mem_rsp_t),
@@ -182,6 +185,7 @@ module wren_ptw_walker
       .epoch_wait_i       (epoch_wait),
       .nofill_i           (nofill_q),
       .restart_o          (restart),
+      .requeue_o          (requeue),
       .answering_o        (answering),
       .lookup_ok_i        (lookup_ok),
       .purpose_i          (purpose_q),
@@ -234,6 +238,7 @@ module wren_ptw_walker
 
   // Start, restart and cleaning bookkeeping
   wren_ptw_walker_restart #(
+      .Reserve   (Reserve),
       .walk_req_t(walk_req_t)
   ) u_restart (
       .clk_i           (clk_i),
@@ -263,7 +268,7 @@ module wren_ptw_walker
   );
 
   // Count a mark for the hold only when it will restart the walk
-  assign mark_restart_o = mark_hit && !answering;
+  assign mark_restart_o = mark_hit && !answering && !Reserve;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -333,6 +338,7 @@ module wren_ptw_walker
       .req_i             (req_q),
       .walk_epoch_i      (epoch_q),
       .nofill_i          (nofill_q),
+      .requeue_i         (requeue),
       .stage_i           (stage_q),
       .exclusive_i       (exclusive_q),
       .write_i           (state_q == StateWrite),

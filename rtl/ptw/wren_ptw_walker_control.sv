@@ -5,6 +5,7 @@ module wren_ptw_walker_control
   import wren_ptw_pkg::*;
 #(
     parameter int unsigned Index = 0,
+    parameter bit Reserve = 1'b0,
     parameter type walk_req_t = wren_walk_req_t,
     parameter type pwc_rsp_t = wren_pwc_rsp_t,
     parameter type mem_rsp_t = wren_mem_rsp_t,
@@ -50,6 +51,7 @@ module wren_ptw_walker_control
     input  logic epoch_wait_i,
     input  logic nofill_i,
     output logic restart_o,
+    output logic requeue_o,
     output logic answering_o,
 
     // G-stage translation
@@ -142,6 +144,8 @@ module wren_ptw_walker_control
   logic fault_shared_d;
   logic leaf_valid_q;
   logic leaf_valid_d;
+  logic requeue_q;
+  logic requeue_d;
   logic load_req;
 
   // Step events
@@ -254,6 +258,7 @@ module wren_ptw_walker_control
     leaf_d = leaf_q;
     fault_shared_d = fault_shared_q;
     leaf_valid_d = leaf_valid_q;
+    requeue_d = requeue_q;
     load_req = 1'b0;
     guest_begin = 1'b0;
     guest_launch = 1'b0;
@@ -581,6 +586,15 @@ module wren_ptw_walker_control
       state_d = StateRestartWait;
     end
 
+    // Give the walk back to the MTQ on the reserve walker, so that the reserve is never held by
+    // a walk that fences keep restarting
+    if ((state_d == StateRead) && (after_d == AfterRestart) && Reserve) begin
+      after_d = AfterAnswer;
+      exclusive_d = 1'b0;
+      requeue_d = 1'b1;
+      state_d = StateAnswer;
+    end
+
     // Restart from the root with a new start epoch
     if ((state_d == StateRead) && (after_d == AfterRestart)) begin
       after_d = AfterAnswer;
@@ -632,6 +646,7 @@ module wren_ptw_walker_control
     if (start_i) begin
       load_req = 1'b1;
       restart = 1'b0;
+      requeue_d = 1'b0;
       root_only_d = start_bypass_i;
       two_stage_d = new_two_stage_i;
       stage_d = PwcStageS;
@@ -696,6 +711,7 @@ module wren_ptw_walker_control
       fault_q <= FaultNone;
       fault_shared_q <= 1'b0;
       leaf_valid_q <= 1'b0;
+      requeue_q <= 1'b0;
     end else begin
       state_q <= state_d;
       after_q <= after_d;
@@ -707,6 +723,7 @@ module wren_ptw_walker_control
       fault_q <= fault_d;
       fault_shared_q <= fault_shared_d;
       leaf_valid_q <= leaf_valid_d;
+      requeue_q <= requeue_d;
     end
   end
 
@@ -738,6 +755,7 @@ module wren_ptw_walker_control
 
   // Drive the step events
   assign restart_o = restart;
+  assign requeue_o = requeue_q;
 
   // The walk answers next without looking at its mark again
   assign answering_o = (state_d == StateAnswer) || (state_d == StateIdle);
@@ -799,6 +817,16 @@ module wren_ptw_walker_control
   SharedAndLeafOnlyWithFault :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(fault_shared_q || leaf_valid_q) || (fault_q != FaultNone));
+
+  ReserveNeverRestarts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(Reserve && restart));
+
+  RequeueOnlyOnReserve :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !requeue_q || (Reserve && nofill_i));
+
+  RequeueOnlyAnswers :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !requeue_q || (state_q inside {StateAnswer, StateIdle}));
 
   GuestStageOnlyInNestedWalks :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

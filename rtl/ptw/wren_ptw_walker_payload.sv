@@ -23,6 +23,7 @@ module wren_ptw_walker_payload
     input walk_req_t req_i,
     input logic [EpochWidth-1:0] walk_epoch_i,
     input logic nofill_i,
+    input logic requeue_i,
     input wren_pwc_stage_e stage_i,
     input logic exclusive_i,
     input logic write_i,
@@ -177,6 +178,7 @@ module wren_ptw_walker_payload
     finish_rsp_o.entry = req_i.entry;
     finish_rsp_o.epoch = walk_epoch_i;
     finish_rsp_o.nofill = nofill_i;
+    finish_rsp_o.requeue = requeue_i;
     finish_rsp_o.fault = fault_i;
     finish_rsp_o.implicit_access = implicit_i;
     // Give the final guest-physical page with a combined leaf too, for a merged requester that

@@ -4,6 +4,7 @@ module wren_ptw_walker_restart
   import wren_pkg::*;
   import wren_ptw_pkg::*;
 #(
+    parameter bit Reserve = 1'b0,
     parameter type walk_req_t = wren_walk_req_t
 ) (
     input logic clk_i,
@@ -148,7 +149,7 @@ module wren_ptw_walker_restart
   assign walk_epoch_o = epoch_q;
   assign nofill_o = nofill_q;
   assign mark_hit_o = mark_hit;
-  assign hold_o = busy && (restarts_q >= ctrl_i.walk_restart_limit);
+  assign hold_o = !Reserve && busy && (restarts_q >= ctrl_i.walk_restart_limit);
 
   // Assertions
   RestartOnlyWhenBusy :
