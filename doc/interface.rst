@@ -311,7 +311,7 @@ is counted from the end of the one above it.
      - the at most 19 other misses of its own tile to the same home take the
        home's two tokens (eight tiles) in turn, so the miss waits for at most
        nine of them, each served within the service time below
-     - 2,764,800
+     - 3,220,992
    * - ring, both ways
      - 8 links, at most 32 cycles a link and class
      - 512
@@ -325,24 +325,25 @@ is counted from the end of the one above it.
      - queued behind at most 15 entries, then walked
      - 126,720 (5 W)
    * - restarts
-     - at most two broadcasts in the service time, each costing one walk
-       and the epoch wait
-     - 51,712
+     - at most two broadcasts in the service time, each costing two walks
+       and the epoch wait (a walk on the reserve walker is given back and
+       waits for another walker)
+     - 102,400
    * - answers
      - at most 272 answers ahead in the MTQ, and the core's 16 cycles
      - 2,048
    * - service time (the last five terms)
      -
-     - 307,200
+     - 357,888
    * - longest answer
      -
-     - 3,072,512
+     - 3,579,392
 
 The miss timeout stands still during the wait for a token, so only the last
-six terms, 307,712 cycles, count toward the retry limit of 1,048,560 cycles
+six terms, 358,400 cycles, count toward the retry limit of 1,048,560 cycles
 (``(miss_retries + 1) * miss_timeout``). A request or response lost once is
 reissued at the next expiry of the miss timeout, at most 65,535 cycles later,
-and is then answered within the same 307,712 cycles, 373,247 in all. A walk that sets A or D makes two more accesses for each update,
+and is then answered within the same 358,400 cycles, 423,935 in all. A walk that sets A or D makes two more accesses for each update,
 and a merged requester is walked again more than once only when the walk of
 another requester of its entry faults before it reaches a translation, or
 when its page tables change while it waits. Neither is covered by these
@@ -350,25 +351,49 @@ figures.
 
 Under this legal load no walk restarts often enough to be held. Under a
 sustained stream of fences that mark every walk, which breaks the fence rate
-above, every walk still completes within ``L × (W_ad + C) + walkers × N_w``
-cycles of its dispatch, where ``L`` is ``WALK_CTRL.RESTART_LIMIT``, ``C`` =
-2,080 the time from a marking to the restart, ``N_w = W_ad + 2C + B + H``
-and ``W_ad``, ``B`` and ``H`` are as under Lost messages. That is 715,752
-cycles at the shipped values for nested walks with every update, and 353,082
-for such a walk with no other held walk in its slice. The miss that waits
-for the walk is not bounded in the same way. An L1 takes the answer of an
-earlier generation of a miss only during its first seven reissues (458,745
-cycles at the shipped miss timeout) and then only the current generation,
-so after that the miss is answered only by a walk that is dispatched and
-served within one miss timeout. Under such a stream a miss of any walk kind
-can therefore reach its retry limit and be answered with an access fault and
-a fatal record. It never hangs. This also reaches misses of address spaces
-that no fence names, when they wait for a walker behind held walks in the
-same slice. While a tile never acknowledges, every broadcast fails, marks
-the walks of its context and is followed by no hold, so nested walks of that
-context can fill a slice's walkers until the fences stop, and every other
-miss to that slice then ends the same way. Software should stop fencing
-after a fatal record that names a silent tile.
+above, every walk still completes within ``L × (W_ad + C) + (walkers - 1) ×
+N_w`` cycles of its dispatch to a walker other than the reserve walker, where
+``L`` is ``WALK_CTRL.RESTART_LIMIT``, ``C`` = 2,080 the time from a marking
+to the restart, ``N_w = W_ad + 2C + B + H`` and ``W_ad``, ``B`` and ``H`` are
+as under Lost messages. That is 594,862 cycles at the shipped values for
+nested walks with every update, and 353,082 for such a walk with no other
+held walk in its slice. A walk that first went to the reserve walker spent
+at most ``W_ad + C`` there before. The miss that waits for the walk is not
+bounded in the same way. An L1 takes the answer of an earlier generation of
+a miss only during its first seven reissues (458,745 cycles at the shipped
+miss timeout) and then only the current generation, so after that the miss
+is answered only by a walk that is dispatched and served within one miss
+timeout. Under such a stream a miss of a context that the fences name can
+therefore reach its retry limit and be answered with an access fault and a
+fatal record. It never hangs.
+
+The walks of a context that no fence names are kept apart from this. The
+highest walker of each slice is the reserve walker. It gives a walk that a
+broadcast marks back to the slice's queue instead of restarting it, and a
+walk that has been given back goes only to the other walkers. The reserve
+walker takes the oldest queued miss that has not been given back. A scan of
+a slice gives a waiting G-stage lookup of a walker one slot in every 16. A
+miss whose walk no broadcast marks (its context is named by no fence,
+command or inbound invalidate while it is in the slice) therefore waits for
+the reserve walker behind at most the 15 other entries, each of which holds
+it for at most ``W + C``, whatever the walks of other contexts do. Counted
+as in the table above, it is answered within ``R + 15 × (W + C) + W + A_q +
+1,280`` = 440,544 cycles of taking its token, where ``R`` = 512 is the ring
+both ways, ``A_q`` = 2,048 the answers ahead, and 1,280 the wait of its own
+walk and the 15 others behind scans (5 G-stage lookups of 16 cycles a walk).
+That is before its seventh reissue, so its L1 takes the answer and it never
+reaches its retry limit because of fenced walks. As in the table, the
+figure leaves out A and D updates and a merged requester that has to be
+walked again.
+
+While a tile never acknowledges, every broadcast fails, marks the walks of
+its context and is followed by no hold, so nested walks of that context do
+not complete until the fences stop, and misses of that context end at their
+retry limit with an access fault and a fatal record. A walk of that context
+on the reserve walker is given back at the first broadcast that marks it, so
+misses of other contexts to the same slice are still answered under the rule
+above. Software should stop fencing after a fatal record that names a silent
+tile.
 
 A tile held in reset on the route of a held answer stops that answer. The
 hold then ends at ``sdn_hold_limit``, the next broadcast can reach the
@@ -1073,9 +1098,9 @@ values and legal load.
        sequencer takes the cancel, and one under way ends with no done, its
        copies still in tile 0 leaving as catch-ups (see Shootdown).
    * - A miss of another tile (every remote miss crosses every link)
-     - ``miss_retries × miss_timeout - L`` (675,313) cycles after the miss
+     - ``miss_retries × miss_timeout - L`` (624,625) cycles after the miss
        took its token, where ``L`` is the service time under legal load
-       (307,712, see Longest answer under legal load). The miss is reissued
+       (358,400, see Longest answer under legal load). The miss is reissued
        at its next expiry and answered with its translation.
      - The miss is answered with an access fault and a fatal record at its
        retry limit, ``(miss_retries + 1) × miss_timeout`` (1,048,560) cycles

@@ -733,6 +733,20 @@ page tables change between walks, and then for at most one redo for each
 requester ahead of it in the entry. Finished walks are taken for answering
 round-robin, and an entry answers at most 17 requesters.
 
+The highest walker of the slice is the reserve walker (see Walkers), which
+gives back a walk that a broadcast marks. A result with ``requeue`` set
+returns its entry to the queue at its age, with its merge slots, and flags
+it as requeued until the entry takes a new miss or a redo. The dispatch
+register takes the oldest queued entry as before, and ``walk_requeued_o``
+tells the walkers whether that entry was requeued. While the dispatch
+register holds a requeued entry that no walker takes, the reserve register
+is loaded with the oldest queued entry that is not requeued and offered on
+``reserve_valid_o``. Only one of the two registers is loaded in a cycle.
+An entry in the dispatch register that is not requeued is older than every
+entry that the reserve register could take, and the reserve walker takes it
+from there. Without a requeued entry the reserve register stays empty, and
+dispatch is as described above.
+
 Admission comes ahead of dispatch. A local miss and a ring request each need
 a free reservation at arbitration, and local and ring requests alternate when
 both wait. A request is never refused once it has a reservation, because a
@@ -761,7 +775,7 @@ The tag enable falls at a cleaning that does not ask, at that walk's count
 and when no walker is held. A held walk that is not named is restarted by
 every broadcast that marks it, with no hold for it, until the name reaches
 it. The name moves only when the named walk ends, so it reaches every held
-walker of the slice after at most ``walkers - 1`` named walks, each of which
+walker of the slice after at most ``walkers - 2`` named walks, each of which
 answers in the hold that follows its restart.
 Admission:
 
@@ -877,10 +891,20 @@ the only context held in flops.
      - out/in/out
      - ``wren_walk_req_t``
      - walk dispatch
+   * - ``walk_requeued_o``
+     - out
+     - ``logic``
+     - the entry in the dispatch register was given back by the reserve
+       walker
+   * - ``reserve_valid_o``, ``reserve_ready_i``, ``reserve_o``
+     - out/in/out
+     - ``wren_walk_req_t``
+     - dispatch to the reserve walker
    * - ``walk_rsp_valid_i``, ``walk_rsp_i``
      - in
      - ``wren_walk_rsp_t``
-     - walk result, always accepted
+     - walk result, always accepted, or with ``requeue`` set a walk given
+       back
 
 Pipeline and rules:
 
@@ -888,6 +912,13 @@ Pipeline and rules:
   MTQ replays, then local and ring requests, one operation a cycle. Local
   and ring requests alternate when both wait, because a strict order lets a
   busy core starve remote requesters until their miss timeout.
+* A scan gives a G-stage lookup that has waited behind 15 of its steps the
+  next slot, so that a walk of a context that the fence does not name waits
+  at most 16 cycles for each lookup. A probe or flash clear does not yield.
+  The lookup may meet entries that the scan has not reached yet. A walk of
+  the fenced context was marked before the scan started and restarts
+  without using what it read, and one that starts later bypasses the slice's
+  G-stage entries.
 * ``inject_done_o`` has one bit per injection kind (bit 0 single, bit 1
   double). ``hit_event_o`` and ``miss_event_o`` of ``wren_l2s`` and
   ``merge_event_o`` of ``wren_mtq`` pulse once per lookup outcome.
@@ -907,7 +938,9 @@ Pipeline and rules:
   answered from the result when the result decides its own access, and is
   dispatched again otherwise.
 * Queued entries are dispatched oldest first, a redo queued again behind
-  every entry queued before it.
+  every entry queued before it. An entry that the reserve walker gave back
+  goes only to the other walkers, and the reserve register offers the oldest
+  entry that was not given back.
 
 Walkers (wren_ptw)
 ------------------
@@ -923,6 +956,15 @@ Walkers (wren_ptw)
      - in/out/in
      - ``wren_walk_req_t``
      - dispatch
+   * - ``walk_requeued_i``
+     - in
+     - ``logic``
+     - the dispatched walk was given back once and may not start on the
+       reserve walker
+   * - ``reserve_valid_i``, ``reserve_ready_o``, ``reserve_i``
+     - in/out/in
+     - ``wren_walk_req_t``
+     - dispatch to the reserve walker
    * - ``walk_rsp_valid_o``, ``walk_rsp_o``
      - out
      - ``wren_walk_rsp_t``
@@ -985,6 +1027,20 @@ Walkers (wren_ptw)
      - counter events: a walk dispatched, the number of busy walkers, an
        exclusive write answered EXOKAY or OKAY
 
+The highest walker (``walkers - 1``) is the reserve walker, and a build
+needs at least two walkers. It takes its own port first, then a walk of the
+dispatch port that was never given back when every other walker is busy.
+The dispatch port otherwise goes to the lowest free walker, and one walk
+starts in a cycle. The reserve walker never restarts a walk and never raises
+its hold. Where another walker would restart a marked walk, after its
+outstanding access and the wait for the marking epoch, it ends the walk
+with a result that has ``requeue`` and ``nofill`` set and no fill, and the
+MTQ queues the walk again. A walk of a context that fences keep naming
+therefore holds the reserve walker for at most one walk and the time from
+its marking to the restart, and misses of other contexts always reach a
+walker. Without a marked walk on the reserve walker, dispatch is the same
+as if every walker were alike.
+
 A walk is stamped with the tile epoch at its start and its result carries that
 epoch. A walk marked no-fill makes no L2 or PWC fill and keeps the marking
 epoch (the newest one if it is marked again). It abandons itself when its
@@ -1005,6 +1061,7 @@ Marks ignore the fence address, so a fence of an unrelated page of the same
 context restarts a walk too. This is bounded rather than narrowed. A walk is
 restarted at most once per broadcast, and after ``walk_restart_limit``
 restarts (4 at reset) its walker raises ``walk_hold_o`` until it answers.
+The reserve walker is never held, named or tagged.
 ``wren_ptw`` names one held walker in ``named_q``. The name stays until that
 walk's answer is taken, a walk starts on the walker or its hold falls, and
 then passes to the next held walker after it in round-robin order. The name
@@ -1062,7 +1119,7 @@ has to wait for the result port keeps the walker in its answer state.
 
 The start of a walker can therefore depend, in the same cycle, on the check
 response of any walker, through the result port's arbiter and the dispatch's
-pick of the lowest free walker. So that this late start does not pass through
+pick of a free walker. So that this late start does not pass through
 the walker's next-state logic, the walker works out a new walk from the
 dispatched request alone, and the start only selects it over the next state
 of the walk in progress. A walker is never started while it holds the

@@ -999,7 +999,9 @@ fields that a message does not use are zero.
     walker (``hold_requester``). The name stays on its walker until that
     walk's answer is taken, a new walk starts on the walker or its hold
     falls, and then passes to the next held walker in round-robin order, so
-    a held walk waits for at most ``walkers - 1`` named walks. With
+    a held walk waits for at most ``walkers - 2`` named walks, because the
+    reserve walker gives a marked walk back instead of restarting it and is
+    never held. With
     ``mark_done`` the walkers report whether the mark hit the named walker
     and will restart it (``hold_marked``). A walk whose answer is being
     offered or taken in the mark's cycle is not restarted and does not

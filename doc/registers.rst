@@ -268,7 +268,8 @@ the configuration's ``miss_timeout``, ``miss_retries``, ``sdn_timeout``,
      - restarts of one walk after which the walker asks the sequencer to hold
        the next broadcast. A larger value lengthens the walk bound under a
        fence stream (interface specification, Longest answer under legal
-       load)
+       load). The reserve walker of each slice gives a marked walk back
+       instead and never asks
    * - ``ENABLE``
      - 0
      - ``PWC``

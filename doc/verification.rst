@@ -61,8 +61,11 @@ test a modified copy.
        miss against the other 15 entries, a reissue of a merged miss that
        is not admitted while its earlier generation is inside, every
        admission token inside
-       at once, and the drop of requests over a tile's cap after a
-       requester reset
+       at once, the drop of requests over a tile's cap after a
+       requester reset, walks given back by the reserve walker (queued again
+       at their age, never offered to it again, the reserve port offering the
+       oldest other miss), and G-stage lookups served within 16 cycles during
+       a scan that still clears every set
    * - ``test-ptw``
      - ``dv/ptw``
      - walks of every page size and fault case against a reference walk,
@@ -70,8 +73,10 @@ test a modified copy.
        other accesses to the page judged against every result as the MTQ
        judges a merged requester, address fences for another page of a
        walk's context up to the restart hold, the round-robin naming of held
-       walkers at a restart limit of 0, and which marks restart the named
-       walk and are reported for the hold
+       walkers at a restart limit of 0, which marks restart the named
+       walk and are reported for the hold, and the reserve walker, which
+       gives a marked walk back, never holds, and takes a new walk while the
+       one it gave back waits for another walker
    * - ``test-pwc``
      - ``dv/pwc``
      - walk cache lookups, fills, parity and invalidation against a model
@@ -248,7 +253,7 @@ miss_timeout + 64)``, with ``C`` the smaller of the two token caps. That is
 3,145,872 cycles on two tiles and 10,486,240 on eight. The core model takes
 every response within 16 cycles of its valid, and the memory model fails an
 access that it has not answered within ``mem_latency_bound`` cycles of its
-address handshake. The longest answer under legal load (3,072,512 cycles
+address handshake. The longest answer under legal load (3,579,392 cycles
 on eight tiles) is not checked, because most tests fence far more often than legal
 load allows.
 
