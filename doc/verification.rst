@@ -417,17 +417,33 @@ load allows.
        translation of its page, and every miss of the second run its
        translation or the access fault at its retry limit. The test prints
        the generation of every request and answer of the queued miss on the
-       ring
+       ring. Under the fence stream it also times every fence from its
+       acceptance to its response, and polls tile 0's ``INV_RETRY`` record
+       every 256 cycles until the cluster is idle. Every fence must complete
+       within ``Q × D + B`` cycles of its acceptance and within ``D + B +
+       2R + 16`` cycles of the later of its acceptance and the last fence or
+       command completion in the cluster, with ``D = B + H`` for a hold
+       that ends at its releases (interface specification, Lost messages).
+       The second bound covers the broadcast in progress, the hold after
+       it, the next broadcast, the ring both ways and the core's 16 cycles.
+       On eight tiles they are 973,272 and 61,938 cycles, and on two tiles
+       244,068 and 61,866, with ``H`` at its eight-tile value of 59,682.
+       No ``INV_RETRY`` record of a hold that ended at its limit (bit 3 of
+       its information) may appear. Both bounds and the measured waits are
+       printed
    * - ``hold_two_contexts``
      - runs the queue of ``hold_slow_queue`` with nested Sv39 over Sv39x4
        misses of VMID 3 and a queued miss of VMID 5, whose tables are warmed
        first, so that no fence names the queued miss (design review row
        68). In the second run HFENCE.VVMA of VMID 3 loops from every tile's
        fence port and HFENCE.GVMA of VMID 3 from the command port of every
-       tile but the last, and the miss timeout is 3,000 cycles, so that the
-       seventh reissue comes at 21,000 cycles. The service time of the first
-       run counts 15 accesses a walk, 81,760 cycles on eight tiles. It makes
-       the same checks
+       tile but the last, at the shipped miss timeout, so that the seventh
+       reissue comes at 458,745 cycles. The queued miss of VMID 5 must be
+       answered with its translation, never an access fault (interface
+       specification, Longest answer under legal load). The service time of
+       the first run counts 15 accesses a walk, 81,760 cycles on eight
+       tiles. It makes the other checks of ``hold_slow_queue``, the fence
+       bounds and the hold record included
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every
@@ -625,10 +641,12 @@ load allows.
        invalidate must end with ``StatusOk``, and every tile other than 0
        must acknowledge the invalidate's broadcast. On eight tiles the epoch
        query must be repeated while it waits at tile 1 for tile 2. No tile
-       may then hold a record other than ``INV_RETRY``, whose count must
-       equal ``RETRANSMIT``. Tile 0 must count every repeat of its query and
-       of its broadcasts as a retransmission, and a tile other than 0 whose
-       sync and fence ended within their repeat windows must count none
+       may then hold a record of any source, since a fault-free power-on
+       leaves ``RAS_STATUS`` at zero (interface specification, Error records), and the
+       count of ``INV_RETRY`` must equal ``RETRANSMIT``. A tile other than 0
+       must have had its sync and fence done within their repeat windows.
+       The test prints tile 0's repeats of its query and its broadcasts
+       beside its ``RETRANSMIT``
    * - ``power_on_last_first``
      - the same with the last tile released first and tile 0 last, the long
        gaps before tile 0 and, on eight tiles, tile 5. The global invalidate

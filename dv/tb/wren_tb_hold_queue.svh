@@ -11,7 +11,7 @@
   localparam int QueueStreamAsid = 1;
   localparam int QueueStreamVmid = 2;
   localparam int unsigned SlowQueueTimeout = 1000;
-  localparam int unsigned TwoContextTimeout = 3000;
+  localparam int unsigned HoldPollCycles = 256;
 
   wren_lookup_req_t queue_pool[$];
   int queue_next;
@@ -42,6 +42,34 @@
     longint unsigned walk = longint'(accesses) * (longint'(Cfg.mem_latency_bound) + 32);
     longint unsigned rounds = (longint'(Cfg.mtq_entries) - 1 + longint'(Cfg.walkers) - 1) / longint'(Cfg.walkers);
     return QueueRingLink * NumTiles + rounds * walk + walk + QueueAnswersAhead;
+  endfunction
+
+  // Shootdown terms of the interface specification (Lost messages): the longest broadcast B, the longest hold
+  // that ends at its releases H, the longest time between two broadcast starts D and the ring to tile 0 and
+  // back R
+  function automatic longint unsigned queue_broadcast_bound();
+    return longint'(Cfg.sdn_timeout) + 2 * NumTiles + 40;
+  endfunction
+
+  function automatic longint unsigned queue_hold_bound();
+    longint unsigned access = longint'(Cfg.mem_latency_bound) + 32;
+    return access + 53 * access + QueueAnswerTail;
+  endfunction
+
+  function automatic longint unsigned queue_ring_bound();
+    return 4 * NumTiles + 8;
+  endfunction
+
+  // Wait of a fence past the later of its acceptance and the last completion in the cluster. Its request
+  // reaches tile 0 within R, the broadcast in progress or the hold after it ends and the next broadcast starts
+  // within D, and that broadcast's done reaches its tile within B and R, where the core takes it within 16.
+  function automatic longint unsigned queue_fence_step_bound();
+    return queue_broadcast_bound() + queue_hold_bound() + queue_broadcast_bound() + 2 * queue_ring_bound() + 16;
+  endfunction
+
+  // Completion of a fence with no loss behind every queue entry, each with a hold that ends at its releases
+  function automatic longint unsigned queue_fence_bound();
+    return 2 * NumTiles * (queue_broadcast_bound() + queue_hold_bound()) + queue_broadcast_bound();
   endfunction
 
   function automatic longint unsigned queue_key(wren_lookup_req_t req);
@@ -170,6 +198,88 @@
     end
   end
 
+  // Fence and command ports of every tile
+
+  logic [NumTiles-1:0] queue_fence_take;
+  logic [NumTiles-1:0] queue_fence_end;
+  logic [NumTiles-1:0] queue_cmd_take;
+  logic [NumTiles-1:0] queue_cmd_end;
+
+  for (genvar t = 0; t < NumTiles; t++) begin : g_queue_port
+    assign queue_fence_take[t] = tb_top.g_tile[t].fence_valid && tb_top.g_tile[t].fence_ready;
+    assign queue_fence_end[t] = tb_top.g_tile[t].fence_rsp_valid && tb_top.g_tile[t].fence_rsp_ready;
+    assign queue_cmd_take[t] = tb_top.g_tile[t].cmd_valid && tb_top.g_tile[t].cmd_ready;
+    assign queue_cmd_end[t] = tb_top.g_tile[t].cmd_rsp_valid && tb_top.g_tile[t].cmd_rsp_ready;
+  end
+
+  bit queue_fence_on = 1'b0;
+  longint unsigned queue_fence_taken[MaxTiles];
+  longint unsigned queue_last_end;
+  int unsigned queue_fence_ends;
+  int unsigned queue_cmd_ends;
+  longint unsigned queue_fence_longest;
+  longint unsigned queue_fence_step_longest;
+  int unsigned queue_fence_over;
+  int unsigned queue_fence_step_over;
+  string queue_fence_first_over;
+  string queue_fence_first_step_over;
+
+  always @(posedge clk_i) begin
+    if (queue_fence_on) begin
+      bit ended = 1'b0;
+      for (int t = 0; t < NumTiles; t++) begin
+        if (queue_fence_take[t]) queue_fence_taken[t] = cycle;
+
+        // Time each fence from its acceptance and from the later of that and the last completion
+        if (queue_fence_end[t] && queue_fence_taken[t] != 0) begin
+          longint unsigned taken = cycle - queue_fence_taken[t];
+          longint unsigned from = (queue_last_end > queue_fence_taken[t]) ? queue_last_end : queue_fence_taken[t];
+          longint unsigned waited = cycle - from;
+          queue_fence_ends++;
+          ended = 1'b1;
+          if (taken > queue_fence_longest) queue_fence_longest = taken;
+          if (waited > queue_fence_step_longest) queue_fence_step_longest = waited;
+          if (taken > queue_fence_bound()) begin
+            if (queue_fence_over == 0) begin
+              queue_fence_first_over = $sformatf("tile %0d fence accepted at %0d completed at %0d, after %0d cycles",
+                                                 t, queue_fence_taken[t], cycle, taken);
+            end
+            queue_fence_over++;
+          end
+          if (waited > queue_fence_step_bound()) begin
+            if (queue_fence_step_over == 0) begin
+              queue_fence_first_step_over = $sformatf("tile %0d fence accepted at %0d completed at %0d, %0d cycles after the last completion in the cluster at %0d",
+                                                      t, queue_fence_taken[t], cycle, waited, queue_last_end);
+            end
+            queue_fence_step_over++;
+            note($sformatf("fence stall: tile %0d fence accepted at %0d completed %0d cycles after the last completion in the cluster",
+                           t, queue_fence_taken[t], waited));
+          end
+          queue_fence_taken[t] = 0;
+        end
+        if (queue_cmd_end[t]) begin
+          queue_cmd_ends++;
+          ended = 1'b1;
+        end
+      end
+      if (ended) queue_last_end = cycle;
+    end
+  end
+
+  function automatic void queue_fence_start();
+    for (int t = 0; t < NumTiles; t++) queue_fence_taken[t] = 0;
+    queue_last_end = 0;
+    queue_fence_ends = 0;
+    queue_cmd_ends = 0;
+    queue_fence_longest = 0;
+    queue_fence_step_longest = 0;
+    queue_fence_over = 0;
+    queue_fence_step_over = 0;
+    queue_fence_first_over = "";
+    queue_fence_first_step_over = "";
+    queue_fence_on = 1'b1;
+  endfunction
+
   // Requests of one tile admitted at the home and not yet answered, as the ring shows them
   function automatic int unsigned queue_inside(int tile);
     int unsigned count = 0;
@@ -195,6 +305,57 @@
     queue_tap_on = 1'b1;
   endfunction
 
+  // Read tile 0's retry record for a hold that ended at its limit, clearing the retransmissions recorded
+  // ahead of it
+  int unsigned queue_hold_limit;
+  int unsigned queue_retry_others;
+
+  task automatic queue_poll_hold(string phase);
+    bit timed_out;
+    poll_hold_record(timed_out, queue_retry_others);
+    if (timed_out) begin
+      queue_hold_limit++;
+      note($sformatf("%s: INV_RETRY record of a hold at its limit read on tile 0", phase));
+      write_reg(0, 12'(12'h100 + 8 * int'(ErrInvRetry)), 32'h1);
+    end
+  endtask
+
+  // Check that every fence of the stream completed within the bounds of holds that end at their releases,
+  // and that no hold ended at its limit
+  function automatic void queue_fence_check(string phase);
+    note($sformatf("%s: fence bounds for holds that end at their releases (interface specification, Lost messages): H = A + W_ad + E = %0d + %0d + %0d = %0d, B = T + 2N + 40 = %0d, D = B + H = %0d, R = 4N + 8 = %0d",
+                   phase, longint'(Cfg.mem_latency_bound) + 32, 53 * (longint'(Cfg.mem_latency_bound) + 32),
+                   QueueAnswerTail, queue_hold_bound(), queue_broadcast_bound(),
+                   queue_broadcast_bound() + queue_hold_bound(), queue_ring_bound()));
+    note($sformatf("%s: each fence completes within Q x D + B = %0d cycles of its acceptance, and within D + B + 2R + 16 = %0d cycles of the later of its acceptance and the last completion in the cluster",
+                   phase, queue_fence_bound(), queue_fence_step_bound()));
+    note($sformatf("%s: %0d fences and %0d commands completed, the longest fence after %0d cycles, the longest wait past the last completion %0d cycles, %0d retransmissions recorded on tile 0",
+                   phase, queue_fence_ends, queue_cmd_ends, queue_fence_longest, queue_fence_step_longest,
+                   queue_retry_others));
+    if (queue_fence_ends == 0) begin
+      fail($sformatf("%s: no fence completed under the fence stream", phase), "held queue fence bound");
+    end else if (queue_fence_over != 0) begin
+      fail($sformatf("%s: %0d tiles, %0d fences completed past Q x D + B = %0d cycles of their acceptance, the first: %s",
+                     phase, NumTiles, queue_fence_over, queue_fence_bound(), queue_fence_first_over),
+           "held queue fence bound");
+    end else begin
+      pass_check();
+    end
+    if (queue_fence_step_over != 0) begin
+      fail($sformatf("%s: %0d tiles, %0d fences completed past D + B + 2R + 16 = %0d cycles of the later of their acceptance and the last completion in the cluster, the first: %s",
+                     phase, NumTiles, queue_fence_step_over, queue_fence_step_bound(), queue_fence_first_step_over),
+           "held queue fence stall");
+    end else begin
+      pass_check();
+    end
+    if (queue_hold_limit != 0) begin
+      fail($sformatf("%s: %0d tiles, %0d INV_RETRY records of a hold that ended at its limit on tile 0, expected every hold to end at its releases",
+                     phase, NumTiles, queue_hold_limit), "held queue hold record");
+    end else begin
+      pass_check();
+    end
+  endfunction
+
   // Program the miss timeout of every tile
   task automatic queue_miss_timeout(string phase, longint unsigned timeout);
     longint unsigned retries = longint'(Cfg.miss_retries);
@@ -217,6 +378,8 @@
     longint unsigned bound = (longint'(Cfg.miss_retries) + 1) * timeout + 64;
     bit probed = 1'b0;
     open_late = 1'b0;
+    queue_hold_limit = 0;
+    queue_retry_others = 0;
     clear_logs();
     for (int t = 0; t < NumTiles; t++) for (int p = 0; p < NumPorts; p++) queue_issued[t][p] = 0;
     log_done = 1'b1;
@@ -224,6 +387,7 @@
     for (int t = 0; t < NumTiles; t++) watch_reqs[t] = '{0, 0};
     watch_on = 1'b1;
     queue_tap_start(home, requester, target.vaddr[49:12]);
+    if (stream != QueueStreamNone) queue_fence_start();
 
     // Fill the slice, then queue the target behind the 15 entries
     note($sformatf("%s: filling the slice of tile %0d from every tile's token cap%s", phase, home,
@@ -244,6 +408,7 @@
       queue_fences(stream, requester, asid, vmid);
       queue_feed(home, requester);
       step(1);
+      if (stream != QueueStreamNone && cycle % HoldPollCycles == 0) queue_poll_hold(phase);
       if (accepted == 0 && (outstanding[requester][PortData0] > 0 || done_log[requester][PortData0].size() > 0)) begin
         accepted = cycle;
         seventh = accepted + 7 * timeout + 256;
@@ -272,7 +437,14 @@
     // Stop the load and the fences, and let every walk admitted at the home answer
     note($sformatf("%s: stopping the load after %0d misses, %0d broadcasts reached tile %0d", phase, queue_next,
                    inv_seen_count[home][int'(InvBroadcast)], home));
+    progress();
+    while (stream != QueueStreamNone && !idle() && cycle - last_progress <= StallLimit) begin
+      step(1);
+      if (cycle % HoldPollCycles == 0) queue_poll_hold(phase);
+    end
     wait_idle($sformatf("%s queue", phase));
+    if (stream != QueueStreamNone) queue_poll_hold(phase);
+    queue_fence_on = 1'b0;
     settle = queue_last_admission + queue_admit_bound();
     if (watchdog_limit < settle + QueueSettleCycles) watchdog_limit = settle + QueueSettleCycles;
     if (queue_admitted.size() > 0) note($sformatf("%s: waiting for %0d requests open at tile %0d", phase,
@@ -401,12 +573,33 @@
     end
   endtask
 
+  // Check that the target of an address space that no fence names got its translation under the fence stream
+  function automatic void queue_unfenced_check(int requester, wren_lookup_req_t target, longint unsigned timeout);
+    longint unsigned key = queue_key(target);
+    if (done_log[requester][PortData0].size() == 0) begin
+      fail($sformatf("fence stream: %0d tiles, target %h of VMID %h unanswered, expected its translation {ok ppn %h}",
+                     NumTiles, target.vaddr, target.ctx.hgatp_vmid, queue_ppn[key]), "unfenced miss under the fence stream");
+    end else begin
+      lookup_done_t entry = done_log[requester][PortData0][0];
+      longint unsigned taken = entry.answered - entry.accepted;
+      if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != queue_ppn[key]) begin
+        fail($sformatf("fence stream: %0d tiles, tile %0d va %h of VMID %h, which no fence names, accepted %0d, expected {ok ppn %h} seen %s after %0d cycles at a miss timeout of %0d",
+                       NumTiles, requester, target.vaddr, target.ctx.hgatp_vmid, entry.accepted, queue_ppn[key],
+                       rsp_text(entry.rsp), taken, timeout), "unfenced miss under the fence stream");
+      end else begin
+        note($sformatf("fence stream: target of VMID %h answered with its translation after %0d cycles, the seventh reissue at %0d",
+                       target.ctx.hgatp_vmid, taken, 7 * timeout));
+        pass_check();
+      end
+    end
+  endfunction
+
   // Both runs of one queue: without fences at the shipped miss timeout, where the target must be answered
   // with its translation within its service time, and under the fence stream at the given timeout, which must
-  // leave the target open after its seventh reissue
+  // leave the target open after its seventh reissue, or give its translation to a target that no fence names
   task automatic queue_both(int stream, int home, int requester, wren_lookup_req_t targets[2], int accesses,
                             longint unsigned timeout, logic [AsidWidth-1:0] asid, logic [VmidWidth-1:0] vmid,
-                            int first_pool);
+                            int first_pool, bit unfenced_target);
     bit open_late;
     longint unsigned service = queue_service_bound(accesses);
     queue_next = first_pool;
@@ -433,9 +626,14 @@
 
     queue_miss_timeout("fence stream", timeout);
     queue_run("fence stream", stream, home, requester, targets[1], timeout, asid, vmid, open_late);
-    expect_reached(open_late, $sformatf("the target %h open after its seventh reissue under the fence stream",
-                                        targets[1].vaddr), 32'(7 * timeout + 256));
+    if (unfenced_target) begin
+      queue_unfenced_check(requester, targets[1], timeout);
+    end else begin
+      expect_reached(open_late, $sformatf("the target %h open after its seventh reissue under the fence stream",
+                                          targets[1].vaddr), 32'(7 * timeout + 256));
+    end
     queue_check("fence stream", home, requester, timeout, 1'b1);
+    queue_fence_check("fence stream");
     clear_logs();
   endtask
 
@@ -475,7 +673,7 @@
     end
     wait_drain();
     void'($value$plusargs("queue_timeout=%d", timeout));
-    queue_both(QueueStreamAsid, home, requester, targets, 3, timeout, asid, '0, 0);
+    queue_both(QueueStreamAsid, home, requester, targets, 3, timeout, asid, '0, 0, 1'b0);
   endtask
 
   // Fifteen nested misses of VMID 3 and one of VMID 5 in one slice, under fences of VMID 3 only from every
@@ -495,8 +693,8 @@
     wren_lookup_req_t targets [2];
     wren_lookup_req_t warm;
     int found = 0;
-    int unsigned timeout = TwoContextTimeout;
-    watchdog_limit = 1500000;
+    int unsigned timeout = Cfg.miss_timeout;
+    watchdog_limit = 3000000;
     queue_pool.delete();
     queue_ppn.delete();
 
@@ -550,5 +748,5 @@
     lookup(requester, PortData0, warm);
     wait_idle("warm-up");
     void'($value$plusargs("queue_timeout=%d", timeout));
-    queue_both(QueueStreamVmid, home, requester, targets, 15, timeout, asid, fenced, 0);
+    queue_both(QueueStreamVmid, home, requester, targets, 15, timeout, asid, fenced, 0, 1'b1);
   endtask

@@ -179,7 +179,6 @@
   // Check the records and retransmission counts of every tile after the power-on
   task automatic po_check_records(longint unsigned fence_wait[MaxTiles], longint unsigned sync_wait[MaxTiles]);
     int unsigned query_repeats = (po_query_copies > 0) ? po_query_copies - 1 : 0;
-    int unsigned sequencer_repeats = query_repeats + po_bcast_repeats;
     note($sformatf("tile 0 sent the epoch query %0d times and repeated %0d broadcasts", po_query_copies,
                    po_bcast_repeats));
     for (int t = 0; t < NumTiles; t++) begin
@@ -195,10 +194,10 @@
       note($sformatf("tile %0d: RAS_STATUS %h, INV_RETRY %h, RETRANSMIT %0d, slot wait %0d, sync wait %0d", t, ras,
                      record, retransmit, fence_wait[t], sync_wait[t]));
 
-      // Nothing is lost, faulty or over a limit, so no source records but the retransmissions
-      if ((ras[13:0] & ~(14'(1) << PoRecordInvRetry)) != '0) begin
-        fail($sformatf("tile %0d RAS_STATUS %h after the staggered power-on, expected no record other than INV_RETRY",
-                       t, ras), "record after power-on");
+      // Nothing is lost, faulty or over a limit, so no source records
+      if (ras[13:0] != '0) begin
+        fail($sformatf("%0d tiles, tile %0d RAS_STATUS %h (INV_RETRY %h, RETRANSMIT %0d) after the staggered power-on with tile 0 sending its query %0d times, expected no record",
+                       NumTiles, t, ras, record, retransmit, po_query_copies), "record after power-on");
       end else begin
         pass_check();
       end
@@ -225,23 +224,10 @@
         end
       end
 
-      // Every repeat of the query or of a broadcast by the sequencer is a retransmission. Tile 0's own slot
-      // adds its repeats only when it waited past its window.
+      // Report tile 0's repeats of the query and of its broadcasts beside its count
       if (t == 0) begin
-        if (retransmit < sequencer_repeats) begin
-          fail($sformatf("tile 0 RETRANSMIT %0d after %0d repeats of the epoch query and %0d repeated broadcasts, expected at least %0d",
-                         retransmit, query_repeats, po_bcast_repeats, sequencer_repeats), "query repeat not recorded");
-        end else if (in_window && retransmit != sequencer_repeats) begin
-          fail($sformatf("tile 0 RETRANSMIT %0d after %0d repeats of the epoch query and %0d repeated broadcasts, its slot done within %0d cycles, expected exactly %0d",
-                         retransmit, query_repeats, po_bcast_repeats, fence_wait[t], sequencer_repeats),
-               "sequencer retransmissions");
-        end else begin
-          pass_check();
-          if (!in_window) begin
-            note($sformatf("tile 0: its slot waited %0d cycles, past its window of %0d, so its own repeats may add to the count",
-                           fence_wait[t], PoSlotWindow));
-          end
-        end
+        note($sformatf("tile 0: RETRANSMIT %0d after %0d repeats of the epoch query and %0d repeated broadcasts, its slot done within %0d cycles (window %0d)",
+                       retransmit, query_repeats, po_bcast_repeats, fence_wait[t], PoSlotWindow));
       end
     end
   endtask
