@@ -226,15 +226,16 @@
 
   always @(posedge clk_i) begin
     if (queue_fence_on) begin
-      bit ended = 1'b0;
+      automatic bit ended = 1'b0;
       for (int t = 0; t < NumTiles; t++) begin
         if (queue_fence_take[t]) queue_fence_taken[t] = cycle;
 
         // Time each fence from its acceptance and from the later of that and the last completion
         if (queue_fence_end[t] && queue_fence_taken[t] != 0) begin
-          longint unsigned taken = cycle - queue_fence_taken[t];
-          longint unsigned from = (queue_last_end > queue_fence_taken[t]) ? queue_last_end : queue_fence_taken[t];
-          longint unsigned waited = cycle - from;
+          automatic longint unsigned taken = cycle - queue_fence_taken[t];
+          automatic longint unsigned from = (queue_last_end > queue_fence_taken[t]) ? queue_last_end :
+                                                                                       queue_fence_taken[t];
+          automatic longint unsigned waited = cycle - from;
           queue_fence_ends++;
           ended = 1'b1;
           if (taken > queue_fence_longest) queue_fence_longest = taken;
