@@ -437,13 +437,16 @@ load allows.
        first, so that no fence names the queued miss (design review row
        68). In the second run HFENCE.VVMA of VMID 3 loops from every tile's
        fence port and HFENCE.GVMA of VMID 3 from the command port of every
-       tile but the last, at the shipped miss timeout, so that the seventh
-       reissue comes at 458,745 cycles. The queued miss of VMID 5 must be
-       answered with its translation, never an access fault (interface
-       specification, Longest answer under legal load). The service time of
-       the first run counts 15 accesses a walk, 81,760 cycles on eight
-       tiles. It makes the other checks of ``hold_slow_queue``, the fence
-       bounds and the hold record included
+       tile but the last, and the miss timeout is 3,000 cycles, so that the
+       seventh reissue comes at 21,000 cycles. A third run repeats the
+       fence stream at the shipped miss timeout, where the seventh reissue
+       comes at 458,745 cycles, with a new queued miss of VMID 5, which
+       must be answered with its translation, never an access fault
+       (interface specification, Longest answer under legal load). The
+       service time of the first run counts 15 accesses a walk, 81,760
+       cycles on eight tiles. Every run makes the checks of
+       ``hold_slow_queue``, and both runs under the fence stream check the
+       fence bounds and the hold record
    * - ``reach_fences``
      - fills guest pages under two ASIDs of one VMID and one ASID of
        another, moves them at the G or VS stage, sends HFENCE.GVMA with every

@@ -11,6 +11,7 @@
   localparam int QueueStreamAsid = 1;
   localparam int QueueStreamVmid = 2;
   localparam int unsigned SlowQueueTimeout = 1000;
+  localparam int unsigned TwoContextTimeout = 3000;
   localparam int unsigned HoldPollCycles = 256;
 
   wren_lookup_req_t queue_pool[$];
@@ -575,30 +576,32 @@
   endtask
 
   // Check that the target of an address space that no fence names got its translation under the fence stream
-  function automatic void queue_unfenced_check(int requester, wren_lookup_req_t target, longint unsigned timeout);
+  function automatic void queue_unfenced_check(string phase, int requester, wren_lookup_req_t target,
+                                               longint unsigned timeout);
     longint unsigned key = queue_key(target);
     if (done_log[requester][PortData0].size() == 0) begin
-      fail($sformatf("fence stream: %0d tiles, target %h of VMID %h unanswered, expected its translation {ok ppn %h}",
+      fail($sformatf("%s: %0d tiles, target %h of VMID %h unanswered, expected its translation {ok ppn %h}", phase,
                      NumTiles, target.vaddr, target.ctx.hgatp_vmid, queue_ppn[key]), "unfenced miss under the fence stream");
     end else begin
       lookup_done_t entry = done_log[requester][PortData0][0];
       longint unsigned taken = entry.answered - entry.accepted;
       if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != queue_ppn[key]) begin
-        fail($sformatf("fence stream: %0d tiles, tile %0d va %h of VMID %h, which no fence names, accepted %0d, expected {ok ppn %h} seen %s after %0d cycles at a miss timeout of %0d",
-                       NumTiles, requester, target.vaddr, target.ctx.hgatp_vmid, entry.accepted, queue_ppn[key],
+        fail($sformatf("%s: %0d tiles, tile %0d va %h of VMID %h, which no fence names, accepted %0d, expected {ok ppn %h} seen %s after %0d cycles at a miss timeout of %0d",
+                       phase, NumTiles, requester, target.vaddr, target.ctx.hgatp_vmid, entry.accepted, queue_ppn[key],
                        rsp_text(entry.rsp), taken, timeout), "unfenced miss under the fence stream");
       end else begin
-        note($sformatf("fence stream: target of VMID %h answered with its translation after %0d cycles, the seventh reissue at %0d",
-                       target.ctx.hgatp_vmid, taken, 7 * timeout));
+        note($sformatf("%s: target of VMID %h answered with its translation after %0d cycles, the seventh reissue at %0d",
+                       phase, target.ctx.hgatp_vmid, taken, 7 * timeout));
         pass_check();
       end
     end
   endfunction
 
-  // Both runs of one queue: without fences at the shipped miss timeout, where the target must be answered
+  // The runs of one queue: without fences at the shipped miss timeout, where the target must be answered
   // with its translation within its service time, and under the fence stream at the given timeout, which must
-  // leave the target open after its seventh reissue, or give its translation to a target that no fence names
-  task automatic queue_both(int stream, int home, int requester, wren_lookup_req_t targets[2], int accesses,
+  // leave the target open after its seventh reissue. A third run for a target that no fence names keeps the
+  // fence stream at the shipped miss timeout and requires its translation.
+  task automatic queue_both(int stream, int home, int requester, wren_lookup_req_t targets[$], int accesses,
                             longint unsigned timeout, logic [AsidWidth-1:0] asid, logic [VmidWidth-1:0] vmid,
                             int first_pool, bit unfenced_target);
     bit open_late;
@@ -627,15 +630,23 @@
 
     queue_miss_timeout("fence stream", timeout);
     queue_run("fence stream", stream, home, requester, targets[1], timeout, asid, vmid, open_late);
-    if (unfenced_target) begin
-      queue_unfenced_check(requester, targets[1], timeout);
-    end else begin
-      expect_reached(open_late, $sformatf("the target %h open after its seventh reissue under the fence stream",
-                                          targets[1].vaddr), 32'(7 * timeout + 256));
-    end
+    expect_reached(open_late, $sformatf("the target %h open after its seventh reissue under the fence stream",
+                                        targets[1].vaddr), 32'(7 * timeout + 256));
     queue_check("fence stream", home, requester, timeout, 1'b1);
     queue_fence_check("fence stream");
     clear_logs();
+
+    // Run the fence stream again at the shipped miss timeout for the target that no fence names
+    if (unfenced_target) begin
+      queue_miss_timeout("shipped timeout", Cfg.miss_timeout);
+      queue_run("shipped timeout", stream, home, requester, targets[2], Cfg.miss_timeout, asid, vmid, open_late);
+      note($sformatf("shipped timeout: the target was %s after its seventh reissue", open_late ? string'("open") :
+                                                                                                string'("answered")));
+      queue_unfenced_check("shipped timeout", requester, targets[2], Cfg.miss_timeout);
+      queue_check("shipped timeout", home, requester, Cfg.miss_timeout, 1'b1);
+      queue_fence_check("shipped timeout");
+      clear_logs();
+    end
   endtask
 
   // Sixteen single-stage misses of one ASID in one slice, their leaves with A and D set, under ASID fences
@@ -645,8 +656,7 @@
     wren_tb_space sp = new(TbSv39, asid);
     int home = 0;
     int requester = NumTiles - 1;
-    wren_lookup_req_t targets [2];
-    int found = 0;
+    wren_lookup_req_t targets[$];
     int unsigned timeout = SlowQueueTimeout;
     watchdog_limit = 1500000;
     place(sp);
@@ -661,7 +671,7 @@
       if (home_of(sp.page_va[added], '0) != home) continue;
       req = make_req(sp.addr_in(added), AccLoad, PrivS, sp.ctx());
       queue_ppn[queue_key(req)] = ppn;
-      if (found < 2) targets[found++] = req;
+      if (targets.size() < 2) targets.push_back(req);
       else queue_pool.push_back(req);
     end
     note($sformatf("%0d pages of ASID %h homed on tile %0d, targets %h and %h", queue_pool.size(), asid, home,
@@ -691,10 +701,10 @@
     wren_ctx_t ctx_quiet;
     int home = 0;
     int requester = NumTiles - 1;
-    wren_lookup_req_t targets [2];
+    wren_lookup_req_t targets[$];
     wren_lookup_req_t warm;
     int found = 0;
-    int unsigned timeout = Cfg.miss_timeout;
+    int unsigned timeout = TwoContextTimeout;
     watchdog_limit = 3000000;
     queue_pool.delete();
     queue_ppn.delete();
@@ -717,12 +727,12 @@
       queue_pool.push_back(req);
     end
 
-    // Three guest pages of VMID 5 homed on tile 0: one to warm its tables, then the two targets
+    // Four guest pages of VMID 5 homed on tile 0: one to warm its tables, then the three targets
     ptb.set_guest(TbSv39x4, g_quiet);
     vs_quiet = ptb.new_guest_root();
     ctx_quiet = nested_ctx(TbSv39, TbSv39x4, vs_quiet, g_quiet, quiet);
     ctx_quiet.vsatp_asid = asid;
-    for (int i = 0; i < 64 * NumTiles && found < 3; i++) begin
+    for (int i = 0; i < 64 * NumTiles && found < 4; i++) begin
       logic [63:0] va = 64'h7000_0000 + 64'(i) * 64'h1000;
       logic [63:0] page = 64'h2_0000 + 64'(i);
       longint unsigned frame = data_ppn(Size4K);
@@ -733,11 +743,11 @@
       req = guest_req(va + 64'h40, AccLoad, ctx_quiet);
       queue_ppn[queue_key(req)] = frame;
       if (found == 0) warm = req;
-      else targets[found - 1] = req;
+      else targets.push_back(req);
       found++;
     end
-    note($sformatf("%0d guest pages of VMID %h homed on tile %0d, VMID %h targets %h and %h", queue_pool.size(),
-                   fenced, home, quiet, targets[0].vaddr, targets[1].vaddr));
+    note($sformatf("%0d guest pages of VMID %h homed on tile %0d, VMID %h targets %h, %h and %h", queue_pool.size(),
+                   fenced, home, quiet, targets[0].vaddr, targets[1].vaddr, targets[2].vaddr));
 
     // Slow every read to near the memory's latency bound
     for (int t = 0; t < NumTiles; t++) begin
