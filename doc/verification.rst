@@ -367,9 +367,10 @@ load allows.
        every tile. Misses of a guest that no fence names then go to slice 0
        from the healthy tiles and to every other slice from every tile. The
        test requires that at least as many fenced misses as the slice has
-       walkers are still open 4,000 cycles after they were sent, and that at
-       least one unfenced miss in slice 0 ends with an access fault at the
-       retry limit. It checks that every fence ends with ``StatusFailed``,
+       walkers are still open 4,000 cycles after they were sent, and
+       reports how many unfenced misses in slice 0 ended at the retry limit,
+       which the reserve walker's bound does not decide at these values. It
+       checks that every fence ends with ``StatusFailed``,
        that tile 0's ``SDN_FATAL`` record names the silent tile alone and
        counts every failed fence, that no other tile gives up, that every
        lookup is answered once within the response bound at those values,
