@@ -388,8 +388,8 @@ walked again.
 
 While a tile never acknowledges, every broadcast fails, marks the walks of
 its context and is followed by no hold, so nested walks of that context do
-not complete until the fences stop, and misses of that context end at their
-retry limit with an access fault and a fatal record. A walk of that context
+not complete until the fences stop, and misses of that context can end at
+their retry limit with an access fault and a fatal record. A walk of that context
 on the reserve walker is given back at the first broadcast that marks it, so
 misses of other contexts to the same slice are still answered under the rule
 above. Software should stop fencing after a fatal record that names a silent
