@@ -355,8 +355,8 @@ above, every walk still completes within ``L × (W_ad + C) + (walkers - 1) ×
 N_w`` cycles of its dispatch to a walker other than the reserve walker, where
 ``L`` is ``WALK_CTRL.RESTART_LIMIT``, ``C`` = 2,080 the time from a marking
 to the restart, ``N_w = W_ad + 2C + B + H`` and ``W_ad``, ``B`` and ``H`` are
-as under Lost messages. That is 594,862 cycles at the shipped values for
-nested walks with every update, and 353,082 for such a walk with no other
+as under Lost messages. That is 596,416 cycles at the shipped values for
+nested walks with every update, and 353,600 for such a walk with no other
 held walk in its slice. A walk that first went to the reserve walker spent
 at most ``W_ad + C`` there before. The miss that waits for the walk is not
 bounded in the same way. An L1 takes the answer of an earlier generation of
