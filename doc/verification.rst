@@ -417,13 +417,14 @@ load allows.
        translation of its page, and every miss of the second run its
        translation or the access fault at its retry limit. The test prints
        the generation of every request and answer of the queued miss on the
-       ring. Under the fence stream it also times every fence from its
-       acceptance to its response, and polls tile 0's ``INV_RETRY`` record
-       every 256 cycles until the cluster is idle. Every fence must complete
-       within ``Q × D + B`` cycles of its acceptance and within ``D + B +
-       2R + 16`` cycles of the later of its acceptance and the last fence or
-       command completion in the cluster, with ``D = B + H`` for a hold
-       that ends at its releases (interface specification, Lost messages).
+       ring. Under the fence stream it also times every fence and command
+       from its acceptance to its response, and polls tile 0's
+       ``INV_RETRY`` record every 256 cycles until the cluster is idle. Each
+       must complete within ``Q × D + B`` cycles of its acceptance and
+       within ``D + B + 2R + 16`` cycles of the later of its acceptance and
+       the last fence or command completion in the cluster, with ``D = B +
+       H`` for a hold that ends at its releases (interface specification,
+       Lost messages).
        The second bound covers the broadcast in progress, the hold after
        it, the next broadcast, the ring both ways and the core's 16 cycles.
        On eight tiles they are 973,272 and 61,938 cycles, and on two tiles

@@ -214,7 +214,7 @@
   end
 
   bit queue_fence_on = 1'b0;
-  longint unsigned queue_fence_taken[MaxTiles];
+  longint unsigned queue_fence_taken[MaxTiles][2];
   longint unsigned queue_last_end;
   int unsigned queue_fence_ends;
   int unsigned queue_cmd_ends;
@@ -225,42 +225,47 @@
   string queue_fence_first_over;
   string queue_fence_first_step_over;
 
+  // Time one fence or command from its acceptance and from the later of that and the last completion
+  function automatic void queue_fence_time(int tile, int command, longint unsigned last_end);
+    string what = command ? "command" : "fence";
+    longint unsigned taken = cycle - queue_fence_taken[tile][command];
+    longint unsigned from = (last_end > queue_fence_taken[tile][command]) ? last_end : queue_fence_taken[tile][command];
+    longint unsigned waited = cycle - from;
+    if (command) queue_cmd_ends++;
+    else queue_fence_ends++;
+    if (taken > queue_fence_longest) queue_fence_longest = taken;
+    if (waited > queue_fence_step_longest) queue_fence_step_longest = waited;
+    if (taken > queue_fence_bound()) begin
+      if (queue_fence_over == 0) begin
+        queue_fence_first_over = $sformatf("tile %0d %s accepted at %0d completed at %0d, after %0d cycles", tile, what,
+                                           queue_fence_taken[tile][command], cycle, taken);
+      end
+      queue_fence_over++;
+    end
+    if (waited > queue_fence_step_bound()) begin
+      if (queue_fence_step_over == 0) begin
+        queue_fence_first_step_over = $sformatf("tile %0d %s accepted at %0d completed at %0d, %0d cycles after the last completion in the cluster at %0d",
+                                                tile, what, queue_fence_taken[tile][command], cycle, waited, last_end);
+      end
+      queue_fence_step_over++;
+      note($sformatf("fence stall: tile %0d %s accepted at %0d completed %0d cycles after the last completion in the cluster",
+                     tile, what, queue_fence_taken[tile][command], waited));
+    end
+    queue_fence_taken[tile][command] = 0;
+  endfunction
+
   always @(posedge clk_i) begin
     if (queue_fence_on) begin
       automatic bit ended = 1'b0;
       for (int t = 0; t < NumTiles; t++) begin
-        if (queue_fence_take[t]) queue_fence_taken[t] = cycle;
-
-        // Time each fence from its acceptance and from the later of that and the last completion
-        if (queue_fence_end[t] && queue_fence_taken[t] != 0) begin
-          automatic longint unsigned taken = cycle - queue_fence_taken[t];
-          automatic longint unsigned from = (queue_last_end > queue_fence_taken[t]) ? queue_last_end :
-                                                                                       queue_fence_taken[t];
-          automatic longint unsigned waited = cycle - from;
-          queue_fence_ends++;
+        if (queue_fence_take[t]) queue_fence_taken[t][0] = cycle;
+        if (queue_cmd_take[t]) queue_fence_taken[t][1] = cycle;
+        if (queue_fence_end[t] && queue_fence_taken[t][0] != 0) begin
+          queue_fence_time(t, 0, queue_last_end);
           ended = 1'b1;
-          if (taken > queue_fence_longest) queue_fence_longest = taken;
-          if (waited > queue_fence_step_longest) queue_fence_step_longest = waited;
-          if (taken > queue_fence_bound()) begin
-            if (queue_fence_over == 0) begin
-              queue_fence_first_over = $sformatf("tile %0d fence accepted at %0d completed at %0d, after %0d cycles",
-                                                 t, queue_fence_taken[t], cycle, taken);
-            end
-            queue_fence_over++;
-          end
-          if (waited > queue_fence_step_bound()) begin
-            if (queue_fence_step_over == 0) begin
-              queue_fence_first_step_over = $sformatf("tile %0d fence accepted at %0d completed at %0d, %0d cycles after the last completion in the cluster at %0d",
-                                                      t, queue_fence_taken[t], cycle, waited, queue_last_end);
-            end
-            queue_fence_step_over++;
-            note($sformatf("fence stall: tile %0d fence accepted at %0d completed %0d cycles after the last completion in the cluster",
-                           t, queue_fence_taken[t], waited));
-          end
-          queue_fence_taken[t] = 0;
         end
-        if (queue_cmd_end[t]) begin
-          queue_cmd_ends++;
+        if (queue_cmd_end[t] && queue_fence_taken[t][1] != 0) begin
+          queue_fence_time(t, 1, queue_last_end);
           ended = 1'b1;
         end
       end
@@ -269,7 +274,7 @@
   end
 
   function automatic void queue_fence_start();
-    for (int t = 0; t < NumTiles; t++) queue_fence_taken[t] = 0;
+    for (int t = 0; t < NumTiles; t++) queue_fence_taken[t] = '{0, 0};
     queue_last_end = 0;
     queue_fence_ends = 0;
     queue_cmd_ends = 0;
@@ -322,29 +327,29 @@
     end
   endtask
 
-  // Check that every fence of the stream completed within the bounds of holds that end at their releases,
-  // and that no hold ended at its limit
+  // Check that every fence and command of the stream completed within the bounds of holds that end at their
+  // releases, and that no hold ended at its limit
   function automatic void queue_fence_check(string phase);
     note($sformatf("%s: fence bounds for holds that end at their releases (interface specification, Lost messages): H = A + W_ad + E = %0d + %0d + %0d = %0d, B = T + 2N + 40 = %0d, D = B + H = %0d, R = 4N + 8 = %0d",
                    phase, longint'(Cfg.mem_latency_bound) + 32, 53 * (longint'(Cfg.mem_latency_bound) + 32),
                    QueueAnswerTail, queue_hold_bound(), queue_broadcast_bound(),
                    queue_broadcast_bound() + queue_hold_bound(), queue_ring_bound()));
-    note($sformatf("%s: each fence completes within Q x D + B = %0d cycles of its acceptance, and within D + B + 2R + 16 = %0d cycles of the later of its acceptance and the last completion in the cluster",
+    note($sformatf("%s: each fence or command completes within Q x D + B = %0d cycles of its acceptance, and within D + B + 2R + 16 = %0d cycles of the later of its acceptance and the last completion in the cluster",
                    phase, queue_fence_bound(), queue_fence_step_bound()));
-    note($sformatf("%s: %0d fences and %0d commands completed, the longest fence after %0d cycles, the longest wait past the last completion %0d cycles, %0d retransmissions recorded on tile 0",
+    note($sformatf("%s: %0d fences and %0d commands completed, the longest after %0d cycles, the longest wait past the last completion %0d cycles, %0d retransmissions recorded on tile 0",
                    phase, queue_fence_ends, queue_cmd_ends, queue_fence_longest, queue_fence_step_longest,
                    queue_retry_others));
     if (queue_fence_ends == 0) begin
       fail($sformatf("%s: no fence completed under the fence stream", phase), "held queue fence bound");
     end else if (queue_fence_over != 0) begin
-      fail($sformatf("%s: %0d tiles, %0d fences completed past Q x D + B = %0d cycles of their acceptance, the first: %s",
+      fail($sformatf("%s: %0d tiles, %0d fences or commands completed past Q x D + B = %0d cycles of their acceptance, the first: %s",
                      phase, NumTiles, queue_fence_over, queue_fence_bound(), queue_fence_first_over),
            "held queue fence bound");
     end else begin
       pass_check();
     end
     if (queue_fence_step_over != 0) begin
-      fail($sformatf("%s: %0d tiles, %0d fences completed past D + B + 2R + 16 = %0d cycles of the later of their acceptance and the last completion in the cluster, the first: %s",
+      fail($sformatf("%s: %0d tiles, %0d fences or commands completed past D + B + 2R + 16 = %0d cycles of the later of their acceptance and the last completion in the cluster, the first: %s",
                      phase, NumTiles, queue_fence_step_over, queue_fence_step_bound(), queue_fence_first_step_over),
            "held queue fence stall");
     end else begin
@@ -640,8 +645,8 @@
     if (unfenced_target) begin
       queue_miss_timeout("shipped timeout", Cfg.miss_timeout);
       queue_run("shipped timeout", stream, home, requester, targets[2], Cfg.miss_timeout, asid, vmid, open_late);
-      note($sformatf("shipped timeout: the target was %s after its seventh reissue", open_late ? string'("open") :
-                                                                                                string'("answered")));
+      note($sformatf("shipped timeout: the target was %s its seventh reissue", open_late ? string'("open at") :
+                                                                                          string'("answered before")));
       queue_unfenced_check("shipped timeout", requester, targets[2], Cfg.miss_timeout);
       queue_check("shipped timeout", home, requester, Cfg.miss_timeout, 1'b1);
       queue_fence_check("shipped timeout");

@@ -178,7 +178,10 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   reset, and record each repeat as a corrected retransmission in
   `INV_RETRY`. On eight tiles `power_on_tile0_first` saw three copies of the
   query and two retransmissions recorded, and every fence, lookup and the
-  global invalidate then completed as specified.
+  global invalidate then completed as specified. The test requires that no
+  record of any source is raised after the power-on, so it fails on eight
+  tiles on that check. On two tiles the query is sent once and the test
+  passes.
 - Under a sustained stream of fences that mark every walk, at memory near
   its latency bound, a miss of any walk kind can reach its retry limit and be
   answered with an access fault and a fatal record, because after its
@@ -190,14 +193,20 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   past its seventh reissue under a fence stream, with the miss timeout
   scaled down, and accept the access fault at the retry limit. In their runs
   the miss was answered with its translation by the current generation, so
-  no test has yet shown the fault.
+  no test has yet shown the fault. `hold_two_contexts` also runs the fence
+  stream at the shipped miss timeout and requires the translation for the
+  miss of the address space that no fence names.
 - After the fence stream of `hold_slow_queue` and `hold_two_contexts`, fence
   completions stop for 63,000 to 69,000 cycles once every lookup has been
   answered, about `sdn_hold_limit`. This fits a starvation hold that ends at
   its limit and not at its releases, for example after an L1 drops a tagged
-  answer of an earlier generation and so sends no release. The cause is not
-  analysed, and the tests do not read the hold's record. Each fence still
-  completes within the bound of the interface specification (Lost messages).
+  answer of an earlier generation and so sends no release. Both tests now
+  require every fence to complete within `D + B + 2R + 16` cycles of the
+  later of its acceptance and the last completion in the cluster, with `D =
+  B + H` for holds that end at their releases (interface specification,
+  Lost messages), and no `INV_RETRY` record of a hold at its limit on tile
+  0, and they fail both checks. Each fence still completes within the
+  specification's bound for a hold that ends at its limit.
 - While a tile never acknowledges, every broadcast fails and no starvation
   hold follows a failed broadcast, so nested walks at the longest latency
   under a fence stream can fill a slice's walkers until the stream ends, and
