@@ -61,8 +61,11 @@ test a modified copy.
        miss against the other 15 entries, a reissue of a merged miss that
        is not admitted while its earlier generation is inside, every
        admission token inside
-       at once, and the drop of requests over a tile's cap after a
-       requester reset
+       at once, the drop of requests over a tile's cap after a
+       requester reset, walks given back by the reserve walker (queued again
+       at their age, never offered to it again, the reserve port offering the
+       oldest other miss), and G-stage lookups served within 16 cycles during
+       a scan that still clears every set
    * - ``test-ptw``
      - ``dv/ptw``
      - walks of every page size and fault case against a reference walk,
@@ -70,8 +73,10 @@ test a modified copy.
        other accesses to the page judged against every result as the MTQ
        judges a merged requester, address fences for another page of a
        walk's context up to the restart hold, the round-robin naming of held
-       walkers at a restart limit of 0, and which marks restart the named
-       walk and are reported for the hold
+       walkers at a restart limit of 0, which marks restart the named
+       walk and are reported for the hold, and the reserve walker, which
+       gives a marked walk back, never holds, and takes a new walk while the
+       one it gave back waits for another walker
    * - ``test-pwc``
      - ``dv/pwc``
      - walk cache lookups, fills, parity and invalidation against a model
@@ -248,7 +253,7 @@ miss_timeout + 64)``, with ``C`` the smaller of the two token caps. That is
 3,145,872 cycles on two tiles and 10,486,240 on eight. The core model takes
 every response within 16 cycles of its valid, and the memory model fails an
 access that it has not answered within ``mem_latency_bound`` cycles of its
-address handshake. The longest answer under legal load (3,072,512 cycles
+address handshake. The longest answer under legal load (3,579,392 cycles
 on eight tiles) is not checked, because most tests fence far more often than legal
 load allows.
 
@@ -362,9 +367,10 @@ load allows.
        every tile. Misses of a guest that no fence names then go to slice 0
        from the healthy tiles and to every other slice from every tile. The
        test requires that at least as many fenced misses as the slice has
-       walkers are still open 4,000 cycles after they were sent, and that at
-       least one unfenced miss in slice 0 ends with an access fault at the
-       retry limit. It checks that every fence ends with ``StatusFailed``,
+       walkers are still open 4,000 cycles after they were sent, and
+       reports how many unfenced misses in slice 0 ended at the retry limit,
+       which the reserve walker's bound does not decide at these values. It
+       checks that every fence ends with ``StatusFailed``,
        that tile 0's ``SDN_FATAL`` record names the silent tile alone and
        counts every failed fence, that no other tile gives up, that every
        lookup is answered once within the response bound at those values,
