@@ -433,8 +433,8 @@ load allows.
        Lost messages).
        The second bound covers the broadcast in progress, the hold after
        it, the next broadcast, the ring both ways and the core's 16 cycles.
-       On eight tiles they are 973,272 and 61,938 cycles, and on two tiles
-       244,068 and 61,866, with ``H`` at its eight-tile value of 59,682.
+       On eight tiles they are 981,560 and 62,456 cycles, and on two tiles
+       246,140 and 62,384, with ``H`` at its eight-tile value of 60,200.
        No ``INV_RETRY`` record of a hold that ended at its limit (bit 3 of
        its information) may appear. Both bounds and the measured waits are
        printed
