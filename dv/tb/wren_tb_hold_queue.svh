@@ -547,6 +547,9 @@
                                            info));
         pass_check();
       end
+
+      // Clear the record, so that the next run starts without it
+      if (status[0]) write_reg(t, 12'(12'h100 + 8 * RecordMissRetryD), 32'h1);
     end
 
     // Every request admitted at the home answered within the walk bound of each entry ahead and its own
