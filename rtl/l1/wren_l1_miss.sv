@@ -121,6 +121,7 @@ module wren_l1_miss
   // Direct issue
   logic [NumPorts-1:0] probe_match;
   logic [NumPorts-1:0] probe_match_q;
+  logic [NumPorts-1:0] direct_first;
   logic [NumPorts-1:0] direct_port;
   logic [Entries-1:0] direct_slot;
   logic [IndexWidth-1:0] direct_index;
@@ -220,8 +221,8 @@ module wren_l1_miss
     logic earlier;
     earlier = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
-      direct_port[p] = alloc_valid_i[p] && !earlier && !probe_match_q[p] && !out_valid_q &&
-          alloc_ok[p];
+      direct_first[p] = alloc_valid_i[p] && !earlier;
+      direct_port[p]  = direct_first[p] && !probe_match_q[p] && !out_valid_q && alloc_ok[p];
       earlier |= alloc_valid_i[p];
     end
   end
@@ -229,7 +230,7 @@ module wren_l1_miss
   always_comb begin
     direct_slot = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      if (direct_port[p]) direct_slot = slot[p];
+      if (direct_first[p]) direct_slot = slot[p];
     end
   end
 
@@ -237,7 +238,8 @@ module wren_l1_miss
   assign direct_hold  = direct_valid && !miss_ready_i;
   assign direct_index = encode(direct_slot);
 
-  // Build the direct and the arbitrated requests
+  // Build the direct and the arbitrated requests. The direct request is built from the first
+  // new miss whether or not it may go direct, so that the token offer reaches only the valid.
   always_comb begin
     direct_req = '0;
     direct_req.requester.tile = tile_id_i;
@@ -246,7 +248,7 @@ module wren_l1_miss
     direct_req.requester.gen = gen_q[direct_index] + 1'b1;
     direct_req.epoch = epoch_i;
     for (int p = 0; p < NumPorts; p++) begin
-      if (direct_port[p]) begin
+      if (direct_first[p]) begin
         direct_req.vpn = alloc_i[p].vpn;
         direct_req.needs = alloc_i[p].needs;
         direct_req.enables = alloc_i[p].enables;
@@ -542,6 +544,12 @@ module wren_l1_miss
 
   DirectIssueFree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_valid || (direct_slot != '0));
+
+  DirectIsFirst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((direct_port & ~direct_first) == '0) && $onehot0(
+      direct_first
+  ));
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_direct_check
     DirectHasNoLeader :
