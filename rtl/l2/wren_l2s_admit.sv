@@ -36,6 +36,7 @@ module wren_l2s_admit
   localparam int unsigned Misses = Cfg.l1i_miss_entries + Cfg.l1d_miss_entries;
   localparam int unsigned Bits = Tiles * Misses;
   localparam int unsigned BitIndexWidth = $clog2(Bits);
+  localparam int unsigned OffsetWidth = $clog2(Misses);
   localparam int unsigned MissCountWidth = $clog2(Misses + 1);
   localparam int unsigned RemoteCap = Cfg.mtq_entries / Cfg.num_tiles;
   localparam int unsigned LocalCap = Cfg.mtq_entries - (Cfg.num_tiles - 1) * RemoteCap;
@@ -44,12 +45,15 @@ module wren_l2s_admit
 
   logic [Bits-1:0] inside_q;
   logic [Bits-1:0] inside_d;
+  logic [Bits-1:0] inside_base;
   logic [Tiles-1:0] full_q;
   logic [Tiles-1:0] full_d;
 
   logic [BitIndexWidth-1:0] ring_bit;
+  logic [OffsetWidth-1:0] local_offset;
   logic [BitIndexWidth-1:0] local_bit;
   logic [BitIndexWidth-1:0] answer_bit;
+  logic [Misses-1:0] own_inside;
   logic ring_inside;
   logic local_inside;
   logic ring_full;
@@ -57,24 +61,32 @@ module wren_l2s_admit
   logic ring_drop;
   logic local_drop;
 
-  // Bit of one L1 miss entry, instruction entries first within a tile
+  // Bit of one L1 miss entry within its tile, instruction entries first
   /* verilator lint_off UNUSEDSIGNAL */  // every generation of an entry shares its bit
+  function automatic logic [OffsetWidth-1:0] offset_of(requester_t requester);
+    return (requester.port == PortI) ? OffsetWidth'(requester.entry) :
+        OffsetWidth'(IMisses + 32'(requester.entry));
+  endfunction
+
   function automatic logic [BitIndexWidth-1:0] bit_of(requester_t requester);
-    int unsigned offset;
-    offset = (requester.port == PortI) ? 32'(requester.entry) : IMisses + 32'(requester.entry);
-    return BitIndexWidth'(32'(requester.tile) * Misses + offset);
+    return BitIndexWidth'(32'(requester.tile) * Misses + 32'(offset_of(requester)));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Look up the arriving requesters
   assign ring_bit = bit_of(ring_requester_i);
-  assign local_bit = bit_of(local_requester_i);
   assign answer_bit = bit_of(answer_requester_i);
-
   assign ring_inside = inside_q[ring_bit];
-  assign local_inside = inside_q[local_bit];
   assign ring_full = full_q[ring_requester_i.tile];
-  assign local_full = full_q[local_requester_i.tile];
+
+  // Look up a local request among the own tile's bits, selected by the tile register. A local
+  // request always names the own tile, and this keeps the requester's tile field, which comes
+  // late through the ring interface's choice, off the lookup.
+  assign own_inside = inside_q[32'(tile_id_i)*Misses+:Misses];
+  assign local_offset = offset_of(local_requester_i);
+  assign local_bit = BitIndexWidth'(32'(tile_id_i) * Misses + 32'(local_offset));
+  assign local_inside = own_inside[local_offset];
+  assign local_full = full_q[tile_id_i];
 
   // Admit a request whose entry is not inside and whose tile is under its cap. A request whose
   // entry is still inside is an earlier generation's reissue, and the L1 takes that answer.
@@ -83,25 +95,34 @@ module wren_l2s_admit
   assign ring_drop = ring_valid_i && !ring_inside && ring_full;
   assign local_drop = local_valid_i && !local_inside && local_full;
 
-  // Clear at an answer, set at an admission
+  // Clear at an answer, set at a ring admission
   always_comb begin
-    inside_d = inside_q;
-    if (answer_valid_i) inside_d[answer_bit] = 1'b0;
-    if (ring_admit_o) inside_d[ring_bit] = 1'b1;
+    inside_base = inside_q;
+    if (answer_valid_i) inside_base[answer_bit] = 1'b0;
+    if (ring_admit_o) inside_base[ring_bit] = 1'b1;
+  end
+
+  // Set at a local admission
+  always_comb begin
+    inside_d = inside_base;
     if (local_admit_o) inside_d[local_bit] = 1'b1;
   end
 
-  // Mark each tile at its cap for the next cycle
+  // Mark each tile at its cap for the next cycle. The count leaves out the local admission,
+  // which sets a bit that is clear in inside_base, so both outcomes are compared ahead and the
+  // late admission only selects one.
   always_comb begin
     for (int t = 0; t < Tiles; t++) begin
       logic [MissCountWidth-1:0] count;
+      logic own;
       int unsigned cap;
       count = '0;
       for (int m = 0; m < Misses; m++) begin
-        count += MissCountWidth'(inside_d[t*Misses+m]);
+        count += MissCountWidth'(inside_base[t*Misses+m]);
       end
-      cap = (TileWidth'(t) == tile_id_i) ? LocalCap : RemoteCap;
-      full_d[t] = 32'(count) >= cap;
+      own = TileWidth'(t) == tile_id_i;
+      cap = own ? LocalCap : RemoteCap;
+      full_d[t] = (32'(count) >= cap) || (own && local_admit_o && (32'(count) + 1 >= cap));
     end
   end
 
@@ -167,6 +188,16 @@ module wren_l2s_admit
   InsideWithinCaps :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     $countones(inside_q) <= Cfg.mtq_entries);
+
+  LocalBitClear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !local_admit_o || !inside_base[local_bit]);
+
+  for (genvar t = 0; t < Tiles; t++) begin : g_cap_check
+    CapsMatchBits :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      full_q[t] == ($countones(inside_q[t*Misses+:Misses]) >=
+                    ((TileWidth'(t) == tile_id_i) ? LocalCap : RemoteCap)));
+  end
 
   RingDropRecorded :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
