@@ -1365,6 +1365,72 @@ module wren_l2s_tb;
     drain("misses inside at the double drop");
   endtask
 
+  // A local request right behind the one that fills the own cap is dropped, and one is admitted
+  // again once an own miss has left
+  task automatic test_local_cap_edge();
+    wren_l2_req_t req;
+    wren_l2_req_t late_local;
+    logic [ErrInfoWidth-1:0] expect_local;
+    longint taken_at[$];
+    int region;
+    int admit_before;
+    int late_id;
+    progress("test: local request one cycle after the own cap fills");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    flash_all();
+    walker_stalled = 1'b1;
+    admit_before = err_admit_count;
+
+    // Make the late request while the tile still has tokens
+    region = small_region(2, 7 + LocalCap);
+    wait_requester(0);
+    late_local = make_req(region, 1, AccLoad, tile_epoch, 0);
+    late_local.requester = '{tile: 3'd0, port: PortI, entry: '0, gen: '0};
+
+    // Queue the cap and the late request so that they are offered back to back
+    for (int e = 0; e < LocalCap; e++) begin
+      region = small_region(2, 7 + e);
+      wait_requester(0);
+      req = make_req(region, 0, AccLoad, tile_epoch, 0);
+      req.requester = '{tile: 3'd0, port: PortD, entry: MissIndexWidth'(e), gen: '0};
+      send_req(req, region, 0);
+    end
+    local_queue.push_back(late_local);
+
+    // Record the cycle of every local handshake
+    for (int i = 0; (i < 40) && (taken_at.size() < LocalCap + 1); i++) begin
+      @(posedge clk);
+      if (local_req_valid && local_req_ready) taken_at.push_back(cycle);
+    end
+    repeat (20) @(posedge clk);
+    check(taken_at.size() == LocalCap + 1, $sformatf(
+          "%0d local handshakes, expected %0d", taken_at.size(), LocalCap + 1));
+    check((taken_at.size() == LocalCap + 1) &&
+          (taken_at[LocalCap] == taken_at[LocalCap-1] + 1),
+          "late request offered in the cycle after the cap filled");
+    check(err_admit_count == admit_before + 1, $sformatf(
+          "%0d drop records for one local request over the cap", err_admit_count - admit_before));
+    expect_local = ErrInfoWidth'(1) << (TileWidth + 2 + MissIndexWidth);
+    expect_local[TileWidth+1+MissIndexWidth] = 1'b1;
+    expect_local[MissIndexWidth+TileWidth:0] = {3'd0, PortI, MissIndexWidth'(0)};
+    check((last_local_admit_err.severity == SevUncorrected) &&
+          (last_local_admit_err.info == expect_local), $sformatf(
+          "local drop record %h, expected %h", last_local_admit_err.info, expect_local));
+
+    // Answer the misses inside, then admit the entry that was dropped
+    walker_stalled = 1'b0;
+    drain("misses inside at the local cap");
+    region = small_region(2, 7 + LocalCap);
+    wait_requester(0);
+    req = make_req(region, 1, AccLoad, tile_epoch, 0);
+    req.requester = '{tile: 3'd0, port: PortI, entry: '0, gen: 3'd1};
+    late_id = from_requester(req.requester);
+    send_req(req, region, 0);
+    drain("local miss after the drop");
+    check(answered_at.exists(late_id), "own tile admitted again once its misses left");
+    check(err_admit_count == admit_before + 1, "no drop once under the own cap");
+  endtask
+
   // Reads during cleaning carry the old epoch, newer requests wait for the epoch
   task automatic test_epoch_clean();
     int region;
@@ -1596,6 +1662,7 @@ module wren_l2s_tb;
     test_reservation();
     test_over_cap();
     test_both_drops();
+    test_local_cap_edge();
     test_epoch_clean();
     test_secded();
     test_glookup();
@@ -1606,9 +1673,9 @@ module wren_l2s_tb;
     test_random(3000, 1'b0);
     test_random(1500, 1'b1);
 
-    check(err_admit_count == RemoteCap + 2, $sformatf(
+    check(err_admit_count == RemoteCap + 3, $sformatf(
           "%0d admission drops in the whole run, expected only the tests' %0d", err_admit_count,
-          RemoteCap + 2));
+          RemoteCap + 3));
     $display("wren_l2s_tb: %0d responses, %0d walks, %0d single and %0d double errors", responses,
              total_walks, err_single_count, err_double_count);
     $display("wren_l2s_tb: longest dispatch wait %0d other walks", dispatch_wait_max);
