@@ -68,6 +68,8 @@ endef
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	$(call syn_run,wren_tile,tile.f)
+	@grep -q '^unit_check PASS' $(SYN_BUILD)/wren_tile/summary.txt \
+	  || { echo "synth: FAIL paths between units, see $(SYN_BUILD)/wren_tile/units.rpt"; exit 1; }
 
 synth-unit:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }

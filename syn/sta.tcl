@@ -65,5 +65,10 @@ foreach group {clk_i input output} {
 }
 puts $summary "wns_wc_ps [sta::format_time $worst 1]"
 close $summary
+
+# Check the paths between the tile's units
+if { $::env(DESIGN_NAME) == "wren_tile" } {
+  source [file join [file dirname [info script]] units.tcl]
+}
 puts "sta: summary"
 puts [exec cat $summary_file]
