@@ -61,12 +61,27 @@ if { [llength $units] < 2 } {
   error "units: found [llength $units] units in $::env(DESIGN_NAME)"
 }
 
+# Leave out the clock nets, which every path passes on its way to the launching flop
+set clock_nets [dict create]
+foreach clock [get_clocks *] {
+  foreach source [get_property $clock sources] {
+    foreach net [get_nets -quiet [get_full_name $source]] {
+      dict set clock_nets [get_full_name $net] 1
+    }
+  }
+}
+if { [dict size $clock_nets] == 0 } {
+  error "units: no clock net found"
+}
+
 # Find the pins where a net enters a unit, by the unit that drives the net
 puts "sta: finding the nets between [llength $units] units: [join $units { }]"
 set entries [dict create]
 set exits [dict create]
-set crossings {}
 foreach net [get_nets *] {
+  if { [dict exists $clock_nets [get_full_name $net]] } {
+    continue
+  }
   set driver ""
   set loads {}
   foreach pin [get_pins -quiet -of_objects $net] {
@@ -76,34 +91,44 @@ foreach net [get_nets *] {
       lappend loads $pin
     }
   }
-  if { [llength [get_ports -quiet -of_objects $net]] > 0 } {
-    set driver "tile"
+  foreach port [get_ports -quiet -of_objects $net] {
+    if { [get_property $port direction] == "input" } {
+      set driver "tile"
+    }
+  }
+  if { $driver == "" } {
+    continue
   }
   foreach pin $loads {
     set unit [pin_unit [get_full_name $pin]]
     if { $unit != $driver } {
-      lappend crossings $pin
       dict lappend entries $unit $pin
       dict lappend exits $driver $pin
     }
   }
 }
-puts "sta: [llength $crossings] pins where a net enters another unit"
+puts "sta: [llength [concat {*}[dict values $entries]]] pins where a net enters another unit"
 
 set units_file $::env(SYN_REPORT_DIR)/units.rpt
 set report [open $units_file w]
 set registers [all_registers]
 
-# Report the worst path from each unit to each other unit
+# Report the worst paths into each unit, by start and end unit
 puts "sta: writing $units_file"
 puts $report "Worst register to register path between units, by start and end unit"
 set pairs [dict create]
-foreach path_end [find_timing_paths -corner WC -path_delay max -from $registers -to $registers \
-  -through $crossings -group_path_count 2000 -endpoint_path_count 1] {
-  lassign [unit_path $path_end] slack path_units line
-  set pair "[lindex $path_units 0]>[lindex $path_units end]"
-  if { ![dict exists $pairs $pair] || $slack < [lindex [dict get $pairs $pair] 0] } {
-    dict set pairs $pair [list $slack $line]
+foreach unit [concat $units tile] {
+  if { ![dict exists $entries $unit] } {
+    continue
+  }
+  foreach path_end [find_timing_paths -corner WC -path_delay max -from $registers \
+    -to $registers -through [dict get $entries $unit] -group_path_count 50 \
+    -endpoint_path_count 1] {
+    lassign [unit_path $path_end] slack path_units line
+    set pair "[lindex $path_units 0]>[lindex $path_units end]"
+    if { ![dict exists $pairs $pair] || $slack < [lindex [dict get $pairs $pair] 0] } {
+      dict set pairs $pair [list $slack $line]
+    }
   }
 }
 set cross_line "none"
