@@ -199,7 +199,10 @@ is compared, its page is also compared with every miss-buffer entry in use
 and with the misses about to allocate, and the result is registered. In
 cycle 1 the first new miss of the cycle whose page matched nothing is
 presented on ``miss_req_o`` directly from the lookup-stage register, while it
-allocates its entry. If ``wren_rni`` does not take it in cycle 1, the miss
+allocates its entry. The request is built from the first new miss of the
+cycle even when it cannot go direct, so the token offer reaches only
+``miss_valid_o``, and the ring interface's home hash and the slice's
+admission lookup start from flops. If ``wren_rni`` does not take it in cycle 1, the miss
 output register holds it from cycle 2. Any other miss allocates or merges into an
 entry in cycle 1 and issues through round-robin arbitration into the miss
 output register, so it is presented one cycle later.
@@ -785,7 +788,15 @@ Admission:
   shares the ``UNEXPECTED`` record with the shootdown engine, reporting the
   shootdown engine's event first and holding the admission event.
 * The per-tile caps are registered from the next state of the bits, so the
-  compare on the arriving request reads flops only.
+  compare on the arriving request reads flops only. The local miss reaches
+  the slice late in its cycle, through the L1's direct issue and the ring
+  interface's choice, so it is kept off the count. A local request is looked
+  up among the own tile's bits, which the registered ``tile_id`` selects
+  (``LocalRequesterOwn`` asserts that it names that tile). Each tile's count
+  is made without the local admission, both outcomes of the own tile's cap
+  are compared ahead, and the admission only selects one of them.
+  ``CapsMatchBits`` asserts in every cycle that each cap register equals the
+  compare of its tile's bits.
 * Admitted ring requests enter the admission queue of ``(N - 1) * T``
   entries (14 shipped), which holds every token of the other tiles and
   never fills. A request that arrives to an empty queue while the lookup

@@ -38,10 +38,14 @@ the unit. The results go to ``build/syn/<module>/``.
      - Contents
    * - ``summary.txt``
      - cell, flop and macro counts, area, worst setup slack and the worst
-       path of each path group
+       path of each path group, and for the tile the worst paths between
+       and through units and the unit check
    * - ``timing.rpt``
      - the worst path of each group in full, the 40 worst endpoints and the
        worst hold path at the fast corner
+   * - ``units.rpt``
+     - for the tile only, the worst path between each pair of units and the
+       worst path through each unit (see Paths between units)
    * - ``synth_stat.txt``
      - the flow's cell statistics
    * - ``flow.log``, ``sta.log``
@@ -99,6 +103,41 @@ and ``output`` for paths to an output port. A unit's port delays stand for the
 neighbouring units, so its ``input`` and ``output`` paths are only a guide,
 and its ``clk_i`` group is the one to fix in its own RTL.
 
+Paths between units
+~~~~~~~~~~~~~~~~~~~
+
+In the full tile no port delay stands between the units, and no layout
+covers the wires between them. The timing run of ``make synth`` therefore
+also checks the register to register paths that cross unit boundaries. A
+unit is an instance of ``wren_tile`` whose module is kept through synthesis
+(``u_l1d``, ``u_rni``, ``u_l2s`` and the other units of ``make pnr``). The
+tile's own cells and the small modules flattened into it count as the tile.
+
+A path through a unit enters it from another unit or the tile and leaves it
+again, so it crosses at least two unit boundaries. Every such path must have
+at least 200 ps of slack at the WC corner. For each unit the run searches all
+paths that pass a pin where a net enters the unit and then a pin that the
+unit drives outside itself. ``units.rpt`` lists the worst path between each
+pair of start and end units, and the worst path through each unit with the
+number of endpoints below the margin. The run adds these lines to
+``summary.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Contents
+   * - ``between_units``
+     - the worst path that crosses at least one unit boundary, with the units
+       it passes
+   * - ``through_unit``
+     - the worst path through a unit
+   * - ``unit_check``
+     - ``PASS``, or ``FAIL`` with the count of endpoints below 200 ps on
+       paths through a unit
+
+``make synth`` fails unless the check passes.
+
 Results
 -------
 
@@ -153,7 +192,7 @@ left to give (see Known limits).
 Timing choices in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Five choices in the RTL exist to meet the clock. They are listed here so
+Seven choices in the RTL exist to meet the clock. They are listed here so
 that you keep them when you change the units involved.
 
 .. list-table::
@@ -174,6 +213,19 @@ that you keep them when you change the units involved.
        local fill and the data L1's fill checks in the same cycle. The
        register adds one cycle to an L1 miss that its own slice answers,
        which then takes the whole bound of 8 cycles.
+   * - The data L1 builds its direct request from the first new miss of the
+       cycle, whether or not the miss may go direct.
+     - The token offer of ``wren_rni`` then reaches only ``miss_valid_o``.
+       When the offer also selected the request's fields, the local miss ran
+       from the L1's token count through the offer, the field select, the
+       ring interface's home hash of the request and its choice of the local
+       miss into the slice's admission, with 32.4 ps of slack.
+   * - The slice's admission looks up a local request among the own tile's
+       bits, selected by the registered ``tile_id``, and compares both
+       outcomes of the own tile's cap before the local admission is known.
+     - The local request arrives late in the cycle. Before, its admission
+       decoded the requester's bit and counted the 20 bits of its tile into
+       the cap register (``full_q``), about 800 ps of the path above.
    * - The tile registers its ``tile_id_i`` strap in reset.
      - The strap's 500 ps input delay would otherwise reach the same
        requester compare and fill checks.
