@@ -327,12 +327,12 @@ four macros of ``wren_l2s``.
      - 713.1
      - ``make synth-unit UNIT=wren_mtq``
    * - ``wren_l2s``
-     - 88,721
+     - 88,976
      - 14,624
-     - 23,617
-     - 1,223.4
-     - 645.2
-     - 645.2
+     - 23,625
+     - 1,206.7
+     - 653.9
+     - 653.9
      - ``make synth-unit UNIT=wren_l2s``
    * - ``wren_l1d``
      - 139,027
