@@ -142,7 +142,11 @@ Results
 -------
 
 ``make synth`` gives the figures below for the full tile at the shipped
-configuration. The run took 33 minutes, with Yosys at 1.5 GB at its peak, on
+configuration. They were measured on the RTL before the data L1 built its
+direct request from the first new miss and before the slice compared the own
+cap ahead of the local admission (see Timing choices in the RTL). ``make
+synth`` has not yet completed on the present RTL, so its figures and the
+check of the paths between units are not yet given. The run took 33 minutes, with Yosys at 1.5 GB at its peak, on
 a machine shared with other builds.
 
 .. list-table::
@@ -335,12 +339,12 @@ four macros of ``wren_l2s``.
      - 653.9
      - ``make synth-unit UNIT=wren_l2s``
    * - ``wren_l1d``
-     - 139,027
+     - 138,981
      - 13,429
-     - 18,874
-     - 629.8
-     - 202.3
-     - 638.0
+     - 18,743
+     - 630.3
+     - 181.8
+     - 914.0
      - ``make synth-unit UNIT=wren_l1d``
    * - ``wren_pwc``
      - 155,247
@@ -353,7 +357,7 @@ four macros of ``wren_l2s``.
 
 Every unit meets 2500 ps in every group. The tightest figures are the data
 L1's ``input`` group, from the epoch of ``clean_i`` through the fill checks to
-an entry's token bit, and the shootdown engine's ``output`` group, from the
+an entry's miss timer, and the shootdown engine's ``output`` group, from the
 originator's request valid register to ``err_fatal_o``.
 
 Place and route
