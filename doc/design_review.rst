@@ -14,7 +14,9 @@ slots' repeats (rows 51 to 56) changed the shootdown protocol, and rows 45 and
 with slow memory, the review of its fix added rows 58 to 65, and the
 review of the fix as built added rows 66 to 69. The review of the cluster
 port's stray acknowledgements and of the error record's merge added rows 70
-to 76, and row 77 was seen in a cluster test. Each row
+to 76, and row 77 was seen in a cluster test. The fixes of
+rows 68, 70 to 72 and 77, of the recording of epoch query repeats and of the
+local miss's timing, with their review, added rows 78 to 96. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues.
@@ -813,9 +815,7 @@ it stands is listed, with its reason, in the README's known issues.
        its retry limit (1,048,560 cycles) with an access fault on a mapped
        page.
      - Minor
-     - None in the RTL. The interface specification and the README state
-       that the exposure of row 61 reaches address spaces that no fence
-       names.
+     - The reserve walker of each slice (row 89).
      - cluster test ``hold_two_contexts`` on two and eight tiles, with a
        miss timeout of 3,000 cycles in place of the shipped one and the same
        checks as row 61. On both sizes the miss of VMID 5 was still open at
@@ -831,9 +831,9 @@ it stands is listed, with its reason, in the README's known issues.
        slice's walkers, and every other miss to that slice ends in an
        access fault.
      - Minor
-     - None in the RTL, because the fatal record already names the silent
-       tile. The interface specification tells software to stop fencing
-       after it, and the README lists the outcome.
+     - None in the RTL for the fenced context, because the fatal record
+       already names the silent tile. The reserve walker (row 89) keeps
+       other contexts of the slice translated.
      - cluster test ``hold_dead_tile_slice`` on two and eight tiles, which
        drops every acknowledgement of the last tile, loops HFENCE.GVMA of
        one guest from every tile at the reset ``SDN_CTRL`` with reads in 700
@@ -850,32 +850,49 @@ it stands is listed, with its reason, in the README's known issues.
        ack of A after command B's handshake, and the tile takes it as B's,
        so B completes before the fabric has applied it.
      - Major
-     - None in the RTL, because the ack carries no tag. The interface
-       specification (Cluster port) requires exactly one ack for each
-       outbound invalidate and says that a second ack after the next
-       handshake completes the next command.
-     - none, the testbench's fabric model sends one ack for each
-       invalidate
+     - The outbound invalidate carries a tag (``cluster_out_tag_o``: the
+       tile epoch at the command's take and a 24-bit serial), and the fabric
+       returns it with its ack (``cluster_out_ack_tag_i``). Only an ack with
+       the waiting invalidate's tag, in or after its handshake cycle, is
+       taken, and every other ack is recorded as stray in ``UNEXPECTED``
+       (bit 10, bit 0 the failed flag) and dropped (interface
+       specification, Cluster port).
+     - ``test-sdn`` (cases fabric_ack_duplicate and fabric_ack_other_tag,
+       both of which failed on a probe build whose ack ignored the tag), the
+       formal harness of ``wren_sdn`` (a stray ack choice of the fabric and
+       the property CommandAfterItsAck, every sdn task and the twin passed),
+       cluster test ``audit_cluster_port`` (stray acks with no command, two
+       tiles), and the cluster test of a duplicate ack after the next
+       handshake on branch ring
    * - 71
      - Tile 0 is reset while the fabric's ack of command A is pending, takes
        command B at once, and the late ack of A completes B, or, with no
        command waiting, raises an uncorrected record.
      - Major
-     - The interface specification (Cluster port) resets the fabric's end
-       of the port with the tile, so no ack follows a reset for an earlier
-       handshake, and the testbench's fabric model drops its pending ack in
-       reset.
-     - none, no test resets a tile while the fabric's ack is pending
+     - The tag's epoch field separates the lives of a tile. The command
+       port takes a command only while the tile's epoch is valid, which
+       after a reset is newer than every epoch before it, so a late ack of
+       A never names B, even with the same serial, and is recorded as
+       stray. The fabric's end of the port is still reset with the tile.
+     - ``test-sdn`` (case fabric_ack_after_reset, in which B and C share a
+       serial, and which failed on a probe build whose tag had no epoch
+       field), cluster test of a tile reset with an ack pending on branch
+       ring
    * - 72
      - The fabric sends its ack one cycle before the handshake while valid
        is high and ready low, and no other. The ack is stray, and the
        command never completes.
      - Major
-     - None in the RTL. The interface specification (Cluster port) states
-       that the tile does not time the fabric and that such a command keeps
-       the command port busy until a reset, and the README lists it.
-     - cluster test ``audit_cluster_port`` (stray acks while no command is
-       in progress), not with a command waiting
+     - The ack before the handshake stays stray whatever its tag. The tile
+       times the fabric with ``FABRIC_CTRL.TIMEOUT`` (bits 23:0, reset
+       ``fabric_timeout``): a command without its ack that many cycles after
+       its handshake completes with ``StatusFailed`` and an ``SDN_FATAL``
+       event with bit 8 and the tag's epoch in bits 31:16. A later ack is
+       stray.
+     - ``test-sdn`` (cases fabric_ack_early and fabric_timeout, and mutant
+       M24, which starts a command's fabric side as answered and which
+       ``test-sdn`` killed), cluster tests of an early ack with a command
+       waiting and of no ack at all on branch ring
    * - 73
      - A ring request of a reset tile and a local request after a
        retry-limit answer are both over their caps in one cycle, and the
@@ -914,9 +931,319 @@ it stands is listed, with its reason, in the README's known issues.
        of an earlier generation after its seventh reissue and so sends no
        release.
      - Minor
-     - None yet. The cause is not analysed, and the fence still completes
-       within the interface specification's bound for a hold that does not
-       end at its releases (Lost messages). The README lists it.
+     - The L1 releases or owes the release of every tagged answer that reaches
+       it (row 78).
      - cluster tests ``hold_slow_queue`` and ``hold_two_contexts``, which
-       show the stall in their progress lines but do not read the hold's
-       record
+       check every fence against ``D + B + 2R + 16`` from the later of its
+       acceptance and the last completion in the cluster, and require no
+       record of a hold at its limit (row 78)
+
+   * - 78
+     - Under a fence stream at slow memory (cluster test ``hold_slow_queue``,
+       two tiles, seed 24) broadcast 0x111 asks for a hold at cycle 13,827.
+       The held walk's only tagged answer, generation 2 of tile 1's L1D entry
+       1 with issue epoch 0x102, reaches tile 1 at cycle 17,079, where the
+       entry waits for a later generation after its seventh reissue, so the
+       L1 ignores it and sends no release. The home's count of one is never
+       matched, no ``InvRelease`` of tile 1 appears on the ring, and the next
+       broadcast leaves tile 0 at cycle 81,419, 67,584 cycles after the
+       done. Fence completions stop at 15 from cycle 15,000 to 81,000.
+       ``hold_two_contexts`` (seed 25) stops at 28 fences from 55,000 to
+       115,000 cycles the same way. This is row 77.
+     - Minor
+     - Every tagged answer that reaches an L1 is released once. The L1
+       releases at once an answer that it takes, one that reports a fault
+       and one whose entry no longer waits. An entry that still waits and
+       cannot take it (another generation, ``fill_drop`` or ``late_drop``)
+       issues the miss again at once, keeping its token, and owes the
+       release in ``owed_q`` until its next fill of any kind or its retry
+       limit. The L1 gives the newest of up to three releases a cycle with
+       their number, which ``wren_sdn`` adds. ``E`` gains 518 cycles for the
+       new request and its answer, so ``H`` is 60,200 and ``D`` 61,280, and
+       the Lost messages and walk bound figures are restated.
+     - ``test-l1d`` and ``test-l1i`` (release: an ignored generation and a
+       dropped answer owe the release, the next answer settles it with the
+       right number, an entry that no longer waits releases at once, the
+       retry limit settles an owed release, an untagged fill releases
+       nothing), ``make model`` runs ``hold`` and ``holdmerge`` with the hold
+       timeout reporting a hold that ends at its limit with nothing lost.
+       Cluster tests on two tiles with an -O0 build: in ``hold_slow_queue:24``
+       the fences no longer stop (15 done at cycle 15,000, 25 at 20,000, 29
+       at 25,000, where they stayed at 15 until 81,000 before), but 12 of 31
+       misses, the target included, now reach the retry limit of the scaled
+       1,000-cycle timeout with an access fault, and ``hold_two_contexts:25``
+       ends 10 misses so. Both fail the global forward progress check and
+       are listed as known failures. ``hold_release_lost:23`` and
+       ``hold_slow_memory`` pass. Not run: eight tiles, and the verifier's
+       new checks of the hold bound and record
+   * - 79
+     - Releasing at once for an ignored tagged answer ends the hold while the
+       miss still waits. In ``hold_slow_queue`` the next broadcast's scan
+       clears the page, the miss walks again from the root under the fence
+       stream, each expiry moves it to a new generation whose earlier
+       answer is ignored and released, and it ends at its retry limit with
+       an access fault, where the hold to its limit had answered it.
+     - Major
+     - The owed release of the row above. The ignored answer has just left
+       the home, so the new request is admitted, and no broadcast runs in the
+       hold, so it hits the page in the slice and its answer settles the
+       release.
+     - ``test-l1d`` and ``test-l1i`` (release). The cluster runs show that
+       the access faults of row 61 still come for walks that are not held:
+       the stalls of row 77 had let every queued walk finish, and without them
+       misses at the scaled timeouts end at their retry limit
+   * - 80
+     - The protocol model document (rule 10) and the microarchitecture's port
+       table for ``release_valid_o`` still said that an answer that the L1
+       drops or ignores releases nothing and leaves the hold to its limit.
+     - Minor
+     - Both state the release rule with the owed release, and the
+       microarchitecture gives ``release_count_o``.
+     - review of the documents only
+   * - 81
+     - At a power-on that releases tile 0 first on eight tiles (cluster test
+       ``power_on_tile0_first``, seed 30), the epoch query waits on the ring
+       ahead of a tile still in reset while the sequencer's timer runs, and
+       each repeat is recorded in ``INV_RETRY`` and ``RETRANSMIT``: three
+       copies of the query and two retransmissions, with nothing lost. On two
+       tiles the query waits in tile 0's own output, the timer stands still
+       and no repeat is sent.
+     - Minor
+     - Each copy of the query carries its number in ``reqnum`` and comes back
+       to tile 0 round the ring, where ``wren_rni`` ejects it. ``wren_sdn_query``
+       records a repeat when the copy before it has been back for ``G = 2 ×
+       num_tiles + 32`` cycles, when a later copy comes back first, or ``G``
+       cycles after that copy comes back if a tile has still not replied. A
+       copy that waits at a tile in reset raises no record.
+     - ``test-sdn`` (query_waits_on_reset, query_lost_recorded,
+       query_reply_lost_recorded), ``test-rni`` (an own query is delivered
+       once more at its source), ``make formal`` proofs ``sdn:safety`` and
+       ``sdn:recovery`` and the ``sdn`` twin. Cluster tests on two tiles:
+       ``power_on_tile0_first:30``, ``power_on_last_first:31``,
+       ``sequencer_reset:6`` and ``sdn_query_silent:18`` pass, but two tiles
+       never show the stall. The eight-tile run that shows it was not made
+   * - 82
+     - A reset of tile 0 while copies of its earlier query wait behind a tile
+       in reset: the old copies come back ahead of the new ones and mark new
+       copies as lost, so up to ``SDN_CTRL.RETRIES`` repeats are recorded
+       that follow no loss. The plan had said one.
+     - Minor
+     - None in the RTL, because a copy carries nothing that tells tile 0's
+       lives apart. The interface specification (Shootdown) and the
+       registers document (``INV_RETRY``) state up to ``SDN_CTRL.RETRIES``
+       events.
+     - none, no test resets tile 0 with copies of its query stalled
+   * - 83
+     - A reply trails its copy by up to about 26 cycles at the replying
+       tile's output. A copy that came back just before the query expired,
+       with the replies still on their way, made the repeat count as a
+       retransmission at a fault-free power-on.
+     - Major
+     - A repeat is recorded at once only when the copy before it has been
+       back for the guard ``G``, and is otherwise judged ``G`` cycles after
+       that copy comes back. A lost reply that a later copy's reply hides
+       within the guard after a stall of more than one period is not
+       recorded.
+     - ``test-sdn`` (query_waits_on_reset, whose second round brings the first
+       copy back four cycles before the query expires on four tiles)
+   * - 84
+     - As first planned, the command port kept its ready rule while the take
+       also needed a valid epoch, so a command offered on tile 0 in the
+       first cycle after its reset, before the recovery flush, completed its
+       handshake and was never tracked or answered.
+     - Critical
+     - ``cmd_ready_o`` is the former rule and a valid tile epoch, a
+       registered term, and the take is the handshake itself. An assertion
+       (CommandWithEpoch) checks that no command is taken without a valid
+       epoch.
+     - ``test-sdn`` (case fabric_command_after_reset), cluster case on
+       branch ring
+   * - 85
+     - As first planned, no ``FABRIC_CTRL.TIMEOUT`` value covered the
+       completion of a global invalidate in another cluster whose hold ends
+       at its limit (1,099,704 cycles), so a healthy fabric could time out
+       with a failed status and a fatal record, and a zero could not turn
+       the timer off.
+     - Major
+     - The field and the serial are 24 bits, 0 turns the timer off, and the
+       reset value (1,179,648 cycles shipped) is at least ``Q × (B + L_h) +
+       B + fabric_latency_bound`` (1,165,240), with the new configuration
+       value ``fabric_latency_bound`` (65,536) stated beside
+       ``mem_latency_bound``. ``wren_sdn`` checks the rule on its
+       configuration at elaboration.
+     - ``test-csr`` (reset value, field mask, header), cluster test
+       ``registers`` (reset value, two tiles), elaboration of every build
+   * - 86
+     - As first planned, the fabric's end of the port was no longer reset
+       with the tile, so the fabric could not learn that an inbound
+       invalidate in progress was dropped in a tile reset, and waited for
+       its ack for ever.
+     - Major
+     - The interface specification keeps the reset of the fabric's end of
+       the port with the tile. Only a late outbound ack from before the
+       reset is tolerated, as a stray ack.
+     - cluster test ``audit_cluster_reset`` (two tiles)
+   * - 87
+     - A fabric timeout in the same cycle as a fatal event of the sequencer
+       or a slot would be counted with it, so ``COUNT`` is short by one.
+     - Minor
+     - ``wren_sdn`` holds the timeout in a one-bit register with its epoch
+       and records it in the first cycle without another fatal event. A
+       timeout that finds one still held is recorded with it, which needs
+       fatal events in more than four cycles in a row and is stated.
+     - assertions FabricTimeoutHeld and FabricTimeoutRecorded in the unit
+       and cluster runs. No test makes the events meet
+   * - 88
+     - A late ack that arrives 2^24 or more cycles after its own handshake,
+       with no new tile epoch in between, can name a later command with the
+       same serial and complete it. With ``FABRIC_CTRL.TIMEOUT`` at 0 a
+       command without its ack keeps the command port busy.
+     - Minor
+     - None in the RTL. The interface specification (Cluster port) states
+       both, and the README lists them.
+     - none
+   * - 89
+     - A miss of VMID 5, which no fence names, is queued in slice 0 behind 15
+       nested misses of VMID 3 under fences of VMID 3 from every tile and
+       reads in 700 to 1,000 cycles. Dispatch is oldest first, and every
+       walker holds a VMID 3 walk that each broadcast restarts and that
+       completes only in its turn of the starvation hold, so the VMID 5 miss
+       reaches a walker only after about ``walkers × N_w`` (483,560) cycles,
+       past its seventh reissue, and can end at its retry limit with an
+       access fault (row 68).
+     - Major
+     - The highest walker of each slice is the reserve walker. It gives a
+       marked walk back to the MTQ (result with ``requeue`` set, after the
+       epoch wait, no fill) instead of restarting it and never raises its
+       hold. The MTQ queues the walk again at its age and flags it, a
+       flagged walk goes only to the other walkers (``walk_requeued``), and
+       while the dispatch register holds a flagged walk the reserve register
+       offers the oldest unflagged one. A miss whose walk no broadcast marks
+       then waits for the reserve walker behind at most 15 entries of at most
+       ``W + C`` each and is answered within 440,544 cycles of taking its
+       token, before its seventh reissue. Rows 61 and 69 keep their outcome
+       for the fenced context.
+     - ``test-ptw`` (reserve walker sends a marked walk back and never
+       holds, and the requeue path in the random runs with marks),
+       ``test-l2s`` (requeue from the reserve walker, and 5 % requeues in the
+       random traffic), assertions ``ReserveNeverHolds``,
+       ``RequeuedNotOnReserve``, ``ReserveNeverRestarts``,
+       ``ReserveNeverRequeued`` and ``OneRegisterLoads``, and cluster test
+       ``hold_two_contexts`` at the shipped miss timeout. On two tiles
+       (seed 25) the VMID 5 miss was answered with its translation 24,475
+       cycles after acceptance, with one request, against the seventh reissue
+       at 458,745. The test still fails its check that no hold ends at its
+       limit, which belongs to the hold's release path and not to this
+       change. Not run on eight tiles
+   * - 90
+     - Under legal load a broadcast marks a walk on the reserve walker. The
+       walk is given back and waits for another walker, so a broadcast can
+       cost two walks and the epoch wait instead of one, and the token wait
+       of nine service times grows with it.
+     - Major
+     - The interface specification (Longest answer under legal load) gives
+       the restarts term as 102,400 cycles, the service time as 357,888, the
+       token wait as 3,220,992, the longest answer as 3,579,392, the last six
+       terms as 358,400, one loss as 423,935 and, under Longest reset, the
+       reset of another tile as 624,625. Walk rate and the latency figures do
+       not change, because without a requeue dispatch is as before.
+     - arithmetic only, no test reaches the legal-load worst case. Without
+       a requeue dispatch is unchanged. On two tiles ``walk_rate`` gave a
+       worst slice of 14.0, 13.0 and 12.5 cycles a walk (seeds 1 to 3) and
+       ``walk_rate_slices`` 12.9 and 12.5, 12.9 and 12.5, 12.5 and 14.3, the
+       figures of seed 1 equal to a run of the RTL before the change, and
+       ``latency_hops`` 8 and 11 cycles against 8 and 12. Not run on eight
+       tiles
+   * - 91
+     - The reserve bound assumed 1,056 cycles an access, but a G-stage lookup
+       of a nested walk can wait about 261 cycles behind each whole-slice scan
+       of an HFENCE stream (5 lookups a walk, 16 walks), 20,880 cycles in all,
+       which puts the bound past the seventh reissue.
+     - Major
+     - A scan gives a G-stage lookup that has waited behind 15 of its steps
+       the next slot (``ScanYieldsToLookup``). Probes and flash clears do not
+       yield. The lookup may meet entries that the scan has not reached, but
+       a walk of the fenced context was marked before the scan started and
+       restarts without using what it read, and one that starts later
+       bypasses the slice's G-stage entries. The bound adds 1,280 cycles.
+     - ``test-l2s`` (G-stage lookups during a scan: 13 lookups served, the
+       longest after 15 cycles, every set still cleared)
+   * - 92
+     - Held walks now sit on at most ``walkers - 1`` walkers, and a walk of a
+       fenced context may first spend ``W_ad + C`` on the reserve walker
+       before it is given back.
+     - Minor
+     - The fence-stream walk bound is ``L × (W_ad + C) + (walkers - 1) ×
+       N_w`` from the dispatch to a walker other than the reserve walker
+       (596,416 cycles with ``H`` = 60,200 of the hold's owed release,
+       594,862 with the present 59,682), plus at most ``W_ad + C``
+       before it. The name reaches every held walker after at most ``walkers
+       - 2`` named walks (microarchitecture, Walkers, and protocol model,
+       rule 10).
+     - arithmetic only. ``hold_slow_queue`` checks every admission against the
+       older bound with four walkers
+   * - 93
+     - While a tile never acknowledges, nested walks of the fenced context
+       fill a slice's walkers, and every other miss to that slice ended at
+       its retry limit (row 69).
+     - Minor
+     - The reserve walker gives such a walk back at the first failed
+       broadcast that marks it, so misses of other contexts to that slice
+       are answered under the reserve rule. Only misses of the fenced
+       context end at their retry limit.
+     - cluster test ``hold_dead_tile_slice``, which no longer requires an
+       access fault for an unfenced miss in slice 0, because at its scaled
+       miss timing the reserve rule decides neither answer. On two tiles
+       (seed 28) none of the 4 unfenced misses in slice 0 and all 6 fenced
+       misses ended at the retry limit, and the test passed. Not run on eight
+       tiles
+   * - 94
+     - A miss of a context that no fence names needs a redo behind another
+       requester of its entry, or its walks and those ahead of it set A or D
+       bits. The reserve bound leaves both out, as the legal-load table does,
+       so such a miss can still be answered after its seventh reissue under
+       a fence stream of another context, and then only by a walk served
+       within one miss timeout.
+     - Minor
+     - None in the RTL. The interface specification (Longest answer under
+       legal load) states that the figure leaves out A and D updates and a
+       merged requester that has to be walked again.
+     - none, found by reasoning; no test sets A or D bits or forces a redo
+       behind fenced walks
+   * - 95
+     - The review of the plan found no fault. It asked that the premise of
+       the direct request's fields, that the direct port can only be the
+       first port with a new miss, be checked in the RTL.
+     - Minor
+     - ``DirectIsFirst`` in ``wren_l1_miss`` asserts that ``direct_port`` is
+       within the first new miss and that at most one port is first.
+     - ``test-l1d`` and the two-tile cluster tests of the row below, which
+       run with assertions on
+   * - 96
+     - On the full tile, the local miss met 2500 ps with 32.4 ps of slack
+       before placement (21.9 ps in an earlier run), over 55 levels from the
+       data L1's ledger token count to the slice's per-tile cap register
+       (``u_l2s/u_input.u_admit/full_q``). The path ran l1d, rni, l1d, rni
+       and l2s in one cycle: the token offer, the offer's select of the
+       direct request's fields, the ring interface's home hash and choice
+       of the local miss, and the admission's bit decode and 20-bit count.
+       No layout covers the wires between units, and the local miss has no
+       cycle to give.
+     - Major
+     - The data L1 builds its direct request from the first new miss of the
+       cycle, so the token offer reaches only ``miss_valid_o``
+       (``DirectIsFirst`` asserts that the direct port is always that
+       miss). The slice looks up a local request among the own tile's bits
+       by the registered ``tile_id`` and compares both outcomes of the own
+       cap ahead of the local admission (``CapsMatchBits`` checks every cap
+       register against its tile's bits every cycle). No register, cycle or
+       count changes, and the admission rule and its records stay as the
+       interface specification (Admission) states them. ``make synth``
+       reports the paths between units (``units.rpt``) and fails when a
+       path through a unit has less than 200 ps.
+     - ``test-l2s`` (local_cap_edge), ``test-l1d``, ``test-rni``, cluster
+       tests latency, latency_hops, walk_rate, walk_rate_slices,
+       backpressure, reset_first_accesses, dr_credit_reset and dr_mtq_full
+       on two tiles, ``make synth-unit`` for ``wren_l1d`` and ``wren_l2s``.
+       ``make synth`` on the present RTL had not completed when this row was
+       written.

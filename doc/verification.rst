@@ -844,13 +844,7 @@ The testbench can answer every access to an address range with an AXI error,
 or only its writes, and can answer a read that was never issued or send a
 cluster-port acknowledgement with no outbound invalidate outstanding. It can hold one AXI read by address until the test
 releases it, and
-can flip the parity of one invalidation flit on the link into a tile. Its
-link model on the link into one tile can stall chosen classes by holding back
-every credit that the tile returns for them. It counts the credits it holds
-and returns them one a cycle once the stall ends, so no credit is lost or
-made up. While it holds none back, the link model passes each credit through
-in its own cycle and adds no latency, so every test that does not stall a
-link sees the ring as before. The fabric model can also be scripted, so that
+can flip the parity of one invalidation flit on the link into a tile. The fabric model can also be scripted, so that
 it sends only the acks that a test queues, each in a given cycle and naming a
 given handshake, or acks an offered outbound invalidate one cycle before it
 takes it. When a
@@ -890,20 +884,6 @@ picks, before the invalidate is queued, so that each seed queues it at
 another point of the sequencer's round-robin turn. It then runs until the
 lost message has crossed its link again.
 
-Port traffic alone cannot keep every link full, because the admission
-tokens and the round trips leave gaps (see Results of the full ring). The
-test therefore also stalls the ring with the link model. From 600 cycles
-before the invalidate is queued until the lost flit crosses its link, the
-link into tile 0 holds back every credit that tile 0 returns for its request
-and response classes, and it returns them one a cycle after the loss. The
-stall ends 4,600 cycles after it started if no flit has been lost by then.
-The invalidation class is not stalled, so the lost message, its repeat and
-every broadcast take their usual path. The stall is meant to fill the
-input slots of the stops behind the stalled link with flits that cannot
-move on, so that each upstream neighbour runs out of credits in turn. A
-stop needs two credits to inject a flit of its own and one to pass a flit
-on, so a stop whose flits are all its own keeps its last credit.
-
 A class of a link counts as full in a cycle in which its sender sends a flit
 on the link or holds no credit of the class. Before the rounds, the test
 misses once from every tile on a warm page of every other home on the idle
@@ -928,8 +908,8 @@ The test is judged as follows:
      - Eight tiles
    * - request and response classes of every link, in the 500 cycles before
        the loss
+     - printed beside the token ceiling
      - a ``TARGET``: full in at least 75 % of the cycles
-     - the same
    * - request and response classes of every link, from the loss to the
        repeat
      - printed beside the ceiling of the tokens and the ordering rule
@@ -957,13 +937,18 @@ The test is judged as follows:
      - the same
 
 The 75 % figure is the testbench's own measure of a full ring, not one of
-the requirements. On a ring every link lies behind the stalled one, so the
-figure is asserted on every link and on both ring sizes. The test also
-prints the share of cycles in which the sender sent a flit or held fewer
-than the two credits that a flit of its own needs. On two tiles every
-request and response flit is injected by the tile that sends it on the
-link, so the sender on the stalled link keeps one credit, and a stalled
-class counts as full only in the cycles in which it sends.
+the requirements, so it is asserted only where the rules of the design
+allow it. Before the loss no request waits for a cleaning, so only the
+tokens set a ceiling. On eight tiles a
+request and its response cross all eight links between them, four on
+average each, so a tile that issues ``r`` misses a cycle loads every link
+of each class with about ``4 r`` flits a cycle, and 75 % needs ``r`` of 0.19.
+The token caps allow more than that, so the figure is asserted. On two tiles
+every request and response flit is injected by the tile that sends it on
+the link, and a stop injects only with two credits, so these classes never
+run out of credits and are full only while they carry a flit. The 8 tokens
+of one tile for the other slice then bound each class, and the figure is
+printed beside that ceiling.
 
 While a lost broadcast is recovered, the tile that lost it holds the
 requests that carry the new epoch in its miss tracker until it has cleaned
@@ -1134,18 +1119,13 @@ the cause of that window has not been found. On two
 tiles the figures lie below the 73 % that the tokens allow when held for the
 whole miss.
 
-The figures above were taken with port traffic alone, before the test
-stalled the link into tile 0. With the stall, the test was run with seeds 1
-to 3 on two tiles only, by ``dv/tb/run_tests.sh`` on ``build/tb2``. In the
-500 cycles before every loss no request or response flit crossed either
-link. The responses of the remote misses waited behind the stalled link and
-held every admission token, so tile 0 had nothing to send, and tile 1 kept
-the last of its credits on the stalled link, since it passes no flit on. Both
-classes of both links were therefore full in 0 % of the cycles, and the
-stalled link's sender sent a flit or held fewer than two credits in 100 %.
-Every other check passed, with the same repeat and completion times as in
-the table for two tiles. The test is listed as a known failure with that
-check on both ring sizes. It has not been run on eight tiles with the stall.
+A link model that held back every credit that tile 0 returned for its
+request and response classes, from 600 cycles before the invalidate was
+queued until the loss, was tried on two tiles with seeds 1 to 3. It emptied
+the ring instead of filling it: the responses of the remote misses waited
+behind the stalled link and held every admission token, so in the 500 cycles
+before every loss no request or response flit crossed either link. The test
+therefore runs with port traffic alone.
 
 Walk rate
 ~~~~~~~~~
