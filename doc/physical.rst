@@ -525,13 +525,13 @@ not finished.
      - \-
      - ``make pnr-unit UNIT=wren_mtq``
    * - ``wren_ptw``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 19,023
+     - 2,479
+     - 0
+     - 375.0
+     - 82.1
+     - 1,236.7
+     - 36.6
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
      - \-
@@ -570,8 +570,15 @@ not finished.
      - 34.2
      - ``make pnr-unit UNIT=wren_l1d``
 
-``wren_mtq``, ``wren_ptw`` and ``wren_sdn`` are not yet laid out on the
-present RTL.
+``wren_mtq`` and ``wren_sdn`` are not yet laid out on the present RTL.
+``wren_ptw`` was laid out on the RTL before the reserve walker, with three
+threads on a machine shared with other builds. The RTL of ``wren_ptw``,
+``wren_l1i``, ``wren_l1d``, ``wren_rni`` and ``wren_csr`` has changed since
+their layouts (the reserve walker, the release of every tagged answer, the
+direct request's fields, the return of the epoch query and the
+``FABRIC_CTRL`` register), so their figures are of the earlier RTL and each
+is to be laid out again. ``wren_axi``, ``wren_ras`` and ``wren_pwc`` are
+unchanged.
 
 Every net of the units above with figures is routed and the router reports
 no violation. Utilization is the cell area over the core. Run time covers
@@ -626,11 +633,11 @@ builds, so the run times are long for the size.
      - \-
      - ``make pnr-unit UNIT=wren_mtq``
    * - ``wren_ptw``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 40.9%
+     - 0
+     - 109,368
+     - 107 min
+     - 6.9 GB
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
      - \-

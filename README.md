@@ -64,9 +64,13 @@ the cluster testbench runs every test on two tiles and on eight.
 - L2 slice and miss tracker (`wren_l2s`, `wren_mtq`): 4 ways by 256 sets on
   single-port RAMs with SECDED correction and write-back, probes, scans and
   flash clears, an admission queue with a per-tile cap, 16 miss entries with
-  merge, oldest-first dispatch and epoch hold, and every merged requester
-  answered from one walk result.
+  merge, oldest-first dispatch with a reserve register for misses that were
+  not given back, epoch hold, and every merged requester answered from one
+  walk result.
 - Walkers and walk caches (`wren_ptw`, `wren_pwc`): four concurrent walkers,
+  the highest of them a reserve walker that gives a walk marked by a fence
+  back to the miss tracker, so that walks of a fenced address space never
+  take every walker,
   Sv39, Sv48, Sv39x4 and Sv48x4 with nested walks, Svnapot, Svpbmt, hardware
   A/D update by exclusive pairs, no-fill marking with restart after the
   marking epoch and the starvation hold, a faulting walk's leaf and a mark
@@ -78,8 +82,13 @@ the cluster testbench runs every test on two tiles and on eight.
   reporting, 16-bit epochs, sync after a tile reset and recovery after a
   sequencer reset. A slot that gives up cancels its queued request, every
   broadcast carries the sequencer's timeout and retry limit to the slots, and
-  a lost request or done is sent again within two timeout periods. The
-  protocol was model-checked with rumur first.
+  a lost request or done is sent again within two timeout periods. Every
+  tagged answer that reaches an L1 releases the starvation hold, and a
+  repeat of the epoch query is recorded only when a copy or a reply was
+  lost. The cluster port's outbound invalidate carries a tag that the
+  fabric's ack must return, and a command whose ack does not come within
+  `FABRIC_CTRL.TIMEOUT` completes with the failed status and a fatal record.
+  The protocol was model-checked with rumur first.
 - Memory port (`wren_axi`): AXI4 with eight IDs, exclusive pairs, error
   responses and a drain interval after reset. The interconnect's port for
   the tile must be reset with the tile.
@@ -100,7 +109,10 @@ cluster testbench on two and on eight tiles under Verilator, with assertions
 on and random initial state. `elab` has Yosys read the whole tile and fail on
 any latch, combinational loop, undriven or multiply driven net. `.ci/run`
 runs the same command on a clean checkout, with `make coverage`,
-`make xcheck`, `make formal` and `make mutants`, in three lanes side by side.
+`make xcheck`, `make formal` and `make mutants`, in four lanes side by side,
+with `make test` split into `test-top8`, `test-top2` and `test-units` and the
+job counts of each lane scaled to the cores that `nproc` reports. No test is
+moved out of `make test`.
 
 `make xcheck` checks Sv39 and Sv48 translations of every page size against an
 instruction-set simulator. The requirements name Spike, which no package
@@ -140,10 +152,10 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the present RTL; worst slack of any group 202.3 ps (`wren_l1d`, from its input `clean_i`), then `wren_sdn` 372.6 ps (to its output `err_fatal_o`) and `wren_l1i` 507.1 ps; worst register-to-register slack 629.8 ps (`wren_l1d`), `wren_ptw` 673.0 ps and `wren_sdn` 733.2 ps | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the earlier RTL, before the changes to the hold's release, the cluster port, the reserve walker and the local miss, worst register-to-register slack 629.8 ps (`wren_l1d`); on the present RTL `wren_l1d` (630.3 ps register to register, 181.8 ps from its input `clean_i`) and `wren_l2s` (1,206.7 ps, 653.9 ps at its ports), the other changed units (`wren_l1i`, `wren_rni`, `wren_mtq`, `wren_ptw`, `wren_sdn`, `wren_csr`) not synthesized alone since | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 21.9 ps (the local miss, from the data L1's token count to the slice's per-tile cap register), no negative slack; 584,583 cells, 78,109 flops, 93,276 um2 | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met on the present RTL by `wren_axi`, `wren_ras`, `wren_csr`, `wren_pwc`, `wren_rni`, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 28.9 ps hold slack at worst); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn`, `wren_mtq` and `wren_ptw` not yet laid out on the present RTL | `make pnr-unit` |
-| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, 7 AXI reads by the walkers, global invalidate acknowledged by tiles 1 to 7 and completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it, every register read matched | `make gate-test`, `make pnr-gate` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met on the present RTL by `wren_axi`, `wren_ras` and `wren_pwc`, and on the earlier RTL by `wren_csr`, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_ptw` (33,526 cells at most, 65.2 ps setup and 28.9 ps hold slack at worst; `wren_ptw` 19,023 cells, 375.0 ps WC setup, 36.6 ps BC hold); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn` and `wren_mtq` not yet laid out on the present RTL | `make pnr-unit` |
+| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | on the earlier RTL: 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it. Not run on the present RTL | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.2% of lines, 97.8% of branches, all 88 cover points of the test plan hit, without the data of the known failures | `make coverage` |
 | Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 50 min 39 s on a machine shared with layout runs (test 50 min 20 s, mutants 16 min 20 s, formal 7 min 38 s); every stage passed except coverage, which failed on three design cover properties that no cluster test reaches, since removed | `.ci/run` |
 
@@ -154,78 +166,83 @@ Each check that fails in a cluster test is listed with its reason in
 that failed matches its entries, and `make test` prints each failed check as
 known or unexpected. A cycle watchdog matches only an entry that names it.
 
-- `corner_inv_drop` fails the test's own figure of a full ring. It stalls
-  the request and response classes of the link into tile 0 from 600 cycles
-  before the invalidate is queued until the loss. On two tiles (seeds 1 to
-  3) no request or response flit then crosses either link in the 500
-  cycles before the loss, because the waiting responses hold every
-  admission token and the sender on the stalled link keeps its last credit,
-  so every class is full in 0% of the cycles against 75%. The test has not
-  been run on eight tiles with the stall. With port traffic alone it reached
-  70% to just under 75% there. Every lost message is sent again within its
-  bound of the interface specification (Lost messages), and the recovery,
-  ordering, record and moved-page checks pass.
+- `corner_inv_drop` fails on eight tiles only the test's own figure of a
+  full ring. Traffic at the ports alone keeps the request or response class
+  of some links full in only 70% to just under 75% of the 500 cycles before
+  the loss, against 75%, although the tokens would allow every cycle, and on
+  seed 3 the window before the lost acknowledgement reached only 57 to 62%
+  on the response class. A link model that withheld the credit returns of
+  one link emptied the ring instead on two tiles, because the waiting
+  responses held every admission token, so it was not adopted. Every lost
+  message is sent again within its bound of the interface specification
+  (Lost messages) on both ring sizes, and the recovery, ordering, record and
+  moved-page checks pass.
 - `corner_inv_drop` bounds the completion of the invalidate after a lost
   message with `D = B + T` between two broadcast starts, where the interface
   specification (Lost messages) allows `D = B + H` for a starvation hold. A
   hold during its recovery would fail the test although the specification
   allows it. Every recorded run met the tighter bound.
-- `make synth` meets 2500 ps on the full tile with only 21.9 ps to spare
-  before placement, on a local miss path that crosses four units whose wires
-  no layout covers. It met after the ring interface registers the local
-  fill and the tile registers its `tile_id_i` strap in reset, which brings a
-  local miss to the whole bound of 8 cycles, so a further register on that
-  path would miss the latency target.
-- A power-on in which tile 0 leaves reset before another tile makes tile 0
-  send its epoch query again while the query waits at a tile still in
-  reset, and record each repeat as a corrected retransmission in
-  `INV_RETRY`. On eight tiles `power_on_tile0_first` saw three copies of the
-  query and two retransmissions recorded, and every fence, lookup and the
-  global invalidate then completed as specified. The test requires that no
-  record of any source is raised after the power-on, so it fails on eight
-  tiles on that check. On two tiles the query is sent once and the test
-  passes.
-- Under a sustained stream of fences that mark every walk, at memory near
-  its latency bound, a miss of any walk kind can reach its retry limit and be
-  answered with an access fault and a fatal record, because after its
-  seventh reissue the L1 takes only an answer of the current generation
-  (interface specification, Longest answer under legal load). The walk
-  itself completes within its stated bound. It also reaches misses of an
-  address space that no fence names, when they wait behind held walks in the
-  same slice. `hold_slow_queue` and `hold_two_contexts` bring a queued miss
-  past its seventh reissue under a fence stream, with the miss timeout
-  scaled down, and accept the access fault at the retry limit. In their runs
-  the miss was answered with its translation by the current generation, so
-  no test has yet shown the fault. `hold_two_contexts` also runs the fence
-  stream at the shipped miss timeout and requires the translation for the
-  miss of the address space that no fence names.
-- After the fence stream of `hold_slow_queue` and `hold_two_contexts`, fence
-  completions stop for 63,000 to 69,000 cycles once every lookup has been
-  answered, about `sdn_hold_limit`. This fits a starvation hold that ends at
-  its limit and not at its releases, for example after an L1 drops a tagged
-  answer of an earlier generation and so sends no release. Both tests now
-  require every fence to complete within `D + B + 2R + 16` cycles of the
-  later of its acceptance and the last completion in the cluster, with `D =
-  B + H` for holds that end at their releases (interface specification,
-  Lost messages), and no `INV_RETRY` record of a hold at its limit on tile
-  0, and they fail both checks. Each fence still completes within the
-  specification's bound for a hold that ends at its limit.
+- Under a sustained stream of fences that mark every walk, beyond the legal
+  fence rate and at memory near its latency bound, a miss of the fenced
+  address space can reach its retry limit and be answered with an access
+  fault and a fatal record, because after its seventh reissue the L1 takes
+  only an answer of the current generation (interface specification,
+  Longest answer under legal load). Since every starvation hold ends at its
+  releases, the fence stream of `hold_slow_queue` and `hold_two_contexts`
+  runs without the stalls of about 67,600 cycles that used to let the
+  queued walks finish, and at their scaled miss timeouts of 1,000 and 3,000
+  cycles misses of the fenced address space now end so (on two tiles 12 of
+  31 and 10 misses, where the design before the release change translated
+  them). Both tests are listed on their forward progress and retry record
+  checks. Their fence completion and hold record checks pass. Misses of an
+  address space that no fence names are translated: the reserve walker of
+  each slice gives back every walk that a fence marks, and
+  `hold_two_contexts` at the shipped miss timeout requires the translation
+  of such a miss.
 - While a tile never acknowledges, every broadcast fails and no starvation
-  hold follows a failed broadcast, so nested walks at the longest latency
-  under a fence stream can fill a slice's walkers until the stream ends, and
-  every miss to that slice then ends at the retry limit with an access fault
-  and a fatal record. `hold_dead_tile_slice` shows it on both ring sizes:
-  every miss to the slice, fenced or not, ended at the retry limit while the
-  stream ran, and the slice translated again once the fences stopped.
-- The tile does not time the fabric's ack on the cluster port. A command
-  whose ack came before its handshake, or never comes, keeps the command
-  port busy until the tile is reset (interface specification, Cluster
-  port). The ack carries no tag, so a second ack that the fabric sends
-  after the next command's handshake completes that command. No test sends
-  an ack with a command waiting.
-- Full-tile timing is measured before placement, with ideal clocks and no
-  wire parasitics (`make synth`). How it holds after placement and routing
-  at full size is not known.
+  hold follows a failed broadcast, so nested walks of the fenced address
+  space do not complete until the stream ends, and their misses end at the
+  retry limit with an access fault and a fatal record. The reserve walker
+  gives such a walk back at the first broadcast that marks it, so misses of
+  other address spaces to that slice are still walked
+  (`hold_dead_tile_slice`).
+- A miss of an address space that no fence names is outside the reserve
+  walker's bound when it must be walked again behind another requester of
+  its entry, or when its walk or those ahead of it set A or D bits, so under
+  a fence stream of another address space it can still end at its retry
+  limit. No test makes this happen.
+- With Verilator's `-fno-inline-funcs-eager`, which cuts the testbenches'
+  C++ by 38 %, the random stimulus of a fixed seed changes, and
+  `hold_tile_reset` seed 26 on two tiles then failed a translation check
+  after the tile reset (tile 1 port D1, PPN `1b084dfc` seen against
+  `3628a5a3` expected), on the earlier RTL.
+  The builds do not use the option. Whether the failure is one of the
+  design or of the test is not yet analysed.
+- `.ci/run` does not compile the tile once for all tiles. Verilator writes
+  each tile instance's logic apart, so the eight-tile testbench holds eight
+  copies of the tile's code, and its hierarchical build, which would compile
+  one, does not allow the references into the tile that the probe tests and
+  the cover points make.
+- A reset of tile 0 while copies of its earlier epoch query still wait on
+  the ring behind a tile in reset can record up to `SDN_CTRL.RETRIES` query
+  repeats in `INV_RETRY` and `RETRANSMIT` that follow no loss. A lost reply
+  that a later copy's reply hides within the guard (2 x `num_tiles` + 32
+  cycles) after a stall of more than one timeout is not recorded. No test
+  makes either happen.
+- A late ack on the cluster port can still complete a later command if it
+  arrives 2^24 or more cycles after its own handshake and the tile has
+  taken no new epoch in between. With `FABRIC_CTRL.TIMEOUT` at 0 the timer
+  is off, and a command without its ack keeps the command port busy until a
+  reset. A fabric timeout that finds an earlier one still waiting for a free
+  cycle of the fatal record is counted with it. No test makes a fabric
+  timeout meet another fatal event (interface specification, Cluster port).
+- FULLTILE_SYNTH_PLACEHOLDER
+- `make synth` checks only the paths that enter a unit and leave it again.
+  The tile's own cells (the reset synchronizer, the `tile_id_i` register and
+  the error merges) count as no unit, so a path from one unit through them
+  into another counts as one crossing. Full-tile timing is measured before
+  placement, with ideal clocks and no wire parasitics. How it holds after
+  placement and routing at full size is not known.
 - Coverage is measured without the data of the known failures. A cluster
   test that fails stops on its check before Verilator writes its coverage
   data, so a known failure leaves none, and `make coverage` names it and
@@ -258,20 +275,21 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   (verification document, Equivalence proofs), not on their modules alone.
 - `make pnr` has not passed as a whole, and has not been run as a whole
   because it needs a routed `wren_l2s`. The tile at the layout build maps to
-  231,142 cells (`make pnr-gate`), past the router's budget of about 40,000,
-  so each unit is laid out alone from one config and SDC. On the present
-  RTL, `wren_axi`, `wren_ras`, `wren_csr`, `wren_pwc`, `wren_rni`, `wren_l1i`
-  and `wren_l1d` were routed with no DRC violation and no negative slack at
-  WC and BC. `wren_l2s` misses the layout target in two attempts, with 47,423
-  instances after placement, above the router's budget. Its best attempt,
-  with two threads and on the RTL before the admission reported two discards
-  of one cycle as two events, passed placement, clock tree synthesis and
-  global routing with +10.2 ps of WC setup slack and no hold violation, and
-  its detailed router was stopped at 15.1 GB halfway through its first
-  iteration. `wren_sdn`, `wren_mtq` and `wren_ptw` are not yet laid out on
-  the present RTL.
-- The synthesized tile of the present RTL passed both gate-level tests
-  (`make pnr-gate` and `make gate-test`). Only the Icarus test of
+  231,142 cells (`make pnr-gate`, on the earlier RTL), past the router's budget of
+  about 40,000, so each unit is laid out alone from one config and SDC.
+  `wren_axi`, `wren_ras` and `wren_pwc` were routed on the present RTL with
+  no DRC violation and no negative slack at WC and BC. `wren_csr`,
+  `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_ptw` were routed that way on
+  the earlier RTL, and the changes since touched each of them, so they are to be
+  laid out again. `wren_l2s` misses the layout target in two attempts, with
+  47,423 instances after placement, above the router's budget. Its best
+  attempt, with two threads and on an older RTL, passed placement, clock
+  tree synthesis and global routing with +10.2 ps of WC setup slack and no
+  hold violation, and its detailed router was stopped at 15.1 GB halfway
+  through its first iteration. `wren_sdn` and `wren_mtq` are not yet laid
+  out on the present RTL.
+- The gate-level tests (`make pnr-gate` and `make gate-test`) passed on the
+  earlier RTL and have not been run on the present RTL. Only the Icarus test of
   `make pnr-gate` starts from unknown values, and it checks reset and the
   registers only, because a lone tile cannot complete a lookup. The ring
   test of `make gate-test` runs under Verilator, which is two-state, and
