@@ -974,8 +974,10 @@ it stands is listed, with its reason, in the README's known issues.
        1,000-cycle timeout with an access fault, and ``hold_two_contexts:25``
        ends 10 misses so. Both fail the global forward progress check and
        are listed as known failures. ``hold_release_lost:23`` and
-       ``hold_slow_memory`` pass. Not run: eight tiles, and the verifier's
-       new checks of the hold bound and record
+       ``hold_slow_memory`` pass. In a full run of the cluster tests on two
+       and eight tiles both held queue tests passed their checks of the hold
+       bound and record, and failed only the listed checks of access faults
+       at the scaled miss timeouts
    * - 79
      - Releasing at once for an ignored tagged answer ends the hold while the
        miss still waits. In ``hold_slow_queue`` the next broadcast's scan
@@ -1021,7 +1023,8 @@ it stands is listed, with its reason, in the README's known issues.
        ``sdn:recovery`` and the ``sdn`` twin. Cluster tests on two tiles:
        ``power_on_tile0_first:30``, ``power_on_last_first:31``,
        ``sequencer_reset:6`` and ``sdn_query_silent:18`` pass, but two tiles
-       never show the stall. The eight-tile run that shows it was not made
+       never show the stall. On eight tiles ``power_on_tile0_first`` passed
+       in a full run of the cluster tests, with no record raised
    * - 82
      - A reset of tile 0 while copies of its earlier query wait behind a tile
        in reset: the old copies come back ahead of the new ones and mark new
@@ -1134,7 +1137,9 @@ it stands is listed, with its reason, in the README's known issues.
        cycles after acceptance, with one request, against the seventh reissue
        at 458,745. The test still fails its check that no hold ends at its
        limit, which belongs to the hold's release path and not to this
-       change. Not run on eight tiles
+       change. On eight tiles the miss of VMID 5 at the shipped timeout was
+       also translated, and at the scaled 3,000-cycle timeout one such miss
+       ended at its retry limit, which the reserve bound does not cover
    * - 90
      - Under legal load a broadcast marks a walk on the reserve walker. The
        walk is given back and waits for another walker, so a broadcast can
@@ -1152,8 +1157,10 @@ it stands is listed, with its reason, in the README's known issues.
        worst slice of 14.0, 13.0 and 12.5 cycles a walk (seeds 1 to 3) and
        ``walk_rate_slices`` 12.9 and 12.5, 12.9 and 12.5, 12.5 and 14.3, the
        figures of seed 1 equal to a run of the RTL before the change, and
-       ``latency_hops`` 8 and 11 cycles against 8 and 12. Not run on eight
-       tiles
+       ``latency_hops`` 8 and 11 cycles against 8 and 12. On eight tiles the
+       worst slice was 13.5 to 14.0 (``walk_rate``) and 13.9 to 15.0
+       (``walk_rate_slices``) cycles a walk, and every remote miss took 23
+       cycles against 24
    * - 91
      - The reserve bound assumed 1,056 cycles an access, but a G-stage lookup
        of a nested walk can wait about 261 cycles behind each whole-slice scan
@@ -1195,8 +1202,8 @@ it stands is listed, with its reason, in the README's known issues.
        access fault for an unfenced miss in slice 0, because at its scaled
        miss timing the reserve rule decides neither answer. On two tiles
        (seed 28) none of the 4 unfenced misses in slice 0 and all 6 fenced
-       misses ended at the retry limit, and the test passed. Not run on eight
-       tiles
+       misses ended at the retry limit, and the test passed. It also passed
+       on eight tiles
    * - 94
      - A miss of a context that no fence names needs a redo behind another
        requester of its entry, or its walks and those ahead of it set A or D
@@ -1245,5 +1252,6 @@ it stands is listed, with its reason, in the README's known issues.
        tests latency, latency_hops, walk_rate, walk_rate_slices,
        backpressure, reset_first_accesses, dr_credit_reset and dr_mtq_full
        on two tiles, ``make synth-unit`` for ``wren_l1d`` and ``wren_l2s``.
-       ``make synth`` on the present RTL had not completed when this row was
-       written.
+       ``make synth`` on the present RTL gives the local miss 796.2 ps, but
+       the tile misses 2500 ps by 146.1 ps on the data L1's new release count
+       (row 78), so the check of paths through a unit fails on that path

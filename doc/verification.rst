@@ -817,16 +817,6 @@ load allows.
        it. The next command must complete after its own ack with
        ``StatusOk``, and ``UNEXPECTED`` must hold one event with information
        ``0x400``, with no other record valid on any tile
-
-The four ``cluster_ack`` tests have been run on two tiles only, with the
-seeds of ``TB_TESTS``. On the cluster port before the ack carried a tag,
-``cluster_ack_duplicate`` and ``cluster_ack_reset`` failed because the ack
-of an earlier command completed the next one before its own ack, and
-``cluster_ack_early`` and ``cluster_ack_missing`` failed because a command
-with no ack after its handshake never completed and the tile had no
-``FABRIC_CTRL``. On the tagged and timed port all four pass, together with
-``audit_cluster_port``, ``sdn_fabric_fail`` and ``registers``. The commands
-that time out complete 3,002 cycles after their handshake.
        Written over a miss that has waited past the timeout, a retry limit of
        one must answer it with an access fault one timeout after the write,
        and a limit of zero within 64 cycles. A cold walk homed on the last
@@ -839,6 +829,17 @@ that time out complete 3,002 cycles after their handshake.
        after it completes with no hold ended at its limit, and the walk's
        translation. With the reset values written back, every tile and port
        must translate the test's pages
+
+The four ``cluster_ack`` tests were run with the seeds of ``TB_TESTS`` on
+two tiles, and pass on both ring sizes in a full run of the cluster tests.
+On the cluster port before the ack carried a tag,
+``cluster_ack_duplicate`` and ``cluster_ack_reset`` failed because the ack
+of an earlier command completed the next one before its own ack, and
+``cluster_ack_early`` and ``cluster_ack_missing`` failed because a command
+with no ack after its handshake never completed and the tile had no
+``FABRIC_CTRL``. On the tagged and timed port all four pass, together with
+``audit_cluster_port``, ``sdn_fabric_fail`` and ``registers``. The commands
+that time out complete 3,002 cycles after their handshake.
 
 The testbench can answer every access to an address range with an AXI error,
 or only its writes, and can answer a read that was never issued or send a

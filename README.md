@@ -144,7 +144,7 @@ that the ones it uses are present.
 | L1 hit | answered in the next cycle | 1 cycle | `test-top8` (latency) |
 | L1 miss, local home slice | at most 8 cycles | 8 cycles | `test-top8` (latency_hops) |
 | L1 miss, home slice 1 to 7 hops away on eight tiles | at most 8 + 2 per link, 24 cycles | 23 cycles at every distance | `test-top8` (latency_hops) |
-| Walk rate per slice, eight tiles | one walk per 16 cycles or better | every slice met on seeds 1 to 3, the slowest slice at 13.6 to 15.0 cycles a walk (walk_rate_slices) and 13.5 to 14.0 (walk_rate), over windows of 4,000 cycles | `test-top8` (walk_rate_slices, walk_rate) |
+| Walk rate per slice, eight tiles | one walk per 16 cycles or better | every slice met on seeds 1 to 3, the slowest slice at 13.9 to 15.0 cycles a walk (walk_rate_slices) and 13.5 to 14.0 (walk_rate), over windows of 4,000 cycles | `test-top8` (walk_rate_slices, walk_rate) |
 | Forward progress under random backpressure on every port | no mapped page answered with an access fault | none in `backpressure` seeds 1 to 12, on two and on eight tiles | `test-top2`, `test-top8` |
 | Walk rate per slice, two tiles | one walk per 16 cycles or better | 12.5 to 14.3 cycles a walk on seeds 1 to 3 | `test-top2` (walk_rate_slices, walk_rate) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
@@ -153,11 +153,11 @@ that the ones it uses are present.
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the earlier RTL, before the changes to the hold's release, the cluster port, the reserve walker and the local miss, worst register-to-register slack 629.8 ps (`wren_l1d`); on the present RTL `wren_l1d` (630.3 ps register to register, 181.8 ps from its input `clean_i`) and `wren_l2s` (1,206.7 ps, 653.9 ps at its ports), the other changed units (`wren_l1i`, `wren_rni`, `wren_mtq`, `wren_ptw`, `wren_sdn`, `wren_csr`) not synthesized alone since | `make synth-unit` |
-| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met, worst register-to-register slack 21.9 ps (the local miss, from the data L1's token count to the slice's per-tile cap register), no negative slack; 584,583 cells, 78,109 flops, 93,276 um2 | `make synth` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | missed by 146.1 ps (the data L1's release count from the ring interface's response ejection, 54 levels), total negative slack 306.1 ps; the local miss from the token count to the slice's cap register at 796.2 ps; 597,908 cells, 78,980 flops, 94,599 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met on the present RTL by `wren_axi`, `wren_ras` and `wren_pwc`, and on the earlier RTL by `wren_csr`, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_ptw` (33,526 cells at most, 65.2 ps setup and 28.9 ps hold slack at worst; `wren_ptw` 19,023 cells, 375.0 ps WC setup, 36.6 ps BC hold); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn` and `wren_mtq` not yet laid out on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | on the earlier RTL: 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it. Not run on the present RTL | `make gate-test`, `make pnr-gate` |
-| Line and branch coverage of the RTL | 90% | 99.2% of lines, 97.8% of branches, all 88 cover points of the test plan hit, without the data of the known failures | `make coverage` |
-| Continuous integration, every stage | within 90 minutes on eight cores and 24 GiB | 50 min 39 s on a machine shared with layout runs (test 50 min 20 s, mutants 16 min 20 s, formal 7 min 38 s); every stage passed except coverage, which failed on three design cover properties that no cluster test reaches, since removed | `.ci/run` |
+| Line and branch coverage of the RTL | 90% | 99.0% of lines, 97.5% of branches, all 88 cover points of the test plan hit, without the data of the known failures | `make coverage` |
+| Continuous integration, every stage | within 60 minutes on eight cores and 24 GiB, within 120 minutes on two cores | 51 min 45 s on a clean clone on eight cores, with a full-tile synthesis beside it (test-top8 51 min 42 s, test-top2 18 min 53 s, mutants 11 min 38 s, unit coverage data 10 min 13 s, test-units 7 min 27 s, formal 5 min 46 s); the two cluster stages failed only on checks listed since; not measured on two cores, where it is estimated at 150 to 170 minutes | `.ci/run` |
 
 ## Known issues
 
@@ -191,10 +191,14 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   releases, the fence stream of `hold_slow_queue` and `hold_two_contexts`
   runs without the stalls of about 67,600 cycles that used to let the
   queued walks finish, and at their scaled miss timeouts of 1,000 and 3,000
-  cycles misses of the fenced address space now end so (on two tiles 12 of
-  31 and 10 misses, where the design before the release change translated
-  them). Both tests are listed on their forward progress and retry record
-  checks. Their fence completion and hold record checks pass. Misses of an
+  cycles misses now end so (13 and 12 misses on two tiles, where the design
+  before the release change translated them; on eight tiles also a miss of
+  the unfenced address space, whose reserve walker bound lies far above the
+  scaled retry limit). Some of these access faults come 1,000 to 3,000
+  cycles after the tests' bound, which they count from acceptance while the
+  miss timer stands still during the wait for an admission token; this is
+  not yet analysed. Both tests are listed on those checks. Their fence
+  completion and hold record checks pass on both ring sizes. Misses of an
   address space that no fence names are translated: the reserve walker of
   each slice gives back every walk that a fence marks, and
   `hold_two_contexts` at the shipped miss timeout requires the translation
@@ -236,7 +240,15 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   reset. A fabric timeout that finds an earlier one still waiting for a free
   cycle of the fatal record is counted with it. No test makes a fabric
   timeout meet another fatal event (interface specification, Cluster port).
-- FULLTILE_SYNTH_PLACEHOLDER
+- `make synth` misses 2500 ps on the full tile at the present RTL: -146.1
+  ps over 54 levels, from the ring interface's response ejection
+  (`u_rni/rsp_eject_valid_q`) through the data L1's fill decision to its new
+  release count register (`release_count_o`), which the release of every
+  tagged answer added, with 18 endpoints on paths through a unit below 200
+  ps, so `make synth` fails its check of the paths between units. The local
+  miss path from the data L1's token count to the slice's per-tile cap,
+  which had 21.9 to 32.4 ps before, now has 796.2 ps. The release count
+  needs a register stage before its count.
 - `make synth` checks only the paths that enter a unit and leave it again.
   The tile's own cells (the reset synchronizer, the `tile_id_i` register and
   the error merges) count as no unit, so a path from one unit through them
