@@ -2549,5 +2549,10 @@ latest run. A run of the earlier layout, in three lanes with ``make test``
 as one stage, on a clean clone stopped at its stage limit of 6,000 s: the
 eight-tile build alone ran 64 min and the two-tile build 18 min, both started
 together, while ``make formal`` took 14 min, ``make mutants`` 32 min and
-``make coverage-unit-data`` 25 min. The four lanes above have not yet been run
-together as ``.ci/run``, on eight cores or on two.
+``make coverage-unit-data`` 25 min. The four lanes ran as ``.ci/run`` on a
+clean clone on eight cores, with a full-tile synthesis beside them, in 51 min
+45 s. The eight-tile lane set that time (13 min 20 s verilating, then
+compiling and 104 tests in 682 s at three at a time). ``test-top2`` took 18
+min 53 s, ``make mutants`` 11 min 38 s, ``make coverage-unit-data`` 10 min
+13 s, ``test-units`` 7 min 27 s and ``make formal`` 5 min 46 s. The run has
+not been made on two cores.
