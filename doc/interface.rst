@@ -207,12 +207,13 @@ translation process describes, with these outcomes:
 
 * An invalid entry, reserved bits 60:54 set, W set without R, a misaligned
   superpage, a non-leaf entry at the last level, an N bit with a reserved
-  encoding, a PBMT value of 3 or a non-zero PBMT with PBMTE clear, and N, D, A
-  or U set in a non-leaf entry (N, PBMT and U for the G stage's non-leaf
-  entries) are page faults, or guest page faults in a G-stage table.
+  encoding, a PBMT value of 3 or a non-zero PBMT with PBMTE clear, and N,
+  PBMT, D, A or U set in a non-leaf entry of any stage are page faults, or
+  guest page faults in a G-stage table.
 * A permission failure is a page fault at the VS or single stage and a guest
   page fault at the G stage. Implicit reads of VS-stage entries are checked
-  as loads against the G stage, and their A/D writes as stores.
+  as implicit loads against the G stage, on which MXR has no effect, and
+  their A/D writes as stores.
 * A clear A bit, or a clear D bit for a store, is set by the walker when the
   stage's ADUE enable is set, and is a page fault (guest page fault) when it
   is clear.
@@ -249,6 +250,7 @@ cross. The request travels from tile
 ``s`` to its home tile ``h`` and the response from ``h`` back to ``s``, so
 together they always cross ``num_tiles`` links (16 extra cycles on the
 shipped ring). The home tile of a request is given under Ring, Home routing.
+These figures are for the shipped build.
 
 Response bound
 ~~~~~~~~~~~~~~
@@ -361,11 +363,12 @@ Under this legal load no walk restarts often enough to be held. Under a
 sustained stream of fences that mark every walk, which breaks the fence rate
 above, every walk still completes within ``L × (W_ad + C) + (walkers - 1) ×
 N_w`` cycles of its dispatch to a walker other than the reserve walker, where
-``L`` is ``WALK_CTRL.RESTART_LIMIT``, ``C`` = 2,080 the time from a marking
-to the restart, ``N_w = W_ad + 2C + B + H`` and ``W_ad``, ``B`` and ``H`` are
-as under Lost messages. That is 596,416 cycles at the shipped values for
-nested walks with every update, and 353,600 for such a walk with no other
-held walk in its slice. A walk that first went to the reserve walker spent
+``L`` is ``WALK_CTRL.RESTART_LIMIT``, ``N_w = W_ad + 2C + B + H`` and
+``W_ad``, ``B`` and ``H`` are as under Lost messages. ``C`` = ``A`` + ``T``
+(2,080), the walk's outstanding access and the cleaning of the marking
+broadcast, with ``A`` and ``T`` as under Lost messages. That is 596,416
+cycles at the shipped values for nested walks with every update, and 353,600
+for such a walk with no other held walk in its slice. A walk that first went to the reserve walker spent
 at most ``W_ad + C`` there before. The miss that waits for the walk is not
 bounded in the same way. An L1 takes the answer of an earlier generation of
 a miss only during its first seven reissues (458,745 cycles at the shipped
@@ -653,9 +656,10 @@ class in the reverse direction.
 * A sender's credit count is zero out of reset and stays zero while its
   ``down_link_ready_i`` or its own ``link_ready_o`` is low. A receiver
   returns no credit while its ``up_link_ready_i`` or its own
-  ``link_ready_o`` is low, and once both are high it returns exactly its
-  free slots, one a cycle. A flit that arrives while ``up_link_ready_i`` is
-  low is ignored.
+  ``link_ready_o`` is low, except one credit decided before
+  ``up_link_ready_i`` fell, which the sender, then in reset, does not count.
+  Once both are high it returns exactly its free slots, one a cycle. A flit
+  that arrives while ``up_link_ready_i`` is low is ignored.
 * At each stop, pass-through and local injection share the output
   round-robin. A stop injects a local flit of a class only when it holds at
   least two credits for that class, and passes a flit through with one, so

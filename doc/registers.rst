@@ -351,48 +351,63 @@ in the next cycle returns it.
    * - Record
      - Source
      - Event
+     - Severity
    * - 0
      - ``L1I_PARITY``
      - L1 instruction TLB parity error
+     - corrected
    * - 1
      - ``L1D_PARITY``
      - L1 data TLB parity error
+     - corrected
    * - 2
      - ``PWC_PARITY``
      - walk cache parity error
+     - corrected
    * - 3
      - ``L2_SINGLE``
      - L2 single-bit error, corrected
+     - corrected
    * - 4
      - ``L2_DOUBLE``
      - L2 double-bit error
+     - recovered
    * - 5
      - ``AXI``
      - SLVERR, DECERR or unexpected response on the AXI port
+     - uncorrected
    * - 6
      - ``RING_REQ``
      - request flit dropped for bad parity
+     - corrected
    * - 7
      - ``RING_RSP``
      - response flit dropped for bad parity
+     - corrected
    * - 8
      - ``RING_INV``
      - invalidation flit dropped for bad parity
+     - corrected
    * - 9
      - ``INV_RETRY``
      - invalidation retransmitted
+     - corrected
    * - 10
      - ``SDN_FATAL``
      - shootdown retry limit reached
+     - fatal
    * - 11
      - ``MISS_RETRY_I``
      - L1 instruction miss retry limit reached
+     - fatal
    * - 12
      - ``MISS_RETRY_D``
      - L1 data miss retry limit reached
+     - fatal
    * - 13
      - ``UNEXPECTED``
      - unexpected message
+     - uncorrected
 
 ``REC_INFO[n]`` holds the information word that the source attached to the
 first event.
@@ -483,10 +498,10 @@ the same counter, at the same instant, into one shared snapshot, which every
 belong to the same count.
 
 An event pulsed in cycle c is included in a read whose setup phase is in cycle
-c + 2 or later. A write with any strobe high to either half clears the whole
-counter. An event counted in the cycle that the clear takes effect is kept.
-The snapshot is not changed by a clear. Counters wrap to zero after
-2^64 - 1.
+c + 2 or later. A lookup is counted in the cycle after its request handshake.
+A write with any strobe high to either half clears the whole counter. An
+event counted in the cycle that the clear takes effect is kept. The snapshot
+is not changed by a clear. Counters wrap to zero after 2^64 - 1.
 
 .. list-table:: Event counters
    :header-rows: 1
@@ -517,7 +532,7 @@ The snapshot is not changed by a clear. Counters wrap to zero after
      - one per L2 slice hit
    * - 7
      - ``L2_MISS``
-     - one per L2 slice miss
+     - one per L2 slice miss, merged ones included
    * - 8
      - ``WALK``
      - one per walk started
@@ -535,13 +550,13 @@ The snapshot is not changed by a clear. Counters wrap to zero after
      - one per miss merged into an MTQ entry
    * - 13
      - ``AD_UPDATE``
-     - one per A/D update
+     - one per A/D update completed (an exclusive write answered EXOKAY)
    * - 14
      - ``EXCL_FAIL``
      - one per exclusive write answered OKAY
    * - 15
      - ``SHOOTDOWN``
-     - one per shootdown
+     - one per fence, command or inbound invalidate that the tile takes
    * - 16
      - ``RETRANSMIT``
      - one per invalidation retransmission, as recorded in ``INV_RETRY``
