@@ -1102,8 +1102,11 @@ The port reads page table entries and writes them only to set A and D bits.
   monitor, which is an access fault.
 * ``RespSlvErr`` and ``RespDecErr`` on any access are access faults to the
   requester and uncorrected error records.
-* A response whose ID has no access outstanding is dropped and recorded as
-  unexpected.
+* A read is outstanding from the cycle after its AR handshake until its R
+  arrives, and a write from the cycle after the later of its AW and W
+  handshakes until its B arrives. An R whose ID has no read outstanding in the
+  cycle it arrives, or a B whose ID has no write outstanding, is dropped and
+  recorded as unexpected.
 * B and R are accepted in the cycle they arrive, except while the walker
   that owns the ID has not taken an earlier response, which lasts at most one
   cycle.

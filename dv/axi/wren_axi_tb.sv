@@ -88,6 +88,21 @@ module wren_axi_tb;
   wren_axi_r_t r;
   wren_err_t err;
 
+  // Stray responses of the directed tests, merged with the slave's own
+  logic stray_r_valid;
+  wren_axi_r_t stray_r;
+  logic stray_b_valid;
+  wren_axi_b_t stray_b;
+  logic port_r_valid;
+  wren_axi_r_t port_r;
+  logic port_b_valid;
+  wren_axi_b_t port_b;
+
+  assign port_r_valid = r_valid || stray_r_valid;
+  assign port_r = stray_r_valid ? stray_r : r;
+  assign port_b_valid = b_valid || stray_b_valid;
+  assign port_b = stray_b_valid ? stray_b : b;
+
   wren_axi #(
       .Cfg(Cfg)
   ) u_dut (
@@ -104,15 +119,15 @@ module wren_axi_tb;
       .w_valid_o(w_valid),
       .w_ready_i(w_ready),
       .w_o(w),
-      .b_valid_i(b_valid),
+      .b_valid_i(port_b_valid),
       .b_ready_o(b_ready),
-      .b_i(b),
+      .b_i(port_b),
       .ar_valid_o(ar_valid),
       .ar_ready_i(ar_ready),
       .ar_o(ar),
-      .r_valid_i(r_valid),
+      .r_valid_i(port_r_valid),
       .r_ready_o(r_ready),
-      .r_i(r),
+      .r_i(port_r),
       .err_o(err)
   );
 
@@ -141,6 +156,22 @@ module wren_axi_tb;
   int unsigned completed[NumWalkers];
   int unsigned exokay_writes;
   int unsigned failed_writes;
+
+  // Cycle gates of the directed stray tests
+  longint unsigned request_open_at;
+  longint unsigned ar_open_at;
+  longint unsigned aw_open_at;
+  longint unsigned w_open_at;
+  logic stray_r_armed;
+  logic stray_b_armed;
+  longint unsigned stray_at;
+  logic [AxiIdWidth-1:0] stray_id;
+  int unsigned strays_taken;
+  longint unsigned accept_cycle;
+  longint unsigned ar_cycle;
+  longint unsigned aw_cycle;
+  longint unsigned w_cycle;
+  logic [AxiIdWidth-1:0] ar_cycle_id;
 
   // Memory model with an exclusive monitor per ID
   logic [AxiDataWidth-1:0] memory[logic [PaWidth-1:0]];
@@ -399,9 +430,9 @@ module wren_axi_tb;
       end
 
       // Draw readies
-      ar_ready <= !block_ar && ($urandom_range(99) < ready_percent);
-      aw_ready <= !block_aw && ($urandom_range(99) < ready_percent);
-      w_ready  <= !block_w && ($urandom_range(99) < ready_percent);
+      ar_ready <= !block_ar && (cycle >= ar_open_at) && ($urandom_range(99) < ready_percent);
+      aw_ready <= !block_aw && (cycle >= aw_open_at) && ($urandom_range(99) < ready_percent);
+      w_ready  <= !block_w && (cycle >= w_open_at) && ($urandom_range(99) < ready_percent);
     end
   end
 
@@ -532,7 +563,7 @@ module wren_axi_tb;
         request_busy <= 1'b0;
         walker_state[request_owner] <= (mem_req.op == MemRelease) ? WalkerIdle : WalkerWait;
         walker_wait[request_owner] <= 0;
-      end else if (!request_busy) begin
+      end else if (!request_busy && (cycle >= request_open_at)) begin
         for (int unsigned k = 0; k < NumWalkers; k++) begin
           int unsigned walker;
           walker = (request_owner + 1 + k) % NumWalkers;
@@ -547,6 +578,55 @@ module wren_axi_tb;
             break;
           end
         end
+      end
+    end
+  end
+
+  // Present a scheduled stray R or B for one handshake, and note the handshake cycles
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stray_r_valid <= 1'b0;
+      stray_b_valid <= 1'b0;
+    end else begin
+      if ((stray_r_valid && r_valid) || (stray_b_valid && b_valid)) begin
+        fail("stray response presented beside a real one");
+      end
+      if (stray_r_valid && r_ready) begin
+        stray_r_valid <= 1'b0;
+        strays_taken++;
+        unexpected_sent++;
+      end
+      if (stray_b_valid && b_ready) begin
+        stray_b_valid <= 1'b0;
+        strays_taken++;
+        unexpected_sent++;
+      end
+      if (stray_r_armed && cycle == stray_at) begin
+        stray_r_armed = 1'b0;
+        stray_r_valid <= 1'b1;
+        stray_r.id <= stray_id;
+        stray_r.data <= {$urandom, $urandom};
+        stray_r.resp <= RespOkay;
+        stray_r.last <= 1'b1;
+      end
+      if (stray_b_armed && cycle == stray_at) begin
+        stray_b_armed = 1'b0;
+        stray_b_valid <= 1'b1;
+        stray_b.id <= stray_id;
+        stray_b.resp <= ($urandom_range(1) == 0) ? RespSlvErr : RespDecErr;
+      end
+      if (mem_req_valid && mem_req_ready) begin
+        accept_cycle = cycle;
+      end
+      if (ar_valid && ar_ready) begin
+        ar_cycle = cycle;
+        ar_cycle_id = ar.id;
+      end
+      if (aw_valid && aw_ready) begin
+        aw_cycle = cycle;
+      end
+      if (w_valid && w_ready) begin
+        w_cycle = cycle;
       end
     end
   end
@@ -711,6 +791,149 @@ module wren_axi_tb;
       fail("exclusive write did not succeed");
     end
     finish_test("exclusive_pair", errors_at_start);
+  endtask
+
+  // Directed: a stray R from 8 cycles before the read's acceptance to its AR handshake
+  task automatic test_stray_read();
+    localparam longint unsigned Lead = 16;
+    localparam longint unsigned ArDelay = 4;
+    int unsigned errors_at_start;
+    int unsigned seen_at_start;
+    int unsigned taken_at_start;
+    int unsigned done_at_start;
+    longint unsigned planned;
+    errors_at_start = errors;
+    $display("RUN: stray R on the ID of a read, before its AR handshake");
+    ready_percent = 100;
+    touch_percent = 0;
+    for (int offset = -8; offset <= int'(ArDelay); offset++) begin
+      wait_idle(2000);
+      seen_at_start   = unexpected_seen;
+      taken_at_start  = strays_taken;
+      done_at_start   = completed[1];
+
+      // Hold the read back until the walker presents it
+      request_open_at = cycle + 1000;
+      script[1].push_back(make_op(MemRead, 1, 2));
+      while (walker_state[1] != WalkerRequest) @(negedge clk);
+
+      // Gate the request and the AR handshake, and place the stray
+      planned = cycle + Lead;
+      request_open_at = planned;
+      ar_open_at = planned + ArDelay;
+      stray_id = '0;
+      stray_at = longint'(planned) + longint'(offset);
+      stray_r_armed = 1'b1;
+      wait_idle(2000);
+      repeat (4) @(negedge clk);
+
+      // Check the timing that the test relies on, then the outcome
+      if (accept_cycle != planned + 1 || ar_cycle != planned + 1 + ArDelay || ar_cycle_id != stray_id)
+      begin
+        fail($sformatf(
+             "offset %0d: accepted in %0d, AR in %0d on ID %0d, planned %0d and %0d on 0",
+             offset,
+             accept_cycle,
+             ar_cycle,
+             ar_cycle_id,
+             planned + 1,
+             planned + 1 + ArDelay
+             ));
+      end
+      if (strays_taken != taken_at_start + 1) begin
+        fail($sformatf("offset %0d: stray R not taken by the port", offset));
+      end
+      if (unexpected_seen != seen_at_start + 1) begin
+        fail($sformatf(
+             "offset %0d: %0d unexpected responses recorded for one stray R",
+             offset,
+             unexpected_seen - seen_at_start
+             ));
+      end
+      if (completed[1] != done_at_start + 1) begin
+        fail($sformatf(
+             "offset %0d: %0d responses for one read", offset, completed[1] - done_at_start));
+      end
+    end
+    request_open_at = 0;
+    ar_open_at = 0;
+    touch_percent = 2;
+    finish_test("stray_read", errors_at_start);
+  endtask
+
+  // Directed: a stray B from 8 cycles before the exclusive write's acceptance to the later of its
+  // AW and W handshakes, with either handshake first
+  task automatic test_stray_write();
+    localparam longint unsigned Lead = 16;
+    localparam longint unsigned FirstDelay = 2;
+    localparam longint unsigned SecondDelay = 5;
+    int unsigned errors_at_start;
+    int unsigned seen_at_start;
+    int unsigned taken_at_start;
+    int unsigned writes_at_start;
+    longint unsigned planned;
+    errors_at_start = errors;
+    $display("RUN: stray B on the ID of an exclusive write, before its AW and W handshakes");
+    ready_percent = 100;
+    touch_percent = 0;
+    for (int order = 0; order < 2; order++) begin
+      for (int offset = -8; offset <= int'(SecondDelay); offset++) begin
+        wait_idle(2000);
+
+        // Run the exclusive read, and hold the write back once the read is accepted
+        script[2].push_back(make_op(MemReadExcl, 2, 5));
+        script[2].push_back(make_op(MemWriteExcl, 2, 5));
+        while (!(mem_req_valid && mem_req_ready)) @(negedge clk);
+        request_open_at = cycle + 1000;
+        @(negedge clk);
+        while (walker_state[2] != WalkerRequest) @(negedge clk);
+        seen_at_start = unexpected_seen;
+        taken_at_start = strays_taken;
+        writes_at_start = exokay_writes;
+
+        // Gate the write request and its two handshakes, and place the stray
+        planned = cycle + Lead;
+        request_open_at = planned;
+        aw_open_at = planned + ((order == 0) ? FirstDelay : SecondDelay);
+        w_open_at = planned + ((order == 0) ? SecondDelay : FirstDelay);
+        stray_id = ar_cycle_id;
+        stray_at = longint'(planned) + longint'(offset);
+        stray_b_armed = 1'b1;
+        wait_idle(2000);
+        repeat (4) @(negedge clk);
+
+        // Check the timing that the test relies on, then the outcome
+        if (accept_cycle != planned + 1 || aw_cycle != aw_open_at + 1 || w_cycle != w_open_at + 1)
+        begin
+          fail($sformatf(
+               "offset %0d: write accepted in %0d, AW in %0d, W in %0d, planned %0d",
+               offset,
+               accept_cycle,
+               aw_cycle,
+               w_cycle,
+               planned + 1
+               ));
+        end
+        if (strays_taken != taken_at_start + 1) begin
+          fail($sformatf("offset %0d: stray B not taken by the port", offset));
+        end
+        if (unexpected_seen != seen_at_start + 1) begin
+          fail($sformatf(
+               "offset %0d: %0d unexpected responses recorded for one stray B",
+               offset,
+               unexpected_seen - seen_at_start
+               ));
+        end
+        if (exokay_writes != writes_at_start + 1) begin
+          fail($sformatf("offset %0d: exclusive write not completed by its own B", offset));
+        end
+      end
+    end
+    request_open_at = 0;
+    aw_open_at = 0;
+    w_open_at = 0;
+    touch_percent = 2;
+    finish_test("stray_write", errors_at_start);
   endtask
 
   // Random traffic with backpressure, touches, errors and unexpected responses
@@ -899,6 +1122,15 @@ module wren_axi_tb;
     error_responses = 0;
     exokay_writes = 0;
     failed_writes = 0;
+    request_open_at = 0;
+    ar_open_at = 0;
+    aw_open_at = 0;
+    w_open_at = 0;
+    stray_r_armed = 1'b0;
+    stray_b_armed = 1'b0;
+    stray_at = 0;
+    stray_id = '0;
+    strays_taken = 0;
     for (int unsigned walker = 0; walker < NumWalkers; walker++) begin
       completed[walker] = 0;
     end
@@ -924,6 +1156,8 @@ module wren_axi_tb;
     test_reset_between_address_and_data(1'b0);
     test_reset_with_read_address_raised();
     test_first_cycle_after_reset();
+    test_stray_read();
+    test_stray_write();
     test_random("random_traffic", 20000, 0);
     test_random("random_traffic_with_resets", 40000, 6);
     touch_percent = 30;

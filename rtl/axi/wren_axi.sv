@@ -61,8 +61,9 @@ module wren_axi
     logic [AxiIdWidth-1:0] id;
   } err_info_t;
 
-  // Captured response, R or B
+  // Captured response, R or B, judged in the cycle it arrived
   typedef struct packed {
+    logic known;
     logic [AxiIdWidth-1:0] id;
     wren_axi_resp_e resp;
     logic [AxiDataWidth-1:0] data;
@@ -84,6 +85,16 @@ module wren_axi
   logic [NumIds-1:0] walker_bound;
   logic [AxiIdWidth-1:0] bound_id;
   logic walker_has_bound;
+
+  // Accesses outstanding at the slave
+  logic [NumIds-1:0] read_out_q;
+  logic [NumIds-1:0] write_out_q;
+  logic read_handed;
+  logic write_handed;
+  logic r_arrive;
+  logic b_arrive;
+  logic r_known;
+  logic b_known;
 
   // Request side
   logic accept;
@@ -236,6 +247,11 @@ module wren_axi
   assign w_valid_o = w_valid_q;
   assign w_o = w_q;
 
+  // Hand an access to the slave, a write once both its address and its data are taken
+  assign read_handed = ar_valid_q && ar_ready_i;
+  assign write_handed = (aw_valid_q || w_valid_q) && (!aw_valid_q || aw_ready_i) &&
+      (!w_valid_q || w_ready_i);
+
   // Take one captured response a cycle, alternating when both wait
   assign take_b = b_slot_valid_q && (!r_slot_valid_q || prefer_b_q);
   assign take_r = r_slot_valid_q && !take_b;
@@ -244,6 +260,46 @@ module wren_axi
   assign take_id = take_slot.id;
   assign r_ready_o = active_q && (!r_slot_valid_q || take_r);
   assign b_ready_o = active_q && (!b_slot_valid_q || take_b);
+
+  // Judge R and B against the accesses outstanding as they arrive
+  assign r_arrive = r_valid_i && r_ready_o;
+  assign b_arrive = b_valid_i && b_ready_o;
+
+  always_comb begin
+    r_known = 1'b0;
+    b_known = 1'b0;
+    for (int unsigned id = 0; id < NumIds; id++) begin
+      if (r_i.id == AxiIdWidth'(id)) begin
+        r_known = read_out_q[id];
+      end
+      if (b_i.id == AxiIdWidth'(id)) begin
+        b_known = write_out_q[id];
+      end
+    end
+  end
+
+  // Mark accesses outstanding from their handshakes until their responses arrive. A response
+  // in the cycle of the handshake finds nothing outstanding, because the slave cannot answer
+  // an access before it has taken it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_out_q  <= '0;
+      write_out_q <= '0;
+    end else begin
+      for (int unsigned id = 0; id < NumIds; id++) begin
+        if (read_handed && ar_q.id == AxiIdWidth'(id)) begin
+          read_out_q[id] <= 1'b1;
+        end else if (r_arrive && r_i.id == AxiIdWidth'(id)) begin
+          read_out_q[id] <= 1'b0;
+        end
+        if (write_handed && aw_q.id == AxiIdWidth'(id)) begin
+          write_out_q[id] <= 1'b1;
+        end else if (b_arrive && b_i.id == AxiIdWidth'(id)) begin
+          write_out_q[id] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // Capture R and B
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -265,25 +321,27 @@ module wren_axi
   end
 
   always_ff @(posedge clk_i) begin
-    if (r_valid_i && r_ready_o) begin
-      r_slot_q.id   <= r_i.id;
+    if (r_arrive) begin
+      r_slot_q.known <= r_known;
+      r_slot_q.id <= r_i.id;
       r_slot_q.resp <= r_i.resp;
       r_slot_q.data <= r_i.data;
     end
-    if (b_valid_i && b_ready_o) begin
-      b_slot_q.id   <= b_i.id;
+    if (b_arrive) begin
+      b_slot_q.known <= b_known;
+      b_slot_q.id <= b_i.id;
       b_slot_q.resp <= b_i.resp;
       b_slot_q.data <= '0;
     end
   end
 
-  // Match the response to an outstanding ID
+  // Find the owner of the taken response
+  assign take_known = take_slot.known;
+
   always_comb begin
-    take_known = 1'b0;
     take_owner = '0;
     for (int unsigned id = 0; id < NumIds; id++) begin
       if (take_id == AxiIdWidth'(id)) begin
-        take_known = take_write ? write_busy_q[id] : read_busy_q[id];
         take_owner = owner_q[id];
       end
     end
@@ -404,6 +462,15 @@ module wren_axi
 
   OneBoundIdPerWalker :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(walker_bound) <= 1);
+
+  OutstandingIdsAreAllocated :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((read_out_q & ~read_busy_q) == '0) && ((write_out_q & ~write_busy_q) == '0));
+
+  KnownResponseRetires :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(take_known && (take_r || take_b)) || draining
+    || ((take_write ? write_busy_q : read_busy_q) & (NumIds'(1) << take_id)) != '0);
 
   SingleBeatResponse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(r_valid_i && r_ready_o) || r_i.last);
