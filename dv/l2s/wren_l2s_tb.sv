@@ -23,6 +23,8 @@ module wren_l2s_tb;
   localparam logic [AsidWidth-1:0] AsidA = 16'd1;
   localparam logic [AsidWidth-1:0] AsidB = 16'd2;
   localparam logic [VmidWidth-1:0] GuestVmid = 14'd5;
+  localparam logic [PpnWidth-1:0] VsBarePpn = 44'h60000;
+  localparam logic [PpnWidth-1:0] GBareFlip = 44'h8000000;
 
   // Page-table model
   typedef struct {
@@ -192,6 +194,7 @@ module wren_l2s_tb;
   int reserve_ready_rate;
 
   wren_glookup_rsp_t glookup_seen[$];
+  longint fill_cycles[$];
 
   // Slice and tracker
   wren_l2s #(
@@ -484,6 +487,33 @@ module wren_l2s_tb;
     return xlate;
   endfunction
 
+  // Translation under the request's stage modes. With vsatp Bare the G stage maps the guest page
+  // to VsBarePpn onwards, and with hgatp Bare the host page differs from the G-stage one.
+  function automatic wren_xlate_t mode_xlate(wren_l2_req_t req, wren_xlate_t xlate);
+    wren_xlate_t moded;
+    moded = xlate;
+    if (req.stage1.mode == ModeBare) begin
+      moded.ppn = VsBarePpn + PpnWidth'(req.vpn);
+      moded.size = Size4K;
+      moded.vs_size = Size4K;
+      moded.global_map = 1'b0;
+      moded.s1_bare = 1'b1;
+      moded.s1 = '0;
+    end
+    if (req.needs.virt && (req.stage2.mode == ModeBare)) begin
+      moded.ppn = moded.ppn ^ GBareFlip;
+      moded.s2_bare = 1'b1;
+      moded.s2 = '0;
+    end
+    return moded;
+  endfunction
+
+  // Stage checks that a bare stage skips
+  function automatic void mode_check(wren_l2_req_t req, inout bit s1_ok, inout bit s2_ok);
+    s1_ok |= req.stage1.mode == ModeBare;
+    s2_ok |= req.needs.virt && (req.stage2.mode == ModeBare);
+  endfunction
+
   // Judge a response against every version still legal at its epoch
   function automatic void judge(pending_t entry, wren_l2_rsp_t response);
     bit legal;
@@ -506,11 +536,13 @@ module wren_l2s_tb;
         continue;
       end
       model_check(version, req.needs.virt, req.needs, s1_ok, s2_ok);
-      expected = model_xlate(entry.region, version, req.vpn, response.xlate.s1.d);
+      mode_check(req, s1_ok, s2_ok);
+      expected = mode_xlate(req, model_xlate(entry.region, version, req.vpn, response.xlate.s1.d));
       unique case (response.fault)
         FaultNone: begin
           if (s1_ok && s2_ok && (response.xlate == expected) &&
-              ((req.needs.access != AccStore) || response.xlate.s1.d)) begin
+              ((req.needs.access != AccStore) || response.xlate.s1_bare || response.xlate.s1.d))
+          begin
             legal = 1;
           end
         end
@@ -811,6 +843,7 @@ module wren_l2s_tb;
     walks_per_region[region]++;
     version = history[region][$];
     model_check(version, req.needs.virt, req.needs, s1_ok, s2_ok);
+    mode_check(req, s1_ok, s2_ok);
     result = '0;
     result.entry = done.walk.entry;
     result.epoch = EpochWidth'(done.start_epoch);
@@ -825,7 +858,7 @@ module wren_l2s_tb;
       if (req.needs.access == AccStore) begin
         dirty[region] = 1'b1;
       end
-      result.xlate = model_xlate(region, version, req.vpn, dirty[region]);
+      result.xlate = mode_xlate(req, model_xlate(region, version, req.vpn, dirty[region]));
     end
 
     // Give the final guest-physical page with every combined leaf
@@ -837,7 +870,7 @@ module wren_l2s_tb;
     leaf_pick = $urandom_range(99);
     if ((result.fault != FaultNone) && !result.fault_shared && (leaf_pick < leaf_rate)) begin
       result.leaf_valid = 1'b1;
-      result.xlate = model_xlate(region, version, req.vpn, dirty[region]);
+      result.xlate = mode_xlate(req, model_xlate(region, version, req.vpn, dirty[region]));
       if (req.needs.virt) begin
         result.gpa = GpaWidth'({req.vpn, 12'h0});
       end
@@ -864,6 +897,9 @@ module wren_l2s_tb;
       fill_valid <= 1'b0;
       fill_queue.delete();
     end else if (!fill_valid || fill_ready) begin
+      if (fill_valid) begin
+        fill_cycles.push_back(cycle);
+      end
       if ((fill_queue.size() > 0) && ($urandom_range(99) < fill_rate)) begin
         fill_valid <= 1'b1;
         fill <= fill_queue.pop_front();
@@ -895,6 +931,10 @@ module wren_l2s_tb;
       end
       inject_done_count[0] += int'(inject_done[0]);
       inject_done_count[1] += int'(inject_done[1]);
+      if ((inject_done[0] && !inject_single) || (inject_done[1] && !inject_double)) begin
+        check(0, $sformatf("injection done %b while armed %b", inject_done, {
+              inject_double, inject_single}));
+      end
       if (glookup_rsp_valid) begin
         glookup_seen.push_back(glookup_rsp);
       end
@@ -1722,6 +1762,111 @@ module wren_l2s_tb;
     end
   endtask
 
+  // A combined entry answers only lookups under its own stage modes, as in the L1
+  task automatic send_moded(int region, wren_mode_e vs_mode, wren_mode_e g_mode, bit walk);
+    wren_l2_req_t req;
+    int walks_before;
+    wait_requester(0);
+    req = make_req(region, 0, AccLoad, tile_epoch, 0);
+    req.stage1.mode = vs_mode;
+    req.stage2.mode = g_mode;
+    walks_before = total_walks;
+    send_req(req, region, 0);
+    drain("lookup under stage modes");
+    check(total_walks == walks_before + (walk ? 1 : 0), $sformatf(
+          "vsatp mode %0d hgatp mode %0d on vpn %h took %0d walks, expected %0d", vs_mode, g_mode,
+          req.vpn, total_walks - walks_before, walk));
+  endtask
+
+  task automatic test_stage_modes();
+    int region;
+    wren_mode_e first_vs;
+    wren_mode_e second_vs;
+    wren_mode_e first_g;
+    wren_mode_e second_g;
+    progress("test: stage modes in the tag compare");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    for (int pair = 0; pair < 4; pair++) begin
+      region = small_region(2, 2 + pair);
+      make_writable(region, 1);
+
+      // Change the VS-stage mode in the first two pairs and the G-stage mode in the others
+      first_vs = ModeSv39;
+      second_vs = ModeSv39;
+      first_g = ModeSv39;
+      second_g = ModeSv39;
+      if (pair < 2) begin
+        first_vs  = (pair == 0) ? ModeBare : ModeSv39;
+        second_vs = (pair == 0) ? ModeSv39 : ModeBare;
+      end else begin
+        first_g  = (pair == 2) ? ModeBare : ModeSv39;
+        second_g = (pair == 2) ? ModeSv39 : ModeBare;
+      end
+      send_moded(region, first_vs, first_g, 1'b1);
+      send_moded(region, first_vs, first_g, 1'b0);
+      send_moded(region, second_vs, second_g, 1'b1);
+      send_moded(region, second_vs, second_g, 1'b0);
+      send_moded(region, first_vs, first_g, 1'b0);
+    end
+  endtask
+
+  // One arm flips exactly one of two fills taken in consecutive cycles
+  task automatic test_inject_back_to_back();
+    wren_l2_fill_t gfill;
+    logic [VpnWidth-1:0] gppn[2];
+    int dones;
+    int errors_before;
+    bit double_bit;
+    progress("test: one injection per arm with fills in consecutive cycles");
+    set_knobs(100, 100, 100, 100, 4, 8);
+    gppn[0] = VpnWidth'(38'h3_1000);
+    gppn[1] = VpnWidth'(38'h3_2003);
+    for (int pass = 0; pass < 2; pass++) begin
+      double_bit = pass != 0;
+      dones = inject_done_count[pass];
+      errors_before = double_bit ? err_double_count : err_single_count;
+      if (double_bit) begin
+        arm_double = 1'b1;
+      end else begin
+        arm_single = 1'b1;
+      end
+      repeat (2) @(posedge clk);
+
+      // Fill two G-stage pages back to back
+      fill_cycles.delete();
+      for (int page = 0; page < 2; page++) begin
+        gfill = '0;
+        gfill.word.vpn = gppn[page] + VpnWidth'(pass * 16);
+        gfill.word.vmid = GuestVmid;
+        gfill.word.guest = 1'b1;
+        gfill.word.kind = EntryGStage;
+        gfill.word.xlate.ppn = PpnWidth'(44'hd000 + 44'(page));
+        gfill.word.xlate.size = Size4K;
+        gfill.word.xlate.vs_size = Size4K;
+        gfill.word.xlate.s1_bare = 1'b1;
+        gfill.word.xlate.s2 = '{r: 1'b1, w: 1'b1, x: 1'b0, u: 1'b1, d: 1'b1};
+        fill_queue.push_back(gfill);
+      end
+      while (fill_queue.size() != 0 || fill_valid) @(posedge clk);
+      repeat (10) @(posedge clk);
+      check((fill_cycles.size() == 2) && (fill_cycles[1] == fill_cycles[0] + 1), $sformatf(
+            "%0d fills taken, the last two %0d cycles apart", fill_cycles.size(),
+            (fill_cycles.size() >= 2) ? fill_cycles[$] - fill_cycles[$-1] : 0));
+      check(inject_done_count[pass] == dones + 1, $sformatf(
+            "%0d injections done for one arm", inject_done_count[pass] - dones));
+      check(!(double_bit ? (arm_double || inject_double) : (arm_single || inject_single)),
+            "arm cleared after its injection");
+
+      // Read both pages: a single error is corrected, a double one drops its entry
+      glookup_probe(gppn[0] + VpnWidth'(pass * 16), GuestVmid, !double_bit, PpnWidth'(44'hd000));
+      glookup_probe(gppn[1] + VpnWidth'(pass * 16), GuestVmid, 1'b1, PpnWidth'(44'hd001));
+      check((double_bit ? err_double_count : err_single_count) == errors_before + 1, $sformatf(
+            "%0d %s-bit errors read from two fills of one arm",
+            (double_bit ? err_double_count : err_single_count) - errors_before,
+            double_bit ? "double" : "single"));
+    end
+  endtask
+
   // Random traffic with fences, errors and backpressure
   task automatic test_random(int count, bit with_reset);
     int reset_at;
@@ -1899,6 +2044,8 @@ module wren_l2s_tb;
     test_epoch_clean();
     test_secded();
     test_glookup();
+    test_stage_modes();
+    test_inject_back_to_back();
     test_scan_yield();
     test_epoch_invalid();
     test_requeue();

@@ -205,6 +205,8 @@ module wren_l2s
   logic [VmidWidth-1:0] key_vmid;
   logic key_guest;
   wren_entry_e key_kind;
+  logic key_s1_bare;
+  logic key_s2_bare;
 
   // Select stage
   logic s5_reads;
@@ -403,9 +405,10 @@ module wren_l2s
       .code_o(fill_code)
   );
 
-  // Flip stored bits for an armed injection, the double one first
-  assign inject_double_now = fill_write && inject_double_i;
-  assign inject_single_now = fill_write && inject_single_i && !inject_double_i;
+  // Flip stored bits for an armed injection, the double one first. The arm clears a cycle after
+  // the done, so the cycle after an injection is blocked.
+  assign inject_double_now = fill_write && inject_double_i && !inject_done_o[1];
+  assign inject_single_now = fill_write && inject_single_i && !inject_double_i && !inject_done_o[0];
 
   always_comb begin
     fill_code_injected = fill_code;
@@ -508,6 +511,11 @@ module wren_l2s
   assign key_guest = s4_q.req.needs.virt;
   assign key_kind = (s4_q.kind == OpGLookup) ? EntryGStage : EntryCombined;
 
+  // Compare the stage modes as the L1 does. A G-stage entry is stored as a bare VS stage under
+  // a G stage that translates.
+  assign key_s1_bare = (s4_q.kind == OpGLookup) || (s4_q.req.stage1.mode == ModeBare);
+  assign key_s2_bare = (s4_q.kind != OpGLookup) && (s4_q.req.stage2.mode == ModeBare);
+
   // Read, check and compare each way
   for (genvar way = 0; way < Ways; way++) begin : gen_way
     wren_l2s_way #(
@@ -525,6 +533,8 @@ module wren_l2s
         .key_vmid_i   (key_vmid),
         .key_guest_i  (key_guest),
         .key_kind_i   (key_kind),
+        .key_s1_bare_i(key_s1_bare),
+        .key_s2_bare_i(key_s2_bare),
         .global_i     (s4_flag_global_q[way]),
         .needs_i      (s4_q.req.needs),
         .clean_i      (s4_q.clean),

@@ -27,6 +27,8 @@ module wren_l2s_way
     input logic        [VmidWidth-1:0] key_vmid_i,
     input logic                        key_guest_i,
     input wren_entry_e                 key_kind_i,
+    input logic                        key_s1_bare_i,
+    input logic                        key_s2_bare_i,
     input logic                        global_i,
     input needs_t                      needs_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a full fence never reaches the compare
@@ -51,6 +53,7 @@ module wren_l2s_way
   logic double;
   logic vpn_match;
   logic asid_match;
+  logic mode_match;
   logic match;
   logic fence_addr_match;
   logic fence_asid_match;
@@ -95,7 +98,8 @@ module wren_l2s_way
   // Compare the tag on raw data
   assign vpn_match = ((raw.vpn ^ key_vpn_i) & ~size_mask(raw.xlate.size)) == '0;
   assign asid_match = (raw.kind == EntryGStage) || global_i || (raw.asid == key_asid_i);
-  assign match = vpn_match && asid_match && (raw.vmid == key_vmid_i) &&
+  assign mode_match = (raw.xlate.s1_bare == key_s1_bare_i) && (raw.xlate.s2_bare == key_s2_bare_i);
+  assign match = vpn_match && asid_match && mode_match && (raw.vmid == key_vmid_i) &&
       (raw.guest == key_guest_i) && (raw.kind == key_kind_i);
 
   // Check the access beside the compare
