@@ -363,8 +363,8 @@ above, every walk still completes within ``L × (W_ad + C) + (walkers - 1) ×
 N_w`` cycles of its dispatch to a walker other than the reserve walker, where
 ``L`` is ``WALK_CTRL.RESTART_LIMIT``, ``C`` = 2,080 the time from a marking
 to the restart, ``N_w = W_ad + 2C + B + H`` and ``W_ad``, ``B`` and ``H`` are
-as under Lost messages. That is 596,416 cycles at the shipped values for
-nested walks with every update, and 353,600 for such a walk with no other
+as under Lost messages. That is 596,419 cycles at the shipped values for
+nested walks with every update, and 353,601 for such a walk with no other
 held walk in its slice. A walk that first went to the reserve walker spent
 at most ``W_ad + C`` there before. The miss that waits for the walk is not
 bounded in the same way. An L1 takes the answer of an earlier generation of
@@ -991,16 +991,16 @@ between two broadcast starts. The figures are for the shipped values (``T`` =
 1,024, ``r`` = 4, ``N`` = 8, ``L_h`` = 67,584) and assume that a tile cleans
 any broadcast within ``T`` cycles.
 
-``H`` is ``A + W_ad + E`` (60,200 shipped). ``A`` = ``mem_latency_bound`` +
+``H`` is ``A + W_ad + E`` (60,201 shipped). ``A`` = ``mem_latency_bound`` +
 32 is one walk access (1,056), and the restart of the held walk waits for at
 most one. ``W_ad`` is 53 accesses (55,968): the 24 reads of the nested walk,
 two more for each of the 7 A or D updates that it can need (five G-stage
 leaves, the VS-stage leaf and the G-stage leaf of its update), the 4
 reads that translate the VS-stage leaf's address for its update, and 11
 exclusive reads and writes again after another walker's update of a shared
-entry made one fail. ``E`` is the tail of the last answer (3,176): the MTQ
+entry made one fail. ``E`` is the tail of the last answer (3,177): the MTQ
 answers ahead of it and the core (2,048), the ring to the requester and from
-it to tile 0 (512), the L1 and its release register (2), the wait at the
+it to tile 0 (512), the L1 and its two release registers (3), the wait at the
 tile's ring output behind two slot probes and a count (96), and the new
 request and its answer when the L1 owes the release of an answer that it
 could not take (518). A hold that does
@@ -1018,33 +1018,33 @@ the loss terms below.
    * - ``InvRequest`` (also a resend)
      - ``2T + R``
      - 2,088
-     - ``2T + R + Q × D + B`` (983,648)
+     - ``2T + R + Q × D + B`` (983,664)
    * - ``InvRequest`` of a sync
      - ``2 × (r + 2) × T + R``, or at once on a pass over its entry
      - 12,328
      - the sync completes within ``2 × (r + 2) × T + R + Q × D + B``
-       (993,888)
+       (993,904)
    * - ``InvBroadcast`` (first copy or repeat)
      - ``T + 2N + R``
      - 1,080
-     - ``Q × D + T + B`` (982,584)
+     - ``Q × D + T + B`` (982,600)
    * - ``InvAck``
      - ``T + 2N + R``, as the acknowledgement of the repeat
      - 1,080
-     - ``Q × D + T + B`` (982,584)
+     - ``Q × D + T + B`` (982,600)
    * - ``InvDone``
      - ``2T + R``, as the kept done sent again
      - 2,088
-     - ``Q × D + B + 2T + R`` (983,648)
+     - ``Q × D + B + 2T + R`` (983,664)
    * - ``InvDone`` of a sync
      - at the next broadcast, or ``2 × (r + 2) × T + R``, as a new sync
      - 12,328
      - the sync completes within ``Q × D + B + 2 × (r + 2) × T + R``
-       (993,888)
+       (993,904)
    * - ``InvRelease`` (release or count)
      - not repeated, the hold ends ``L_h`` after its done left the sequencer
      - none
-     - ``Q × D + B + L_h - H`` (988,944)
+     - ``Q × D + B + L_h - H`` (988,959)
    * - ``InvQuery`` or its reply
      - ``T + R``, as the next query
      - 1,064
@@ -1055,8 +1055,8 @@ the loss terms below.
      - at most one broadcast of the cancelled request after its answer,
        whose done is dropped
 
-With the shipped values ``D`` is 61,280 cycles, so a fence that loses one
-request completes within 983,648 cycles, and within 20,448 when no broadcast
+With the shipped values ``D`` is 61,281 cycles, so a fence that loses one
+request completes within 983,664 cycles, and within 20,448 when no broadcast
 is followed by a hold. A hold starts after the done of the broadcast that
 asked for it, so it never lengthens that shootdown, and the shootdown time
 of a single invalidate is not affected.

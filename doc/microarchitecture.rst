@@ -328,10 +328,12 @@ Lookups, fills and cleaning:
   entry's next fill, of any kind, or its retry limit sends the owed release,
   and a reset drops it.
 * Up to three releases meet in a cycle: the fill's own, the owed release of
-  the fill's entry and that of the entry at its retry limit. The newest epoch
-  among them is given on ``release_epoch_o`` with the number that carry it
-  on ``release_count_o`` one cycle later, and the older ones are dropped,
-  because their hold has ended.
+  the fill's entry and that of the entry at its retry limit. The three are
+  registered as they are decided, so that the fill decision does not run on
+  into the epoch compares. The newest epoch among them is given on
+  ``release_epoch_o`` with the number that carry it on ``release_count_o``
+  two cycles after the fill, and the older ones are dropped, because their
+  hold has ended.
 
 Admission tokens:
 

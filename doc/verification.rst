@@ -521,8 +521,8 @@ load allows.
        Lost messages).
        The second bound covers the broadcast in progress, the hold after
        it, the next broadcast, the ring both ways and the core's 16 cycles.
-       On eight tiles they are 981,560 and 62,456 cycles, and on two tiles
-       246,140 and 62,384, with ``H`` at its eight-tile value of 60,200.
+       On eight tiles they are 981,576 and 62,457 cycles, and on two tiles
+       246,144 and 62,385, with ``H`` at its eight-tile value of 60,201.
        No ``INV_RETRY`` record of a hold that ended at its limit (bit 3 of
        its information) may appear. Both bounds and the measured waits are
        printed

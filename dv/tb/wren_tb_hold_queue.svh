@@ -4,7 +4,7 @@
   localparam int unsigned QueueFillCycles = 400;
   localparam int unsigned QueueSettleCycles = 100000;
   localparam longint unsigned QueueRestartTime = 2080;
-  localparam longint unsigned QueueAnswerTail = 3176;
+  localparam longint unsigned QueueAnswerTail = 3177;
   localparam longint unsigned QueueAnswersAhead = 2048;
   localparam longint unsigned QueueRingLink = 64;
   localparam int QueueStreamNone = 0;

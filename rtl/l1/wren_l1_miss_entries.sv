@@ -191,6 +191,12 @@ module wren_l1_miss_entries
   logic settle_limit;
   logic [EpochWidth-1:0] settle_fill_epoch;
   logic [EpochWidth-1:0] settle_limit_epoch;
+  logic release_fill_q;
+  logic settle_fill_q;
+  logic settle_limit_q;
+  logic [EpochWidth-1:0] release_fill_epoch_q;
+  logic [EpochWidth-1:0] settle_fill_epoch_q;
+  logic [EpochWidth-1:0] settle_limit_epoch_q;
   logic [EpochWidth-1:0] release_newest;
 
   // Lowest set bit of a vector, one-hot
@@ -609,23 +615,44 @@ module wren_l1_miss_entries
   assign settle_limit = (settle & limit_pick & ~fill_here) != '0;
   assign settle_limit_epoch = owed_epoch_q[limit_index];
 
+  // Register the release events before they are counted. The fill decision comes late in
+  // the cycle, and the epoch compares and the count would otherwise follow it in series.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_fill_q <= 1'b0;
+      settle_fill_q  <= 1'b0;
+      settle_limit_q <= 1'b0;
+    end else begin
+      release_fill_q <= release_fill;
+      settle_fill_q  <= settle_fill;
+      settle_limit_q <= settle_limit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    release_fill_epoch_q <= fill_i.epoch;
+    settle_fill_epoch_q  <= settle_fill_epoch;
+    settle_limit_epoch_q <= settle_limit_epoch;
+  end
+
   // Give the newest of the three with the number that carry it, since the older ones belong
   // to a hold that has ended
   always_comb begin
-    release_newest = release_fill ? fill_i.epoch :
-        (settle_fill ? settle_fill_epoch : settle_limit_epoch);
-    if (settle_fill && epoch_newer(settle_fill_epoch, release_newest)) begin
-      release_newest = settle_fill_epoch;
+    release_newest = release_fill_q ? release_fill_epoch_q :
+        (settle_fill_q ? settle_fill_epoch_q : settle_limit_epoch_q);
+    if (settle_fill_q && epoch_newer(settle_fill_epoch_q, release_newest)) begin
+      release_newest = settle_fill_epoch_q;
     end
-    if (settle_limit && epoch_newer(settle_limit_epoch, release_newest)) begin
-      release_newest = settle_limit_epoch;
+    if (settle_limit_q && epoch_newer(settle_limit_epoch_q, release_newest)) begin
+      release_newest = settle_limit_epoch_q;
     end
-    release_count_o = ReleaseCountWidth'(release_fill && (fill_i.epoch == release_newest)) +
-        ReleaseCountWidth'(settle_fill && (settle_fill_epoch == release_newest)) +
-        ReleaseCountWidth'(settle_limit && (settle_limit_epoch == release_newest));
+    release_count_o =
+        ReleaseCountWidth'(release_fill_q && (release_fill_epoch_q == release_newest)) +
+        ReleaseCountWidth'(settle_fill_q && (settle_fill_epoch_q == release_newest)) +
+        ReleaseCountWidth'(settle_limit_q && (settle_limit_epoch_q == release_newest));
   end
 
-  assign release_valid_o = release_fill || settle_fill || settle_limit;
+  assign release_valid_o = release_fill_q || settle_fill_q || settle_limit_q;
   assign release_epoch_o = release_newest;
 
   // Drive the outputs

@@ -153,7 +153,7 @@ that the ones it uses are present.
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the earlier RTL, before the changes to the hold's release, the cluster port, the reserve walker and the local miss, worst register-to-register slack 629.8 ps (`wren_l1d`); on the present RTL `wren_l1d` (630.3 ps register to register, 181.8 ps from its input `clean_i`) and `wren_l2s` (1,206.7 ps, 653.9 ps at its ports), the other changed units (`wren_l1i`, `wren_rni`, `wren_mtq`, `wren_ptw`, `wren_sdn`, `wren_csr`) not synthesized alone since | `make synth-unit` |
-| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | missed by 146.1 ps (the data L1's release count from the ring interface's response ejection, 54 levels), total negative slack 306.1 ps; the local miss from the token count to the slice's cap register at 796.2 ps; 597,908 cells, 78,980 flops, 94,599 um2 | `make synth` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | not measured since the release events are registered before their count; before that missed by 146.1 ps (the data L1's release count from the ring interface's response ejection, 54 levels), total negative slack 306.1 ps; the local miss from the token count to the slice's cap register at 796.2 ps; 597,908 cells, 78,980 flops, 94,599 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met on the present RTL by `wren_axi`, `wren_ras` and `wren_pwc`, and on the earlier RTL by `wren_csr`, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_ptw` (33,526 cells at most, 65.2 ps setup and 28.9 ps hold slack at worst; `wren_ptw` 19,023 cells, 375.0 ps WC setup, 36.6 ps BC hold); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn` and `wren_mtq` not yet laid out on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | on the earlier RTL: 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it. Not run on the present RTL | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.0% of lines, 97.5% of branches, all 88 cover points of the test plan hit, without the data of the known failures | `make coverage` |
@@ -240,15 +240,15 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   reset. A fabric timeout that finds an earlier one still waiting for a free
   cycle of the fatal record is counted with it. No test makes a fabric
   timeout meet another fatal event (interface specification, Cluster port).
-- `make synth` misses 2500 ps on the full tile at the present RTL: -146.1
-  ps over 54 levels, from the ring interface's response ejection
-  (`u_rni/rsp_eject_valid_q`) through the data L1's fill decision to its new
-  release count register (`release_count_o`), which the release of every
-  tagged answer added, with 18 endpoints on paths through a unit below 200
-  ps, so `make synth` fails its check of the paths between units. The local
-  miss path from the data L1's token count to the slice's per-tile cap,
-  which had 21.9 to 32.4 ps before, now has 796.2 ps. The release count
-  needs a register stage before its count.
+- `make synth` on the full tile has not been run since the L1s register
+  their release events before they count them. Before that it missed
+  2500 ps by 146.1 ps over 54 levels, from the ring interface's response
+  ejection (`u_rni/rsp_eject_valid_q`) through the data L1's fill decision
+  to its release count register (`release_count_o`), with 18 endpoints on
+  paths through a unit below 200 ps. That path now ends at the L1's release
+  event registers, one unit boundary after the ring interface. The local
+  miss path from the data L1's token count to the slice's per-tile cap had
+  796.2 ps.
 - `make synth` checks only the paths that enter a unit and leave it again.
   The tile's own cells (the reset synchronizer, the `tile_id_i` register and
   the error merges) count as no unit, so a path from one unit through them
