@@ -763,8 +763,8 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
    * - ``InvRequest``
      - originator slot or inbound slot
      - tile 0
-     - slot, 4-bit request number, resend flag, global flag, sync flag,
-       operands
+     - originating tile, slot, 4-bit request number, resend flag, global
+       flag, sync flag, operands
    * - ``InvCancel``
      - a slot that gives up
      - tile 0
@@ -790,7 +790,8 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
    * - ``InvDone``
      - tile 0
      - originating tile
-     - slot, request number, sync flag, status
+     - slot, request number, sync flag, status, the broadcast's epoch and
+       operands (no operands in a done sent again from the kept record)
    * - ``InvQuery``
      - tile 0, after its own reset
      - every tile and back to tile 0 (``bcast`` set)
@@ -800,6 +801,9 @@ the next 16-bit cluster epoch. Epochs compare by serial-number arithmetic
      - tile 0
      - whether the tile's epoch is valid, and the newest epoch it has
        received
+
+Every message names its sending tile in ``src``, and every field that the
+table does not list for its type is zero.
 
 A tile that receives a broadcast cleans its arrays and then acknowledges. A
 local fence cleans the L1s of its originating tile only, and a global

@@ -119,7 +119,8 @@ Tile-wide signals
 
 Every unit that detects an error drives a ``wren_err_t`` per error source
 (``err_*_o``), valid for one cycle per event, to ``wren_ras``. Every unit that
-counts an event drives a pulse to ``wren_csr`` through ``wren_events_t``.
+counts an event drives a pulse to ``wren_csr`` through ``wren_events_t``, or
+a count where one cycle can hold several events.
 
 L1 TLBs (wren_l1i, wren_l1d)
 ----------------------------
@@ -1367,10 +1368,16 @@ Shootdown engine (wren_sdn)
      -
      - tile-wide
    * - ``err_retry_o``, ``err_fatal_o``, ``err_unexpected_o``,
-       ``shootdown_event_o``, ``retransmit_event_o``
+       ``retransmit_event_o``
      - out
      -
      - events
+   * - ``shootdown_event_o``
+     - out
+     - ``logic [ShootdownWidth-1:0]``
+     - number of fences, commands and inbound invalidates taken in the
+       cycle, up to 2 because a fence and a command share the originator
+       slot
 
 ``mark_valid_o`` and ``pwc_inv_valid_o`` are one-cycle pulses, and
 ``l2_clean_done_i`` may arrive in the cycle of the ``l2_clean`` handshake or
@@ -1601,6 +1608,7 @@ are declared in ``wren_regs_pkg``.
      - ``wren_events_t``
      - counter pulses, registered on entry. Bit 0 of ``lookup`` and ``miss``
        is the instruction port, and bits 1 and 2 are data ports 0 and 1.
+       ``walkers_busy`` and ``shootdown`` are counts.
    * - ``ras_rec_i``, ``ras_irq_i``, ``ras_irq_enable_i``, ``ras_inject_i``
      - in
      -

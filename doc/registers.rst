@@ -541,7 +541,7 @@ The snapshot is not changed by a clear. Counters wrap to zero after
      - one per exclusive write answered OKAY
    * - 15
      - ``SHOOTDOWN``
-     - one per shootdown
+     - one per fence, command or inbound invalidate that the tile takes
    * - 16
      - ``RETRANSMIT``
      - one per invalidation retransmission, as recorded in ``INV_RETRY``

@@ -93,11 +93,15 @@ test a modified copy.
        hold limit of 32 periods. A fabric model returns each outbound
        invalidate's tag with its ack, and the cases send duplicate, early,
        mistagged and post-reset acks and withhold an ack past the fabric
-       timeout, each judged against the cluster port's rules
+       timeout, each judged against the cluster port's rules. Every message
+       sent, on the ring or inside tile 0, must have zero in the fields that
+       its type does not use, and each cycle's shootdown event must equal the
+       fences, commands and inbound invalidates taken in it
    * - ``test-csr``
      - ``dv/csr``
-     - every register, counter snapshots, error records, injection, and the
-       register header against the RTL
+     - every register, counter snapshots, a count of several shootdowns in
+       one cycle, error records, injection, and the register header against
+       the RTL
    * - ``test-top2``, ``test-top8``
      - ``dv/tb``
      - the cluster testbench on two and eight tiles, checked by the

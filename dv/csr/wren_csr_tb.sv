@@ -738,6 +738,29 @@ module wren_csr_tb;
     end_test();
   endtask
 
+  // Several shootdowns taken in one cycle add their number
+  task automatic test_shootdown_count();
+    longint unsigned first_count;
+    longint unsigned last_count;
+    begin_test("shootdown counter adds its count");
+    quiet();
+    read_counter(h("WREN_CNT_SHOOTDOWN"), first_count);
+    events.shootdown = 2;
+    idle(1);
+    events.shootdown = 1;
+    idle(1);
+    events.shootdown = 2;
+    idle(1);
+    events = '0;
+    idle(3);
+    read_counter(h("WREN_CNT_SHOOTDOWN"), last_count);
+    check(last_count - first_count == 5, $sformatf(
+          "SHOOTDOWN rose by %0d for 2, 1 and 2 shootdowns in three cycles, expected 5",
+          last_count - first_count));
+    note($sformatf("SHOOTDOWN rose by %0d for 2, 1 and 2 shootdowns", last_count - first_count));
+    end_test();
+  endtask
+
   // Carry across the halves, forced close to the top
   task automatic test_carry();
     longint unsigned value;
@@ -1155,6 +1178,7 @@ module wren_csr_tb;
     test_control();
     test_decode();
     test_counters();
+    test_shootdown_count();
     test_carry();
     test_snapshot();
     test_records();

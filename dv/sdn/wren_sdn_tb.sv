@@ -11,6 +11,7 @@ module wren_sdn_tb
   localparam int unsigned Retries = 2;
   localparam int unsigned HoldLimit = 32 * Timeout;
   localparam int unsigned FabricTimeout = (1 << FabricTimeoutWidth) - 1;
+  localparam int unsigned EventCountWidth = 2;
 
   function automatic wren_cfg_t tb_cfg();
     wren_cfg_t cfg;
@@ -100,7 +101,7 @@ module wren_sdn_tb
   wren_err_t err_retry[NumTiles];
   wren_err_t err_fatal[NumTiles];
   wren_err_t err_unexpected[NumTiles];
-  logic shootdown_event[NumTiles];
+  logic [EventCountWidth-1:0] shootdown_event[NumTiles];
   logic retransmit_event[NumTiles];
 
   for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_tile
@@ -710,6 +711,191 @@ module wren_sdn_tb
         end
         if (cluster_in_ack[tile]) begin
           complete(KindInbound, tile, !cluster_in_ack_failed[tile]);
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Message fields and the shootdown event
+
+  // Name a message by its type and routing
+  function automatic string form_name(wren_inv_msg_t msg);
+    case (msg.msg)
+      InvRequest: return "request";
+      InvCancel: return "cancel";
+      InvBroadcast: return msg.bcast ? "broadcast" : "repeat";
+      InvAck: return "acknowledgement";
+      InvRelease: return msg.hold ? "count" : "release";
+      InvDone: return "done";
+      InvQuery: return msg.bcast ? "query" : "query reply";
+      default: return "unknown";
+    endcase
+  endfunction
+
+  // Copy of a message with only the fields that its type uses, as the protocol rules list them
+  function automatic wren_inv_msg_t used_fields(wren_inv_msg_t msg);
+    wren_inv_msg_t kept;
+    kept = '0;
+    kept.msg = msg.msg;
+    kept.bcast = msg.bcast;
+    kept.dst = msg.dst;
+    case (msg.msg)
+      InvRequest: begin
+        kept.src = msg.src;
+        kept.slot = msg.slot;
+        kept.reqnum = msg.reqnum;
+        kept.resend = msg.resend;
+        kept.origin = msg.origin;
+        kept.global_inv = msg.global_inv;
+        kept.sync = msg.sync;
+        kept.op = msg.op;
+      end
+      InvCancel: begin
+        kept.src = msg.src;
+        kept.slot = msg.slot;
+        kept.reqnum = msg.reqnum;
+      end
+      InvBroadcast: begin
+        kept.epoch = msg.epoch;
+        kept.origin = msg.origin;
+        kept.slot = msg.slot;
+        kept.reqnum = msg.reqnum;
+        kept.global_inv = msg.global_inv;
+        kept.sync = msg.sync;
+        kept.timing = msg.timing;
+        kept.op = msg.op;
+      end
+      InvAck: begin
+        kept.src = msg.src;
+        kept.epoch = msg.epoch;
+        kept.hold = msg.hold;
+      end
+      InvRelease: begin
+        kept.src = msg.src;
+        kept.epoch = msg.epoch;
+        kept.hold = msg.hold;
+        kept.count = msg.count;
+      end
+      InvDone: begin
+        kept.slot = msg.slot;
+        kept.reqnum = msg.reqnum;
+        kept.sync = msg.sync;
+        kept.status = msg.status;
+        kept.epoch = msg.epoch;
+        kept.op = msg.op;
+      end
+      InvQuery: begin
+        kept.src = msg.src;
+        if (msg.bcast) begin
+          kept.reqnum = msg.reqnum;
+        end else begin
+          kept.epoch_valid = msg.epoch_valid;
+          kept.epoch = msg.epoch;
+        end
+      end
+      default: ;
+    endcase
+    return kept;
+  endfunction
+
+  // Routing that the protocol rules fix for each type
+  function automatic bit routing_ok(wren_inv_msg_t msg);
+    case (msg.msg)
+      InvRequest, InvCancel, InvAck, InvRelease: return !msg.bcast && (msg.dst == '0);
+      InvBroadcast: return 1'b1;
+      InvDone: return !msg.bcast;
+      InvQuery: return msg.bcast || (msg.dst == '0);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Names of the fields that differ from the used copy
+  function automatic string unused_text(wren_inv_msg_t msg);
+    wren_inv_msg_t kept;
+    string text;
+    kept = used_fields(msg);
+    text = "";
+    if (msg.src != kept.src) text = {text, " src"};
+    if (msg.slot != kept.slot) text = {text, " slot"};
+    if (msg.reqnum != kept.reqnum) text = {text, " reqnum"};
+    if (msg.resend != kept.resend) text = {text, " resend"};
+    if (msg.origin != kept.origin) text = {text, " origin"};
+    if (msg.global_inv != kept.global_inv) text = {text, " global_inv"};
+    if (msg.sync != kept.sync) text = {text, " sync"};
+    if (msg.hold != kept.hold) text = {text, " hold"};
+    if (msg.count != kept.count) text = {text, " count"};
+    if (msg.epoch_valid != kept.epoch_valid) text = {text, " epoch_valid"};
+    if (msg.status != kept.status) text = {text, " status"};
+    if (msg.epoch != kept.epoch) text = {text, " epoch"};
+    if (msg.timing != kept.timing) text = {text, " timing"};
+    if (msg.op != kept.op) text = {text, " op"};
+    if (!routing_ok(msg)) text = {text, " routing"};
+    return text;
+  endfunction
+
+  // Messages that tile 0 hands to its own sequencer, or its sequencer to the tile, without the ring
+  logic local_valid[NumTiles];
+  wren_inv_msg_t local_msg[NumTiles];
+  for (genvar tile = 0; tile < NumTiles; tile++) begin : gen_local_view
+    assign local_valid[tile] = gen_tile[tile].u_sdn.take_grant &&
+        gen_tile[tile].u_sdn.granted_local;
+    assign local_msg[tile] = gen_tile[tile].u_sdn.granted;
+  end
+
+  // Check every message sent, on the ring or inside the tile
+  int field_errors;
+  int unsigned forms_seen[string];
+  bit faults_shown[string];
+
+  task automatic check_fields(int tile, wren_inv_msg_t msg, string path);
+    string form;
+    string text;
+    form = form_name(msg);
+    if (!forms_seen.exists(form)) forms_seen[form] = 0;
+    forms_seen[form]++;
+    text = unused_text(msg);
+    if (text.len() != 0) begin
+      // Show each kind of fault once
+      field_errors++;
+      if (!faults_shown.exists({path, form, text})) begin
+        faults_shown[{path, form, text}] = 1'b1;
+        $display("FAIL [%s] cycle %0d: tile %0d %s %s with unused fields set:%s", test_name, cycle,
+                 tile, path, form, text);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (rst_n[tile]) begin
+        if (inv_tx_valid[tile] && inv_tx_ready[tile]) check_fields(tile, inv_tx[tile], "ring");
+        if (local_valid[tile]) check_fields(tile, local_msg[tile], "local");
+      end
+    end
+  end
+
+  // Compare the shootdown event of each cycle with the fences, commands and inbound invalidates
+  // that the tile takes in it
+  int event_errors;
+  int unsigned events_counted[NumTiles];
+  int unsigned event_peak[NumTiles];
+  always @(posedge clk) begin
+    for (int tile = 0; tile < NumTiles; tile++) begin
+      if (rst_n[tile]) begin
+        automatic int unsigned taken = int'(fence_valid[tile] && fence_ready[tile]) +
+            int'(cmd_valid[tile] && cmd_ready[tile]) +
+            int'(cluster_in_valid[tile] && cluster_in_ready[tile]);
+        events_counted[tile] += int'(shootdown_event[tile]);
+        if (int'(shootdown_event[tile]) > event_peak[tile]) begin
+          event_peak[tile] = int'(shootdown_event[tile]);
+        end
+        if (int'(shootdown_event[tile]) != taken) begin
+          event_errors++;
+          if (event_errors <= 20) begin
+            $display("FAIL [%s] cycle %0d: tile %0d shootdown event %0d with %0d taken",
+                     test_name, cycle, tile, shootdown_event[tile], taken);
+          end
         end
       end
     end
@@ -1496,6 +1682,33 @@ module wren_sdn_tb
     check_epochs_agree();
   endtask
 
+  // Take a fence and an inbound invalidate on one tile in one cycle, which count two shootdowns
+  task automatic test_event_count();
+    int first;
+    int tile;
+    begin_test("fence and inbound invalidate taken in one cycle");
+    for (int round = 0; round < 2; round++) begin
+      tile  = (round == 0) ? 1 : 0;
+      first = works.size();
+      events_counted[tile] = 0;
+      event_peak[tile] = 0;
+      fork
+        issue_fence(tile, make_op(0, 64'h0, 6, 0, 1'b0, 1'b1));
+        issue_inbound(tile, make_op(0, 64'h2_2000, 6, 0, 1'b1, 1'b1));
+      join
+      repeat (2) @(posedge clk);
+      check((works.size() == first + 2) && (works[first].accepted == works[first+1].accepted),
+            $sformatf("tile %0d took the fence and the inbound invalidate in one cycle", tile));
+      check((events_counted[tile] == 2) && (event_peak[tile] == 2), $sformatf(
+            "tile %0d shootdown events add %0d, at most %0d a cycle, expected 2 in one cycle",
+            tile, events_counted[tile], event_peak[tile]));
+      $display("test-sdn: tile %0d counted %0d shootdowns for a fence and an inbound invalidate",
+               tile, events_counted[tile]);
+      wait_quiet(8000);
+    end
+    check_epochs_agree();
+  endtask
+
   // ---------------------------------------------------------------------------
   // Counterexample cases from the protocol models
 
@@ -1849,6 +2062,18 @@ module wren_sdn_tb
   string case_list;
   string case_paths[$];
   bit cases_only;
+  localparam string AllForms[10] = '{
+      "request",
+      "cancel",
+      "broadcast",
+      "repeat",
+      "acknowledgement",
+      "release",
+      "count",
+      "done",
+      "query",
+      "query reply"
+  };
 
   initial begin
     int seed;
@@ -1862,6 +2087,8 @@ module wren_sdn_tb
     order_errors = 0;
     cmd_rsp_errors = 0;
     unexpected_seen = 0;
+    field_errors = 0;
+    event_errors = 0;
     dropped_flits = 0;
     last_fatal_cycle = 0;
     ctrl = '0;
@@ -1909,6 +2136,7 @@ module wren_sdn_tb
       test_hold();
       test_clean_commands();
       test_command_pair();
+      test_event_count();
     end
 
     // Replay every case named in the list file
@@ -1936,6 +2164,17 @@ module wren_sdn_tb
     check(order_errors == 0, $sformatf("%0d epoch or marking order errors", order_errors));
     check(unexpected_seen == 0, $sformatf("%0d unexpected messages", unexpected_seen));
     check(cmd_rsp_errors == 0, $sformatf("%0d early command responses", cmd_rsp_errors));
+    test_name = "message fields";
+    foreach (forms_seen[form]) begin
+      $display("wren_sdn_tb: %0d %s messages sent", forms_seen[form], form);
+    end
+    if (!cases_only) begin
+      foreach (AllForms[index]) begin
+        check(forms_seen.exists(AllForms[index]), $sformatf("no %s message sent", AllForms[index]));
+      end
+    end
+    check(field_errors == 0, $sformatf("%0d messages with unused fields set", field_errors));
+    check(event_errors == 0, $sformatf("%0d cycles with a wrong shootdown event", event_errors));
     $display("wren_sdn_tb: %0d flits dropped by the ring model", dropped_flits);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "wren_sdn_tb: failures");

@@ -709,7 +709,10 @@ package wren_pkg;
     logic [FabricTimeoutWidth-1:0] fabric_timeout;
   } wren_ctrl_t;
 
-  // Event counter pulses
+  // Fences, commands and inbound invalidates that a tile takes in one cycle
+  localparam int unsigned ShootdownWidth = 2;
+
+  // Event counter pulses and counts
   typedef struct packed {
     logic [2:0] lookup;
     logic [2:0] miss;
@@ -722,7 +725,7 @@ package wren_pkg;
     logic merge;
     logic ad_update;
     logic excl_fail;
-    logic shootdown;
+    logic [ShootdownWidth-1:0] shootdown;
     logic retransmit;
   } wren_events_t;
 

@@ -89,7 +89,7 @@ module wren_sdn
     output wren_err_t                              err_retry_o,
     output wren_err_t                              err_fatal_o,
     output wren_err_t                              err_unexpected_o,
-    output logic                                   shootdown_event_o,
+    output logic           [   ShootdownWidth-1:0] shootdown_event_o,
     output logic                                   retransmit_event_o
 );
 
@@ -213,7 +213,7 @@ module wren_sdn
   logic [1:0] slot_retransmit;
   logic [1:0] slot_give_up;
   wren_err_t seq_fatal;
-  logic start_event;
+  logic [ShootdownWidth-1:0] start_event;
   /* verilator lint_off UNUSEDSIGNAL */  // cleanings are counted by the originator's start event
   logic cleaned;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -490,9 +490,6 @@ module wren_sdn
         release_q.msg <= InvRelease;
         release_q.dst <= '0;
         release_q.src <= tile_id_i;
-        release_q.origin <= tile_id_i;
-        release_q.epoch_valid <= 1'b1;
-        release_q.status <= StatusOk;
         release_q.epoch <= release_epoch;
         release_q.count <= !release_join ? release_taken :
             (release_sum[HoldCountWidth] ? CountLimit : release_sum[HoldCountWidth-1:0]);
@@ -520,12 +517,9 @@ module wren_sdn
         count_q.msg <= InvRelease;
         count_q.dst <= '0;
         count_q.src <= tile_id_i;
-        count_q.origin <= tile_id_i;
         count_q.hold <= 1'b1;
         count_q.count <= !count_join ? held_count_i :
             (count_sum[HoldCountWidth] ? CountLimit : count_sum[HoldCountWidth-1:0]);
-        count_q.epoch_valid <= 1'b1;
-        count_q.status <= StatusOk;
         count_q.epoch <= held_epoch_i;
       end
     end
@@ -698,6 +692,72 @@ module wren_sdn
   assign retransmit_event_o = seq_retransmit || (slot_retransmit != '0);
 
   // Assertions
+  // Copy of a message with only the fields that its type uses
+  function automatic inv_msg_t used_fields(inv_msg_t msg);
+    inv_msg_t kept;
+    kept = '0;
+    kept.msg = msg.msg;
+    kept.dst = msg.dst;
+    kept.bcast = msg.bcast;
+    case (msg.msg)
+      InvRequest: begin
+        kept.src = msg.src;
+        kept.slot = msg.slot;
+        kept.reqnum = msg.reqnum;
+        kept.resend = msg.resend;
+        kept.origin = msg.origin;
+        kept.global_inv = msg.global_inv;
+        kept.sync = msg.sync;
+        kept.op = msg.op;
+      end
+      InvCancel: begin
+        kept.src = msg.src;
+        kept.slot = msg.slot;
+        kept.reqnum = msg.reqnum;
+      end
+      InvBroadcast: begin
+        kept.slot = msg.slot;
+        kept.reqnum = msg.reqnum;
+        kept.origin = msg.origin;
+        kept.global_inv = msg.global_inv;
+        kept.sync = msg.sync;
+        kept.epoch = msg.epoch;
+        kept.timing = msg.timing;
+        kept.op = msg.op;
+      end
+      InvAck: begin
+        kept.src   = msg.src;
+        kept.hold  = msg.hold;
+        kept.epoch = msg.epoch;
+      end
+      InvRelease: begin
+        kept.src   = msg.src;
+        kept.hold  = msg.hold;
+        kept.count = msg.count;
+        kept.epoch = msg.epoch;
+      end
+      InvDone: begin
+        kept.slot = msg.slot;
+        kept.reqnum = msg.reqnum;
+        kept.sync = msg.sync;
+        kept.status = msg.status;
+        kept.epoch = msg.epoch;
+        kept.op = msg.op;
+      end
+      InvQuery: begin
+        kept.src = msg.src;
+        if (msg.bcast) begin
+          kept.reqnum = msg.reqnum;
+        end else begin
+          kept.epoch_valid = msg.epoch_valid;
+          kept.epoch = msg.epoch;
+        end
+      end
+      default: ;
+    endcase
+    return kept;
+  endfunction
+
   // The reset timeout must outlast a global invalidate in another cluster whose hold ends at
   // its limit, and the fabric's own latency, as the interface specification derives it.
   localparam longint unsigned BroadcastCycles =
@@ -778,6 +838,11 @@ module wren_sdn
   FabricTimeoutHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fabric_timeout && other_fatal |=> fabric_held_q);
+
+  UnusedFieldsZero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!take_grant || (granted == used_fields(granted))) &&
+        (!inv_tx_valid_o || (inv_tx_o == used_fields(inv_tx_o))));
 
   SequencerOnlyOnTileZero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -273,9 +273,6 @@ module wren_sdn_clean
         ack_q.msg <= InvAck;
         ack_q.dst <= '0;
         ack_q.src <= tile_id_i;
-        ack_q.origin <= tile_id_i;
-        ack_q.epoch_valid <= 1'b1;
-        ack_q.status <= StatusOk;
         ack_q.hold <= ask_q && (finish || (start_msg.epoch == epoch_q));
         ack_q.epoch <= finish ? clean_epoch_q : start_msg.epoch;
       end
@@ -297,7 +294,6 @@ module wren_sdn_clean
         reply_q.msg <= InvQuery;
         reply_q.dst <= '0;
         reply_q.src <= tile_id_i;
-        reply_q.origin <= tile_id_i;
         reply_q.epoch_valid <= epoch_valid_q || (state_q != CleanIdle) || pending_valid_q;
         reply_q.epoch <= newest_epoch;
       end

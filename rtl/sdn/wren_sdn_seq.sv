@@ -370,8 +370,6 @@ module wren_sdn_seq
     msg.origin = origin;
     msg.global_inv = entry.global_inv || recovery;
     msg.sync = entry.sync || recovery;
-    msg.epoch_valid = 1'b1;
-    msg.status = StatusOk;
     msg.epoch = epoch;
     msg.timing = timing;
     msg.op = recovery ? FullOp : entry.op;
@@ -441,8 +439,6 @@ module wren_sdn_seq
         tx_q.src <= tile_id_i;
         tx_q.slot <= wren_slot_e'(again_index[0]);
         tx_q.reqnum <= again_reqnum;
-        tx_q.origin <= TileWidth'(again_index >> 1);
-        tx_q.epoch_valid <= 1'b1;
         tx_q.status <= again_failed ? StatusFailed : StatusOk;
         tx_q.epoch <= again_epoch;
       end
@@ -638,10 +634,7 @@ module wren_sdn_seq
             tx_q.src <= tile_id_i;
             tx_q.slot <= act_slot_q;
             tx_q.reqnum <= act_q.reqnum;
-            tx_q.origin <= act_origin_q;
-            tx_q.global_inv <= act_q.global_inv;
             tx_q.sync <= act_q.sync;
-            tx_q.epoch_valid <= 1'b1;
             tx_q.status <= failed_q ? StatusFailed : StatusOk;
             tx_q.epoch <= act_epoch_q;
             tx_q.op <= act_q.op;

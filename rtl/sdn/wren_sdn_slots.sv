@@ -69,7 +69,7 @@ module wren_sdn_slots
     input  logic                                      adopting_i,
     output logic                                      synced_o,
     // Events
-    output logic                                      start_event_o,
+    output logic             [    ShootdownWidth-1:0] start_event_o,
     output logic             [                   1:0] retransmit_o,
     output logic             [                   1:0] give_up_o,
     output logic                                      stray_ack_o,
@@ -151,6 +151,19 @@ module wren_sdn_slots
     msg.sync = sync;
     msg.status = StatusOk;
     msg.op = op;
+    return msg;
+  endfunction
+
+  // Build a cancel message
+  function automatic inv_msg_t cancel_msg(logic [TileWidth-1:0] tile, wren_slot_e slot,
+                                          logic [ReqNumWidth-1:0] reqnum);
+    inv_msg_t msg;
+    msg = '0;
+    msg.msg = InvCancel;
+    msg.dst = '0;
+    msg.src = tile;
+    msg.slot = slot;
+    msg.reqnum = reqnum;
     return msg;
   endfunction
 
@@ -251,8 +264,7 @@ module wren_sdn_slots
         if (give_up[slot]) begin
           state_q[slot] <= SlotIdle;
           req_valid_q[slot] <= 1'b1;
-          req_q[slot].msg <= InvCancel;
-          req_q[slot].resend <= 1'b0;
+          req_q[slot] <= cancel_msg(req_q[slot].src, req_q[slot].slot, req_q[slot].reqnum);
         end else if (timeout[slot] && (state_q[slot] == SlotWait)) begin
           req_valid_q[slot] <= 1'b1;
           if (!req_valid_q[slot] || req_ready_i[slot]) begin
@@ -399,7 +411,8 @@ module wren_sdn_slots
   assign cmd_rsp_o.status = fabric_failed ? StatusFailed : cmd_status_q;
   assign cluster_in_ack_o = cluster_in_ack_q;
   assign cluster_in_ack_failed_o = cluster_in_ack_q && cluster_in_ack_failed_q;
-  assign start_event_o = take_fence || take_cmd || take_inbound;
+  assign start_event_o = ShootdownWidth'(take_fence) + ShootdownWidth'(take_cmd) +
+      ShootdownWidth'(take_inbound);
   for (genvar slot = 0; slot < NumSlots; slot++) begin : gen_retransmit
     assign retransmit_o[slot] = retransmit[slot];
     assign give_up_o[slot] = give_up[slot];
