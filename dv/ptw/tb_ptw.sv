@@ -253,6 +253,11 @@ module tb_ptw;
         || (pte[62:61] != 0 && !pbmte);
   endfunction
 
+  // Bits that a non-leaf entry of either stage must leave clear: N, PBMT, D, A and U
+  function automatic bit nonleaf_reserved(logic [63:0] pte);
+    return pte[63] || pte[62:61] != 0 || pte[7] || pte[6] || pte[4];
+  endfunction
+
   // Independent G-stage walk, Sv39x4 and Sv48x4
   function automatic gref_t ref_gwalk(int view, int ci, logic [PpnWidth-1:0] gppn,
                                       wren_access_e access, bit mxr);
@@ -296,7 +301,7 @@ module tb_ptw;
         return r;
       end
       if (pte[1] || pte[3]) break;
-      if (i == 0 || pte[63] || pte[62:61] != 0) begin
+      if (i == 0 || nonleaf_reserved(pte)) begin
         r.fault = FaultGuest;
         return r;
       end
@@ -407,8 +412,9 @@ module tb_ptw;
     while (1) begin
       pte_gpa = GpaWidth'({a, 12'h000} + 56'((vpn >> (9 * i)) & 9'h1ff) * 8);
       host = a;
+      // Reading a VS-stage PTE is an implicit load at the G stage, where MXR has no effect
       if (c.two_stage) begin
-        g = ref_gwalk(view, ci, a, AccLoad, needs.mxr);
+        g = ref_gwalk(view, ci, a, AccLoad, 1'b0);
         r.update |= g.update;
         if (g.fault != FaultNone) begin
           r.fault = g.fault;
@@ -429,7 +435,7 @@ module tb_ptw;
         return r;
       end
       if (pte[1] || pte[3]) break;
-      if (i == 0 || pte[63] || pte[62:61] != 0) begin
+      if (i == 0 || nonleaf_reserved(pte)) begin
         r.fault = FaultPage;
         return r;
       end
@@ -462,7 +468,7 @@ module tb_ptw;
       end
       // Writing a VS-stage PTE is an implicit store at the G stage
       if (c.two_stage) begin
-        g = ref_gwalk(view, ci, a, AccStore, needs.mxr);
+        g = ref_gwalk(view, ci, a, AccStore, 1'b0);
         r.update |= g.update;
         if (g.fault != FaultNone) begin
           r.fault = g.fault;
@@ -845,7 +851,7 @@ module tb_ptw;
       pte = mem_read(-1, addr);
       if (pte == 0) continue;
       case ($urandom_range(
-          0, 9
+          0, 10
       ))
         0: pte[0] = 1'b0;
         1: pte[2:1] = 2'b10;
@@ -856,6 +862,7 @@ module tb_ptw;
         6: pte[10+$urandom_range(0, 3)] ^= 1'b1;
         7: pte[3:1] = 3'b000;
         8: pte[4] ^= 1'b1;
+        9: pte[$urandom_range(0, 1) ? 6 : 7] = 1'b1;
         default: pte[6] = 1'b0;
       endcase
       write_group(addr, pte);
@@ -1549,7 +1556,10 @@ module tb_ptw;
           end
         end
         if (walk_rsp.fault_shared && walk_rsp.leaf_valid) fail("walk result both shared and leaf");
-        if (!ok && (walk_rsp.nofill || walk_rsp.epoch != epoch)) begin
+        // A result registered between a page-table change and the edge that takes its mark was
+        // read before the change
+        if (!ok && (walk_rsp.nofill || walk_rsp.epoch != epoch || change_pending
+                    || cycle <= last_mark_cycle + 1)) begin
           for (int s = 0; s < snapshots.size(); s++) begin
             ref_t rs;
             rs = ref_walk(s, w.ci, w.req.req.vpn, w.req.req.needs);
@@ -2218,6 +2228,257 @@ module tb_ptw;
     finish_test("directed sizes and faults", start_errors);
   endtask
 
+  // Queue one walk with the given needs and wait for its answer
+  task automatic walk_with(int ci, logic [VpnWidth-1:0] vpn, wren_needs_t needs);
+    walk_t w;
+    w.ci  = ci;
+    w.req = make_req(ci, vpn, needs);
+    pending.push_back(w);
+    wait_idle(20000);
+  endtask
+
+  function automatic int unsigned reads_of(logic [55:0] addr);
+    return reads_at.exists(addr) ? reads_at[addr] : 0;
+  endfunction
+
+  // Slot of a G-stage table below the given non-leaf entry
+  function automatic logic [55:0] gslot_below(logic [63:0] pte, logic [PpnWidth-1:0] gppn,
+                                              int level);
+    return {pte[53:10], 12'h000} + 56'((gppn >> (9 * (level - 1))) & 44'h1ff) * 8;
+  endfunction
+
+  // D, A or U in a non-leaf entry of either stage is a fault, with no read below the entry
+  task automatic test_nonleaf_dau();
+    int unsigned start_errors;
+    int unsigned dau_bit[3];
+    string dau_name[3];
+    int single_ci[4];
+    int guest_ci[2];
+    wren_needs_t n;
+    int k;
+    int unsigned reads_before;
+    start_errors = errors;
+    setup_contexts(1);
+    last_result.delete();
+    dau_bit = '{7, 6, 4};
+    dau_name = '{"D", "A", "U"};
+    single_ci = '{0, 1, 4, 5};
+    guest_ci = '{4, 5};
+    n = '0;
+    n.access = AccLoad;
+    n.priv = PrivU;
+    k = 0;
+
+    // Sv39 and Sv48 single stage, then the VS stage over Sv39x4 and Sv48x4
+    foreach (single_ci[s]) begin
+      int ci;
+      int top;
+      ci  = single_ci[s];
+      top = (contexts[ci].mode == ModeSv48) ? 3 : 2;
+      for (int level = top; level >= 1; level--) begin
+        foreach (dau_bit[b]) begin
+          logic [VpnWidth-1:0] vpn;
+          logic [PpnWidth-1:0] ppn;
+          logic [55:0] addr;
+          logic [55:0] below;
+          logic [63:0] pte;
+          string what;
+          vpn = VpnWidth'(k + 1) << (9 * top);
+          ppn = 44'h5_0000 + 44'(k);
+          void'(map_page(ci, vpn, 0, 0, ppn, 10'h0d3, 2'd0, 0));
+          if (contexts[ci].two_stage) begin
+            void'(gmap_page(ci, ppn, 0, 0, 44'h6_0000 + 44'(k), 10'h0d7));
+          end
+          addr = table_slot(ci, vpn, level, 0);
+          pte = mem_read(-1, addr);
+          below = slot_addr(table_host(ci, pte[53:10]), vpn, level - 1);
+          mem[addr] = pte | (64'd1 << dau_bit[b]);
+          what = $sformatf("context %0d, %s in the level %0d entry", ci, dau_name[b], level);
+          reads_before = reads_of(below);
+          walk_with(ci, vpn, n);
+          expect_result(ci, vpn, FaultPage, '0, 0, what);
+          if (reads_of(below) != reads_before) begin
+            fail($sformatf("%s: the level %0d entry was read", what, level - 1));
+          end
+          k++;
+        end
+      end
+    end
+
+    // G stage of the final guest-physical page, Sv39x4 with a Bare VS stage and Sv48x4
+    guest_ci = '{6, 5};
+    foreach (guest_ci[s]) begin
+      int ci;
+      int top;
+      int gtop;
+      ci   = guest_ci[s];
+      top  = (contexts[ci].mode == ModeSv48) ? 3 : 2;
+      gtop = (contexts[ci].g_mode == ModeSv48) ? 3 : 2;
+      for (int level = gtop; level >= 1; level--) begin
+        foreach (dau_bit[b]) begin
+          logic [VpnWidth-1:0] vpn;
+          logic [PpnWidth-1:0] gppn;
+          logic [55:0] addr;
+          logic [55:0] below;
+          logic [63:0] pte;
+          string what;
+          gppn = 44'(k + 8) << (9 * gtop);
+          void'(gmap_page(ci, gppn, 0, 0, 44'h6_0000 + 44'(k), 10'h0d7));
+          if (contexts[ci].mode == ModeBare) begin
+            vpn = VpnWidth'(gppn);
+          end else begin
+            vpn = VpnWidth'(k + 1) << (9 * top);
+            void'(map_page(ci, vpn, 0, 0, gppn, 10'h0d3, 2'd0, 0));
+          end
+          addr = gtable_slot(ci, gppn, level);
+          pte = mem_read(-1, addr);
+          below = gslot_below(pte, gppn, level);
+          mem[addr] = pte | (64'd1 << dau_bit[b]);
+          what = $sformatf("context %0d, %s in the G-stage level %0d entry of the final page", ci,
+                           dau_name[b], level);
+          reads_before = reads_of(below);
+          walk_with(ci, vpn, n);
+          expect_result(ci, vpn, FaultGuest, GpaWidth'({gppn, 12'h000}), 0, what);
+          if (reads_of(below) != reads_before) begin
+            fail($sformatf("%s: the level %0d entry was read", what, level - 1));
+          end
+          k++;
+        end
+      end
+    end
+
+    // G stage of the first VS-stage table below the root, Sv39x4 and Sv48x4
+    guest_ci = '{4, 5};
+    foreach (guest_ci[s]) begin
+      int ci;
+      int top;
+      int gtop;
+      ci   = guest_ci[s];
+      top  = (contexts[ci].mode == ModeSv48) ? 3 : 2;
+      gtop = (contexts[ci].g_mode == ModeSv48) ? 3 : 2;
+      for (int level = gtop; level >= 1; level--) begin
+        foreach (dau_bit[b]) begin
+          logic [VpnWidth-1:0] vpn;
+          logic [PpnWidth-1:0] region;
+          logic [PpnWidth-1:0] gppn;
+          logic [55:0] addr;
+          logic [55:0] below;
+          logic [63:0] pte;
+          logic [GpaWidth-1:0] gpa;
+          string what;
+          // Place the new VS tables in a G-stage region of their own
+          region = 44'(k + 8) << (9 * gtop);
+          next_guest_table[ci] = region;
+          vpn = VpnWidth'(k + 1) << (9 * top);
+          gppn = 44'h5_0000 + 44'(k);
+          void'(map_page(ci, vpn, 0, 0, gppn, 10'h0d3, 2'd0, 0));
+          void'(gmap_page(ci, gppn, 0, 0, 44'h6_0000 + 44'(k), 10'h0d7));
+          gpa = GpaWidth'({region, 12'h000}) + GpaWidth'(((vpn >> (9 * (top - 1))) & 38'h1ff) * 8);
+          addr = gtable_slot(ci, region, level);
+          pte = mem_read(-1, addr);
+          below = gslot_below(pte, region, level);
+          mem[addr] = pte | (64'd1 << dau_bit[b]);
+          what = $sformatf("context %0d, %s in the G-stage level %0d entry of a VS table", ci,
+                           dau_name[b], level);
+          reads_before = reads_of(below);
+          walk_with(ci, vpn, n);
+          expect_result(ci, vpn, FaultGuest, gpa, 1, what);
+          if (reads_of(below) != reads_before) begin
+            fail($sformatf("%s: the level %0d entry was read", what, level - 1));
+          end
+          k++;
+        end
+      end
+    end
+    finish_test("D, A and U in non-leaf entries", start_errors);
+  endtask
+
+  // The implicit reads of VS-stage tables are checked at the G stage without MXR, so that no
+  // cached table or translation depends on it, while explicit loads keep it
+  task automatic test_mxr_implicit();
+    int unsigned start_errors;
+    int guest_ci[2];
+    wren_access_e accesses[4];
+    start_errors = errors;
+    setup_contexts(1);
+    last_result.delete();
+    pwc_forget_pct = 0;
+    glookup_miss_pct = 0;
+    guest_ci = '{4, 5};
+    accesses = '{AccLoad, AccStore, AccExec, AccHlvx};
+    foreach (guest_ci[s]) begin
+      int ci;
+      int top;
+      int gtop;
+      logic [VpnWidth-1:0] vpn;
+      logic [PpnWidth-1:0] region;
+      logic [PpnWidth-1:0] gppn;
+      logic [GpaWidth-1:0] gpa;
+      ci   = guest_ci[s];
+      top  = (contexts[ci].mode == ModeSv48) ? 3 : 2;
+      gtop = (contexts[ci].g_mode == ModeSv48) ? 3 : 2;
+
+      // Map the VS tables below the root execute-only at the G stage, the data page RWX
+      region = 44'h8 << (9 * gtop);
+      next_guest_table[ci] = region;
+      vpn = (VpnWidth'(1) << (9 * top)) | VpnWidth'('h205);
+      gppn = 44'h5_0000;
+      void'(map_page(ci, vpn, 0, 0, gppn, 10'h0df, 2'd0, 0));
+      void'(gmap_page(ci, gppn, 0, 0, 44'h6_0000, 10'h0df));
+      for (int t = 0; t < top; t++) begin
+        logic [PpnWidth-1:0] host;
+        host = guest_tables[ci][region+44'(t)];
+        mem[gtable_slot(ci, region + 44'(t), 0)] = {10'h0, host, 10'h0d9};
+      end
+      gpa = GpaWidth'({region, 12'h000}) + GpaWidth'(((vpn >> (9 * (top - 1))) & 38'h1ff) * 8);
+
+      // Every access faults on the first table below the root, with MXR 0, then 1, then 0
+      for (int phase = 0; phase < 3; phase++) begin
+        foreach (accesses[a]) begin
+          for (int vs_mxr = 0; vs_mxr < 2; vs_mxr++) begin
+            wren_needs_t n;
+            n = '0;
+            n.access = accesses[a];
+            n.priv = PrivU;
+            n.mxr = phase == 1;
+            n.vs_mxr = vs_mxr[0];
+            walk_with(ci, vpn, n);
+            expect_result(ci, vpn, FaultGuest, gpa, 1,
+                          $sformatf("context %0d, execute-only VS table, access %0d, MXR %0d/%0d",
+                                    ci, accesses[a], n.mxr, n.vs_mxr));
+          end
+        end
+      end
+
+      // An explicit load of an execute-only G-stage page needs mstatus.MXR
+      region = 44'h9 << (9 * gtop);
+      next_guest_table[ci] = region;
+      vpn = (VpnWidth'(2) << (9 * top)) | VpnWidth'('h37);
+      gppn = 44'h5_0001;
+      void'(map_page(ci, vpn, 0, 0, gppn, 10'h0df, 2'd0, 0));
+      void'(gmap_page(ci, gppn, 0, 0, 44'h6_0001, 10'h0d9));
+      for (int phase = 0; phase < 3; phase++) begin
+        for (int vs_mxr = 0; vs_mxr < 2; vs_mxr++) begin
+          wren_needs_t n;
+          string what;
+          n = '0;
+          n.access = AccLoad;
+          n.priv = PrivU;
+          n.mxr = phase == 1;
+          n.vs_mxr = vs_mxr[0];
+          what = $sformatf("context %0d, execute-only data page, MXR %0d, vsstatus.MXR %0d", ci,
+                           n.mxr, n.vs_mxr);
+          walk_with(ci, vpn, n);
+          if (n.mxr) expect_result(ci, vpn, FaultNone, '0, 0, what);
+          else expect_result(ci, vpn, FaultGuest, GpaWidth'({gppn, 12'h000}), 0, what);
+        end
+      end
+    end
+    pwc_forget_pct = 10;
+    glookup_miss_pct = 30;
+    finish_test("MXR and the implicit reads of VS tables", start_errors);
+  endtask
+
 
   // Latest walk result, for the hold tests that follow one walk to its answer
   logic [EpochWidth-1:0] last_rsp_epoch;
@@ -2838,6 +3099,8 @@ module tb_ptw;
 
     test_directed_faults();
     test_directed_nested();
+    test_nonleaf_dau();
+    test_mxr_implicit();
     test_fill_marking();
     test_window();
     test_global_from_pwc();

@@ -81,7 +81,8 @@ module wren_ptw_check
                      || ((pbmt != '0) && !req_q.pbmte);
 
   // Find non-leaf faults
-  assign nonleaf_bad = napot || (pbmt != '0) || (req_q.level == '0);
+  assign nonleaf_bad = napot || (pbmt != '0) || pte[PteDirtyBit] || pte[PteAccessedBit]
+                    || pte[PteUserBit] || (req_q.level == '0);
 
   // Find NAPOT and superpage alignment faults
   assign napot_bad = napot && ((req_q.level != '0) || (ppn[NapotBits-1:0] != NapotLowPpn));

@@ -71,12 +71,13 @@ module wren_ptw_walker_payload
   assign guest = req_i.req.needs.virt;
   assign vmid  = guest ? req_i.req.stage2.vmid : '0;
 
-  // Implicit VS-stage accesses are user loads or stores at the G stage
+  // Implicit VS-stage accesses are user loads or stores at the G stage, on which MXR has no
+  // effect. Only the final translation, an explicit access, takes the request's MXR.
   always_comb begin
     guest_needs_o = '0;
     guest_needs_o.priv = PrivU;
     guest_needs_o.virt = 1'b1;
-    guest_needs_o.mxr = req_i.req.needs.mxr;
+    guest_needs_o.mxr = (purpose_i == GuestFinal) && req_i.req.needs.mxr;
     unique case (purpose_i)
       GuestTable: guest_needs_o.access = AccLoad;
       GuestUpdate: guest_needs_o.access = AccStore;
