@@ -67,7 +67,8 @@ Constraints
 -----------
 
 ``syn/constraint.sdc`` is shared by the tile, the units and the layout runs,
-and has no timing exceptions.
+and has no timing exceptions. Each of its figures carries its reason in the
+file.
 
 .. list-table::
    :header-rows: 1
@@ -76,28 +77,84 @@ and has no timing exceptions.
      - Value
    * - clock ``clk_i`` period
      - 2500 ps (400 MHz)
-   * - input delay, maximum and minimum
-     - 500 ps and 200 ps on every input but ``clk_i``
-   * - output delay, maximum and minimum
-     - 500 ps and 50 ps on every output
+   * - input and output delay, maximum
+     - 500 ps on every input but ``clk_i`` and on every output
+   * - input delay, minimum, ring ports
+     - -170 ps on ``ring_in_i``, ``ring_out_credit_i``, ``up_link_ready_i``
+       and ``down_link_ready_i``
+   * - input delay, minimum, other ports
+     - -70 ps on every other input but ``clk_i``
+   * - output delay, minimum
+     - -30 ps on every output, so each output must hold for 30 ps after the
+       unit's clock
 
 Port delays count from the clock pin of one flop of the unit itself, not
-from the ideal clock edge. Every unit sits on the tile's single clock tree, so
-a neighbouring unit's flop sees about the same insertion delay as the unit's
-own, and the minimum input delay stands for that flop's clock-to-Q and a
-short path. Before clock tree synthesis the reference pin has no insertion
-delay, so synthesis timing is the same as from the ideal edge. After it, the
-flops of a small unit see 70 to 250 ps of insertion delay, and those of
-``wren_l2s``, whose macros spread its flops, about 600 ps. Counted from the
-ideal edge, the minimum input delay of 200 ps left the inputs of
+from the ideal clock edge. Before clock tree synthesis the reference pin has
+no insertion delay, so synthesis timing is the same as from the ideal edge.
+After it, the flops of a small unit see 70 to 250 ps of insertion delay, and
+those of ``wren_l2s``, whose macros spread its flops, about 600 ps. Counted
+from the ideal edge, a minimum input delay of 200 ps left the inputs of
 ``wren_l2s`` 367 ps short of hold after clock tree synthesis, more than the
 flow's hold repair could mend with its buffers.
+
+The minimum delays split the hold window of each boundary, the skew between
+the two clocks plus the receiver's hold time, between its two sides. The
+sender must hold each output for the clock-to-Q and wire that the receiver
+counts on, and the receiver's paths from the port must cover the skew and its
+own hold time. The figures come from the BC Liberty files and the clock trees
+of the unit layouts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Value
+     - Source
+   * - Clock-to-Q of the sending flop
+     - 30 ps
+     - the fastest flop at BC, ``DFFHQNx1`` at 5 ps clock slew and 0.72 fF,
+       32.2 ps, rounded down
+   * - Wire to the neighbour
+     - 0 ps
+     - a neighbour can place its flop against the shared boundary
+   * - Hold time of the receiving flop
+     - up to 18.3 ps
+     - ``DFFASRHQNx1`` at clock slews up to 40 ps, which the timing run
+       takes from the library at each flop
+   * - Skew between two units of one tile
+     - 100 ps
+     - ``wren_ras`` places its flops 78.6 to 93.4 ps from its clock pin at
+       BC, a spread of 16% of its insertion delay, which is taken of the
+       tile tree's 600 ps
+   * - Skew between two tiles
+     - 200 ps
+     - the ring ports join the trees of two tiles, which share no branch, so
+       the skew of each adds
+
+The minimum input delay is the clock-to-Q and wire less the skew: -70 ps
+inside the tile and -170 ps at the ring ports, where ``wren_rni`` of one
+tile faces ``wren_rni`` of the next. The SDC selects the ring inputs by name,
+in ``wren_rni`` and in ``wren_tile``. The ring outputs keep the -30 ps of
+every output, because the receiving tile covers the skew. A link with no logic
+between two flops, such as the ring credit from ``credit_out_q`` of one tile
+into ``credit_q`` of the next, must therefore be padded by hold buffers at
+the receiving inputs. The tile's other ports (AXI, APB, cluster port and
+straps) take the figures of one tile, so the blocks that face them must share
+the tile's tree or meet its skew. The skews are a budget for the trees of
+the tile and the cluster, which are never laid out here. The tile's tree must
+place the flops of every unit, ``wren_l2s`` included, within 100 ps of each
+other at BC, and the flops of ``wren_rni`` at two neighbouring tiles must be
+within 200 ps of each other, the cluster's distribution of ``clk_i``
+included.
 
 Setup is checked at the WC corner (SS, 0.63 V, 100 C) and hold at the BC
 corner (FF, 0.77 V, 25 C). The clock is ideal, no wire load or parasitics are
 applied, and nets are not buffered, so the figures are post-synthesis
-estimates. Recovery and removal checks are left out, because the reset nets
-have no buffer tree before placement. The paths are reported in three groups:
+estimates. The inputs miss hold at BC in these runs, because the hold
+buffers that cover the negative minimum input delays are added only after
+clock tree synthesis, and hold is signed off on the layouts. Recovery and
+removal checks are left out, because the reset nets have no buffer tree
+before placement. The paths are reported in three groups:
 ``clk_i`` for register to register, ``input`` for paths from an input port
 and ``output`` for paths to an output port. A unit's port delays stand for the
 neighbouring units, so its ``input`` and ``output`` paths are only a guide,
@@ -465,7 +522,10 @@ step that ``make pnr`` runs for every unit. Cells count the routed design
 without fill, tap and decap cells, so they include the buffers of placement,
 clock tree and hold repair. Area is the cell area. Slack is in ps, after
 OpenRCX extraction. A "-" marks a unit whose layout on the present RTL has
-not finished.
+not finished. The figures of every unit were measured under the earlier
+minimum port delays, 200 ps at the inputs and 50 ps at the outputs, which
+left the hold window of each boundary unchecked, so each unit is to be laid
+out again under the present constraints.
 
 .. list-table::
    :header-rows: 1
