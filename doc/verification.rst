@@ -829,6 +829,47 @@ load allows.
        after it completes with no hold ended at its limit, and the walk's
        translation. With the reset values written back, every tile and port
        must translate the test's pages
+   * - ``axi_stray_read``
+     - disables the walk caches and the L2 slice on one tile, so that each
+       of its own lookups walks from the root, and measures when the root
+       read's request is accepted (the cycle before ``axi_ar_valid_o``
+       rises) and on which ID. For every offset from 8 cycles before to 24
+       after that acceptance, the memory then answers that ID with an R that
+       was never asked for, about half of them a valid 1 GiB leaf, and
+       holds AR not ready until the stray is taken, so that the ID has
+       nothing outstanding when it arrives. Each lookup must be answered
+       with its own frame from the real R, and the ``AXI`` record must count
+       the stray as its one event, with no other record valid. A wrong
+       translation is flushed with a full fence before the next offset. The
+       test fails an offset that it could not place on the root read's ID
+   * - ``axi_stray_write``
+     - loads pages whose leaf has A clear with ADUE set on a tile without
+       walk caches or L2 slice, and measures how many cycles after the
+       EXOKAY answer of the exclusive read the exclusive write's request is
+       accepted. For each offset from 3 cycles before that acceptance (but
+       after the read's answer) to 6 after it, a B with SLVERR and one with
+       DECERR arrive on the read's ID while AW is held not ready. Each
+       lookup must be answered with its frame, A must be set in memory and
+       the ``AXI`` record must count the stray as its one event
+   * - ``miss_late_answer``
+     - slows the reads of a home tile to 900 cycles and clears its
+       ``ENABLE``, sets ``MISS_CTRL`` of another tile to TIMEOUT 100 with
+       RETRIES 7, then 2, 3, 6 and 15, and loads a page homed there. The
+       load must be answered with an access fault 0 to 64 cycles after its
+       retry limit, while its first request is still inside the home, with
+       a fatal ``MISS_RETRY_D`` record. A load of another page on the same
+       port and home follows at RETRIES 15, with TIMEOUT 100 until as many
+       of its requests have reached the home as bring its generation back
+       to that of the first request, then 4,000. It must be answered with
+       its own frame. The test prints every request and slice response of
+       the two loads with its miss-buffer entry, generation and epoch
+   * - ``vsatp_bare_switch``
+     - maps 64 guest pages under one VMID with hgatp Sv39x4, each straight
+       through the G stage to one frame and through a vsatp Sv39 table with
+       ASID 0 to another. On one tile, 16 pages are loaded with vsatp Bare
+       (ASID 0) and, once answered, with vsatp Sv39, then 16 others in the
+       other order, and the same again with fetches. Every answer must carry
+       the frame of its own vsatp mode
 
 The four ``cluster_ack`` tests were run with the seeds of ``TB_TESTS`` on
 two tiles, and pass on both ring sizes in a full run of the cluster tests.
@@ -843,7 +884,11 @@ that time out complete 3,002 cycles after their handshake.
 
 The testbench can answer every access to an address range with an AXI error,
 or only its writes, and can answer a read that was never issued or send a
-cluster-port acknowledgement with no outbound invalidate outstanding. It can hold one AXI read by address until the test
+cluster-port acknowledgement with no outbound invalidate outstanding. It can
+also send one R or B on an ID with nothing outstanding so that its handshake
+falls in a chosen cycle, given outright or counted from the EXOKAY answer of
+the next exclusive read, and hold the address channel of its kind not ready
+until the stray is taken. It can hold one AXI read by address until the test
 releases it, and
 can flip the parity of one invalidation flit on the link into a tile. The fabric model can also be scripted, so that
 it sends only the acks that a test queues, each in a given cycle and naming a

@@ -63,6 +63,8 @@ module wren_tb_axi_mem
   int unsigned b_wait;
   bit was_in_reset;
   bit reported_in_reset;
+  bit r_stray;
+  bit b_stray;
 
   // The slave port is reset with the tile, so every ready and valid falls with rst_ni
   logic aw_ready;
@@ -90,6 +92,8 @@ module wren_tb_axi_mem
     r_wait = 0;
     b_wait = 0;
     was_in_reset = 1'b1;
+    r_stray = 1'b0;
+    b_stray = 1'b0;
     foreach (id_busy[i]) id_busy[i] = 1'b0;
   end
 
@@ -196,6 +200,9 @@ module wren_tb_axi_mem
     ar_ready <= 1'b0;
     r_wait = 0;
     b_wait = 0;
+    r_stray = 1'b0;
+    b_stray = 1'b0;
+    axi_stray[Tile].armed = 1'b0;
     axi_reads_open[Tile] = 0;
     axi_locked_open[Tile] = 0;
     axi_writes_open[Tile] = 0;
@@ -209,6 +216,18 @@ module wren_tb_axi_mem
     axi_reads_open[Tile] = reads.size() + int'(r_valid);
     axi_locked_open[Tile] = locked + aw_queue.size() + b_queue.size() + int'(b_valid);
     axi_writes_open[Tile] = aw_queue.size() + b_queue.size() + int'(b_valid);
+  endfunction
+
+  // Whether the armed stray of one kind is presented in this cycle, for its handshake in the next
+  function automatic bit stray_due(bit write);
+    return axi_stray[Tile].armed && axi_stray[Tile].write == write && axi_stray[Tile].offered == 0 &&
+           axi_stray[Tile].at != 0 && cycle + 1 >= axi_stray[Tile].at;
+  endfunction
+
+  // Whether the armed stray holds the address channel of its kind
+  function automatic bit stray_holds(bit write);
+    return axi_stray[Tile].armed && axi_stray[Tile].write == write && axi_stray[Tile].hold_address &&
+           axi_stray[Tile].taken == 0;
   endfunction
 
   always @(posedge clk_i) begin
@@ -263,7 +282,19 @@ module wren_tb_axi_mem
 
     // Retire the read data beat
     if (axi_r_valid_o && axi_r_ready_i) begin
-      id_busy[r_current.id] = 1'b0;
+      if (r_stray) begin
+        axi_stray[Tile].taken = cycle;
+        note($sformatf("tile %0d: stray R on ID %0d taken", Tile, r_current.id));
+      end else begin
+        id_busy[r_current.id] = 1'b0;
+
+        // Start the count of a stray that follows an exclusive read
+        if (r_current.lock && axi_r_o.resp == RespExOkay && axi_stray[Tile].armed && axi_stray[Tile].at == 0) begin
+          axi_stray[Tile].at = cycle + longint'(axi_stray[Tile].after_exclusive);
+          if (axi_stray[Tile].id < 0) axi_stray[Tile].id = int'(r_current.id);
+        end
+      end
+      r_stray = 1'b0;
       r_valid <= 1'b0;
       r_wait = 0;
     end else if (axi_r_valid_o && rst_ni && cycle >= up_cycle) begin
@@ -271,8 +302,29 @@ module wren_tb_axi_mem
       if (r_wait == 2) fail($sformatf("tile %0d AXI R held off for more than one cycle", Tile));
     end
 
+    // Present the armed stray ahead of any due read
+    if (!(axi_r_valid_o && !axi_r_ready_i) && stray_due(1'b0)) begin
+      wren_axi_r_t beat;
+      r_current.id = AxiIdWidth'(axi_stray[Tile].id);
+      r_current.addr = 0;
+      r_current.lock = 1'b0;
+      r_current.accepted = cycle;
+      r_current.due = cycle;
+      r_current.early_data = '0;
+      r_current.late = 1'b0;
+      beat.id = r_current.id;
+      beat.last = 1'b1;
+      beat.resp = axi_stray[Tile].resp;
+      beat.data = axi_stray[Tile].data;
+      axi_r_o <= beat;
+      r_valid <= 1'b1;
+      r_stray = 1'b1;
+      axi_stray[Tile].offered = cycle;
+      note($sformatf("tile %0d: memory offers R on ID %0d with no access outstanding, data %h, aimed at cycle %0d", Tile,
+                     beat.id, beat.data, axi_stray[Tile].at));
+
     // Present the next due read, the oldest first and without a stall once one nears its deadline
-    if (!(axi_r_valid_o && !axi_r_ready_i)) begin
+    end else if (!(axi_r_valid_o && !axi_r_ready_i)) begin
       automatic int found = -1;
       automatic int urgent = -1;
       foreach (reads[i]) begin
@@ -377,7 +429,13 @@ module wren_tb_axi_mem
 
     // Retire the write response
     if (axi_b_valid_o && axi_b_ready_i) begin
-      id_busy[b_current.id] = 1'b0;
+      if (b_stray) begin
+        axi_stray[Tile].taken = cycle;
+        note($sformatf("tile %0d: stray B on ID %0d taken", Tile, b_current.id));
+      end else begin
+        id_busy[b_current.id] = 1'b0;
+      end
+      b_stray = 1'b0;
       b_valid <= 1'b0;
       b_wait = 0;
     end else if (axi_b_valid_o && rst_ni && cycle >= up_cycle) begin
@@ -385,8 +443,25 @@ module wren_tb_axi_mem
       if (b_wait == 2) fail($sformatf("tile %0d AXI B held off for more than one cycle", Tile));
     end
 
+    // Present the armed stray ahead of any due write response
+    if (!(axi_b_valid_o && !axi_b_ready_i) && stray_due(1'b1)) begin
+      wren_axi_b_t beat;
+      b_current.id = AxiIdWidth'(axi_stray[Tile].id);
+      b_current.resp = axi_stray[Tile].resp;
+      b_current.accepted = cycle;
+      b_current.due = cycle;
+      b_current.late = 1'b0;
+      beat.id = b_current.id;
+      beat.resp = b_current.resp;
+      axi_b_o <= beat;
+      b_valid <= 1'b1;
+      b_stray = 1'b1;
+      axi_stray[Tile].offered = cycle;
+      note($sformatf("tile %0d: memory offers B on ID %0d with no access outstanding, %s, aimed at cycle %0d", Tile,
+                     beat.id, beat.resp.name(), axi_stray[Tile].at));
+
     // Present the next write response
-    if (!(axi_b_valid_o && !axi_b_ready_i) && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
+    end else if (!(axi_b_valid_o && !axi_b_ready_i) && b_queue.size() > 0 && b_queue[0].due <= cycle) begin
       wren_axi_b_t beat;
       b_current = b_queue.pop_front();
       beat.id = b_current.id;
@@ -401,8 +476,8 @@ module wren_tb_axi_mem
     end
 
     // Draw channel backpressure, and take the data of a write address that nears its deadline
-    ar_ready <= chance(ar_ready_pct[Tile]);
-    aw_ready <= chance(aw_ready_pct[Tile]);
+    ar_ready <= chance(ar_ready_pct[Tile]) && !stray_holds(1'b0);
+    aw_ready <= chance(aw_ready_pct[Tile]) && !stray_holds(1'b1);
     w_ready <= chance(w_ready_pct[Tile]) || (aw_queue.size() > 0 && deadline(aw_queue[0].accepted) <= cycle + LatencyMargin);
     check_age();
     count_open();

@@ -221,6 +221,38 @@ package wren_tb_pkg;
   int unsigned axi_stray_reads[MaxTiles];
   int unsigned axi_drain;
 
+  // One response that a tile's memory model sends on an ID with nothing outstanding, with its handshake in
+  // a chosen cycle. The cycle is given outright, or counted from the handshake of the next exclusive read
+  // answered EXOKAY, whose ID the stray then takes when its ID is negative. While the stray is armed and
+  // not yet taken, the address channel of its kind can be held not ready.
+  typedef struct {
+    bit armed;
+    bit write;
+    int id;
+    wren_axi_resp_e resp;
+    logic [63:0] data;
+    longint unsigned at;
+    int unsigned after_exclusive;
+    bit hold_address;
+    longint unsigned offered;
+    longint unsigned taken;
+  } axi_stray_t;
+
+  axi_stray_t axi_stray[MaxTiles];
+
+  function automatic void axi_stray_clear(int tile);
+    axi_stray[tile].armed = 1'b0;
+    axi_stray[tile].write = 1'b0;
+    axi_stray[tile].id = 0;
+    axi_stray[tile].resp = RespOkay;
+    axi_stray[tile].data = '0;
+    axi_stray[tile].at = 0;
+    axi_stray[tile].after_exclusive = 0;
+    axi_stray[tile].hold_address = 1'b0;
+    axi_stray[tile].offered = 0;
+    axi_stray[tile].taken = 0;
+  endfunction
+
   // MISS_CTRL of each tile as last written, and its reset value
   logic [31:0] miss_ctrl[MaxTiles];
   logic [31:0] miss_ctrl_reset;
@@ -408,6 +440,7 @@ package wren_tb_pkg;
       range_reads[t] = 0;
       rd_sample_early[t] = 1'b0;
       axi_stray_reads[t] = 0;
+      axi_stray_clear(t);
       cl_ack_delay[t] = 0;
       cl_out_ready_pct[t] = 100;
       cluster_in_q[t].delete();

@@ -2263,6 +2263,7 @@ module wren_tb_tests
   `include "wren_tb_audit.svh"
   `include "wren_tb_ctrl.svh"
   `include "wren_tb_cluster_ack.svh"
+  `include "wren_tb_port_defects.svh"
 
   // Select and run the test
 
@@ -2385,6 +2386,10 @@ module wren_tb_tests
       "cluster_ack_early": fork test_cluster_ack_early(); join
       "cluster_ack_missing": fork test_cluster_ack_missing(); join
       "cluster_ack_reset": fork test_cluster_ack_reset(); join
+      "axi_stray_read": fork test_axi_stray_read(); join
+      "axi_stray_write": fork test_axi_stray_write(); join
+      "miss_late_answer": fork test_miss_late_answer(); join
+      "vsatp_bare_switch": fork test_vsatp_bare_switch(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
