@@ -469,6 +469,10 @@ end, naming the units that failed.
    * - ``NUM_CORES``
      - 3, set by ``PNR_CORES``, to leave room for other jobs on a shared
        machine
+   * - hold buffer budget of ``repair_timing``
+     - 100% of the cells, set by ``syn/hold_repair.tcl`` after clock tree
+       synthesis and global routing, because the flow's 20% stopped the hold
+       repair of ``wren_ras`` at -56.5 ps
 
 .. list-table::
    :header-rows: 1
@@ -476,8 +480,9 @@ end, naming the units that failed.
    * - File in ``build/pnr/<module>/``
      - Contents
    * - ``figures.txt``
-     - slack at both corners, cells, area, utilization, DRC count, unrouted
-       nets, wire length, run time and peak memory
+     - slack at both corners, cells, area, utilization, the earliest and
+       latest clock arrival at a flop at BC, DRC count, unrouted nets, wire
+       length, run time and peak memory
    * - ``summary.txt``
      - the figures measured on the routed design
    * - ``timing.rpt``
@@ -522,10 +527,11 @@ step that ``make pnr`` runs for every unit. Cells count the routed design
 without fill, tap and decap cells, so they include the buffers of placement,
 clock tree and hold repair. Area is the cell area. Slack is in ps, after
 OpenRCX extraction. A "-" marks a unit whose layout on the present RTL has
-not finished. The figures of every unit were measured under the earlier
+not finished. ``wren_ras`` was laid out under the present constraints, on
+the RTL of commit f8da272. Every other unit was measured under the earlier
 minimum port delays, 200 ps at the inputs and 50 ps at the outputs, which
-left the hold window of each boundary unchecked, so each unit is to be laid
-out again under the present constraints.
+left the hold window of each boundary unchecked, so each is to be laid out
+again under the present constraints.
 
 .. list-table::
    :header-rows: 1
@@ -549,13 +555,13 @@ out again under the present constraints.
      - 39.2
      - ``make pnr-unit UNIT=wren_axi``
    * - ``wren_ras``
-     - 5,677
-     - 684
+     - 9,380
+     - 954
      - 0
-     - 1,400.4
-     - 87.1
-     - 1,729.3
-     - 38.9
+     - 1,265.0
+     - 88.2
+     - 1,665.8
+     - 17.1
      - ``make pnr-unit UNIT=wren_ras``
    * - ``wren_pwc``
      - 21,502
@@ -630,22 +636,30 @@ out again under the present constraints.
      - 34.2
      - ``make pnr-unit UNIT=wren_l1d``
 
-``wren_mtq`` and ``wren_sdn`` are not yet laid out on the present RTL.
+Under the present constraints ``wren_ras`` needs 3,703 hold buffers, 3,698
+after clock tree synthesis and 5 after global routing, which raise it from
+5,677 to 9,380 cells and its utilization from 50.6% to 70.6%. Its worst
+hold path at BC runs from ``err_i`` to a record flop, and its tree reaches
+its flops 72.4 to 79.7 ps after ``clk_i`` at BC, within the skew budget of the
+constraints. ``wren_mtq`` and ``wren_sdn`` are not yet laid out on the
+present RTL.
+
 ``wren_ptw`` was laid out on the RTL before the reserve walker, with three
 threads on a machine shared with other builds. The RTL of ``wren_ptw``,
 ``wren_l1i``, ``wren_l1d``, ``wren_rni`` and ``wren_csr`` has changed since
 their layouts (the reserve walker, the release of every tagged answer, the
 direct request's fields, the return of the epoch query and the
 ``FABRIC_CTRL`` register), so their figures are of the earlier RTL and each
-is to be laid out again. ``wren_axi``, ``wren_ras`` and ``wren_pwc`` are
-unchanged.
+is to be laid out again. The RTL of ``wren_axi`` and ``wren_pwc`` is
+unchanged since their layouts.
 
 Every net of the units above with figures is routed and the router reports
 no violation. Utilization is the cell area over the core. Run time covers
 the flow's steps from synthesis to detailed route, and peak memory is the
-largest of any step. ``wren_axi``, ``wren_ras``, ``wren_csr``, ``wren_pwc`` and
-``wren_rni`` ran with two threads (``PNR_CORES=2``) and the two L1s with four, on a machine shared with other
-builds, so the run times are long for the size.
+largest of any step. ``wren_ras`` ran with three threads, ``wren_axi``,
+``wren_csr``, ``wren_pwc`` and ``wren_rni`` with two and the two L1s with
+four, on a machine shared with other builds, so the run times are long for
+the size.
 
 .. list-table::
    :header-rows: 1
@@ -665,11 +679,11 @@ builds, so the run times are long for the size.
      - 1.6 GB
      - ``make pnr-unit UNIT=wren_axi``
    * - ``wren_ras``
-     - 50.6%
+     - 70.6%
      - 0
-     - 18,681
-     - 12 min
-     - 3.2 GB
+     - 31,901
+     - 43 min
+     - 2.9 GB
      - ``make pnr-unit UNIT=wren_ras``
    * - ``wren_pwc``
      - 42.2%

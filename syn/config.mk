@@ -55,3 +55,7 @@ export REMOVE_ABC_BUFFERS = 1
 
 # Repair hold with a small margin, so the routed design keeps positive slack
 export HOLD_SLACK_MARGIN = 20
+
+# Raise the hold buffer budget of the repairs after clock tree synthesis and global routing
+export PRE_CTS_TCL = $(SYN_HOME)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_HOME)/hold_repair.tcl

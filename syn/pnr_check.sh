@@ -65,7 +65,7 @@ wirelength=""
 [ -n "$wirelength" ] || fail "no wire length in $route_log"
 peak_kb=$(cat "$log_dir"/*.log 2>/dev/null | grep -o 'Peak memory: [0-9]*KB' | awk '{ value = substr($3, 1, length($3) - 2) + 0; if (value > peak) peak = value } END { print peak + 0 }')
 [ "$peak_kb" -gt 0 ] || fail "no peak memory in $log_dir"
-for key in cells macros area_um2 core_um2 utilization_pct; do
+for key in cells macros area_um2 core_um2 utilization_pct clock_min_bc_ps clock_max_bc_ps; do
   value=$(figure "$key") || { fail "no $key in $summary"; continue; }
   echo "$key $value" >> "$figures"
 done

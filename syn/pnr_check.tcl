@@ -95,6 +95,30 @@ foreach corner {WC BC} {
       -format end >> $timing_file
   }
 }
+
+# Range of the clock tree's insertion delay at each corner
+# The port skew budget rests on the spread of a unit's own tree, so each run reports it.
+puts "pnr: clock insertion delay at the corners"
+foreach corner {WC BC} {
+  set earliest ""
+  set latest ""
+  foreach path_end [find_timing_paths -corner $corner -path_delay min -to [all_registers -data_pins] \
+    -group_path_count 1000000 -endpoint_path_count 1] {
+    set latency [$path_end target_clk_delay]
+    if { $earliest == "" || $latency < $earliest } {
+      set earliest $latency
+    }
+    if { $latest == "" || $latency > $latest } {
+      set latest $latency
+    }
+  }
+  if { $earliest == "" } {
+    puts "pnr: no register at $corner"
+    continue
+  }
+  puts $summary "clock_min_[string tolower $corner]_ps [sta::format_time $earliest 1]"
+  puts $summary "clock_max_[string tolower $corner]_ps [sta::format_time $latest 1]"
+}
 close $summary
 puts "pnr: summary in $summary_file"
 puts [exec cat $summary_file]
