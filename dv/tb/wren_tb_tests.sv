@@ -2263,6 +2263,7 @@ module wren_tb_tests
   `include "wren_tb_audit.svh"
   `include "wren_tb_ctrl.svh"
   `include "wren_tb_cluster_ack.svh"
+  `include "wren_tb_occupancy.svh"
 
   // Select and run the test
 
@@ -2385,6 +2386,7 @@ module wren_tb_tests
       "cluster_ack_early": fork test_cluster_ack_early(); join
       "cluster_ack_missing": fork test_cluster_ack_missing(); join
       "cluster_ack_reset": fork test_cluster_ack_reset(); join
+      "walker_occupancy": fork test_walker_occupancy(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

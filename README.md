@@ -149,7 +149,7 @@ that the ones it uses are present.
 | Walk rate per slice, two tiles | one walk per 16 cycles or better | 12.5 to 14.3 cycles a walk on seeds 1 to 3 | `test-top2` (walk_rate_slices, walk_rate) |
 | Global single-page invalidate, idle, eight tiles | at most 80 cycles | 63 cycles | `test-top8` (shootdown_load) |
 | Global single-page invalidate, busy, eight tiles | at most 400 cycles | 63 cycles, with 24 lookups offered and 0.75 accepted a cycle and the walkers 100% busy | `test-top8` (shootdown_load) |
-| Walker occupancy, warm single-stage walk, response valid 41 cycles after the request handshake on the walker's memory port, which the unit testbench drives in place of AXI | answer within 48 cycles of the start | 48 cycles from the dispatch handshake to the answer on seeds 1 to 5, the walker free for the next walk 47 cycles after its dispatch (64 warm walks on four walkers in 761 cycles) | `test-ptw` |
+| Walker occupancy, warm single-stage walk, R valid 40 cycles after the AR handshake at the tile's AXI port | answer within 48 cycles of the start | `WALK_CYCLES` rises by 49 for each of 32 walks made one at a time. The AR handshake comes 12 cycles after the lookup handshake, R valid 40 cycles later and the answer 10 cycles after that (62 cycles in all). For 256 walks back to back on the four walkers of one slice it rises by 49.0 a walk, each of the four AXI IDs in use is issued every 49.0 cycles, and the lookups, queued on every tile, are answered 62 to 781 cycles (mean 370) after their handshake on two tiles and 62 to 2,411 (mean 1,189) on eight. Seed 57, the same occupancy on both ring sizes | `test-top2` (walker_occupancy) |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the earlier RTL, before the changes to the hold's release, the cluster port, the reserve walker and the local miss, worst register-to-register slack 629.8 ps (`wren_l1d`); on the present RTL `wren_l1d` (630.3 ps register to register, 181.8 ps from its input `clean_i`) and `wren_l2s` (1,206.7 ps, 653.9 ps at its ports), the other changed units (`wren_l1i`, `wren_rni`, `wren_mtq`, `wren_ptw`, `wren_sdn`, `wren_csr`) not synthesized alone since | `make synth-unit` |
