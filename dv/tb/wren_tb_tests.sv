@@ -2264,6 +2264,7 @@ module wren_tb_tests
   `include "wren_tb_ctrl.svh"
   `include "wren_tb_cluster_ack.svh"
   `include "wren_tb_port_defects.svh"
+  `include "wren_tb_occupancy.svh"
 
   // Select and run the test
 
@@ -2390,6 +2391,7 @@ module wren_tb_tests
       "axi_stray_write": fork test_axi_stray_write(); join
       "miss_late_answer": fork test_miss_late_answer(); join
       "vsatp_bare_switch": fork test_vsatp_bare_switch(); join
+      "walker_occupancy": fork test_walker_occupancy(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
