@@ -627,6 +627,7 @@ module wren_tile
       .fence_rsp_valid_o       (fence_rsp_valid_o),
       .fence_rsp_ready_i       (fence_rsp_ready_i),
       .fence_rsp_o             (fence_rsp_o),
+      .resync_i                (1'b0),
       .cmd_valid_i             (cmd_valid_i),
       .cmd_ready_o             (cmd_ready_o),
       .cmd_i                   (cmd_req_i),

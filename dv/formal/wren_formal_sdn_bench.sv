@@ -215,6 +215,7 @@ module wren_formal_sdn_bench
         .fence_rsp_valid_o       (fence_rsp_valid[tile]),
         .fence_rsp_ready_i       (fence_rsp_ready[tile]),
         .fence_rsp_o             (fence_rsp[tile]),
+        .resync_i                (1'b0),
         .cmd_valid_i             (cmd_valid[tile]),
         .cmd_ready_o             (cmd_ready[tile]),
         .cmd_i                   (cmd_req[tile]),

@@ -21,6 +21,8 @@ module wren_sdn
     output logic                                   fence_rsp_valid_o,
     input  logic                                   fence_rsp_ready_i,
     output fence_rsp_t                             fence_rsp_o,
+    // Sync asked for by the L1s
+    input  logic                                   resync_i,
     // Core command port
     input  logic                                   cmd_valid_i,
     output logic                                   cmd_ready_o,
@@ -348,6 +350,7 @@ module wren_sdn
       .fence_rsp_valid_o       (fence_rsp_valid_o),
       .fence_rsp_ready_i       (fence_rsp_ready_i),
       .fence_rsp_o             (fence_rsp_o),
+      .resync_i                (resync_i),
       .cmd_valid_i             (cmd_valid_i),
       .cmd_ready_o             (cmd_ready_o),
       .cmd_i                   (cmd_i),

@@ -24,6 +24,8 @@ module wren_sdn_slots
     output logic                                      fence_rsp_valid_o,
     input  logic                                      fence_rsp_ready_i,
     output fence_rsp_t                                fence_rsp_o,
+    // Sync asked for by the L1s
+    input  logic                                      resync_i,
     // Core command port
     input  logic                                      cmd_valid_i,
     output logic                                      cmd_ready_o,
@@ -119,6 +121,7 @@ module wren_sdn_slots
   logic [NumSlots-1:0] sent;
   logic [NumSlots-1:0] start_wait;
   logic take_sync;
+  logic take_resync;
   logic sync_complete;
   logic sync_again;
 
@@ -213,7 +216,13 @@ module wren_sdn_slots
   assign sync_again = !sync_complete && (state_q[Originator] == SlotSync) &&
       ((done_match[Originator] && done_i.sync) || timeout[Originator]);
   assign take_sync = !synced_q && (state_q[Originator] == SlotIdle) && (tile_id_i != '0);
-  assign start_wait[Originator] = take_sync || take_fence || take_cmd ||
+
+  // Send a sync that an L1 asks for once both slots are idle and no fence or command waits,
+  // so that the sequencer, which clears the tile's queued requests at a sync, clears nothing.
+  // Tile 0 sends no sync, because its sequencer takes a sync of tile 0 for a catch-up.
+  assign take_resync = resync_i && orig_free && (state_q[Inbound] == SlotIdle) &&
+      !cluster_in_ack_q && !fence_valid_i && !(cmd_valid_i && !cmd_busy_q) && (tile_id_i != '0);
+  assign start_wait[Originator] = take_sync || take_resync || take_fence || take_cmd ||
       ((state_q[Originator] == SlotSync) && done_match[Originator] && !sync_complete);
   assign start_wait[Inbound] = take_inbound;
 
@@ -272,6 +281,16 @@ module wren_sdn_slots
         state_q[Originator] <= SlotIdle;
         req_valid_q[Originator] <= 1'b0;
       end else if (sync_again) begin
+        reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
+        req_valid_q[Originator] <= 1'b1;
+        req_q[Originator] <= request_msg(
+            tile_id_i, SlotOriginator, reqnum_q[Originator] + 1'b1, 1'b0, 1'b1, '0
+        );
+      end
+
+      // Sync for an L1
+      if (take_resync) begin
+        state_q[Originator] <= SlotSync;
         reqnum_q[Originator] <= reqnum_q[Originator] + 1'b1;
         req_valid_q[Originator] <= 1'b1;
         req_q[Originator] <= request_msg(
