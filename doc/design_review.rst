@@ -16,7 +16,9 @@ review of the fix as built added rows 66 to 69. The review of the cluster
 port's stray acknowledgements and of the error record's merge added rows 70
 to 76, and row 77 was seen in a cluster test. The fixes of
 rows 68, 70 to 72 and 77, of the recording of epoch query repeats and of the
-local miss's timing, with their review, added rows 78 to 96. Each row
+local miss's timing, with their review, added rows 78 to 96. The late answer
+of a miss answered at its retry limit (row 97) and the review of its fix
+added rows 97 to 102. Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues.
@@ -1252,6 +1254,85 @@ it stands is listed, with its reason, in the README's known issues.
        tests latency, latency_hops, walk_rate, walk_rate_slices,
        backpressure, reset_first_accesses, dr_credit_reset and dr_mtq_full
        on two tiles, ``make synth-unit`` for ``wren_l1d`` and ``wren_l2s``.
-       ``make synth`` on the present RTL gives the local miss 796.2 ps, but
-       the tile misses 2500 ps by 146.1 ps on the data L1's new release count
-       (row 78), so the check of paths through a unit fails on that path
+       ``make synth`` gave the local miss 796.2 ps, but the tile missed
+       2500 ps by 146.1 ps on the data L1's release count (row 78), which
+       the L1 now counts a cycle after it registers the release events; the
+       full tile has not been synthesized since
+   * - 97
+     - A miss reissued at each expiry while its home still walks its first
+       request ends at its retry limit. Its entry is free, the next miss
+       takes it, and that miss's generations pass the old one's again while
+       its own requests are discarded behind the old request. The old walk's
+       answer then matches the new miss by entry, generation and issue
+       epoch and answers it with the old page's translation (TIMEOUT 100,
+       RETRIES 7, memory 900 cycles per access; also RETRIES 2, 3, 6 and
+       15, and under a fence stream at legal register values).
+     - Critical
+     - Each miss entry keeps the window of generations that may still be
+       answered, from the oldest to the newest sent. The home holds one
+       request of an entry at a time and answers in order, so an answer
+       settles its generation and every older one. An entry is allocated
+       only with an empty window, a fill counts only within the window and
+       from the allocation's epoch on, and no generation is assigned that
+       would give the window two requests of one generation. An answered
+       entry probes its home until the window is empty.
+     - ``test-l1d`` and ``test-l1i`` (answered_reuse, same home and
+       another home, and with ``+long`` the lost answer), fails on the
+       earlier RTL with the old page's PPN; cluster tests of the row below
+   * - 98
+     - The window of a miss that sent eight requests to a slow home is
+       full when the one request inside has its answer dropped by parity.
+       No probe can go out, no fill comes, and the entry keeps its token.
+       Two such entries take both tokens of the home, and misses to it wait
+       for a token with their timers stopped.
+     - Critical
+     - A full window that has had no answer for the quiet time raises the
+       L1's ``resync_o``, and the tile sends a sync when both slots are
+       idle. Once the tile epoch is newer than the entry's issue epoch, the
+       entry starts a new window at a probe with that epoch and counts only
+       answers issued at it or later. An answered entry gives its token back
+       one miss timeout after its answer or probe.
+     - ``test-l1d`` with ``+long`` (answered_reuse lost answer), without
+       the sync, whose request is checked; the sync itself is in no test
+   * - 99
+     - Had the new window started at any broadcast and freed the entry, a
+       stale probe answer of the old miss would name the new miss's current
+       generation with the old issue epoch, force a drop and a restart that
+       settles nothing and finds the window full, and end the new miss at
+       its limit.
+     - Major
+     - The entry is not freed at a broadcast. Only a stuck entry starts a
+       new window, and it stays out of allocation until the probe of the
+       new epoch is answered, which settles every earlier request. A fill
+       that counts always settles before its restart.
+     - ``GenerationWithRoom`` and ``SendPastWindow`` in
+       ``wren_l1_miss_entries``, in every unit and cluster run
+   * - 100
+     - An answered entry that keeps its token until its window empties
+       holds the token for two home service times, past the response bound
+       of the interface specification, and misses behind it wait.
+     - Major
+     - The token is kept one miss timeout after the answer and after each
+       probe. The interface specification (Response bound, Longest answer
+       under legal load) adds the hold: ``B_t = B + 2 * miss_timeout + 32``,
+       11,797,260 cycles shipped, and 4,759,310 for the longest answer.
+     - ``test-l1d`` (follower_token, tokens, orphan_token)
+   * - 101
+     - With ``MISS_CTRL.TIMEOUT`` written to 0 after the miss, an entry
+       whose last requests were discarded would send no probe and keep its
+       entry and token for good.
+     - Major
+     - A probe goes out when the wait starts and after each answer that
+       leaves the window open, whatever the timeout, and a probe that stays
+       unanswered is sent again after the quiet time of 524,287 cycles,
+       which does not depend on the register.
+     - ``test-l1d`` (answered_reuse: the probe after the late answer)
+   * - 102
+     - A late answer and the send of the next generation from the output
+       register can meet in one cycle, and applying only the answer would
+       leave the window empty while that request is on its way.
+     - Minor
+     - The fill is applied first and the send after it in the same cycle.
+       ``SendPastWindow`` asserts that every send lies past the settled
+       window.
+     - ``test-l1d`` (late_fill, discarded_reissue, random)

@@ -259,8 +259,9 @@ acceptance until it is answered, through the wait for the ring, the wait for
 its response, the wait behind another miss to the same page and every
 reissue. It stands still only while the miss waits for a token that its home
 has none left to offer. The timeout restarts only when it expires, and each
-expiry counts a retry. A miss that was sent is then reissued, and a miss that
-the ring has not taken yet goes on waiting. The expiry after
+expiry counts a retry. A miss that was sent is then reissued, unless eight of
+its requests may still be answered, and a miss that the ring has not taken
+yet goes on waiting. The expiry after
 ``miss_retries`` retries answers the request with an access fault and a fatal
 error record. A request that waits behind another miss to the same page keeps
 its own timeout and retries. When that miss reaches its limit, the requests
@@ -268,17 +269,22 @@ behind it that have not reached their own are sent again as one miss, so a
 request is answered with this access fault only at its own last expiry. A
 response that arrives after its miss was reissued still answers it.
 
-A miss whose timeout runs is therefore answered within ``B = (miss_retries +
-1) * miss_timeout + 64`` cycles of taking its token, using the values of the
-miss timeout and retry registers. The wait for a token ends when one of the
-tile's misses that hold a token for the same home is answered, and the L1I
-and L1D take turns at the last free token, so every accepted request is
-answered within ``ceil((l1i_miss_entries + l1d_miss_entries) / C) * B``
-cycles of acceptance, where ``C`` is the smaller of the two token caps. With
-the shipped values (``C`` = 2, ``B`` = 1,048,624) this response bound is
-10,486,240 cycles. A lost request or response, a home tile held in reset and a
-ring that keeps refusing misses all end within it. A miss timeout of 0 turns
-the timeout and the bound off.
+An answered miss whose requests may still be answered keeps its token for one
+miss timeout after its answer and after the probe that it then sends (see
+Admission), and hands it on at most ``2 * miss_timeout + 32`` cycles after its
+answer when the core takes the answer within 16 cycles. A miss whose timeout
+runs is therefore answered within ``B = (miss_retries + 1) * miss_timeout + 64``
+cycles of taking its token, and gives its token back within
+``B_t = B + 2 * miss_timeout + 32``, using the values of the miss timeout and
+retry registers. The wait for a token ends when one of the tile's misses that
+hold a token for the same home gives it back, and the L1I and L1D take turns
+at the last free token, so every accepted request is answered within
+``ceil((l1i_miss_entries + l1d_miss_entries) / C) * B_t`` cycles of
+acceptance, where ``C`` is the smaller of the two token caps. With the shipped
+values (``C`` = 2, ``B_t`` = 1,179,726) this response bound is 11,797,260
+cycles. A lost request or response, a home tile held in reset and a ring that
+keeps refusing misses all end within it. A miss timeout of 0 turns the timeout
+and the bound off.
 
 Longest answer under legal load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -318,8 +324,10 @@ is counted from the end of the one above it.
    * - wait for an admission token
      - the at most 19 other misses of its own tile to the same home take the
        home's two tokens (eight tiles) in turn, so the miss waits for at most
-       nine of them, each served within the service time below
-     - 3,220,992
+       nine of them, each served within the service time below and then
+       keeping its token for up to two miss timeouts and 32 cycles (see
+       Response bound)
+     - 4,400,910
    * - ring, both ways
      - 8 links, at most 32 cycles a link and class
      - 512
@@ -345,7 +353,7 @@ is counted from the end of the one above it.
      - 357,888
    * - longest answer
      -
-     - 3,579,392
+     - 4,759,310
 
 The miss timeout stands still during the wait for a token, so only the last
 six terms, 358,400 cycles, count toward the retry limit of 1,048,560 cycles
@@ -367,13 +375,12 @@ as under Lost messages. That is 596,419 cycles at the shipped values for
 nested walks with every update, and 353,601 for such a walk with no other
 held walk in its slice. A walk that first went to the reserve walker spent
 at most ``W_ad + C`` there before. The miss that waits for the walk is not
-bounded in the same way. An L1 takes the answer of an earlier generation of
-a miss only during its first seven reissues (458,745 cycles at the shipped
-miss timeout) and then only the current generation, so after that the miss
-is answered only by a walk that is dispatched and served within one miss
-timeout. Under such a stream a miss of a context that the fences name can
-therefore reach its retry limit and be answered with an access fault and a
-fatal record. It never hangs.
+bounded in the same way. An L1 takes the answer of any earlier request of a
+miss, but its home discards every request of the miss that arrives while an
+earlier one is inside, and a walk restarted by the stream may not reach its
+answer within ``(miss_retries + 1) * miss_timeout``. Under such a stream a
+miss of a context that the fences name can therefore reach its retry limit
+and be answered with an access fault and a fatal record. It never hangs.
 
 The walks of a context that no fence names are kept apart from this. The
 highest walker of each slice is the reserve walker. It gives a walk that a
@@ -702,10 +709,26 @@ already reached is discarded and recorded in the ``UNEXPECTED`` record as
 uncorrected, with bit 9 of the information set, bit 8 set for a request from
 the tile itself, and bits 7:0 holding the requester's tile, L1 port and
 entry (``{tile, port, entry}``). This happens only after the requester was
-reset, after a miss was answered at its retry limit while its request was
-still inside, or when a request sent for a miss that was already answered
-stays inside for longer than the miss timeout. The requester recovers
-through its miss timeout.
+reset, or when a request of a miss that was already answered stays inside
+for longer than the miss timeout after the answer or after a probe. The
+requester recovers through its miss timeout.
+
+An L1 miss-buffer entry is not given to a new miss while a request of its
+last miss may still be answered, so no answer of one miss ever reaches a
+later miss of the entry. Because a home answers the requests of an entry in
+the order they arrive and discards those that arrive while another is
+inside, an answer shows that every earlier request of the entry was
+answered, discarded or lost. An entry whose miss was answered while later
+requests were outstanding sends its request again as a probe, with the
+entry's next generation and issue epoch, once the core has taken the
+answer, and again after each answer that leaves requests open. The answer
+to a probe is not used. A probe that stays unanswered is sent again after
+524,287 cycles, longer than a home serves a request under legal load. An
+entry whose eight newest requests have all gone unanswered for that long
+cannot tell a new probe from a lost answer, so its tile sends a sync (see
+Shootdown; tile 0 waits for the next broadcast), and once the tile has a
+newer epoch the entry sends the probe with that epoch and takes only answers
+issued at it or later.
 
 The ``UNEXPECTED`` record takes one event a cycle. When events meet in a
 cycle, the tile records an unexpected invalidation message first, then a
@@ -930,6 +953,12 @@ new sync while its broadcast fails at a silent tile would fail again. It is
 sent again with a new number, never with its own, so no sync has two dones,
 and a done from an earlier life of the tile never completes it. A sync never
 gives up.
+
+A tile other than tile 0 also sends a sync when one of its L1s asks for a
+broadcast (see Admission), once neither of its slots has work, because the
+sequencer clears the queued requests of a tile that syncs. Its broadcast
+cleans nothing. Tile 0 sends no sync, so an L1 of tile 0 waits for the next
+broadcast instead.
 
 After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the

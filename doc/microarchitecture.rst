@@ -194,6 +194,11 @@ verification document).
        ``logic [ReleaseCountWidth-1:0]``
      - releases of tagged fills, their ``epoch`` and number (1 to 3),
        registered
+   * - ``resync_o``
+     - out
+     - ``logic``
+     - an answered entry waits for a broadcast (see Window of unanswered
+       generations), registered
 
 A lookup is accepted and compared in cycle 0, and a hit or a fault found
 there is answered in cycle 1. A miss takes the cycles below. While the lookup
@@ -253,18 +258,23 @@ Lookups, fills and cleaning:
   answer is held back from its port, and the entry enters ``MissIssue`` at the
   end of that cycle. A recalled answer is therefore never handed out after
   the cycle of the match. A waiting fault is not recalled.
-* A fill of an earlier generation of the same allocation still answers the
-  miss, in whichever state its reissue is (queued, in the miss output
-  register or sent), because a slice that is slower than the timeout would
-  otherwise never answer in time. Its ``issue_epoch`` must not be older than
-  the allocation, and its ``epoch`` not older than its ``issue_epoch`` or the
-  latest matching invalidation. The reissue then goes out unanswered, and its
-  fill is ignored. After seven reissues of one allocation, when the
-  generation count could wrap, only the current generation is taken. A fill
-  of any other generation is ignored. A fill of the current generation is
-  dropped, and the miss reissued with the next generation, when its
-  ``issue_epoch`` differs from its entry's issue epoch, or when its ``epoch``
-  is older than the entry's issue epoch or its latest matching invalidation.
+* A fill counts for an entry only when its generation lies in the entry's
+  window of unanswered generations and its ``issue_epoch`` is not older than
+  the allocation (see Window of unanswered generations). A fill of an
+  earlier generation of the window still answers the miss, in whichever
+  state its reissue is (queued, in the miss output register or sent),
+  because a slice that is slower than the timeout would otherwise never
+  answer in time. Its ``issue_epoch`` must not be newer than the entry's,
+  and its ``epoch`` not older than its ``issue_epoch`` or the latest
+  matching invalidation. The reissue then goes out unanswered. A fill of the
+  current generation is dropped, and the miss reissued with the next
+  generation, when its ``issue_epoch`` differs from its entry's issue epoch,
+  or when its ``epoch`` is older than the entry's issue epoch or its latest
+  matching invalidation. A fill that names a sent miss (``MissWait``) but
+  does not count for it shows that the home has just let go of an earlier
+  request of the entry, which may have made it discard the current one, so
+  the miss is reissued at once while its window has room. Any other fill is
+  ignored.
 * An earlier generation's fill whose ``issue_epoch`` passes the check above
   but whose ``epoch`` is older than its ``issue_epoch`` or the latest
   matching invalidation is dropped as well. When the miss was sent
@@ -281,9 +291,9 @@ Lookups, fills and cleaning:
   (``MissIssue``) without an admission token and ``issue_ok_i`` is low for
   its home (see below). A follower holds no token and keeps its timer
   running, because its leader may hold the home's last one. Each expiry
-  counts a retry, and reissues the miss when it was sent. A miss that is
-  queued, held in the miss output register or following a leader only
-  counts the retry. The expiry after ``ctrl.miss_retries`` retries answers
+  counts a retry, and reissues the miss when it was sent and its window has
+  room. A miss that is queued, held in the miss output register or
+  following a leader, or whose window is full, only counts the retry. The expiry after ``ctrl.miss_retries`` retries answers
   the entry with an access fault and a fatal retry event, one entry a
   cycle. A request already in the miss output register is still sent, and
   its fill is ignored (see Admission tokens for the token it holds).
@@ -335,6 +345,53 @@ Lookups, fills and cleaning:
   two cycles after the fill, and the older ones are dropped, because their
   hold has ended.
 
+Window of unanswered generations:
+
+A home admits a request of an L1 entry only while no other request of the
+entry is inside it, and answers each request that it admits once. The
+requests of an entry reach its home in the order they are sent, and the
+home's answers come back in the order they leave it. An answer therefore
+settles its own request and every request of the entry sent before it:
+those were answered earlier, discarded by the home, or lost. Every request
+of one allocation goes to one home.
+
+* Each entry keeps the oldest generation that may still be answered
+  (``open_q``) and the number of generations from it to the newest one sent
+  (``unanswered_q``, 0 to 8). The send on the miss port (``send_valid_i``,
+  with the entry and generation of the flit) and a fill that counts for the
+  entry update them in the same cycle, the fill first: a fill of generation
+  ``x`` leaves ``open = x + 1``, and a send of generation ``s`` then leaves
+  ``s - open + 1`` generations, or 1 with ``open = s`` when none was left.
+* A generation is assigned (an allocation, a restart or a probe) only while
+  the window is empty or ``gen_q - open_q`` is below 7, so the eight
+  generations of the requester field never name two requests that may
+  still be answered. An expiry that finds the window full counts its retry
+  and does not reissue. A restart caused by a fill that counts always has
+  room, because that fill settles at least one generation.
+* An entry is free for a new miss only when its window is empty and nothing
+  of it waits to be sent (``drain`` is high while it is answered and its
+  window is not empty, a probe waits or its request waits in the miss output
+  register). So no answer of an earlier miss of the entry can reach a later
+  one.
+* Once its answer is taken, an entry that waits sends its request again as
+  a probe, with the next generation and its own issue epoch: at the start
+  of the wait, and after each fill that settles part of its window and
+  leaves the rest open, one probe at a time. The probe reaches the home
+  after every earlier request, so its answer settles the window. The answer
+  is not installed and answers nothing. A probe that stays unanswered is
+  sent again only after the quiet time, eight laps of the timer (524,287
+  cycles), which is longer than the longest home service time under legal
+  load, because a probe sent while the previous one is still walked would
+  be discarded and keep the window open.
+* A full window that has been quiet for that long may wait on a request
+  whose answer was lost, and its generations cannot tell a new probe from
+  it. The entry then raises ``resync_o``, and the tile sends a sync when
+  both of its shootdown slots are idle (see Shootdown engine). When the
+  tile epoch is newer than the entry's issue epoch, the entry takes the
+  tile epoch as its allocation and issue epoch, empties its window and
+  sends a probe. Only fills issued at that epoch or later count from then,
+  so the probe's answer settles every request sent before it.
+
 Admission tokens:
 
 The miss buffer is the tile's ledger of admission tokens. A request is sent
@@ -349,20 +406,17 @@ and a token bit.
   eligible. At most one entry takes a token in a cycle, so arbitration offers
   no entry without a token while the direct path issues.
 * The entry keeps the token through every reissue, including one on a
-  dropped fill of an earlier generation, and gives it back when it is
-  answered, by a fill or at the retry limit. A follower holds no token,
-  and an entry that issues again as its own miss after a fill, or after a
-  recall, takes a new one.
+  dropped fill of an earlier generation, until it is answered, by a fill or
+  at the retry limit. A follower holds no token, and an entry that issues
+  again as its own miss after a fill, or after a recall, takes a new one.
 * An entry whose request still waits in the miss output register keeps its
   token until the request leaves, and is not allocated again before then,
   because the home counts that request as inside.
-* An answered entry that may still have a request inside its home keeps
-  its token and is not allocated again. This is the case when a request
-  leaves the miss output register after the entry was answered, or when a
-  fill of an earlier generation answers the entry after a later generation
-  was sent. The hold ends with the next fill for the entry, whatever its
-  generation, or ``miss_timeout`` cycles after it starts, and raises no
-  retry event. With a ``miss_timeout`` of 0 only the fill ends it.
+* An answered entry whose window is not empty keeps its token for
+  ``miss_timeout`` cycles after its answer and after each probe, because a
+  request of it may be inside the home, and then gives it back. A probe
+  without a token takes one like a miss. With a ``miss_timeout`` of 0 the
+  token goes back with the answer.
 * ``tokens_used_o`` counts the registered token bits and the token taken in
   the cycle, so a token taken in a cycle is counted from the next cycle on,
   and a token given back is counted for one cycle more. The next state of
@@ -1446,6 +1500,14 @@ its information, and the request register is loaded with ``InvCancel``. A
 matching done in the same cycle masks every trigger, so the slot neither
 repeats nor gives up. A sync is sent again with the next number, and its done
 ends it whatever its status once ``epoch_valid`` or ``adopting`` is high.
+
+An L1 that waits for a broadcast raises ``resync_i``. The originator slot
+of a tile other than tile 0 then sends a sync, once both slots are idle, no
+done is owed to the core and no fence or command is offered, because the
+sequencer clears the queued requests and kept dones of a tile that syncs.
+The sync's broadcast gives every tile a new epoch. Tile 0 sends no sync,
+because its sequencer would take it for a catch-up, so an L1 of tile 0 waits
+for the next broadcast.
 
 A release from an L1 is loaded into a release register and leaves through
 the ring output as an ``InvRelease`` to tile 0, or inside the tile on tile

@@ -336,12 +336,12 @@ its requirement, the measured value and PASS or FAIL.
 Every test also runs the checks of the bus models. The core model fails a
 lookup that is not answered within the response bound of the interface
 specification, which the testbench works out from the configuration as
-``ceil((l1i_miss_entries + l1d_miss_entries) / C) * ((miss_retries + 1) *
-miss_timeout + 64)``, with ``C`` the smaller of the two token caps. That is
-3,145,872 cycles on two tiles and 10,486,240 on eight. The core model takes
+``ceil((l1i_miss_entries + l1d_miss_entries) / C) * ((miss_retries + 3) *
+miss_timeout + 96)``, with ``C`` the smaller of the two token caps. That is
+3,539,178 cycles on two tiles and 11,797,260 on eight. The core model takes
 every response within 16 cycles of its valid, and the memory model fails an
 access that it has not answered within ``mem_latency_bound`` cycles of its
-address handshake. The longest answer under legal load (3,579,392 cycles
+address handshake. The longest answer under legal load (4,759,310 cycles
 on eight tiles) is not checked, because most tests fence far more often than legal
 load allows.
 
@@ -481,7 +481,7 @@ load allows.
        (Longest answer under legal load, 353,082 at the shipped values on
        eight tiles), that the lookup is answered once with its translation
        and no ``MISS_RETRY_D`` record, since that bound ends before the
-       458,745 cycles after which the L1 takes only the current generation,
+       retry limit of 1,048,560 cycles,
        that every A and D bit the walk needs is set, and that no hold ends
        at its limit
    * - ``hold_slow_queue``

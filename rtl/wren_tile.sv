@@ -264,6 +264,8 @@ module wren_tile
   logic drelease_valid;
   logic [EpochWidth-1:0] drelease_epoch;
   logic [ReleaseCountWidth-1:0] drelease_count;
+  logic iresync;
+  logic dresync;
   logic walk_hold_held;
   logic held_valid;
   logic [HoldCountWidth-1:0] held_count;
@@ -313,7 +315,8 @@ module wren_tile
       .miss_event_o      (events.miss[0]),
       .release_valid_o   (irelease_valid),
       .release_epoch_o   (irelease_epoch),
-      .release_count_o   (irelease_count)
+      .release_count_o   (irelease_count),
+      .resync_o          (iresync)
   );
 
   // Data TLB
@@ -352,7 +355,8 @@ module wren_tile
       .miss_event_o      (events.miss[2:1]),
       .release_valid_o   (drelease_valid),
       .release_epoch_o   (drelease_epoch),
-      .release_count_o   (drelease_count)
+      .release_count_o   (drelease_count),
+      .resync_o          (dresync)
   );
 
   // Ring interface
@@ -627,7 +631,7 @@ module wren_tile
       .fence_rsp_valid_o       (fence_rsp_valid_o),
       .fence_rsp_ready_i       (fence_rsp_ready_i),
       .fence_rsp_o             (fence_rsp_o),
-      .resync_i                (1'b0),
+      .resync_i                (iresync || dresync),
       .cmd_valid_i             (cmd_valid_i),
       .cmd_ready_o             (cmd_ready_o),
       .cmd_i                   (cmd_req_i),

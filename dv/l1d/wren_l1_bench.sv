@@ -18,7 +18,7 @@ module wren_l1_bench
   localparam int unsigned DropAnswerBound = 40;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
   localparam longint MaxAge = 3000;
-  localparam longint WatchdogCycles = 400000;
+  localparam longint WatchdogCycles = 1500000;
   localparam int unsigned MaxErrorsShown = 40;
   localparam int unsigned TileId = 5;
   localparam int unsigned Homes = Cfg.num_tiles;
@@ -132,6 +132,7 @@ module wren_l1_bench
   logic release_valid;
   logic [EpochWidth-1:0] release_epoch;
   logic [ReleaseCountWidth-1:0] release_count;
+  logic resync;
 
   // Model state
   ctx_t ctxs[NumCtx];
@@ -146,6 +147,7 @@ module wren_l1_bench
   bit lost_last[logic [VpnWidth-1:0]];
   int lossy_sender[logic [VpnWidth-1:0]];
   bit lossy_stores[logic [VpnWidth-1:0]];
+  bit limit_allowed[logic [VpnWidth-1:0]];
   answer_seen_t answer_log[$];
   longint cycle = 0;
   longint last_latency = 0;
@@ -182,7 +184,7 @@ module wren_l1_bench
   bit hold_fills = 1'b0;
   bit stale_in_window = 1'b0;
   bit home_lag = 1'b0;
-  bit home_discards = 1'b0;
+  bit home_discards = 1'b1;
   longint lag_until = Never;
   logic [EpochWidth-1:0] lag_epoch;
   bit traffic_on = 1'b0;
@@ -250,7 +252,8 @@ module wren_l1_bench
         .miss_event_o      (miss_event),
         .release_valid_o   (release_valid),
         .release_epoch_o   (release_epoch),
-        .release_count_o   (release_count)
+        .release_count_o   (release_count),
+        .resync_o          (resync)
     );
   end else begin : g_dut
     wren_l1i #(
@@ -288,7 +291,8 @@ module wren_l1_bench
         .miss_event_o      (miss_event[0]),
         .release_valid_o   (release_valid),
         .release_epoch_o   (release_epoch),
-        .release_count_o   (release_count)
+        .release_count_o   (release_count),
+        .resync_o          (resync)
     );
   end
 
@@ -297,16 +301,15 @@ module wren_l1_bench
     for (int h = 0; h < Homes; h++) issue_ok[h] = 32'(tokens_used[h]) < token_cap;
   end
 
-  // Count the requests of the watched home between their miss and their fill
+  // Count the requests of the watched home that its model holds
   always @(posedge clk) begin
     if (rst_n && (token_home >= 0)) begin
-      if (sample_miss && (home_hash(
-              sample_miss_data.vpn, '0, TileBits
-          ) == TileWidth'(token_home))) begin
-        token_inflight++;
-      end
-      if (sample_fill && (home_hash(fill_vpn, '0, TileBits) == TileWidth'(token_home))) begin
-        token_inflight--;
+      token_inflight = 0;
+      foreach (walks[w]) begin
+        if (!walks[w].lose && (home_hash(walks[w].req.vpn, '0, TileBits) == TileWidth'(token_home)))
+        begin
+          token_inflight++;
+        end
       end
       if (token_inflight > token_inflight_max) token_inflight_max = token_inflight;
       if (32'(tokens_used[token_home]) > token_cap) begin
@@ -526,7 +529,8 @@ module wren_l1_bench
       end
     end
     vpn  = pend.req.vaddr[PageOffsetWidth+:VpnWidth];
-    lost = lossy.exists(vpn) || lossy_sender.exists(vpn) || lossy_stores.exists(vpn);
+    lost = lossy.exists(vpn) || lossy_sender.exists(vpn) || lossy_stores.exists(vpn) ||
+        limit_allowed.exists(vpn);
     if (!legal && (got.fault == FaultAccess) && (ring_refuses || lost)) legal = 1'b1;
     if (!legal) begin
       fail({
@@ -921,12 +925,14 @@ module wren_l1_bench
           item.lose = 1'b1;
         end
 
-        // Discard a request whose entry still has an earlier one inside the home
+        // Discard a request whose entry still has an earlier one inside the same home
         if (home_discards) begin
           foreach (walks[w]) begin
             if (!walks[w].lose && (walks[w].req.requester.tile == sample_miss_data.requester.tile)
                 && (walks[w].req.requester.port == sample_miss_data.requester.port)
-                && (walks[w].req.requester.entry == sample_miss_data.requester.entry)) begin
+                && (walks[w].req.requester.entry == sample_miss_data.requester.entry)
+                && (home_hash(walks[w].req.vpn, '0, TileBits) == home_hash(vpn, '0, TileBits)))
+            begin
               item.lose = 1'b1;
             end
           end
@@ -1008,7 +1014,8 @@ module wren_l1_bench
       if (quiet >= 8) return;
       step(1);
     end
-    fail("traffic did not settle");
+    fail($sformatf("traffic did not settle: %0d lookups, %0d walks, miss %0d", outstanding.size(),
+                   walks.size(), miss_valid));
   endtask
 
   // Count misses to a page since a cycle
@@ -1017,6 +1024,28 @@ module wren_l1_bench
     count = 0;
     foreach (miss_log[m]) begin
       if ((miss_log[m].cycle > since) && (miss_log[m].req.vpn == vpn)) count++;
+    end
+    return count;
+  endfunction
+
+  // Count misses to a page sent up to the last answer of that page since a point in the log.
+  // An answered entry may send its request again afterwards while it waits for its answers.
+  function automatic int misses_answered(longint since, int from, logic [VpnWidth-1:0] vpn);
+    longint last_answer;
+    int count;
+    last_answer = since;
+    for (int a = from; a < answer_log.size(); a++) begin
+      if ((answer_log[a].req.vaddr[PageOffsetWidth+:VpnWidth] == vpn) &&
+          (answer_log[a].answered > last_answer)) begin
+        last_answer = answer_log[a].answered;
+      end
+    end
+    count = 0;
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle > since) && (miss_log[m].cycle <= last_answer) &&
+          (miss_log[m].req.vpn == vpn)) begin
+        count++;
+      end
     end
     return count;
   endfunction
@@ -1499,6 +1528,9 @@ module wren_l1_bench
     set_version(r, 1'b1, 1'b1, 1'b1);
     hold_fills = 1'b1;
 
+    // The answers are made by hand, so the home discards nothing
+    home_discards = 1'b0;
+
     // Fill of another generation to a waiting miss: owed, and the miss is issued again
     page = regions[r].base;
     mark = cycle;
@@ -1580,6 +1612,8 @@ module wren_l1_bench
     walks.delete();
     hold_fills = 1'b0;
     settle(400);
+    home_discards = 1'b1;
+    reset_unit(1);
     finish_test("release", start_errors);
   endtask
 
@@ -1656,6 +1690,7 @@ module wren_l1_bench
   // Lost responses time out, reissue and end in an access fault
   task automatic test_timeout();
     int start_errors;
+    int from;
     int r;
     longint mark;
     logic [VpnWidth-1:0] page;
@@ -1666,24 +1701,29 @@ module wren_l1_bench
     page = regions[r].base;
     lossy[page] = 1'b1;
     mark = cycle;
+    from = answer_log.size();
     for (int p = 0; p < Ports; p++) send(p, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
     settle(Timeout * (Retries + 3));
-    if (misses_since(mark, page) != Retries + 1) begin
-      fail($sformatf("%0d misses for a lost page, want %0d", misses_since(mark, page), Retries + 1
-           ));
+    if (misses_answered(mark, from, page) != Retries + 1) begin
+      fail($sformatf(
+           "%0d misses for a lost page, want %0d", misses_answered(mark, from, page), Retries + 1));
     end
     if (retry_events != 1) fail($sformatf("%0d retry events, want 1", retry_events));
     lossy.delete();
 
-    // A late first answer loses to the reissue
+    // Clear the entries that wait for the lost answers
+    reset_unit(1);
+
+    // A late first answer of a slow page answers the miss after one reissue
     deliver_latency_max = 0;
     read_latency_min = Timeout + 20;
     mark = cycle;
+    from = answer_log.size();
     send(0, HostSv48, page, DataSide ? AccLoad : AccExec, PrivS);
     for (int i = 0; (i < 100) && (misses_since(mark, page) == 0); i++) step(1);
     read_latency_min = 0;
     settle(Timeout * 4);
-    if (misses_since(mark, page) != 2) fail("slow answer did not cause one reissue");
+    if (misses_answered(mark, from, page) != 2) fail("slow answer did not cause one reissue");
     deliver_latency_max = 4;
     finish_test("timeout", start_errors);
   endtask
@@ -1707,7 +1747,8 @@ module wren_l1_bench
   endfunction
 
   // Check that an access fault came at the request's own last expiry, within the bound
-  function automatic void check_limit_answer(string name, answer_seen_t seen);
+  function automatic void check_limit_answer(string name, answer_seen_t seen,
+                                             longint wait_token = 0);
     longint latency;
     latency = seen.answered - seen.accepted;
     if (seen.fault != FaultAccess) begin
@@ -1717,7 +1758,7 @@ module wren_l1_bench
       fail($sformatf(
            "%s failed after %0d cycles, before its own %0d expiries", name, latency, Retries + 1));
     end
-    if (latency > longint'((Retries + 1) * Timeout + 64)) begin
+    if (latency > longint'((Retries + 1) * Timeout + 64) + wait_token) begin
       fail($sformatf("%s failed after %0d cycles, past the bound", name, latency));
     end
   endfunction
@@ -1772,7 +1813,15 @@ module wren_l1_bench
     if (retry_events - events_before != 1) begin
       fail($sformatf("%0d retry events, want 1", retry_events - events_before));
     end
-    misses = misses_since(mark, page);
+    // Count the leader's misses up to its answer, after which its entry may probe
+    misses = 0;
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle > mark) && (miss_log[m].req.vpn == page) &&
+          ((int'(miss_log[m].req.requester.entry) != lossy_sender[page]) ||
+           ((found.size() != 0) && (miss_log[m].cycle <= found[0].answered)))) begin
+        misses++;
+      end
+    end
     if (misses != Retries + 2) begin
       fail($sformatf(
            "%0d misses, want %0d from the leader and one for both followers", misses, Retries + 2));
@@ -1798,6 +1847,7 @@ module wren_l1_bench
     foreach (found[k]) check_limit_answer($sformatf("lookup %0d of a lost page", k), found[k]);
     if (retry_events == events_before) fail("no retry event");
     lossy.delete();
+    reset_unit(1);
     finish_test("follower_takeover", start_errors);
   endtask
 
@@ -1851,6 +1901,7 @@ module wren_l1_bench
   // Fills slower than the timeout still answer, here while a hit waits in the response register
   task automatic test_late_fill();
     int start_errors;
+    int from;
     int hit_region;
     int miss_region;
     int retries_before;
@@ -1879,6 +1930,7 @@ module wren_l1_bench
         read_latency_min = late * Timeout + 20;
         retries_before = retry_events;
         mark = cycle;
+        from = answer_log.size();
         send(p, HostSv39, page, access, PrivS);
         send(p, HostSv39, cached, access, PrivS);
         step(late * Timeout + 40);
@@ -1891,11 +1943,11 @@ module wren_l1_bench
         hold_ready[p] = 1'b0;
         settle(Timeout * (Retries + 3));
         read_latency_min = 0;
-        if (misses_since(mark, page) != late + 1) begin
+        if (misses_answered(mark, from, page) != late + 1) begin
           fail($sformatf(
                "%0d misses for a slow page on port %0d, want %0d",
-               misses_since(
-                   mark, page
+               misses_answered(
+                   mark, from, page
                ),
                p,
                late + 1
@@ -1992,7 +2044,10 @@ module wren_l1_bench
                found[k].answered - found[k].accepted);
     end
     if (found.size() != 2) fail($sformatf("%0d answers for two lookups", found.size()));
-    foreach (found[k]) check_limit_answer($sformatf("lookup %0d of a lost page", k), found[k]);
+    // The follower may wait for the token that the answered leader keeps for its probe
+    foreach (found[k]) begin
+      check_limit_answer($sformatf("lookup %0d of a lost page", k), found[k], 2 * Timeout + 32);
+    end
     lossy.delete();
     token_cap = Cfg.l1d_miss_entries;
     finish_test("follower_token", start_errors);
@@ -2101,7 +2156,6 @@ module wren_l1_bench
     page = regions[r].base;
 
     // Walk the first generation past one timeout, so that its reissue is discarded
-    home_discards = 1'b1;
     hold_fills = 1'b1;
     read_latency_min = Timeout + 20;
     read_latency_max = 0;
@@ -2144,7 +2198,6 @@ module wren_l1_bench
     epoch = clean.epoch;
     window_open = 1'b0;
     settle(400);
-    home_discards = 1'b0;
     read_latency_max = 4;
     deliver_latency_max = 4;
 
@@ -2202,6 +2255,244 @@ module wren_l1_bench
     end
     if (retry_events != events_before) fail("retry event for a miss with retries left");
     finish_test("discarded_reissue", start_errors);
+  endtask
+
+  // Find a page of a single-stage 4 KiB region other than a given one, on or off a home
+  function automatic int reuse_region(int other, bit same_home, output int c);
+    logic [TileWidth-1:0] home;
+    home = home_hash(regions[other].base, '0, TileBits);
+    foreach (regions[r]) begin
+      c = regions[r].ctx;
+      if ((r != other) && ((c == HostSv39) || (c == HostSv48)) && (regions[r].size == Size4K) &&
+          (regions[r].vs_size == Size4K) &&
+          ((home_hash(regions[r].base, '0, TileBits) == home) == same_home)) begin
+        return r;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Run one miss A to its retry limit while its first request is still walked, then a miss B
+  // of another page on the same port. A's late answer must reach no later miss, and A's entry
+  // must not take B while A's requests may still be answered.
+  task automatic reuse_case(string name, bit same_home, int b_latency);
+    int ra;
+    int rb;
+    int ca;
+    int cb;
+    int from;
+    int entry_a;
+    int entry_b;
+    longint mark;
+    longint limit_at;
+    logic [VpnWidth-1:0] page_a;
+    logic [VpnWidth-1:0] page_b;
+    answer_seen_t found[$];
+    wren_access_e access;
+    access = DataSide ? AccLoad : AccExec;
+    ra = find_region(HostSv39, regions[0].base);
+    ca = HostSv39;
+    rb = reuse_region(ra, same_home, cb);
+    if (rb < 0) begin
+      fail($sformatf("%s: no 4 KiB page for B", name));
+      return;
+    end
+    set_version(ra, 1'b1, 1'b1, 1'b1);
+    set_version(rb, 1'b1, 1'b1, 1'b1);
+    settle(400);
+    page_a = regions[ra].base;
+    page_b = regions[rb].base;
+    $display("%s: A %h on home %0d, B %h on home %0d", name, page_a, home_hash(page_a, '0, TileBits
+             ), page_b, home_hash(page_b, '0, TileBits));
+
+    // Walk A's first request slowly, and discard its reissues at the home
+    deliver_latency_max = 0;
+    read_latency_max = 0;
+    read_latency_min = 1500;
+    ctrl.miss_timeout = TimeoutWidth'(100);
+    ctrl.miss_retries = RetryWidth'(7);
+    from = answer_log.size();
+    mark = cycle;
+    limit_allowed[page_a] = 1'b1;
+    send(0, ca, page_a, access, PrivS);
+    for (int i = 0; (i < 1200) && (answer_log.size() == from); i++) step(1);
+    read_latency_min = b_latency;
+    limit_at = cycle;
+    answers_of(from, page_a, found);
+    if ((found.size() != 1) || (found[0].fault != FaultAccess)) begin
+      fail($sformatf("%s: A not answered with an access fault at its retry limit", name));
+    end
+    entry_a = -1;
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle > mark) && (miss_log[m].req.vpn == page_a) && (entry_a < 0)) begin
+        entry_a = int'(miss_log[m].req.requester.entry);
+      end
+    end
+    $display("%s: A answered at cycle %0d after %0d misses from entry %0d", name, limit_at - mark,
+             misses_since(mark, page_a), entry_a);
+
+    // Miss B on the same port with a long timeout while A's first request is still inside
+    ctrl.miss_timeout = TimeoutWidth'(4000);
+    ctrl.miss_retries = RetryWidth'(15);
+    from = answer_log.size();
+    send(0, cb, page_b, access, PrivS);
+    for (int i = 0; (i < 4000) && (answer_log.size() == from); i++) step(1);
+    answers_of(from, page_b, found);
+    entry_b = -1;
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle > limit_at) && (miss_log[m].req.vpn == page_b) && (entry_b < 0)) begin
+        entry_b = int'(miss_log[m].req.requester.entry);
+      end
+    end
+    if (found.size() != 1) begin
+      fail($sformatf("%s: %0d answers for B", name, found.size()));
+    end else begin
+      $display("%s: B answered at cycle %0d from entry %0d, fault %0d", name,
+               found[0].answered - mark, entry_b, found[0].fault);
+    end
+    if (entry_b == entry_a) begin
+      fail($sformatf("%s: B took entry %0d while A's first request was still walked", name,
+                     entry_a));
+    end
+
+    // Let A's entry settle, then restore the knobs
+    read_latency_min = 0;
+    settle(12000);
+    limit_allowed.delete();
+    read_latency_max = 4;
+    deliver_latency_max = 4;
+    ctrl.miss_timeout = TimeoutWidth'(Timeout);
+    ctrl.miss_retries = RetryWidth'(Retries);
+  endtask
+
+  // A miss whose first answer is lost after its window filled keeps its entry and token, asks
+  // for a broadcast once its wait has been quiet, and after the broadcast sends its request
+  // again under the new epoch, whose answer frees the entry
+  task automatic reuse_lost_case(string name);
+    int ra;
+    int rb;
+    int cb;
+    int from;
+    int entry_a;
+    int entry_b;
+    int home;
+    bit probed;
+    longint mark;
+    longint waited;
+    logic [VpnWidth-1:0] page_a;
+    logic [VpnWidth-1:0] page_b;
+    answer_seen_t found[$];
+    wren_access_e access;
+    access = DataSide ? AccLoad : AccExec;
+    ra = find_region(HostSv39, regions[0].base);
+    rb = reuse_region(ra, 1'b1, cb);
+    set_version(ra, 1'b1, 1'b1, 1'b1);
+    set_version(rb, 1'b1, 1'b1, 1'b1);
+    settle(400);
+    page_a = regions[ra].base;
+    page_b = regions[rb].base;
+    home = int'(home_hash(page_a, '0, TileBits));
+
+    // Lose the answer of A's first request after the retry limit
+    deliver_latency_max = 0;
+    read_latency_max = 0;
+    read_latency_min = 1500;
+    ctrl.miss_timeout = TimeoutWidth'(100);
+    ctrl.miss_retries = RetryWidth'(7);
+    mark = cycle;
+    limit_allowed[page_a] = 1'b1;
+    send(0, HostSv39, page_a, access, PrivS);
+    step(1000);
+    read_latency_min = 0;
+    entry_a = -1;
+    foreach (walks[w]) begin
+      if ((walks[w].req.vpn == page_a) && !walks[w].lose) begin
+        walks[w].lose = 1'b1;
+        entry_a = int'(walks[w].req.requester.entry);
+      end
+    end
+    step(1000);
+    $display("%s: A from entry %0d, %0d misses, first answer lost", name, entry_a, misses_since(
+             mark, page_a));
+
+    // B gets another entry
+    from = miss_log.size();
+    send(0, cb, page_b, access, PrivS);
+    settle(2000);
+    entry_b = -1;
+    for (int m = from; m < miss_log.size(); m++) begin
+      if ((miss_log[m].req.vpn == page_b) && (entry_b < 0)) begin
+        entry_b = int'(miss_log[m].req.requester.entry);
+      end
+    end
+    if (entry_b == entry_a) fail($sformatf("%s: B took entry %0d of A", name, entry_a));
+
+    // Wait for the request for a broadcast
+    waited = cycle;
+    for (int i = 0; (i < 600000) && !resync; i++) begin
+      if ((i % 100000) == 0) $display("%s: waiting for the broadcast request, cycle %0d", name, cycle);
+      step(1);
+    end
+    waited = cycle - waited;
+    $display("%s: broadcast asked for after %0d cycles", name, waited);
+    if (!resync) fail($sformatf("%s: no broadcast asked for", name));
+
+    // The broadcast restarts A's window at a probe under the new epoch
+    mark = cycle;
+    fence('{kind: FenceSfenceVma, use_addr: 1'b1, use_id: 1'b0, full: 1'b0, vpn: '1, asid: '0,
+            vmid: '0}, 2);
+    probed = 1'b0;
+    for (int i = 0; (i < 2000) && !probed; i++) begin
+      foreach (miss_log[m]) begin
+        if ((miss_log[m].cycle > mark) && (miss_log[m].req.vpn == page_a) &&
+            (miss_log[m].req.epoch == epoch)) begin
+          probed = 1'b1;
+        end
+      end
+      step(1);
+    end
+    settle(400);
+    $display("%s: after the broadcast, probe %0d, tokens of home %0d: %0d, request %0d", name,
+             probed, home, tokens_used[home], resync);
+    if (!probed) fail($sformatf("%s: no probe under the new epoch", name));
+    if (resync) fail($sformatf("%s: still asking for a broadcast", name));
+
+    // The probe's answer emptied the window, so the entry is free and sends nothing more
+    mark = cycle;
+    step(2000);
+    if (misses_since(mark, page_a) != 0) begin
+      fail($sformatf("%s: A's entry still probes", name));
+      foreach (miss_log[m]) begin
+        if ((miss_log[m].cycle > mark - 2500) && (miss_log[m].req.vpn == page_a) && (m % 50 == 0))
+        begin
+          $display("%s: miss at %0d entry %0d gen %0d epoch %0d", name, miss_log[m].cycle,
+                   miss_log[m].req.requester.entry, miss_log[m].req.requester.gen,
+                   miss_log[m].req.epoch);
+        end
+      end
+    end
+    read_latency_max = 4;
+    deliver_latency_max = 4;
+    ctrl.miss_timeout = TimeoutWidth'(Timeout);
+    ctrl.miss_retries = RetryWidth'(Retries);
+    limit_allowed.delete();
+    settle(400);
+  endtask
+
+  task automatic test_answered_reuse();
+    int start_errors;
+    start_errors = errors;
+    $display("test answered_reuse: late answers of a miss answered at its retry limit");
+    reuse_case("answered_reuse same home", 1'b1, 0);
+    reuse_case("answered_reuse other home", 1'b0, 1200);
+    // The lost answer waits out the quiet time of about 524,000 cycles, so only the runs
+    // given +long make it
+    if ($test$plusargs("long")) begin
+      reuse_lost_case("answered_reuse lost answer");
+    end else begin
+      $display("answered_reuse: lost answer case skipped without +long");
+    end
+    finish_test("answered_reuse", start_errors);
   endtask
 
   // A ring that never takes a miss still gets every lookup answered within the bound
@@ -2689,6 +2980,8 @@ module wren_l1_bench
     test_follower_token();
     test_orphan_token();
     test_discarded_reissue();
+    test_answered_reuse();
+    retry_events = 0;
     parity_events = 0;
     injections = 0;
     test_parity();

@@ -5,13 +5,14 @@ package wren_tb_pkg;
 
   // Cycles from acceptance within which every lookup is answered with the reset values of the miss
   // timeout and retry limit (Interface specification, Response bound). A miss that waits for an admission
-  // token waits for at most the answers of the misses ahead of it on that home's tokens.
+  // token waits for at most the misses ahead of it on that home's tokens, each of which gives its token
+  // back up to two miss timeouts and 32 cycles after its answer.
   function automatic int unsigned response_bound(wren_cfg_t cfg);
     int unsigned remote_tokens = cfg.mtq_entries / cfg.num_tiles;
     int unsigned own_tokens = cfg.mtq_entries - (cfg.num_tiles - 1) * remote_tokens;
     int unsigned token_cap = (own_tokens < remote_tokens) ? own_tokens : remote_tokens;
     int unsigned miss_entries = cfg.l1i_miss_entries + cfg.l1d_miss_entries;
-    int unsigned miss_bound = (cfg.miss_retries + 1) * cfg.miss_timeout + 64;
+    int unsigned miss_bound = (cfg.miss_retries + 3) * cfg.miss_timeout + 96;
     return (miss_entries + token_cap - 1) / token_cap * miss_bound;
   endfunction
 

@@ -63,7 +63,10 @@ module wren_l1
     // Starvation hold release
     output logic                         release_valid_o,
     output logic [       EpochWidth-1:0] release_epoch_o,
-    output logic [ReleaseCountWidth-1:0] release_count_o
+    output logic [ReleaseCountWidth-1:0] release_count_o,
+
+    // Broadcast wanted by an answered miss whose answer may be lost
+    output logic resync_o
 );
 
   // Decoded lookups
@@ -284,6 +287,7 @@ module wren_l1
       .release_valid_o(release_valid_o),
       .release_epoch_o(release_epoch_o),
       .release_count_o(release_count_o),
+      .resync_o       (resync_o),
       .err_retry_o    (err_retry_o)
   );
 

@@ -65,6 +65,9 @@ module wren_l1_miss
     output logic [       EpochWidth-1:0] release_epoch_o,
     output logic [ReleaseCountWidth-1:0] release_count_o,
 
+    // Broadcast wanted by an answered miss whose answer may be lost
+    output logic resync_o,
+
     // Errors
     output wren_err_t err_retry_o
 );
@@ -107,7 +110,9 @@ module wren_l1_miss
   logic [NumPorts-1:0][TileWidth-1:0] alloc_home;
   logic [NumPorts-1:0] alloc_ok;
   logic [Entries-1:0] drain_q;
-  logic [Entries-1:0] drain_d;
+  logic [Entries-1:0] keep_token_d;
+  logic [Entries-1:0] probe;
+  logic [Entries-1:0] probe_d;
 
   // Issue
   logic [Entries-1:0] issue_request;
@@ -165,11 +170,11 @@ module wren_l1_miss
     return index;
   endfunction
 
-  // Arbitrate misses for the output register. A miss without a token competes only when its
-  // home has one to give and the direct issue takes none in the same cycle.
+  // Arbitrate misses and probes for the output register. One without a token competes only
+  // when its home has one to give and the direct issue takes none in the same cycle.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      issue_request[i] = (state_q[i] == MissIssue) &&
+      issue_request[i] = ((state_q[i] == MissIssue) || probe[i]) &&
           (token_q[i] || (issue_ok_i[home_q[i]] && !direct_valid));
     end
   end
@@ -318,8 +323,8 @@ module wren_l1_miss
       free[i] = state_q[i] == MissFree;
     end
 
-    // Keep an entry whose request still waits in the output register or may be inside its
-    // home, because it keeps its token until then
+    // Keep an entry whose request still waits in the output register or may still be
+    // answered, because it keeps its token until then
     if (out_valid_q) free[out_index_q] = 1'b0;
     free &= ~drain_q;
     remaining = free;
@@ -366,52 +371,61 @@ module wren_l1_miss
       .Entries   (Entries),
       .Port      (Port)
   ) u_entries (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .alloc_valid_i  (alloc_valid_i),
-      .alloc_i        (alloc_i),
-      .slot_i         (slot),
-      .direct_i       (direct_port),
-      .follows_i      (follows),
-      .follow_index_i (follow_index),
-      .alloc_home_i   (alloc_home),
-      .miss_ready_i   (miss_ready_i),
-      .issue_load_i   (issue_load),
-      .issue_grant_i  (issue_grant),
-      .issue_sent_i   (issue_sent),
-      .out_index_i    (out_index_q),
-      .token_i        (token_q),
-      .issue_ok_i     (issue_ok_i),
-      .taken_i        (taken),
-      .fill_valid_i   (fill_valid_i),
-      .fill_i         (fill_i),
-      .clean_valid_i  (clean_valid_i),
-      .clean_i        (clean_i),
-      .epoch_i        (epoch_i),
-      .tile_id_i      (tile_id_i),
-      .ctrl_i         (ctrl_i),
-      .state_o        (state_q),
-      .state_next_o   (state_d),
-      .port_o         (port_q),
-      .gen_o          (gen_q),
-      .issue_epoch_o  (issue_q),
-      .req_o          (req_q),
-      .answer_o       (answer_q),
-      .home_o         (home_q),
-      .home_next_o    (home_d),
-      .fill_for_o     (fill_for),
-      .fill_accept_o  (fill_accept),
-      .fill_join_o    (fill_join),
-      .leader_req_o   (leader_req),
-      .at_limit_o     (at_limit),
-      .limit_pick_o   (limit_pick),
-      .limit_index_o  (limit_index),
-      .recall_o       (recall),
-      .drain_o        (drain_q),
-      .drain_next_o   (drain_d),
-      .release_valid_o(release_valid),
-      .release_epoch_o(release_epoch),
-      .release_count_o(release_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid_i),
+      .alloc_i          (alloc_i),
+      .slot_i           (slot),
+      .direct_i         (direct_port),
+      .follows_i        (follows),
+      .follow_index_i   (follow_index),
+      .alloc_home_i     (alloc_home),
+      .miss_ready_i     (miss_ready_i),
+      .issue_load_i     (issue_load),
+      .issue_grant_i    (issue_grant),
+      .issue_sent_i     (issue_sent),
+      .out_valid_i      (out_valid_q),
+      .out_index_i      (out_index_q),
+      .out_valid_next_i (out_valid_d),
+      .out_index_next_i (out_index_d),
+      .send_valid_i     (miss_valid_o && miss_ready_i),
+      .send_entry_i     (miss_req_o.requester.entry),
+      .send_gen_i       (miss_req_o.requester.gen),
+      .token_i          (token_q),
+      .issue_ok_i       (issue_ok_i),
+      .taken_i          (taken),
+      .fill_valid_i     (fill_valid_i),
+      .fill_i           (fill_i),
+      .clean_valid_i    (clean_valid_i),
+      .clean_i          (clean_i),
+      .epoch_i          (epoch_i),
+      .tile_id_i        (tile_id_i),
+      .ctrl_i           (ctrl_i),
+      .state_o          (state_q),
+      .state_next_o     (state_d),
+      .port_o           (port_q),
+      .gen_o            (gen_q),
+      .issue_epoch_o    (issue_q),
+      .req_o            (req_q),
+      .answer_o         (answer_q),
+      .home_o           (home_q),
+      .home_next_o      (home_d),
+      .fill_for_o       (fill_for),
+      .fill_accept_o    (fill_accept),
+      .fill_join_o      (fill_join),
+      .leader_req_o     (leader_req),
+      .at_limit_o       (at_limit),
+      .limit_pick_o     (limit_pick),
+      .limit_index_o    (limit_index),
+      .recall_o         (recall),
+      .drain_o          (drain_q),
+      .keep_token_next_o(keep_token_d),
+      .probe_o          (probe),
+      .probe_next_o     (probe_d),
+      .resync_o         (resync_o),
+      .release_valid_o  (release_valid),
+      .release_epoch_o  (release_epoch),
+      .release_count_o  (release_count)
   );
 
   // Load the miss output register
@@ -439,16 +453,17 @@ module wren_l1_miss
     end
   end
 
-  // Take a token when a miss without one is selected to issue, and keep it through reissues
-  // until the miss is answered. A request that is still in the output register keeps the
-  // token of its entry until it leaves, and an answered entry keeps it while a request of it
-  // may be inside the home, because the home counts that request against the tile's cap.
+  // Take a token when a miss or probe without one is selected to issue, and keep it through
+  // reissues until the miss is answered. A request that is still in the output register keeps
+  // the token of its entry until it leaves, and an answered entry keeps it for one miss
+  // timeout after its answer and after each probe, because the home counts a request inside
+  // it against the tile's cap.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       token_take[i] = !token_q[i] && ((direct_valid && direct_slot[i]) ||
           (issue_load && issue_grant[i]));
       token_d[i] = token_take[i] ||
-          (token_q[i] && (joinable(state_d[i]) || drain_d[i] ||
+          (token_q[i] && (joinable(state_d[i]) || keep_token_d[i] ||
                           (out_valid_d && (out_index_d == IndexWidth'(i)))));
     end
   end
@@ -456,7 +471,7 @@ module wren_l1_miss
   // Wait for a token while queued without one
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      token_want[i] = (state_q[i] == MissIssue) && !token_q[i];
+      token_want[i] = ((state_q[i] == MissIssue) || probe[i]) && !token_q[i];
     end
   end
 
@@ -579,12 +594,13 @@ module wren_l1_miss
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !token_take[i] || issue_ok_i[home_d[i]]);
 
-    DrainKeepsToken :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !drain_q[i] || token_q[i]);
+    ProbeOnlyWhileWaiting :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !probe[i] || (drain_q[i] && (state_q[i] == MissFree)));
 
     WantFollowsNextState :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> token_want[i] == $past(
-        (state_d[i] == MissIssue) && !token_d[i]
+        ((state_d[i] == MissIssue) || probe_d[i]) && !token_d[i]
     ));
   end
 

@@ -11,7 +11,8 @@ module wren_l1_miss_entries
     parameter int unsigned Entries = 4,
     parameter wren_port_e Port = PortI,
     localparam int unsigned PortWidth = index_width(NumPorts),
-    localparam int unsigned IndexWidth = index_width(Entries)
+    localparam int unsigned IndexWidth = index_width(Entries),
+    localparam int unsigned LapWidth = 3
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
@@ -32,7 +33,15 @@ module wren_l1_miss_entries
     input logic                  issue_load_i,
     input logic [   Entries-1:0] issue_grant_i,
     input logic                  issue_sent_i,
+    input logic                  out_valid_i,
     input logic [IndexWidth-1:0] out_index_i,
+    input logic                  out_valid_next_i,
+    input logic [IndexWidth-1:0] out_index_next_i,
+
+    // Requests leaving on the miss port
+    input logic                      send_valid_i,
+    input logic [MissIndexWidth-1:0] send_entry_i,
+    input logic [      GenWidth-1:0] send_gen_i,
 
     // Admission tokens
     input logic [      Entries-1:0] token_i,
@@ -81,9 +90,13 @@ module wren_l1_miss_entries
     // Answers held back for a recall
     output logic [Entries-1:0] recall_o,
 
-    // Answered entries whose request may be inside the home
+    // Answered entries that a request may still answer, their probes and the broadcast that
+    // one of them waits for
     output logic [Entries-1:0] drain_o,
-    output logic [Entries-1:0] drain_next_o,
+    output logic [Entries-1:0] keep_token_next_o,
+    output logic [Entries-1:0] probe_o,
+    output logic [Entries-1:0] probe_next_o,
+    output logic               resync_o,
 
     // Releases of the sequencer's hold
     output logic                         release_valid_o,
@@ -110,10 +123,6 @@ module wren_l1_miss_entries
   logic [Entries-1:0][TimeoutWidth-1:0] timer_d;
   logic [Entries-1:0][RetryWidth-1:0] retries_q;
   logic [Entries-1:0][RetryWidth-1:0] retries_d;
-  logic [Entries-1:0][GenWidth-1:0] first_gen_q;
-  logic [Entries-1:0][GenWidth-1:0] first_gen_d;
-  logic [Entries-1:0][GenWidth-1:0] span_q;
-  logic [Entries-1:0][GenWidth-1:0] span_d;
   logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_q;
   logic [Entries-1:0][EpochWidth-1:0] alloc_epoch_d;
   wren_l1_miss_t [Entries-1:0] req_q;
@@ -174,11 +183,34 @@ module wren_l1_miss_entries
   logic [Entries-1:0] recall_d;
   logic [Entries-1:0] recall_q;
 
-  // Requests left at the home
+  // Generations that may still be answered
+  logic [Entries-1:0][GenWidth-1:0] open_q;
+  logic [Entries-1:0][GenWidth-1:0] open_d;
+  logic [Entries-1:0][GenWidth:0] unanswered_q;
+  logic [Entries-1:0][GenWidth:0] unanswered_d;
+  logic [Entries-1:0][GenWidth-1:0] open_settled;
+  logic [Entries-1:0][GenWidth:0] unanswered_settled;
+  logic [Entries-1:0] fill_in_window;
+  logic [Entries-1:0] fill_settles;
+  logic [Entries-1:0] fill_foreign;
+  logic [Entries-1:0] room;
+
+  // Answered entries waiting for their requests, probes and new bases
   logic [Entries-1:0] drain_q;
   logic [Entries-1:0] drain_d;
-  logic [Entries-1:0] drain_start;
-  logic [Entries-1:0] drain_end;
+  logic [Entries-1:0] probe_q;
+  logic [Entries-1:0] probe_d;
+  logic [Entries-1:0] probe_due;
+  logic [Entries-1:0] probed_q;
+  logic [Entries-1:0] probed_d;
+  logic [Entries-1:0] quiet;
+  logic [Entries-1:0] stuck;
+  logic [Entries-1:0] epoch_passed_q;
+  logic [Entries-1:0] rebase;
+  logic resync_q;
+  logic [Entries-1:0][LapWidth-1:0] laps_q;
+  logic [Entries-1:0][LapWidth-1:0] laps_d;
+  logic [Entries-1:0] keep_token_d;
 
   // Releases owed for tagged answers that a waiting entry could not take
   logic [Entries-1:0] owed_q;
@@ -230,12 +262,11 @@ module wren_l1_miss_entries
     end
   end
 
-  // Check the fill against its entry. The answer to a request of the same allocation that a
-  // timeout abandoned is still taken while the reissue is on its way, because a slice slower
-  // than the timeout would otherwise never answer in time. It must have been issued no earlier
-  // than the allocation and read after the latest matching invalidation. Other generations
-  // are ignored without a reissue. Late answers are given up once the generations of one
-  // allocation could wrap.
+  // Check the fill against its entry. Only a generation that may still be answered counts.
+  // The answer to a request of the same allocation that a timeout abandoned is still taken
+  // while the reissue is on its way, because a slice slower than the timeout would otherwise
+  // never answer in time. It must have been issued no earlier than the allocation and read
+  // after the latest matching invalidation. Other generations are ignored without a reissue.
   assign fill_index = fill_i.requester.entry;
   assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
       && (fill_i.requester.port == Port);
@@ -246,12 +277,15 @@ module wren_l1_miss_entries
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      logic [GenWidth-1:0] age;
-      age = fill_i.requester.gen - first_gen_q[i];
-      fill_current[i] = fill_ours && (fill_index == MissIndexWidth'(i))
-          && (state_q[i] == MissWait) && (gen_q[i] == fill_i.requester.gen);
-      fill_late[i] = fill_ours && (fill_index == MissIndexWidth'(i)) && joinable(state_q[i]) &&
-          (span_q[i] != '1) && (age < span_q[i]);
+      logic [GenWidth-1:0] behind;
+      behind = fill_i.requester.gen - open_q[i];
+      fill_here[i] = fill_ours && (fill_index == MissIndexWidth'(i));
+      fill_in_window[i] = fill_here[i] && ({1'b0, behind} < unanswered_q[i]);
+      fill_settles[i] = fill_in_window[i] && !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch);
+      fill_current[i] = fill_settles[i] && (state_q[i] == MissWait) &&
+          (gen_q[i] == fill_i.requester.gen);
+      fill_late[i] = fill_settles[i] && joinable(state_q[i]) && (gen_q[i] != fill_i.requester.gen);
+      fill_foreign[i] = fill_here[i] && joinable(state_q[i]) && !fill_settles[i];
       fill_for[i] = fill_current[i] || fill_late[i];
       issue_ok[i] = fill_late[i] ? !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch) &&
           !epoch_newer(fill_i.issue_epoch, issue_q[i]) : (fill_i.issue_epoch == issue_q[i]);
@@ -352,7 +386,7 @@ module wren_l1_miss_entries
           (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
       at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
       retry[i] = expire[i] && !at_limit[i];
-      reissue[i] = retry[i] && (state_q[i] == MissWait);
+      reissue[i] = retry[i] && (state_q[i] == MissWait) && room[i];
     end
   end
 
@@ -389,7 +423,6 @@ module wren_l1_miss_entries
   // before the miss is answered, and the next broadcast would clean the page again.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      fill_here[i] = fill_ours && (fill_index == MissIndexWidth'(i));
       owe[i] = fill_here[i] && fill_i.hold && (fill_i.fault == FaultNone) && joinable(state_q[i]) &&
           !fill_accept[i] && !limit_group[i];
       settle[i] = owed_q[i] && (fill_here[i] || limit_group[i]);
@@ -397,29 +430,81 @@ module wren_l1_miss_entries
   end
 
   // Collect every reason to issue an entry again. A leader that reissues keeps leading, while
-  // a follower or an answered entry starts leading its page.
+  // a follower or an answered entry starts leading its page. An answer that names a waiting
+  // entry but none of its requests has just freed the entry at the home, which may have
+  // discarded the current request, so a sent miss goes again while its window has room.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      restart[i] = (waiting(state_q[i]) &&
-                    (fill_own[i] || fill_drop[i] || late_drop[i] || reissue[i] || successor[i])) ||
-          recall_q[i] || (owe[i] && (state_q[i] == MissWait));
+      restart[i] = (waiting(state_q[i]) && (fill_own[i] || fill_drop[i] || late_drop[i] ||
+                                            reissue[i] || successor[i])) || recall_q[i] ||
+          ((owe[i] || fill_foreign[i]) && (state_q[i] == MissWait) && (fill_settles[i] || room[i]));
     end
   end
 
-  // Find answered entries that may still have a request inside the home, which counts it
-  // until its response leaves. That is a request sent from the output register after the
-  // answer, or a generation sent before a late fill of an earlier one. Every generation
-  // between the two was sent, because an entry only moves on from a sent one. The hold ends
-  // at the entry's next fill, or one timeout later if that fill is lost.
+  // Keep the window of generations that may still be answered, from the oldest to the newest
+  // sent. The home holds at most one request of an entry and answers it before it admits the
+  // next, and the requests of an entry reach the home and its answers come back in order, so
+  // an answer settles its own generation and every older one. Only answers issued no earlier
+  // than the allocation, or than the entry's new base, count. The window is kept within the
+  // eight generations that the requester field tells apart. A send in the cycle of a settling
+  // answer is counted after it.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      logic [GenWidth-1:0] ahead;
-      ahead = gen_q[i] - fill_i.requester.gen;
-      drain_start[i] = (issue_sent_i && (out_index_i == IndexWidth'(i))) ||
-          (fill_accept[i] && (ahead != '0) &&
-           ((state_q[i] == MissWait) || (ahead != GenWidth'(1))));
-      drain_end[i] = (fill_ours && (fill_index == MissIndexWidth'(i))) ||
-          ((ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout));
+      room[i] = (unanswered_q[i] == '0) || ((gen_q[i] - open_q[i]) != '1);
+      open_settled[i] = open_q[i];
+      unanswered_settled[i] = unanswered_q[i];
+      if (fill_settles[i]) begin
+        open_settled[i] = fill_i.requester.gen + 1'b1;
+        unanswered_settled[i] = unanswered_q[i] - {1'b0, fill_i.requester.gen - open_q[i]} - 1'b1;
+      end
+      if (rebase[i]) begin
+        unanswered_settled[i] = '0;
+      end
+      open_d[i] = open_settled[i];
+      unanswered_d[i] = unanswered_settled[i];
+      if (send_valid_i && (send_entry_i == MissIndexWidth'(i))) begin
+        if (unanswered_settled[i] == '0) begin
+          open_d[i] = send_gen_i;
+          unanswered_d[i] = 1;
+        end else begin
+          unanswered_d[i] = {1'b0, send_gen_i - open_settled[i]} + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Hold an answered entry while a request of it may still be answered. Once its answer is
+  // taken, send its request again at the start of the wait and after each answer that leaves
+  // the window open, one probe at a time, so that a last request that the home discarded
+  // still gets an answer. A probe that stays unanswered is sent again only after the quiet
+  // time, eight laps of the timer, which is longer than any home takes under legal load. A
+  // shorter period would send a new probe while the last one is still walked, and the home
+  // would discard it, so the window would never empty.
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      drain_q[i] = !joinable(state_q[i]) && ((unanswered_q[i] != '0) || probe_q[i] ||
+                                             (out_valid_i && (out_index_i == IndexWidth'(i))));
+      quiet[i] = (laps_q[i] == '1) && (timer_q[i] == '1);
+      stuck[i] = drain_q[i] && (state_q[i] == MissFree) && !room[i] && quiet[i];
+      rebase[i] = stuck[i] && epoch_passed_q[i];
+      probe_due[i] = drain_q[i] && (state_q[i] == MissFree) && !probe_q[i] &&
+          ((room[i] && (!probed_q[i] || quiet[i])) || rebase[i]);
+    end
+  end
+
+  // A window that is full and has been quiet may wait on a request whose answer was lost. Its generations cannot tell a new request from the lost
+  // one, so the entry asks for a broadcast. Once the tile epoch is newer than every request
+  // of the entry, it starts a new window at a probe with that epoch and ignores every older
+  // answer. The probe's answer then settles every request sent before it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_passed_q <= '0;
+      resync_q <= 1'b0;
+    end else begin
+      for (int i = 0; i < Entries; i++) begin
+        epoch_passed_q[i] <= epoch_newer(epoch_i, issue_q[i]);
+      end
+      resync_q <= (stuck & ~epoch_passed_q) != '0;
     end
   end
 
@@ -434,13 +519,15 @@ module wren_l1_miss_entries
     inv_d = inv_q;
     timer_d = timer_q;
     retries_d = retries_q;
-    first_gen_d = first_gen_q;
-    span_d = span_q;
     alloc_epoch_d = alloc_epoch_q;
     req_d = req_q;
     req_write = '0;
     answer_d = answer_q;
     home_d = home_q;
+    drain_d = '0;
+    probed_d = '0;
+    laps_d = laps_q;
+    keep_token_d = '0;
 
     for (int i = 0; i < Entries; i++) begin
       // Record the latest matching invalidation
@@ -452,6 +539,9 @@ module wren_l1_miss_entries
       // Count cycles while waiting, except for a token, and restart at every expiry
       if ((timing[i] || drain_q[i]) && (timer_q[i] != '1)) begin
         timer_d[i] = timer_q[i] + 1'b1;
+      end else if (drain_q[i] && (laps_q[i] != '1)) begin
+        timer_d[i] = '0;
+        laps_d[i]  = laps_q[i] + 1'b1;
       end
       if (retry[i]) begin
         timer_d[i]   = '0;
@@ -478,8 +568,6 @@ module wren_l1_miss_entries
               inv_d[i] = clean_i.epoch;
               timer_d[i] = '0;
               retries_d[i] = '0;
-              first_gen_d[i] = gen_q[i] + 1'b1;
-              span_d[i] = '0;
               alloc_epoch_d[i] = epoch_i;
               req_d[i] = alloc_i[p];
               req_write[i] = 1'b1;
@@ -527,20 +615,37 @@ module wren_l1_miss_entries
         leader_d[i] = IndexWidth'(i);
         gen_d[i] = gen_q[i] + 1'b1;
         issue_d[i] = reissue_epoch[i];
-        span_d[i] = (span_q[i] == '1) ? span_q[i] : span_q[i] + 1'b1;
       end
 
-      // Time the hold on an answered entry from its start
-      if (drain_start[i] && !joinable(state_d[i])) begin
+      // Give a probe the next generation, and a new base its epoch
+      if (probe_due[i]) begin
+        gen_d[i] = gen_q[i] + 1'b1;
+      end
+      if (rebase[i]) begin
+        issue_d[i] = epoch_i;
+        alloc_epoch_d[i] = epoch_i;
+      end
+
+      // Keep a probe queued until it is loaded
+      probe_d[i] = probe_due[i] || (probe_q[i] && !(issue_load_i && issue_grant_i[i]));
+
+      // Time an answered entry from the start of its wait, each probe and each answer, and
+      // allow the next probe after an answer
+      drain_d[i] = !joinable(state_d[i]) &&
+          ((unanswered_d[i] != '0) || probe_d[i] ||
+           (out_valid_next_i && (out_index_next_i == IndexWidth'(i))));
+      if ((drain_d[i] && !drain_q[i]) || probe_due[i] || (drain_q[i] && fill_settles[i])) begin
         timer_d[i] = '0;
+        laps_d[i]  = '0;
       end
-    end
-  end
+      if (!drain_d[i] && !waiting(state_d[i])) begin
+        laps_d[i] = '0;
+      end
+      probed_d[i] = drain_d[i] && drain_q[i] && (probe_due[i] || (probed_q[i] && !fill_settles[i]));
 
-  // Hold only while the entry waits for nothing else
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      drain_d[i] = !joinable(state_d[i]) && (drain_start[i] || (drain_q[i] && !drain_end[i]));
+      // Keep the token for one miss timeout after the answer and after each probe, as long as
+      // a request sent then may still be inside the home
+      keep_token_d[i] = drain_d[i] && (laps_d[i] == '0) && (timer_d[i] < ctrl_i.miss_timeout);
     end
   end
 
@@ -561,10 +666,13 @@ module wren_l1_miss_entries
       gen_q <= '0;
       inv_valid_q <= '0;
       recall_q <= '0;
-      drain_q <= '0;
       timer_q <= '0;
       retries_q <= '0;
-      span_q <= '0;
+      open_q <= '0;
+      unanswered_q <= '0;
+      probe_q <= '0;
+      probed_q <= '0;
+      laps_q <= '0;
       home_q <= '0;
     end else begin
       state_q <= state_d;
@@ -573,10 +681,13 @@ module wren_l1_miss_entries
       gen_q <= gen_d;
       inv_valid_q <= inv_valid_d;
       recall_q <= recall_d;
-      drain_q <= drain_d;
       timer_q <= timer_d;
       retries_q <= retries_d;
-      span_q <= span_d;
+      open_q <= open_d;
+      unanswered_q <= unanswered_d;
+      probe_q <= probe_d;
+      probed_q <= probed_d;
+      laps_q <= laps_d;
       home_q <= home_d;
     end
   end
@@ -584,7 +695,6 @@ module wren_l1_miss_entries
   // Update entry data
   always_ff @(posedge clk_i) begin
     issue_q <= issue_d;
-    first_gen_q <= first_gen_d;
     alloc_epoch_q <= alloc_epoch_d;
     inv_q <= inv_d;
     answer_q <= answer_d;
@@ -674,7 +784,10 @@ module wren_l1_miss_entries
   assign limit_index_o = limit_index;
   assign recall_o = recall_q;
   assign drain_o = drain_q;
-  assign drain_next_o = drain_d;
+  assign keep_token_next_o = keep_token_d;
+  assign probe_o = probe_q;
+  assign probe_next_o = probe_d;
+  assign resync_o = resync_q;
 
   // Assertions
   for (genvar i = 0; i < Entries; i++) begin : g_entry_check
@@ -717,6 +830,27 @@ module wren_l1_miss_entries
 
   OneSuccessor :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(successor));
+
+  // Window of generations that may still be answered
+  for (genvar i = 0; i < Entries; i++) begin : g_window_check
+    SendPastWindow :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(send_valid_i && (send_entry_i == MissIndexWidth'(i)) && (unanswered_settled[i] != '0)) ||
+      ({1'b0, send_gen_i - open_settled[i]} >= unanswered_settled[i]));
+
+    GenerationWithRoom :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (gen_d[i] == gen_q[i]) || (unanswered_settled[i] == '0) ||
+      ((gen_q[i] - open_settled[i]) != '1));
+
+    WindowAtMostEight :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      unanswered_q[i] <= (GenWidth + 1)'(1 << GenWidth));
+
+    FreeOnlySettled :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !((state_q[i] == MissFree) && (state_d[i] != MissFree)) || (unanswered_q[i] == '0));
+  end
 
   for (genvar i = 0; i < Entries; i++) begin : g_owed_check
     OwedOnlyWhileLeading :

@@ -57,7 +57,10 @@ module wren_l1d
     // Starvation hold release
     output logic                         release_valid_o,
     output logic [       EpochWidth-1:0] release_epoch_o,
-    output logic [ReleaseCountWidth-1:0] release_count_o
+    output logic [ReleaseCountWidth-1:0] release_count_o,
+
+    // Broadcast wanted by an answered miss whose answer may be lost
+    output logic resync_o
 );
 
   wren_l1 #(
@@ -104,7 +107,8 @@ module wren_l1d
       .miss_event_o      (miss_event_o),
       .release_valid_o   (release_valid_o),
       .release_epoch_o   (release_epoch_o),
-      .release_count_o   (release_count_o)
+      .release_count_o   (release_count_o),
+      .resync_o          (resync_o)
   );
 
   // Assertions

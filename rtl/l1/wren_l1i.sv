@@ -56,7 +56,10 @@ module wren_l1i
     // Starvation hold release
     output logic                         release_valid_o,
     output logic [       EpochWidth-1:0] release_epoch_o,
-    output logic [ReleaseCountWidth-1:0] release_count_o
+    output logic [ReleaseCountWidth-1:0] release_count_o,
+
+    // Broadcast wanted by an answered miss whose answer may be lost
+    output logic resync_o
 );
 
   wren_l1 #(
@@ -103,7 +106,8 @@ module wren_l1i
       .miss_event_o      (miss_event_o),
       .release_valid_o   (release_valid_o),
       .release_epoch_o   (release_epoch_o),
-      .release_count_o   (release_count_o)
+      .release_count_o   (release_count_o),
+      .resync_o          (resync_o)
   );
 
   // Assertions

@@ -152,7 +152,7 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, 40-cycle memory | answer within 48 cycles of the start | 48 cycles, the walker free for the next walk after 47 | `test-ptw` |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the earlier RTL, before the changes to the hold's release, the cluster port, the reserve walker and the local miss, worst register-to-register slack 629.8 ps (`wren_l1d`); on the present RTL `wren_l1d` (630.3 ps register to register, 181.8 ps from its input `clean_i`) and `wren_l2s` (1,206.7 ps, 653.9 ps at its ports), the other changed units (`wren_l1i`, `wren_rni`, `wren_mtq`, `wren_ptw`, `wren_sdn`, `wren_csr`) not synthesized alone since | `make synth-unit` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met by every unit on the earlier RTL, before the changes to the hold's release, the cluster port, the reserve walker and the local miss, worst register-to-register slack 629.8 ps (`wren_l1d`); `wren_l1d` with its release events registered (612.9 ps register to register, 220.4 ps from its input `fill_i`, 142,502 cells; not synthesized since the window of unanswered generations) and `wren_l2s` (1,206.7 ps, 653.9 ps at its ports), the other changed units (`wren_l1i`, `wren_rni`, `wren_mtq`, `wren_ptw`, `wren_sdn`, `wren_csr`) not synthesized alone since | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | not measured since the release events are registered before their count; before that missed by 146.1 ps (the data L1's release count from the ring interface's response ejection, 54 levels), total negative slack 306.1 ps; the local miss from the token count to the slice's cap register at 796.2 ps; 597,908 cells, 78,980 flops, 94,599 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | met on the present RTL by `wren_axi`, `wren_ras` and `wren_pwc`, and on the earlier RTL by `wren_csr`, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_ptw` (33,526 cells at most, 65.2 ps setup and 28.9 ps hold slack at worst; `wren_ptw` 19,023 cells, 375.0 ps WC setup, 36.6 ps BC hold); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn` and `wren_mtq` not yet laid out on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | on the earlier RTL: 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it. Not run on the present RTL | `make gate-test`, `make pnr-gate` |
@@ -185,8 +185,9 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
 - Under a sustained stream of fences that mark every walk, beyond the legal
   fence rate and at memory near its latency bound, a miss of the fenced
   address space can reach its retry limit and be answered with an access
-  fault and a fatal record, because after its seventh reissue the L1 takes
-  only an answer of the current generation (interface specification,
+  fault and a fatal record, because its home discards every reissue while
+  the first request is inside, and a walk that the stream restarts may not
+  answer that request within the retry limit (interface specification,
   Longest answer under legal load). Since every starvation hold ends at its
   releases, the fence stream of `hold_slow_queue` and `hold_two_contexts`
   runs without the stalls of about 67,600 cycles that used to let the
@@ -240,6 +241,17 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   reset. A fabric timeout that finds an earlier one still waiting for a free
   cycle of the fatal record is counted with it. No test makes a fabric
   timeout meet another fatal event (interface specification, Cluster port).
+- An L1 miss entry whose eight newest requests have gone unanswered for
+  524,287 cycles asks its tile for a sync, because a lost answer cannot be
+  told apart from a slow one within the eight generations of the requester
+  field. Until the tile's epoch advances, the entry is not allocated again.
+  On tile 0, which sends no sync, it waits for the next broadcast. No
+  cluster test reaches this wait; `test-l1d` with `+long` checks the L1's
+  request and its new window after a broadcast.
+- An answered L1 miss entry whose later requests may still be answered
+  sends its request to its home again as a probe, which the home walks when
+  it misses in the slice. It happens only after a reissue, so at the shipped
+  miss timeout only for misses whose home takes longer than 65,535 cycles.
 - `make synth` on the full tile has not been run since the L1s register
   their release events before they count them. Before that it missed
   2500 ps by 146.1 ps over 54 levels, from the ring interface's response
