@@ -185,8 +185,9 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
 - Under a sustained stream of fences that mark every walk, beyond the legal
   fence rate and at memory near its latency bound, a miss of the fenced
   address space can reach its retry limit and be answered with an access
-  fault and a fatal record, because after its seventh reissue the L1 takes
-  only an answer of the current generation (interface specification,
+  fault and a fatal record, because its home discards every reissue while
+  the first request is inside, and a walk that the stream restarts may not
+  answer that request within the retry limit (interface specification,
   Longest answer under legal load). Since every starvation hold ends at its
   releases, the fence stream of `hold_slow_queue` and `hold_two_contexts`
   runs without the stalls of about 67,600 cycles that used to let the
@@ -240,6 +241,17 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   reset. A fabric timeout that finds an earlier one still waiting for a free
   cycle of the fatal record is counted with it. No test makes a fabric
   timeout meet another fatal event (interface specification, Cluster port).
+- An L1 miss entry whose eight newest requests have gone unanswered for
+  524,287 cycles asks its tile for a sync, because a lost answer cannot be
+  told apart from a slow one within the eight generations of the requester
+  field. Until the tile's epoch advances, the entry is not allocated again.
+  On tile 0, which sends no sync, it waits for the next broadcast. No
+  cluster test reaches this wait; `test-l1d` with `+long` checks the L1's
+  request and its new window after a broadcast.
+- An answered L1 miss entry whose later requests may still be answered
+  sends its request to its home again as a probe, which the home walks when
+  it misses in the slice. It happens only after a reissue, so at the shipped
+  miss timeout only for misses whose home takes longer than 65,535 cycles.
 - `make synth` checks only the paths that enter a unit and leave it again.
   The tile's own cells (the reset synchronizer, the `tile_id_i` register and
   the error merges) count as no unit, so a path from one unit through them
