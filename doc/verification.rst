@@ -829,6 +829,54 @@ load allows.
        after it completes with no hold ended at its limit, and the walk's
        translation. With the reset values written back, every tile and port
        must translate the test's pages
+   * - ``nonleaf_dau``
+     - sets D, A or U in one non-leaf entry at every level of Sv39 and Sv48
+       single-stage tables, of Sv39x4 and Sv48x4 tables under a guest with
+       vsatp Bare, and of the G-stage path of a data page and of the first
+       VS-stage table below the root under Sv39 and Sv48 guests. Each entry
+       points to valid tables down to a valid leaf. A load from U mode and
+       one from S mode below each entry must be answered with a page fault,
+       or a guest page fault with the data page's guest physical address
+       (implicit 0) or the address of the VS-stage entry (implicit 1). No
+       tile may read a table below the bad entry, which the test checks at
+       the AXI read address ports. It also checks that the reference model
+       gives the same single answer
+   * - ``mxr_implicit``
+     - builds Sv39 over Sv39x4 and Sv48 over Sv48x4 guests whose VS-stage
+       root is readable at the G stage and whose VS-stage tables below it are
+       execute-only there, with every data page readable, writable and
+       executable at both stages. Loads, stores, fetches and HLVX from VU
+       mode on every tile are made with mstatus.MXR 0, then 1, then 0, the
+       last round also on pages under the same tables that were not looked
+       up before. Every answer must be a guest page fault of an implicit
+       access whose ``gpa`` is the entry of the first table below the root
+   * - ``l2_inject_once``
+     - arms ``RAS_INJECT.L2_SINGLE`` or ``L2_DOUBLE`` (the seed picks which)
+       on the last tile right after power-on, so that the misses of every
+       tile to its slice are filled by the first walks after the AXI drain
+       interval, and then arms the other one on the quiet cluster before
+       more misses. The memory holds the tile's read data from the first
+       leaf read until 60 cycles pass without another. The test
+       checks that two leaf reads were answered in consecutive cycles, that
+       the arm bit is clear after the fills, and,
+       after one read of every filled page from another tile, that the
+       target's record counts exactly one event and the other L2 record is
+       clear. Every translation is checked against the reference model, and
+       a failed design assertion fails the run
+   * - ``inv_unused_fields``
+     - checks every invalidation flit on every link, from the power-on reset
+       through local fences (full, by address, by ASID, by VMID), global
+       invalidates, inbound invalidates and a nested walk held against a
+       stream of G-stage fences with ``RESTART_LIMIT`` at 1. Each field that
+       its message does not use (protocol model document, Protocol rules,
+       rule 1) must be zero, and only broadcasts and epoch queries may have
+       ``bcast`` set. Every kind of message except cancels and repeats must
+       cross a link at least once
+   * - ``shootdown_count``
+     - on the last tile and on tile 0 of an idle cluster, presents an
+       SFENCE.VMA by ASID and an inbound invalidate so that both are taken in
+       the same cycle, and then 40 cycles apart. The test checks the cycles
+       of both handshakes, and ``SHOOTDOWN`` must rise by 2 each time
 
 The four ``cluster_ack`` tests were run with the seeds of ``TB_TESTS`` on
 two tiles, and pass on both ring sizes in a full run of the cluster tests.

@@ -7,7 +7,7 @@ TB_RTL := $(shell find $(RTL) -name '*.sv' 2>/dev/null)
 TB_INCLUDES := $(TB_DIR)/wren_tb_corner.svh $(TB_DIR)/wren_tb_xcheck.svh $(TB_DIR)/wren_tb_hold.svh $(TB_DIR)/wren_tb_reach.svh \
   $(TB_DIR)/wren_tb_probe.svh $(TB_DIR)/wren_tb_reset.svh $(TB_DIR)/wren_tb_hold_queue.svh \
   $(TB_DIR)/wren_tb_hold_reset.svh $(TB_DIR)/wren_tb_hold_dead.svh $(TB_DIR)/wren_tb_power_on.svh $(TB_DIR)/wren_tb_audit.svh \
-  $(TB_DIR)/wren_tb_ctrl.svh $(TB_DIR)/wren_tb_cluster_ack.svh
+  $(TB_DIR)/wren_tb_ctrl.svh $(TB_DIR)/wren_tb_cluster_ack.svh $(TB_DIR)/wren_tb_walk_defects.svh
 TB_KNOWN_FAILURES ?= $(TB_DIR)/known_failures.txt
 
 # Each entry is a test name with an optional seed
@@ -32,7 +32,8 @@ TB_TESTS ?= \
   power_on_tile0_first:30 power_on_last_first:31 \
   audit_ids:32 audit_nested_sizes:33 audit_cluster_port:34 audit_cluster_reset:35 audit_records:36 \
   ctrl_enable_traffic:37 ctrl_miss_walk_traffic:38 \
-  cluster_ack_duplicate:39 cluster_ack_early:40 cluster_ack_missing:41 cluster_ack_reset:42
+  cluster_ack_duplicate:39 cluster_ack_early:40 cluster_ack_missing:41 cluster_ack_reset:42 \
+  nonleaf_dau:50 mxr_implicit:51 l2_inject_once:52 l2_inject_once:55 inv_unused_fields:53 shootdown_count:54
 
 # Compiler jobs of each cluster testbench build
 TB_BUILD_JOBS ?= 4

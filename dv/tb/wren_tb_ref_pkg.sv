@@ -355,7 +355,8 @@ package wren_tb_ref_pkg;
           if (!pte[0] || (!pte[1] && pte[2]) || reserved_bits(pte, req.ctx.pbmte)) begin
             guest_fault = 1'b1;
           end else if (pte[3:1] == 3'b000) begin
-            if (step.level == 0 || pte[63] || pte[62:61] != 2'd0 || pte[4]) begin
+            // D, A and U are reserved in a pointer of either stage
+            if (step.level == 0 || pte[63] || pte[62:61] != 2'd0 || pte[7] || pte[6] || pte[4]) begin
               guest_fault = 1'b1;
             end else begin
               next.level = step.level - 1;
@@ -366,9 +367,11 @@ package wren_tb_ref_pkg;
           end else begin
             bit allowed;
             longint unsigned low_mask = (64'h1 << (9 * step.level)) - 1;
+            // Check an implicit read of a guest table as a load that MXR does not widen, since MXR
+            // covers explicit loads only
             case (access)
               AccStore: allowed = pte[2];
-              AccLoad: allowed = pte[1] || (pte[3] && req.ctx.mxr);
+              AccLoad: allowed = pte[1] || (pte[3] && req.ctx.mxr && !implicit_access);
               default: allowed = pte[3];
             endcase
             if (!pte[4] || !allowed) guest_fault = 1'b1;

@@ -1823,6 +1823,32 @@ module wren_tb_tests
     req.vaddr = 64'h1_5000_5010;
     want = '{"{guest-page-fault gpa 0000012345400 implicit 1}"};
     expect_set("guest table outside the G stage", req, cycle, want);
+
+    // Check a G-stage pointer with A set, which is reserved in a pointer of either stage
+    ptb.put(ptb.slot(TbSv39x4, g_root, 1'b0, 64'h2_0000_0000, 2), make_pte(ptb.alloc(1, 1), PteV | PteA, 2'd0));
+    ptb.map(TbSv39x4, g_root, 1'b0, 64'h2_0000_0000, 64'h33335, Size4K, PteR | PteW | PteU | PteA | PteD, 2'd0);
+    ctx.vsatp_mode = SatpModeBare;
+    req = make_req(64'h2_0000_0010, AccLoad, PrivU, ctx);
+    req.virt = 1'b1;
+    want = '{"{guest-page-fault gpa 0000200000010 implicit 0}"};
+    expect_set("G-stage pointer with A set", req, cycle, want);
+
+    // Check that MXR widens an explicit load at the G stage, and never the implicit read of a guest table
+    begin
+      longint unsigned frame = ptb.alloc(1, 1);
+      ptb.put(ptb.table_base(vs_root, 1'b1) + 7 * 8, make_pte(64'ha0000, PteV, 2'd0));
+      ptb.map(TbSv39x4, g_root, 1'b0, 64'ha000_0000, frame, Size4K, PteX | PteU | PteA | PteD, 2'd0);
+      ctx.mxr = 1'b1;
+      req = make_req(64'ha000_0010, AccLoad, PrivS, ctx);
+      req.virt = 1'b1;
+      want = '{$sformatf("{ok ppn %h size 0 pbmt 0}", PpnWidth'(frame))};
+      expect_set("G-stage execute-only page loaded with MXR", req, cycle, want);
+      ctx.vsatp_mode = SatpModeSv39;
+      req = make_req(64'h1_c000_0010, AccLoad, PrivS, ctx);
+      req.virt = 1'b1;
+      want = '{"{guest-page-fault gpa 00000a0000000 implicit 1}"};
+      expect_set("guest table in a G-stage execute-only page with MXR", req, cycle, want);
+    end
   endtask
 
   // Miss retry limit of each L1
@@ -2263,6 +2289,7 @@ module wren_tb_tests
   `include "wren_tb_audit.svh"
   `include "wren_tb_ctrl.svh"
   `include "wren_tb_cluster_ack.svh"
+  `include "wren_tb_walk_defects.svh"
 
   // Select and run the test
 
@@ -2385,6 +2412,11 @@ module wren_tb_tests
       "cluster_ack_early": fork test_cluster_ack_early(); join
       "cluster_ack_missing": fork test_cluster_ack_missing(); join
       "cluster_ack_reset": fork test_cluster_ack_reset(); join
+      "nonleaf_dau": fork test_nonleaf_dau(); join
+      "mxr_implicit": fork test_mxr_implicit(); join
+      "l2_inject_once": fork test_l2_inject_once(); join
+      "inv_unused_fields": fork test_inv_unused_fields(); join
+      "shootdown_count": fork test_shootdown_count(); join
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
