@@ -109,7 +109,7 @@ module wren_l1_miss
   logic [Entries-1:0] token_want;
   logic [NumPorts-1:0][TileWidth-1:0] alloc_home;
   logic [NumPorts-1:0] alloc_ok;
-  logic [Entries-1:0] drain_q;
+  logic [Entries-1:0] draining;
   logic [Entries-1:0] keep_token_d;
   logic [Entries-1:0] probe;
   logic [Entries-1:0] probe_d;
@@ -326,7 +326,7 @@ module wren_l1_miss
     // Keep an entry whose request still waits in the output register or may still be
     // answered, because it keeps its token until then
     if (out_valid_q) free[out_index_q] = 1'b0;
-    free &= ~drain_q;
+    free &= ~draining;
     remaining = free;
     for (int p = 0; p < NumPorts; p++) begin
       slot[p] = lowest(remaining);
@@ -418,7 +418,7 @@ module wren_l1_miss
       .limit_pick_o     (limit_pick),
       .limit_index_o    (limit_index),
       .recall_o         (recall),
-      .drain_o          (drain_q),
+      .drain_o          (draining),
       .keep_token_next_o(keep_token_d),
       .probe_o          (probe),
       .probe_next_o     (probe_d),
@@ -596,7 +596,7 @@ module wren_l1_miss
 
     ProbeOnlyWhileWaiting :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !probe[i] || (drain_q[i] && (state_q[i] == MissFree)));
+      !probe[i] || (draining[i] && (state_q[i] == MissFree)));
 
     WantFollowsNextState :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> token_want[i] == $past(

@@ -196,8 +196,8 @@ module wren_l1_miss_entries
   logic [Entries-1:0] room;
 
   // Answered entries waiting for their requests, probes and new bases
-  logic [Entries-1:0] drain_q;
-  logic [Entries-1:0] drain_d;
+  logic [Entries-1:0] draining;
+  logic [Entries-1:0] draining_next;
   logic [Entries-1:0] probe_q;
   logic [Entries-1:0] probe_d;
   logic [Entries-1:0] probe_due;
@@ -482,18 +482,19 @@ module wren_l1_miss_entries
   // would discard it, so the window would never empty.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      drain_q[i] = !joinable(state_q[i]) && ((unanswered_q[i] != '0) || probe_q[i] ||
-                                             (out_valid_i && (out_index_i == IndexWidth'(i))));
+      draining[i] = !joinable(state_q[i]) && ((unanswered_q[i] != '0) || probe_q[i] ||
+                                              (out_valid_i && (out_index_i == IndexWidth'(i))));
       quiet[i] = (laps_q[i] == '1) && (timer_q[i] == '1);
-      stuck[i] = drain_q[i] && (state_q[i] == MissFree) && !room[i] && quiet[i];
+      stuck[i] = draining[i] && (state_q[i] == MissFree) && !room[i] && quiet[i];
       rebase[i] = stuck[i] && epoch_passed_q[i];
-      probe_due[i] = drain_q[i] && (state_q[i] == MissFree) && !probe_q[i] &&
+      probe_due[i] = draining[i] && (state_q[i] == MissFree) && !probe_q[i] &&
           ((room[i] && (!probed_q[i] || quiet[i])) || rebase[i]);
     end
   end
 
-  // A window that is full and has been quiet may wait on a request whose answer was lost. Its generations cannot tell a new request from the lost
-  // one, so the entry asks for a broadcast. Once the tile epoch is newer than every request
+  // A window that is full and has been quiet may wait on a request whose answer was lost.
+  // Its generations cannot tell a new request from the lost one, so the entry asks for a
+  // broadcast. Once the tile epoch is newer than every request
   // of the entry, it starts a new window at a probe with that epoch and ignores every older
   // answer. The probe's answer then settles every request sent before it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -524,7 +525,7 @@ module wren_l1_miss_entries
     req_write = '0;
     answer_d = answer_q;
     home_d = home_q;
-    drain_d = '0;
+    draining_next = '0;
     probed_d = '0;
     laps_d = laps_q;
     keep_token_d = '0;
@@ -537,9 +538,9 @@ module wren_l1_miss_entries
       end
 
       // Count cycles while waiting, except for a token, and restart at every expiry
-      if ((timing[i] || drain_q[i]) && (timer_q[i] != '1)) begin
+      if ((timing[i] || draining[i]) && (timer_q[i] != '1)) begin
         timer_d[i] = timer_q[i] + 1'b1;
-      end else if (drain_q[i] && (laps_q[i] != '1)) begin
+      end else if (draining[i] && (laps_q[i] != '1)) begin
         timer_d[i] = '0;
         laps_d[i]  = laps_q[i] + 1'b1;
       end
@@ -631,21 +632,23 @@ module wren_l1_miss_entries
 
       // Time an answered entry from the start of its wait, each probe and each answer, and
       // allow the next probe after an answer
-      drain_d[i] = !joinable(state_d[i]) &&
+      draining_next[i] = !joinable(state_d[i]) &&
           ((unanswered_d[i] != '0) || probe_d[i] ||
            (out_valid_next_i && (out_index_next_i == IndexWidth'(i))));
-      if ((drain_d[i] && !drain_q[i]) || probe_due[i] || (drain_q[i] && fill_settles[i])) begin
+      if ((draining_next[i] && !draining[i]) || probe_due[i] ||
+          (draining[i] && fill_settles[i])) begin
         timer_d[i] = '0;
         laps_d[i]  = '0;
       end
-      if (!drain_d[i] && !waiting(state_d[i])) begin
+      if (!draining_next[i] && !waiting(state_d[i])) begin
         laps_d[i] = '0;
       end
-      probed_d[i] = drain_d[i] && drain_q[i] && (probe_due[i] || (probed_q[i] && !fill_settles[i]));
+      probed_d[i] = draining_next[i] && draining[i] &&
+          (probe_due[i] || (probed_q[i] && !fill_settles[i]));
 
       // Keep the token for one miss timeout after the answer and after each probe, as long as
       // a request sent then may still be inside the home
-      keep_token_d[i] = drain_d[i] && (laps_d[i] == '0) && (timer_d[i] < ctrl_i.miss_timeout);
+      keep_token_d[i] = draining_next[i] && (laps_d[i] == '0) && (timer_d[i] < ctrl_i.miss_timeout);
     end
   end
 
@@ -783,7 +786,7 @@ module wren_l1_miss_entries
   assign limit_pick_o = limit_pick;
   assign limit_index_o = limit_index;
   assign recall_o = recall_q;
-  assign drain_o = drain_q;
+  assign drain_o = draining;
   assign keep_token_next_o = keep_token_d;
   assign probe_o = probe_q;
   assign probe_next_o = probe_d;
@@ -808,7 +811,7 @@ module wren_l1_miss_entries
       !lead_start[i] || (state_d[i] == MissIssue) || (state_q[i] == MissFree));
 
     DrainOnlyAnswered :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !drain_q[i] || !joinable(state_q[i]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !draining[i] || !joinable(state_q[i]));
 
     LeaderStopsAnswered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
