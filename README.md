@@ -308,15 +308,6 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   passed placement, clock tree synthesis and global routing with +10.2 ps
   of WC setup slack and no hold violation, and its detailed router was
   stopped at 15.1 GB halfway through its first iteration.
-- A data L1 miss that is answered with an access fault at its retry limit
-  while its first request is still walked at its home leaves that answer on
-  its way, and the next allocation of the same miss entry, once its 3-bit
-  generation has come round to the first one's with no broadcast between,
-  takes it as its own and answers a load of another page with the first
-  page's PPN (`miss_late_answer`, listed, on both ring sizes at retry
-  limits 2, 3, 6, 7 and 15 with a 100-cycle timeout). The L1 matches a fill
-  by entry, generation and issue epoch only. A mend is planned and reviewed
-  and is not yet built.
 - The gate-level tests (`make pnr-gate` and `make gate-test`) passed on the
   earlier RTL and have not been run on the present RTL. Only the Icarus test of
   `make pnr-gate` starts from unknown values, and it checks reset and the
