@@ -378,12 +378,12 @@ broadcast, with ``A`` and ``T`` as under Lost messages. That is 596,419
 cycles at the shipped values for nested walks with every update, and 353,601
 for such a walk with no other held walk in its slice. A walk that first went to the reserve walker spent
 at most ``W_ad + C`` there before. The miss that waits for the walk is not
-bounded in the same way. An L1 takes the answer of any earlier request of a
-miss, but its home discards every request of the miss that arrives while an
-earlier one is inside, and a walk restarted by the stream may not reach its
-answer within ``(miss_retries + 1) * miss_timeout``. Under such a stream a
-miss of a context that the fences name can therefore reach its retry limit
-and be answered with an access fault and a fatal record. It never hangs.
+bounded in the same way. Its home discards its reissues while its first
+request is inside (see Admission), and a walk restarted by the stream may not
+answer that request within ``(miss_retries + 1) * miss_timeout``. Under such
+a stream a miss of a context that the fences name can therefore reach its
+retry limit and be answered with an access fault and a fatal record. It
+never hangs.
 
 The walks of a context that no fence names are kept apart from this. The
 highest walker of each slice is the reserve walker. It gives a walk that a
@@ -399,10 +399,9 @@ as in the table above, it is answered within ``R + 15 × (W + C) + W + A_q +
 1,280`` = 440,544 cycles of taking its token, where ``R`` = 512 is the ring
 both ways, ``A_q`` = 2,048 the answers ahead, and 1,280 the wait of its own
 walk and the 15 others behind scans (5 G-stage lookups of 16 cycles a walk).
-That is before its seventh reissue, so its L1 takes the answer and it never
-reaches its retry limit because of fenced walks. As in the table, the
-figure leaves out A and D updates and a merged requester that has to be
-walked again.
+That is well before its retry limit, so fenced walks never bring it to that
+limit. As in the table, the figure leaves out A and D updates and a merged
+requester that has to be walked again.
 
 While a tile never acknowledges, every broadcast fails, marks the walks of
 its context and is followed by no hold, so nested walks of that context do
@@ -720,19 +719,18 @@ requester recovers through its miss timeout.
 An L1 miss-buffer entry is not given to a new miss while a request of its
 last miss may still be answered, so no answer of one miss ever reaches a
 later miss of the entry. Because a home answers the requests of an entry in
-the order they arrive and discards those that arrive while another is
-inside, an answer shows that every earlier request of the entry was
-answered, discarded or lost. An entry whose miss was answered while later
-requests were outstanding sends its request again as a probe, with the
-entry's next generation and issue epoch, once the core has taken the
-answer, and again after each answer that leaves requests open. The answer
-to a probe is not used. A probe that stays unanswered is sent again after
-524,287 cycles, longer than a home serves a request under legal load. An
-entry whose eight newest requests have all gone unanswered for that long
-cannot tell a new probe from a lost answer, so its tile sends a sync (see
-Shootdown; tile 0 waits for the next broadcast), and once the tile has a
-newer epoch the entry sends the probe with that epoch and takes only answers
-issued at it or later.
+the order they arrive and discards them as above, an answer shows that every
+earlier request of the entry was answered, discarded or lost. An entry whose
+miss was answered while later requests were outstanding sends its request
+again to its home as a probe, with the entry's next generation and issue
+epoch, once the core has taken the answer, and again after each answer that
+leaves requests open. The answer to a probe is not used. A probe that stays
+unanswered is sent again after 524,287 cycles, longer than a home serves a
+request under legal load. An entry whose eight newest requests have all gone
+unanswered for that long cannot tell a new probe from a lost answer, so its
+tile sends a sync (see Shootdown), and once the tile has a newer epoch the
+entry sends the probe with that epoch and takes only answers issued at it or
+later.
 
 The ``UNEXPECTED`` record takes one event a cycle. When events meet in a
 cycle, the tile records an unexpected invalidation message first, then a
@@ -965,8 +963,8 @@ gives up.
 A tile other than tile 0 also sends a sync when one of its L1s asks for a
 broadcast (see Admission), once neither of its slots has work, because the
 sequencer clears the queued requests of a tile that syncs. Its broadcast
-cleans nothing. Tile 0 sends no sync, so an L1 of tile 0 waits for the next
-broadcast instead.
+is taken like the catch-up. Tile 0 sends no sync, so an L1 of tile 0 waits
+for the next broadcast instead.
 
 After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the
@@ -1143,7 +1141,7 @@ The port reads page table entries and writes them only to set A and D bits.
   arrives, and a write from the cycle after the later of its AW and W
   handshakes until its B arrives. An R whose ID has no read outstanding in the
   cycle it arrives, or a B whose ID has no write outstanding, is dropped and
-  recorded as unexpected.
+  recorded in the ``AXI`` record as uncorrected.
 * B and R are accepted in the cycle they arrive, except while the walker
   that owns the ID has not taken an earlier response, which lasts at most one
   cycle.

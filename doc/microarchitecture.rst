@@ -294,10 +294,11 @@ Lookups, fills and cleaning:
   running, because its leader may hold the home's last one. Each expiry
   counts a retry, and reissues the miss when it was sent and its window has
   room. A miss that is queued, held in the miss output register or
-  following a leader, or whose window is full, only counts the retry. The expiry after ``ctrl.miss_retries`` retries answers
-  the entry with an access fault and a fatal retry event, one entry a
-  cycle. A request already in the miss output register is still sent, and
-  its fill is ignored (see Admission tokens for the token it holds).
+  following a leader, or whose window is full, only counts the retry. The
+  expiry after ``ctrl.miss_retries`` retries answers the entry with an
+  access fault and a fatal retry event, one entry a cycle. A request already
+  in the miss output register is still sent, and its fill is ignored (see
+  Admission tokens for the token it holds).
 * Followers of an entry that reaches its limit keep their own retries. Those
   whose own limit expires in the same cycle are answered with it and share
   its event. The lowest-numbered of the others takes over the page and is
@@ -366,9 +367,8 @@ of one allocation goes to one home.
 * A generation is assigned (an allocation, a restart or a probe) only while
   the window is empty or ``gen_q - open_q`` is below 7, so the eight
   generations of the requester field never name two requests that may
-  still be answered. An expiry that finds the window full counts its retry
-  and does not reissue. A restart caused by a fill that counts always has
-  room, because that fill settles at least one generation.
+  still be answered. A restart caused by a fill that counts always has room,
+  because that fill settles at least one generation.
 * An entry is free for a new miss only when its window is empty and nothing
   of it waits to be sent (``drain`` is high while it is answered and its
   window is not empty, a probe waits or its request waits in the miss output

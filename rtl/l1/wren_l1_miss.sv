@@ -324,7 +324,7 @@ module wren_l1_miss
     end
 
     // Keep an entry whose request still waits in the output register or may still be
-    // answered, because it keeps its token until then
+    // answered, so that no answer of its last miss reaches the next one
     if (out_valid_q) free[out_index_q] = 1'b0;
     free &= ~draining;
     remaining = free;

@@ -266,7 +266,7 @@ module wren_l1_miss_entries
   // The answer to a request of the same allocation that a timeout abandoned is still taken
   // while the reissue is on its way, because a slice slower than the timeout would otherwise
   // never answer in time. It must have been issued no earlier than the allocation and read
-  // after the latest matching invalidation. Other generations are ignored without a reissue.
+  // after the latest matching invalidation. Any other fill answers nothing.
   assign fill_index = fill_i.requester.entry;
   assign fill_ours = fill_valid_i && (fill_i.requester.tile == tile_id_i)
       && (fill_i.requester.port == Port);
@@ -494,9 +494,9 @@ module wren_l1_miss_entries
 
   // A window that is full and has been quiet may wait on a request whose answer was lost.
   // Its generations cannot tell a new request from the lost one, so the entry asks for a
-  // broadcast. Once the tile epoch is newer than every request
-  // of the entry, it starts a new window at a probe with that epoch and ignores every older
-  // answer. The probe's answer then settles every request sent before it.
+  // broadcast. Once the tile epoch is newer than every request of the entry, it starts a new
+  // window at a probe with that epoch and ignores every older answer. The probe's answer then
+  // settles every request sent before it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_passed_q <= '0;

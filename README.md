@@ -152,8 +152,8 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, R valid 40 cycles after the AR handshake at the tile's AXI port | answer within 48 cycles of the start | `WALK_CYCLES` rises by 49 for each of 32 walks made one at a time. The AR handshake comes 12 cycles after the lookup handshake, R valid 40 cycles later and the answer 10 cycles after that (62 cycles in all). For 256 walks back to back on the four walkers of one slice it rises by 49.0 a walk, each of the four AXI IDs in use is issued every 49.0 cycles, and the lookups, queued on every tile, are answered 62 to 781 cycles (mean 370) after their handshake on two tiles and 62 to 2,411 (mean 1,189) on eight. Seed 57, the same occupancy on both ring sizes | `test-top2` (walker_occupancy) |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met on the present RTL by `wren_axi` (1,916.9 ps register to register, 1,524.7 ps at its ports), `wren_l2s` (1,183.1 ps, 718.8 ps), `wren_ptw` (674.4 ps, 514.6 ps), `wren_sdn` (680.7 ps, 368.2 ps) and `wren_csr` (1,725.9 ps, 1,348.0 ps); `wren_l1d`, `wren_l1i`, `wren_rni`, `wren_mtq`, `wren_pwc` and `wren_ras` met on earlier RTL (629.8 ps at worst) and have not been synthesized alone since their last changes | `make synth-unit` |
-| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met with 149.3 ps (53 levels, from the ring interface's response ejection into the data L1's miss timers), no negative slack; every path that leaves a unit and enters it again has 200 ps or more (552.8 ps at worst); 601,010 cells, 79,100 flops, 94,813 um2 | `make synth` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met on the present RTL by `wren_axi` (1,916.9 ps register to register, 1,524.7 ps at its ports), `wren_l2s` (1,183.1 ps, 718.8 ps), `wren_ptw` (674.4 ps, 514.6 ps) and `wren_csr` (1,725.9 ps, 1,348.0 ps), and by `wren_sdn` (680.7 ps, 368.2 ps) on the RTL before the sync that the L1s ask for; `wren_l1d`, `wren_l1i`, `wren_rni`, `wren_mtq`, `wren_pwc` and `wren_ras` met on earlier RTL (629.8 ps at worst) and have not been synthesized alone since their last changes | `make synth-unit` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met on the RTL before the L1 miss entries' window of unanswered generations and the sync that the L1s ask for, with 149.3 ps (53 levels, from the ring interface's response ejection into the data L1's miss timers), no negative slack; every path that leaves a unit and enters it again has 200 ps or more (552.8 ps at worst); 601,010 cells, 79,100 flops, 94,813 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | under the present port constraints: met by `wren_csr` on the present RTL (10,453 cells, 797.0 ps WC setup, 18.6 ps BC hold) and `wren_ras` (9,380 cells, 1,265.0 ps WC setup, 17.1 ps BC hold); under the earlier port constraints, whose minimum delays left hold at the unit boundaries unchecked: `wren_axi`, `wren_pwc`, `wren_rni`, `wren_l1i`, `wren_l1d` and `wren_ptw` on earlier RTL (33,526 cells at most, 65.2 ps setup and 28.9 ps hold slack at worst); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn` and `wren_mtq` not yet laid out on the present RTL | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | on the earlier RTL: 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it. Not run on the present RTL | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.0% of lines, 97.5% of branches, all 88 cover points of the test plan hit, without the data of the known failures | `make coverage` |
@@ -292,31 +292,25 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   because it needs a routed `wren_l2s`. The tile at the layout build maps to
   231,142 cells (`make pnr-gate`, on the earlier RTL), past the router's
   budget of about 40,000, so each unit is laid out alone from one config and
-  SDC. The SDC's minimum port delays are now those that a neighbour
-  delivers, so that the two sides of each boundary cover its hold window
-  (physical design document, Constraints). Under them `wren_csr` (on the
-  present RTL) and `wren_ras` were routed with no DRC violation and no
-  negative slack at WC and BC. Every other unit must be laid out again
-  under them, and `wren_axi`, `wren_l2s`, `wren_l1i`, `wren_l1d`,
-  `wren_ptw` and `wren_sdn` also on their present RTL. A first run of
-  `wren_axi` under the new constraints stopped in clock tree synthesis at
-  the flow's hold buffer budget, before that budget was raised, and has
-  not been run again. The ring inputs of `wren_rni` need about 180 ps of
-  hold delay each, which has not been tried. `wren_l2s` misses the layout
+  SDC. The SDC's minimum port delays are those that a neighbour delivers, so
+  that the two sides of each boundary cover its hold window (physical design
+  document, Constraints). Under them `wren_csr` (on the present RTL) and
+  `wren_ras` were routed with no DRC violation and no negative slack at WC
+  and BC. Every other unit must be laid out again under them, and
+  `wren_axi`, `wren_l2s`, `wren_l1i`, `wren_l1d`, `wren_ptw` and `wren_sdn`
+  also on their present RTL. The ring inputs of `wren_rni` need about 180 ps
+  of hold delay each, which has not been tried. `wren_l2s` misses the layout
   target in two attempts, with 47,423 instances after placement, above the
   router's budget. Its best attempt, with two threads and on an older RTL,
-  passed placement, clock tree synthesis and global routing with +10.2 ps
-  of WC setup slack and no hold violation, and its detailed router was
-  stopped at 15.1 GB halfway through its first iteration.
-- A data L1 miss that is answered with an access fault at its retry limit
-  while its first request is still walked at its home leaves that answer on
-  its way, and the next allocation of the same miss entry, once its 3-bit
-  generation has come round to the first one's with no broadcast between,
-  takes it as its own and answers a load of another page with the first
-  page's PPN (`miss_late_answer`, listed, on both ring sizes at retry
-  limits 2, 3, 6, 7 and 15 with a 100-cycle timeout). The L1 matches a fill
-  by entry, generation and issue epoch only. A mend is planned and reviewed
-  and is not yet built.
+  passed placement, clock tree synthesis and global routing with +10.2 ps of
+  WC setup slack and no hold violation, and its detailed router was stopped
+  at 15.1 GB halfway through its first iteration.
+- `miss_late_answer` is listed on both ring sizes, with the failures that
+  it gave on the RTL before the L1 miss entries' window of unanswered
+  generations (retry limits 2, 3, 6, 7 and 15 with a 100-cycle timeout). It
+  has not been run on the present RTL, whose miss entries are not given to
+  a new miss while an answer of their last miss can arrive (interface
+  specification, Admission).
 - The gate-level tests (`make pnr-gate` and `make gate-test`) passed on the
   earlier RTL and have not been run on the present RTL. Only the Icarus test of
   `make pnr-gate` starts from unknown values, and it checks reset and the
