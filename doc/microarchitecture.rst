@@ -127,11 +127,11 @@ L1 TLBs (wren_l1i, wren_l1d)
 
 Both are built from one module, ``wren_l1``, with a parameter for the number
 of lookup ports (one for instruction, two for data), the entry count and the
-miss-buffer depth. The data TLB's miss buffer has 16 entries. With eight
-entries, a walk held its entry for about 95 cycles under load on eight tiles
-(``walk_rate_slices`` in ``test-top8``), and a tile could not keep enough
-misses in flight to load every slice's walkers (see Walk rate in the
-verification document).
+miss-buffer depth. The data TLB's miss buffer has 16 entries. A walk holds
+its entry for about 95 cycles under load on eight tiles while the walkers
+keep up (``walk_rate_slices`` in ``test-top8``), and at that time eight
+entries would not keep enough misses in flight from a tile to load every
+slice's walkers (see Walk rate in the verification document).
 
 .. list-table::
    :header-rows: 1
@@ -297,8 +297,9 @@ Lookups, fills and cleaning:
   following a leader, or whose window is full, only counts the retry. The
   expiry after ``ctrl.miss_retries`` retries answers the entry with an
   access fault and a fatal retry event, one entry a cycle. A request already
-  in the miss output register is still sent, and its fill is ignored (see
-  Admission tokens for the token it holds).
+  in the miss output register is still sent. Its fill answers nothing but
+  still settles the entry's window (see Window of unanswered generations,
+  and Admission tokens for the token it holds).
 * Followers of an entry that reaches its limit keep their own retries. Those
   whose own limit expires in the same cycle are answered with it and share
   its event. The lowest-numbered of the others takes over the page and is
@@ -900,8 +901,7 @@ cannot starve the ring. A lookup that finds a single-bit error in any valid way
 uses the arbitration slot of cycle 5 to write the corrected words back,
 skipping a way that a later fill has rewritten, and enters the pipeline again
 from a retry queue ahead of cleaning. If it finds the error again, the way is
-treated as a double-bit error. ``inject_done_o`` has two bits, bit 0 for the
-single-bit and bit 1 for the double-bit injection.
+treated as a double-bit error.
 
 A fence with ``full`` set runs as a flash clear, and an HFENCE.GVMA probe runs
 as a scan, because guest entries cannot be found by guest physical address. A
@@ -951,7 +951,8 @@ the only context held in flops.
    * - ``inject_single_i``, ``inject_double_i``, ``inject_done_o``
      - in/out
      -
-     - SECDED fault injection
+     - SECDED fault injection, with one done bit per kind (bit 0 single, bit
+       1 double)
    * - ``err_single_o``, ``err_double_o``
      - out
      - ``wren_err_t``
@@ -1000,8 +1001,7 @@ Pipeline and rules:
   the fenced context was marked before the scan started and restarts
   without using what it read, and one that starts later bypasses the slice's
   G-stage entries.
-* ``inject_done_o`` has one bit per injection kind (bit 0 single, bit 1
-  double). ``hit_event_o`` and ``miss_event_o`` of ``wren_l2s`` and
+* ``hit_event_o`` and ``miss_event_o`` of ``wren_l2s`` and
   ``merge_event_o`` of ``wren_mtq`` pulse once per lookup outcome.
 * The set index is ``set_hash(vpn, vmid)``. Entries larger than 4 KiB at
   either the combined size or the VS-stage leaf size are flagged large.

@@ -106,7 +106,9 @@ admission queue, and it is freed as the answer is placed on the response
 channel. The L1 of this model takes only the current generation, so the
 response of an earlier generation is counted as one that a gap reissue left
 behind, and a miss whose reissue was discarded is answered after its next
-timeout. The slice model covers the earlier generation's answer.
+timeout. The slice model covers the earlier generation's answer. Neither
+model has the design's window of answerable generations (see What the
+models leave out).
 
 A timeout is enabled when its answer can no longer arrive (its message was
 lost or its holder was reset), and also once per run while the answer is on
@@ -192,7 +194,9 @@ microarchitecture document (L2 slice, Admission):
   allocation and its epoch is not older than its issue epoch or the latest
   matching invalidation, and is ignored otherwise, as is every fill that
   reaches the L1 with no miss waiting. Generations are counted modulo 4, and
-  after three reissues only the current generation is taken.
+  after three reissues only the current generation is taken. The design's
+  L1 keeps a window of answerable generations instead, which the model
+  leaves out.
 
 These are the only stalls and bypasses in the model, because the
 specification states no others. A reservation is always free, because the
@@ -229,6 +233,17 @@ What the models leave out
   lookups of a second L1 multiply the state space past the time limit.
 * Lookup requests and responses are never lost. The L1 miss timeout fires
   only when nothing of the miss is in flight.
+* The L1s keep no window of answerable generations. The design's L1 miss
+  entry takes an answer of any of up to eight generations that it has sent
+  and that no later answer has settled, assigns no new generation while
+  that window is full, probes its home after its answer until the window is
+  empty, and asks the shootdown engine for a sync when a full window stays
+  quiet (microarchitecture document, L1 TLBs, Window of unanswered
+  generations). The models have none of these: the message model's L1
+  takes only the current generation, the slice model's remote L1 takes an
+  earlier generation only until its third reissue and goes on reissuing
+  after it, and an L1 of either model frees its miss when it is answered.
+  The probes and the sync that an L1 asks for are not modelled.
 * The ``loss`` run loses at most one invalidation message, and the
   ``silent`` runs at most two, which is what it takes for a tile to miss a
   broadcast and its repeat. The other runs lose none. At most one timeout

@@ -500,13 +500,16 @@ load allows.
        ring both ways, the wait for dispatch, the walk and the answers
        ahead, at three accesses a walk, which is 18,400 cycles on eight
        tiles. The second run loops ASID fences from every tile and sets
-       every tile's miss timeout to 1,000 cycles, so that the seventh
-       reissue comes at 7,000 cycles, and it fails unless the queued miss is
-       still open then. In both runs the test checks that every miss is
-       answered once within ``B``, that an access fault comes only at the
-       retry limit with a fatal ``MISS_RETRY_D`` record counting it, and
-       that every request admitted at tile 0 is answered within
-       ``ceil(mtq_entries / walkers)`` times the walk bound under a fence
+       every tile's miss timeout to 1,000 cycles, and it fails unless the
+       queued miss is still open seven miss timeouts and 256 cycles (7,256
+       cycles) after its acceptance. By then its request can have been
+       reissued seven times, which fills its window of unanswered
+       generations when no answer has come (microarchitecture document,
+       Window of unanswered generations). In both runs the test checks
+       that every miss is answered once within ``B``, that an access fault
+       comes only at the retry limit with a fatal ``MISS_RETRY_D`` record
+       counting it, and that every request admitted at tile 0 is answered
+       within ``ceil(mtq_entries / walkers)`` times the walk bound under a fence
        stream (Longest answer under legal load) plus the 2,048 cycles of
        answers ahead (2,865,056 cycles on eight tiles), counted from its
        admission because the testbench cannot see its dispatch. A request
@@ -536,14 +539,13 @@ load allows.
        first, so that no fence names the queued miss (design review row
        68). In the second run HFENCE.VVMA of VMID 3 loops from every tile's
        fence port and HFENCE.GVMA of VMID 3 from the command port of every
-       tile but the last, and the miss timeout is 3,000 cycles, so that the
-       seventh reissue comes at 21,000 cycles. A third run repeats the
-       fence stream at the shipped miss timeout, where the seventh reissue
-       comes at 458,745 cycles, with a new queued miss of VMID 5, which
-       must be answered with its translation, never an access fault
-       (interface specification, Longest answer under legal load). The
-       service time of the first run counts 15 accesses a walk, 81,760
-       cycles on eight tiles. Every run makes the checks of
+       tile but the last. The miss timeout is 3,000 cycles, and the queued
+       miss must still be open 21,256 cycles after its acceptance. A third
+       run repeats the fence stream at the shipped miss timeout with a new
+       queued miss of VMID 5, which must be answered with its translation,
+       never an access fault (interface specification, Longest answer under
+       legal load). The service time of the first run counts 15 accesses a
+       walk, 81,760 cycles on eight tiles. Every run makes the checks of
        ``hold_slow_queue``, and both runs under the fence stream check the
        fence bounds and the hold record
    * - ``reach_fences``

@@ -188,17 +188,19 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   fault and a fatal record, because its home discards every reissue while
   the first request is inside, and a walk that the stream restarts may not
   answer that request within the retry limit (interface specification,
-  Longest answer under legal load). Since every starvation hold ends at its
-  releases, the fence stream of `hold_slow_queue` and `hold_two_contexts`
-  runs without the stalls of about 67,600 cycles that used to let the
-  queued walks finish, and at their scaled miss timeouts of 1,000 and 3,000
-  cycles misses now end so (13 and 12 misses on two tiles, where the design
-  before the release change translated them; on eight tiles also a miss of
-  the unfenced address space, whose reserve walker bound lies far above the
-  scaled retry limit). Some of these access faults come 1,000 to 3,000
-  cycles after the tests' bound, which they count from acceptance while the
-  miss timer stands still during the wait for an admission token; this is
-  not yet analysed. Both tests are listed on those checks. Their fence
+  Longest answer under legal load). Every starvation hold ends at its
+  releases, so the fence stream of `hold_slow_queue` and `hold_two_contexts`
+  runs without long pauses in which the queued walks could finish, and at
+  their scaled miss timeouts of 1,000 and 3,000 cycles some misses of the
+  fenced address space end at their retry limit. On the RTL before the L1
+  miss entries' window of unanswered generations, 13 and 12 misses ended so
+  on two tiles, and on eight tiles also a miss of the unfenced address
+  space, whose reserve walker bound lies far above the scaled retry limit.
+  With the window, 7 and 2 misses ended so on two tiles (seeds 24 and 25).
+  On the earlier RTL some of these access faults came 1,000 to 3,000 cycles
+  after the tests' bound, which they count from acceptance while the miss
+  timer stands still during the wait for an admission token. This is not
+  yet analysed. Both tests are listed on those checks. Their fence
   completion and hold record checks pass on both ring sizes. Misses of an
   address space that no fence names are translated: the reserve walker of
   each slice gives back every walk that a fence marks, and
