@@ -715,11 +715,17 @@ it stands is listed, with its reason, in the README's known issues.
        its retry limit on a mapped page. The plan had taken nested misses as
        the only ones exposed.
      - Major
-     - No change to the L1, whose 3-bit generation is why it stops taking
-       late generations. The interface specification (Longest answer under
-       legal load) states the threshold and that it applies to every walk
-       kind under a sustained fence stream, and the README lists it as a
-       known issue.
+     - The case is now met by the window of answerable generations (row
+       97). After its seventh reissue the miss entry's window of eight
+       generations is full. The entry then counts each expiry without
+       reissuing and takes the answer of any generation in the window that
+       passes its epoch checks. The late walk therefore answers the miss
+       when it comes before the retry limit. A miss whose walk answers none
+       of its requests by then still ends with an access fault. The
+       interface specification (Longest answer under legal load) states the
+       retry limit as the threshold and that it applies to every walk kind
+       under a sustained fence stream, and the README lists it as a known
+       issue.
      - cluster test ``hold_slow_queue`` on two and eight tiles, with a
        miss timeout of 1,000 cycles in place of the shipped one, which
        accepts the translation or the access fault at the retry limit with
@@ -1126,8 +1132,10 @@ it stands is listed, with its reason, in the README's known issues.
        offers the oldest unflagged one. A miss whose walk no broadcast marks
        then waits for the reserve walker behind at most 15 entries of at most
        ``W + C`` each and is answered within 440,544 cycles of taking its
-       token, before its seventh reissue. Rows 61 and 69 keep their outcome
-       for the fenced context.
+       token, well before its retry limit. The L1 takes the answer of any
+       generation in the miss entry's window (row 97), so the seventh
+       reissue is not a limit. Rows 61 and 69 keep their outcome for the
+       fenced context.
      - ``test-ptw`` (reserve walker sends a marked walk back and never
        holds, and the requeue path in the random runs with marks),
        ``test-l2s`` (requeue from the reserve walker, and 5 % requeues in the
@@ -1175,6 +1183,10 @@ it stands is listed, with its reason, in the README's known issues.
        a walk of the fenced context was marked before the scan started and
        restarts without using what it read, and one that starts later
        bypasses the slice's G-stage entries. The bound adds 1,280 cycles.
+       A bound past the seventh reissue does not cost the miss its answer,
+       because the L1 takes the answer of any generation in the miss
+       entry's window (row 97) until the retry limit, which the bound stays
+       well inside.
      - ``test-l2s`` (G-stage lookups during a scan: 13 lookups served, the
        longest after 15 cycles, every set still cleared)
    * - 92
@@ -1214,9 +1226,14 @@ it stands is listed, with its reason, in the README's known issues.
        a fence stream of another context, and then only by a walk served
        within one miss timeout.
      - Minor
-     - None in the RTL. The interface specification (Longest answer under
-       legal load) states that the figure leaves out A and D updates and a
-       merged requester that has to be walked again.
+     - None in the RTL for the bound. The part of the case after the
+       seventh reissue is now met by the window of answerable generations
+       (row 97). The miss entry takes the answer of any generation in its
+       window, so such a miss is answered by a walk that answers any of its
+       requests before the retry limit, and ends at that limit only when
+       none does. The interface specification (Longest answer under legal
+       load) states that the figure leaves out A and D updates and a merged
+       requester that has to be walked again.
      - none, found by reasoning; no test sets A or D bits or forces a redo
        behind fenced walks
    * - 95

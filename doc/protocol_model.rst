@@ -532,11 +532,10 @@ state count of every run as in the table, the longest run being
 Finding of the slice model
 --------------------------
 
-The ``slicediscard`` run finds that a miss whose reissue was discarded at the
-home is not always answered by the earlier generation's response, as the
-interface specification states (Where requests meet). Its trace, on the
-design as it was then, with one fence and
-the epochs starting at 6, is this:
+The ``slicediscard`` run checks that a miss whose reissue was discarded at
+the home is answered by the earlier generation's response, as the interface
+specification states (Where requests meet). It finds a trace, with one fence
+and the epochs starting at 6, in which that response cannot answer the miss:
 
 1. A fence is broadcast, and the home starts cleaning for epoch 7. The
    remote tile has not opened its cleaning window yet.
@@ -549,28 +548,31 @@ the epochs starting at 6, is this:
 5. In the next cycle the remote tile opens its cleaning window, so the miss
    takes 7 as its latest matching invalidation, and the answer of
    generation 0 reaches the L1. Its ``epoch`` is older than the latest
-   matching invalidation, and because it is of an earlier generation the L1
-   ignores it instead of dropping it and reissuing.
+   matching invalidation, so it cannot be installed.
 
-Nothing of the miss is then on its way, and it is answered only after its
-next timeout, so it spends one retry. The sequence needs a timeout that
-expires while the walk runs, which legal load does not cause, so it costs
-time and retries but never a wrong translation. Before admission the reissue would have
-been looked up, and its answer, dropped for the same reason, would have
-reissued the miss at once. Generation 1 can equally arrive while
-generation 0 is still walking, and the window can open at any time before
-the answer reaches the L1. A cluster test can force the sequence with a home
-whose walk outlasts one miss timeout, and a fence matching the page that
-reaches the requester after its reissue and before the answer. It should
-then see the miss answered without a second expiry. One remedy is for the L1
-to treat an earlier generation's fill that fails its epoch checks like a
-dropped fill of the current generation and reissue at once. If the current
-generation is still inside, the home discards that reissue.
+An L1 that ignored that answer would have nothing of the miss on its way,
+and would answer the miss only after its next timeout, spending one retry.
+The sequence needs a timeout that expires while the walk runs, which legal
+load does not cause, so it costs time and retries but never a wrong
+translation. It arises because the home discards the reissue. A reissue
+that was looked up would be answered, and its answer, dropped for the same
+reason, would reissue the miss at once. Generation 1 can equally arrive
+while generation 0 is still walking, and the cleaning window can open at
+any time before the answer reaches the L1.
 
-The L1 now follows this remedy (see the microarchitecture document, L1
-TLBs), and so does the slice model, with which ``slicediscard`` passes. The
-unit test ``discarded_reissue`` in ``test-l1d`` and ``test-l1i`` replays the
-trace on the RTL.
+The L1 treats an earlier generation's fill that fails its epoch checks like
+a dropped fill of the current generation. A sent miss is reissued at once
+with the next generation, keeping its token and its retry count (see the
+microarchitecture document, L1 TLBs). When the home has discarded the
+current generation, nothing of the miss is inside and the reissue is
+admitted. If the current generation is still inside, the home discards the
+reissue and answers the current generation. The slice model's remote L1
+does the same, and ``slicediscard`` passes with it. The unit test
+``discarded_reissue`` in ``test-l1d`` and ``test-l1i`` replays the trace on
+the RTL. A cluster test can force the sequence with a home whose walk
+outlasts one miss timeout, and a fence matching the page that reaches the
+requester after its reissue and before the answer. It should then see the
+miss answered without a second expiry.
 
 Properties at the ports
 -----------------------
