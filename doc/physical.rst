@@ -199,12 +199,8 @@ Results
 -------
 
 ``make synth`` gives the figures below for the full tile at the shipped
-configuration. They were measured on the RTL before the data L1 built its
-direct request from the first new miss and before the slice compared the own
-cap ahead of the local admission (see Timing choices in the RTL). ``make
-synth`` has not yet completed on the present RTL, so its figures and the
-check of the paths between units are not yet given. The run took 33 minutes, with Yosys at 1.5 GB at its peak, on
-a machine shared with other builds.
+configuration and the present RTL. The run took 82 minutes, with 4.6 GB at
+its peak in the timing run, on a machine shared with other builds.
 
 .. list-table::
    :header-rows: 1
@@ -213,42 +209,45 @@ a machine shared with other builds.
      - Value
      - Make target
    * - Cells
-     - 584,583
+     - 607,069
      - ``make synth``
    * - Flops
-     - 78,109
+     - 79,231
      - ``make synth``
    * - Macros
      - 4
      - ``make synth``
    * - Area (um2)
-     - 93,276
+     - 95,514
      - ``make synth``
    * - Worst ``clk_i`` (register to register) slack
-     - 21.9 ps over 54 levels, from the data L1's ledger token count
-       (``tokens_used_o`` in ``u_l1d``) to the slice's per-tile cap register
-       (``u_l2s/u_input.u_admit/full_q``)
+     - -127.1 ps over 57 levels, from the ring interface's response ejection
+       (``u_rni/rsp_eject_valid_q``) to the data L1's admission token
+       register (``u_l1d.u_l1/u_miss/token_q``)
      - ``make synth``
    * - Worst ``input`` slack
-     - 514.2 ps over 36 levels, from ``down_link_ready_i`` to the RAS records
+     - 473.2 ps over 34 levels, from ``down_link_ready_i`` to the RAS records
      - ``make synth``
    * - Worst ``output`` slack
-     - 989.0 ps, from the data L1's miss state to ``dlookup_ready_o``
+     - 682.4 ps, from the data L1's output register to ``dlookup_ready_o``
      - ``make synth``
    * - Total negative slack
-     - 0 ps
+     - -806.9 ps
+     - ``make synth``
+   * - Worst path through a unit
+     - 248.5 ps over 56 levels, from the data L1's ledger token count
+       through the ring interface's token turn back into the data L1's token
+       register, ``unit_check`` ``PASS``
      - ``make synth``
 
-The tile meets 2500 ps before placement. Its worst register to register path
-is the local miss itself. It starts at the token count of the data L1's
-ledger, passes the ring interface's token turn, the data L1's direct issue and
-the ring interface's choice of the local miss, and ends at the slice's
-per-tile cap register, which counts the inside bits after the admission of
-the cycle. The eight cap registers have 21.9 to 96.3 ps of slack. The path
-crosses four units in one cycle, so it shows only in the full tile, where no
-port delay of the SDC stands between the units. The margin is that of a
-netlist without wires between the units, and the local miss has no cycle
-left to give (see Known limits).
+The tile misses 2500 ps before placement. Its worst register to register
+paths cross one unit boundary. They start at the ring interface's response
+ejection, pass the data L1's fill checks and its window of answerable
+generations, the choice of the next request and the window's next state, and
+end at the admission token of each miss entry, which an answered entry keeps
+while a request of it may still be inside the home. The fix must take the
+window's next state off the cycle in which a fill arrives, without a cycle of
+the local miss, which already takes the whole bound of 8 cycles.
 
 Timing choices in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -310,7 +309,9 @@ Units
 ``make synth-unit`` synthesizes each unit as its own top at the shipped
 configuration. Slack is the worst setup slack at the WC
 corner in each path group. Area is the sum of the cell areas and includes the
-four macros of ``wren_l2s``.
+four macros of ``wren_l2s``. Every unit has changed since the run that the
+table gives, and the README's measured results give the slack of each unit
+synthesized alone since.
 
 .. list-table::
    :header-rows: 1
@@ -527,11 +528,14 @@ step that ``make pnr`` runs for every unit. Cells count the routed design
 without fill, tap and decap cells, so they include the buffers of placement,
 clock tree and hold repair. Area is the cell area. Slack is in ps, after
 OpenRCX extraction. A "-" marks a unit whose layout on the present RTL has
-not finished. ``wren_ras`` was laid out under the present constraints, on
-the RTL of commit f8da272. Every other unit was measured under the earlier
+not finished. ``wren_axi``, ``wren_pwc`` and ``wren_ras`` were laid out under
+the present constraints on the present RTL, and ``wren_csr`` under the
+present constraints on the RTL before ``SHOOTDOWN`` took two shootdowns of
+one cycle, which widened one of its inputs by a bit. ``wren_ptw``,
+``wren_rni``, ``wren_l1i`` and ``wren_l1d`` were measured under the earlier
 minimum port delays, 200 ps at the inputs and 50 ps at the outputs, which
-left the hold window of each boundary unchecked, so each is to be laid out
-again under the present constraints.
+left the hold window of each boundary unchecked, and on earlier RTL, so each
+is to be laid out again under the present constraints.
 
 .. list-table::
    :header-rows: 1
@@ -546,13 +550,13 @@ again under the present constraints.
      - Hold BC
      - Make target
    * - ``wren_axi``
-     - 2,220
-     - 312
+     - 3,550
+     - 413
      - 0
-     - 1,433.1
-     - 88.7
-     - 1,728.1
-     - 39.2
+     - 1,273.4
+     - 85.0
+     - 1,655.9
+     - 11.5
      - ``make pnr-unit UNIT=wren_axi``
    * - ``wren_ras``
      - 9,380
@@ -564,22 +568,22 @@ again under the present constraints.
      - 17.1
      - ``make pnr-unit UNIT=wren_ras``
    * - ``wren_pwc``
-     - 21,502
-     - 3,378
+     - 23,546
+     - 3,527
      - 0
-     - 541.1
-     - 65.3
-     - 1,290.1
-     - 28.9
+     - 543.4
+     - 69.1
+     - 1,294.6
+     - 15.8
      - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_csr``
-     - 9,465
-     - 1,268
+     - 10,453
+     - \-
      - 0
-     - 982.5
-     - 83.1
-     - 1,379.6
-     - 37.5
+     - 797.0
+     - \-
+     - \-
+     - 18.6
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
      - \-
@@ -641,25 +645,17 @@ after clock tree synthesis and 5 after global routing, which raise it from
 5,677 to 9,380 cells and its utilization from 50.6% to 70.6%. Its worst
 hold path at BC runs from ``err_i`` to a record flop, and its tree reaches
 its flops 72.4 to 79.7 ps after ``clk_i`` at BC, within the skew budget of the
-constraints. ``wren_mtq`` and ``wren_sdn`` are not yet laid out on the
-present RTL.
-
-``wren_ptw`` was laid out on the RTL before the reserve walker, with three
-threads on a machine shared with other builds. The RTL of ``wren_ptw``,
-``wren_l1i``, ``wren_l1d``, ``wren_rni`` and ``wren_csr`` has changed since
-their layouts (the reserve walker, the release of every tagged answer, the
-direct request's fields, the return of the epoch query and the
-``FABRIC_CTRL`` register), so their figures are of the earlier RTL and each
-is to be laid out again. The RTL of ``wren_axi`` and ``wren_pwc`` is
-unchanged since their layouts.
+constraints. The trees of ``wren_axi`` and ``wren_pwc`` reach their flops
+66.5 to 71.3 ps and 105.4 to 116.4 ps after ``clk_i`` at BC. Only the cells,
+the setup slack at WC and the hold slack at BC of ``wren_csr`` were kept.
+``wren_mtq`` and ``wren_sdn`` are not yet laid out on the present RTL.
 
 Every net of the units above with figures is routed and the router reports
 no violation. Utilization is the cell area over the core. Run time covers
 the flow's steps from synthesis to detailed route, and peak memory is the
-largest of any step. ``wren_ras`` ran with three threads, ``wren_axi``,
-``wren_csr``, ``wren_pwc`` and ``wren_rni`` with two and the two L1s with
-four, on a machine shared with other builds, so the run times are long for
-the size.
+largest of any step. ``wren_ras``, ``wren_axi`` and ``wren_pwc`` ran with
+three threads, ``wren_rni`` with two and the two L1s with four, on a machine
+shared with other builds, so the run times are long for the size.
 
 .. list-table::
    :header-rows: 1
@@ -672,11 +668,11 @@ the size.
      - Peak memory
      - Make target
    * - ``wren_axi``
-     - 47.0%
+     - 63.6%
      - 0
-     - 7,408
-     - 5 min
-     - 1.6 GB
+     - 11,137
+     - 8 min
+     - 3.4 GB
      - ``make pnr-unit UNIT=wren_axi``
    * - ``wren_ras``
      - 70.6%
@@ -686,18 +682,18 @@ the size.
      - 2.9 GB
      - ``make pnr-unit UNIT=wren_ras``
    * - ``wren_pwc``
-     - 42.2%
+     - 44.0%
      - 0
-     - 126,191
-     - 94 min
-     - 7.4 GB
+     - 132,065
+     - 42 min
+     - 8.1 GB
      - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_csr``
-     - 46.0%
+     - \-
      - 0
-     - 46,909
-     - 30 min
-     - 3.5 GB
+     - \-
+     - \-
+     - \-
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
      - \-
@@ -838,11 +834,13 @@ are laid out alone, so the wires between units and the tile's reset and clock
 trees are not part of any layout, and the port delays of the SDC stand in for
 them.
 
-The full tile's worst register to register path, a local miss from the data
-L1's token count into the slice's per-tile cap registers, has 21.9 ps of
-slack before placement and crosses four units, so it is the path most likely
-to fail once wires are added. It cannot take another register without a cycle
-of the local miss, which already takes the whole bound of 8 cycles.
+The full tile misses 2500 ps by 127.1 ps before placement, from the ring
+interface's response ejection to the data L1's admission tokens (see
+Results). Its worst path through a unit, the local miss from the data L1's
+token count back into its token register, has 248.5 ps before placement and
+crosses two unit boundaries, so it is the path most likely to fail once wires
+are added. It cannot take another register without a cycle of the local
+miss.
 
 ``wren_l2s`` has no routed layout, so no unit layout covers the L2 slice and
 its macros, and ``make pnr`` does not pass as a whole. Its 47,423 instances after
