@@ -867,6 +867,18 @@ load allows.
        to that of the first request, then 4,000. It must be answered with
        its own frame. The test prints every request and slice response of
        the two loads with its miss-buffer entry, generation and epoch
+   * - ``miss_late_answer_fetch``
+     - does the same as ``miss_late_answer`` with fetches on the instruction
+       port. The home's reads take 900 cycles with its ``ENABLE`` clear, and
+       ``MISS_CTRL`` of the requester is set to TIMEOUT 100 with RETRIES 7,
+       then 2, 3, 6 and 15. Each first fetch must be answered with an access
+       fault 0 to 64 cycles after its retry limit, while its first request
+       is still inside the home, with a fatal ``MISS_RETRY_I`` record. A
+       fetch of another executable page on the same port and home follows
+       at RETRIES 15, with TIMEOUT 100 until its generation has come back to
+       that of the first request, then 4,000. It must be answered with its
+       own frame. The requests and slice responses of both fetches are
+       printed as in ``miss_late_answer``
    * - ``vsatp_bare_switch``
      - maps 64 guest pages under one VMID with hgatp Sv39x4, each straight
        through the G stage to one frame and through a vsatp Sv39 table with

@@ -2292,6 +2292,7 @@ module wren_tb_tests
   `include "wren_tb_port_defects.svh"
   `include "wren_tb_occupancy.svh"
   `include "wren_tb_walk_defects.svh"
+  `include "wren_tb_fetch_defects.svh"
 
   // Select and run the test
 
@@ -2417,6 +2418,7 @@ module wren_tb_tests
       "axi_stray_read": fork test_axi_stray_read(); join
       "axi_stray_write": fork test_axi_stray_write(); join
       "miss_late_answer": fork test_miss_late_answer(); join
+      "miss_late_answer_fetch": fork test_miss_late_answer_fetch(); join
       "vsatp_bare_switch": fork test_vsatp_bare_switch(); join
       "walker_occupancy": fork test_walker_occupancy(); join
       "nonleaf_dau": fork test_nonleaf_dau(); join
