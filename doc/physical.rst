@@ -528,11 +528,11 @@ step that ``make pnr`` runs for every unit. Cells count the routed design
 without fill, tap and decap cells, so they include the buffers of placement,
 clock tree and hold repair. Area is the cell area. Slack is in ps, after
 OpenRCX extraction. A "-" marks a unit whose layout on the present RTL has
-not finished. ``wren_axi``, ``wren_pwc`` and ``wren_ras`` were laid out under
-the present constraints on the present RTL, and ``wren_csr`` under the
+not finished. ``wren_axi``, ``wren_pwc``, ``wren_ptw`` and ``wren_ras`` were
+laid out under the present constraints on the present RTL, and ``wren_csr`` under the
 present constraints on the RTL before ``SHOOTDOWN`` took two shootdowns of
-one cycle, which widened one of its inputs by a bit. ``wren_ptw``,
-``wren_rni``, ``wren_l1i`` and ``wren_l1d`` were measured under the earlier
+one cycle, which widened one of its inputs by a bit. ``wren_rni``,
+``wren_l1i`` and ``wren_l1d`` were measured under the earlier
 minimum port delays, 200 ps at the inputs and 50 ps at the outputs, which
 left the hold window of each boundary unchecked, and on earlier RTL, so each
 is to be laid out again under the present constraints.
@@ -595,13 +595,13 @@ is to be laid out again under the present constraints.
      - \-
      - ``make pnr-unit UNIT=wren_mtq``
    * - ``wren_ptw``
-     - 19,023
-     - 2,479
+     - 22,903
+     - 2,762
      - 0
-     - 375.0
-     - 82.1
-     - 1,236.7
-     - 36.6
+     - 321.4
+     - 85.3
+     - 1,222.2
+     - 12.8
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
      - \-
@@ -645,16 +645,17 @@ after clock tree synthesis and 5 after global routing, which raise it from
 5,677 to 9,380 cells and its utilization from 50.6% to 70.6%. Its worst
 hold path at BC runs from ``err_i`` to a record flop, and its tree reaches
 its flops 72.4 to 79.7 ps after ``clk_i`` at BC, within the skew budget of the
-constraints. The trees of ``wren_axi`` and ``wren_pwc`` reach their flops
-66.5 to 71.3 ps and 105.4 to 116.4 ps after ``clk_i`` at BC. Only the cells,
+constraints. The trees of ``wren_axi``, ``wren_pwc`` and ``wren_ptw`` reach
+their flops 66.5 to 71.3 ps, 105.4 to 116.4 ps and 97.9 to 109.5 ps after
+``clk_i`` at BC. Only the cells,
 the setup slack at WC and the hold slack at BC of ``wren_csr`` were kept.
 ``wren_mtq`` and ``wren_sdn`` are not yet laid out on the present RTL.
 
 Every net of the units above with figures is routed and the router reports
 no violation. Utilization is the cell area over the core. Run time covers
 the flow's steps from synthesis to detailed route, and peak memory is the
-largest of any step. ``wren_ras``, ``wren_axi`` and ``wren_pwc`` ran with
-three threads, ``wren_rni`` with two and the two L1s with four, on a machine
+largest of any step. ``wren_ras``, ``wren_axi``, ``wren_pwc`` and ``wren_ptw``
+ran with three threads, ``wren_rni`` with two and the two L1s with four, on a machine
 shared with other builds, so the run times are long for the size.
 
 .. list-table::
@@ -703,11 +704,11 @@ shared with other builds, so the run times are long for the size.
      - \-
      - ``make pnr-unit UNIT=wren_mtq``
    * - ``wren_ptw``
-     - 40.9%
+     - 45.8%
      - 0
-     - 109,368
-     - 107 min
-     - 6.9 GB
+     - 113,541
+     - 69 min
+     - 7.2 GB
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
      - \-
