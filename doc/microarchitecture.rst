@@ -419,12 +419,19 @@ and a token bit.
   request of it may be inside the home, and then gives it back. A probe
   without a token takes one like a miss. With a ``miss_timeout`` of 0 the
   token goes back with the answer.
-* ``tokens_used_o`` counts the registered token bits and the token taken in
-  the cycle, so a token taken in a cycle is counted from the next cycle on,
-  and a token given back is counted for one cycle more. The next state of
-  the 16 data miss entries is too deep to count within the cycle.
-* ``token_wanted_o`` is decoded from the registered state and token bits of
-  the entries, so it is high in the cycles in which an entry is in
+* The token register keeps a token that is given back for one cycle more,
+  and the held token bit is decided from it and the registered entry state:
+  the entry is in ``MissIssue``, ``MissOut`` or ``MissWait``, its request is
+  in the output register, or its hold after the answer still runs. The hold
+  is compared with the ``miss_timeout`` of the cycle before, so the held bit
+  is exactly the one that deciding from the next state would register, and
+  no fill of the cycle reaches the token register.
+* ``tokens_used_o`` counts the held token bits and the token taken in the
+  cycle, so a token taken in a cycle is counted from the next cycle on, and
+  a token given back is counted for one cycle more. The next state of the 16
+  data miss entries is too deep to count within the cycle.
+* ``token_wanted_o`` is decoded from the registered state and held token
+  bits of the entries, so it is high in the cycles in which an entry is in
   ``MissIssue`` without a token. No fill or cleaning check of the cycle
   reaches it.
 

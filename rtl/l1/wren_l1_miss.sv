@@ -105,11 +105,14 @@ module wren_l1_miss
   logic [Entries-1:0][TileWidth-1:0] home_d;
   logic [Entries-1:0] token_q;
   logic [Entries-1:0] token_d;
+  logic [Entries-1:0] token_held;
+  logic [Entries-1:0] token_held_next;
   logic [Entries-1:0] token_take;
   logic [Entries-1:0] token_want;
   logic [NumPorts-1:0][TileWidth-1:0] alloc_home;
   logic [NumPorts-1:0] alloc_ok;
   logic [Entries-1:0] draining;
+  logic [Entries-1:0] keep_token;
   logic [Entries-1:0] keep_token_d;
   logic [Entries-1:0] probe;
   logic [Entries-1:0] probe_d;
@@ -175,7 +178,7 @@ module wren_l1_miss
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       issue_request[i] = ((state_q[i] == MissIssue) || probe[i]) &&
-          (token_q[i] || (issue_ok_i[home_q[i]] && !direct_valid));
+          (token_held[i] || (issue_ok_i[home_q[i]] && !direct_valid));
     end
   end
 
@@ -391,7 +394,7 @@ module wren_l1_miss
       .send_valid_i     (miss_valid_o && miss_ready_i),
       .send_entry_i     (miss_req_o.requester.entry),
       .send_gen_i       (miss_req_o.requester.gen),
-      .token_i          (token_q),
+      .token_i          (token_held),
       .issue_ok_i       (issue_ok_i),
       .taken_i          (taken),
       .fill_valid_i     (fill_valid_i),
@@ -419,6 +422,7 @@ module wren_l1_miss
       .limit_index_o    (limit_index),
       .recall_o         (recall),
       .drain_o          (draining),
+      .keep_token_o     (keep_token),
       .keep_token_next_o(keep_token_d),
       .probe_o          (probe),
       .probe_next_o     (probe_d),
@@ -458,20 +462,24 @@ module wren_l1_miss
   // the token of its entry until it leaves, and an answered entry keeps it for one miss
   // timeout after its answer and after each probe, because the home counts a request inside
   // it against the tile's cap.
+  //
+  // The token register keeps every token for one more cycle, and the registered entry state
+  // then decides whether it is still held. The next state of an answered entry follows the
+  // fill too late in the cycle to decide before the register.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      token_take[i] = !token_q[i] && ((direct_valid && direct_slot[i]) ||
+      token_held[i] = token_q[i] && (joinable(state_q[i]) || keep_token[i] ||
+                                     (out_valid_q && (out_index_q == IndexWidth'(i))));
+      token_take[i] = !token_held[i] && ((direct_valid && direct_slot[i]) ||
           (issue_load && issue_grant[i]));
-      token_d[i] = token_take[i] ||
-          (token_q[i] && (joinable(state_d[i]) || keep_token_d[i] ||
-                          (out_valid_d && (out_index_d == IndexWidth'(i)))));
+      token_d[i] = token_held[i] || token_take[i];
     end
   end
 
   // Wait for a token while queued without one
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      token_want[i] = ((state_q[i] == MissIssue) || probe[i]) && !token_q[i];
+      token_want[i] = ((state_q[i] == MissIssue) || probe[i]) && !token_held[i];
     end
   end
 
@@ -489,7 +497,7 @@ module wren_l1_miss
   ) u_ledger (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .token_i       (token_q),
+      .token_i       (token_held),
       .want_i        (token_want),
       .token_home_i  (home_q),
       .take_i        (token_take),
@@ -587,9 +595,26 @@ module wren_l1_miss
 
   SentWithToken :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(miss_valid_o && miss_ready_i) || (out_valid_q ? token_q[out_index_q] : direct_valid));
+    !(miss_valid_o && miss_ready_i) || (out_valid_q ? token_held[out_index_q] : direct_valid));
+
+  // Find the token held next from the next entry state
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      token_held_next[i] = token_take[i] ||
+          (token_held[i] && (joinable(state_d[i]) || keep_token_d[i] ||
+                             (out_valid_d && (out_index_d == IndexWidth'(i)))));
+    end
+  end
 
   for (genvar i = 0; i < Entries; i++) begin : g_token_check
+    HeldTokenFollowsNextState :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> token_held[i] == $past(
+        token_held_next[i]
+    ));
+
+    RegisterKeepsHeldToken :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !token_held_next[i] || token_d[i]);
+
     TokenOnlyWhenOffered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !token_take[i] || issue_ok_i[home_d[i]]);
@@ -600,7 +625,7 @@ module wren_l1_miss
 
     WantFollowsNextState :
     assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> token_want[i] == $past(
-        ((state_d[i] == MissIssue) || probe_d[i]) && !token_d[i]
+        ((state_d[i] == MissIssue) || probe_d[i]) && !token_held_next[i]
     ));
   end
 

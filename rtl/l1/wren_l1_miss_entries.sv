@@ -91,8 +91,9 @@ module wren_l1_miss_entries
     output logic [Entries-1:0] recall_o,
 
     // Answered entries that a request may still answer, their probes and the broadcast that
-    // one of them waits for
+    // one of them waits for. The next token hold is for assertions only.
     output logic [Entries-1:0] drain_o,
+    output logic [Entries-1:0] keep_token_o,
     output logic [Entries-1:0] keep_token_next_o,
     output logic [Entries-1:0] probe_o,
     output logic [Entries-1:0] probe_next_o,
@@ -210,6 +211,8 @@ module wren_l1_miss_entries
   logic resync_q;
   logic [Entries-1:0][LapWidth-1:0] laps_q;
   logic [Entries-1:0][LapWidth-1:0] laps_d;
+  logic [TimeoutWidth-1:0] timeout_q;
+  logic [Entries-1:0] keep_token;
   logic [Entries-1:0] keep_token_d;
 
   // Releases owed for tagged answers that a waiting entry could not take
@@ -489,6 +492,23 @@ module wren_l1_miss_entries
       rebase[i] = stuck[i] && epoch_passed_q[i];
       probe_due[i] = draining[i] && (state_q[i] == MissFree) && !probe_q[i] &&
           ((room[i] && (!probed_q[i] || quiet[i])) || rebase[i]);
+    end
+  end
+
+  // Decide the token hold from the registers. It equals the last cycle's next hold, which
+  // follows the fill too late in the cycle to set the token register, so the timeout is
+  // compared as it was a cycle earlier.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timeout_q <= '0;
+    end else begin
+      timeout_q <= ctrl_i.miss_timeout;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      keep_token[i] = draining[i] && (laps_q[i] == '0) && (timer_q[i] < timeout_q);
     end
   end
 
@@ -787,6 +807,7 @@ module wren_l1_miss_entries
   assign limit_index_o = limit_index;
   assign recall_o = recall_q;
   assign drain_o = draining;
+  assign keep_token_o = keep_token;
   assign keep_token_next_o = keep_token_d;
   assign probe_o = probe_q;
   assign probe_next_o = probe_d;
@@ -816,6 +837,11 @@ module wren_l1_miss_entries
     LeaderStopsAnswered :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !lead_stop[i] || (state_d[i] == MissAnswer));
+
+    KeepTokenFollowsNext :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> keep_token[i] == $past(
+        keep_token_d[i]
+    ));
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_drop_check
