@@ -199,7 +199,8 @@ Results
 -------
 
 ``make synth`` gives the figures below for the full tile at the shipped
-configuration and the present RTL. The run took 82 minutes, with 4.6 GB at
+configuration, on the RTL before the data L1 decided the hold of its
+admission tokens from registers. It has not been run since. The run took 82 minutes, with 4.6 GB at
 its peak in the timing run, on a machine shared with other builds.
 
 .. list-table::
@@ -245,14 +246,15 @@ paths cross one unit boundary. They start at the ring interface's response
 ejection, pass the data L1's fill checks and its window of answerable
 generations, the choice of the next request and the window's next state, and
 end at the admission token of each miss entry, which an answered entry keeps
-while a request of it may still be inside the home. The fix must take the
-window's next state off the cycle in which a fill arrives, without a cycle of
-the local miss, which already takes the whole bound of 8 cycles.
+while a request of it may still be inside the home. The data L1 now decides
+that hold from its registered entry state (see Timing choices in the RTL), so
+these paths end at the entry timers instead, with 32.3 ps in ``make
+synth-unit UNIT=wren_l1d`` at the SDC's 500 ps input delay on ``fill_i``.
 
 Timing choices in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Seven choices in the RTL exist to meet the clock. They are listed here so
+Eight choices in the RTL exist to meet the clock. They are listed here so
 that you keep them when you change the units involved.
 
 .. list-table::
@@ -295,6 +297,13 @@ that you keep them when you change the units involved.
      - The tile's synchronized reset net has thousands of loads and no buffer
        tree before placement, so a synchronizer fed from it cannot be timed.
        The link reset's timing at the ports is the same.
+   * - The data L1's token register keeps every admission token for one more
+       cycle, and the registered entry state then decides whether it is still
+       held.
+     - Whether an answered entry keeps its token follows from the next state of
+       its window, which a fill reaches late in the cycle. Decided before the
+       register, it put the response ejection of ``wren_rni`` 127.1 ps past
+       the clock. The held token is the same in every cycle.
    * - Each walk cache array registers its lookup and fill before the
        compares.
      - The lookup and fill start at a walker's state and pass the walker port
@@ -835,9 +844,8 @@ are laid out alone, so the wires between units and the tile's reset and clock
 trees are not part of any layout, and the port delays of the SDC stand in for
 them.
 
-The full tile misses 2500 ps by 127.1 ps before placement, from the ring
-interface's response ejection to the data L1's admission tokens (see
-Results). Its worst path through a unit, the local miss from the data L1's
+On the RTL before the data L1 decided its token hold from registers, the
+full tile missed 2500 ps by 127.1 ps before placement (see Results). Its worst path through a unit, the local miss from the data L1's
 token count back into its token register, has 248.5 ps before placement and
 crosses two unit boundaries, so it is the path most likely to fail once wires
 are added. It cannot take another register without a cycle of the local
