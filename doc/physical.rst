@@ -537,8 +537,8 @@ step that ``make pnr`` runs for every unit. Cells count the routed design
 without fill, tap and decap cells, so they include the buffers of placement,
 clock tree and hold repair. Area is the cell area. Slack is in ps, after
 OpenRCX extraction. A "-" marks a unit whose layout on the present RTL has
-not finished. ``wren_axi``, ``wren_pwc``, ``wren_ptw`` and ``wren_ras`` were
-laid out under the present constraints on the present RTL, and ``wren_csr`` under the
+not finished. ``wren_axi``, ``wren_pwc``, ``wren_ptw``, ``wren_mtq`` and
+``wren_ras`` were laid out under the present constraints on the present RTL, and ``wren_csr`` under the
 present constraints on the RTL before ``SHOOTDOWN`` took two shootdowns of
 one cycle, which widened one of its inputs by a bit. ``wren_rni``,
 ``wren_l1i`` and ``wren_l1d`` were measured under the earlier
@@ -595,13 +595,13 @@ is to be laid out again under the present constraints.
      - 18.6
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 27,699
+     - 3,977
+     - 0
+     - 168.9
+     - 84.4
+     - 918.5
+     - 12.8
      - ``make pnr-unit UNIT=wren_mtq``
    * - ``wren_ptw``
      - 22,903
@@ -658,13 +658,14 @@ constraints. The trees of ``wren_axi``, ``wren_pwc`` and ``wren_ptw`` reach
 their flops 66.5 to 71.3 ps, 105.4 to 116.4 ps and 97.9 to 109.5 ps after
 ``clk_i`` at BC. Only the cells,
 the setup slack at WC and the hold slack at BC of ``wren_csr`` were kept.
-``wren_mtq`` and ``wren_sdn`` are not yet laid out on the present RTL.
+``wren_mtq``'s tree reaches its flops 108.5 to 125.1 ps after ``clk_i`` at
+BC. ``wren_sdn`` is not yet laid out on the present RTL.
 
 Every net of the units above with figures is routed and the router reports
 no violation. Utilization is the cell area over the core. Run time covers
 the flow's steps from synthesis to detailed route, and peak memory is the
-largest of any step. ``wren_ras``, ``wren_axi``, ``wren_pwc`` and ``wren_ptw``
-ran with three threads, ``wren_rni`` with two and the two L1s with four, on a machine
+largest of any step. ``wren_ras``, ``wren_axi``, ``wren_pwc``, ``wren_ptw``
+and ``wren_mtq`` ran with three threads, ``wren_rni`` with two and the two L1s with four, on a machine
 shared with other builds, so the run times are long for the size.
 
 .. list-table::
@@ -706,11 +707,11 @@ shared with other builds, so the run times are long for the size.
      - \-
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 43.5%
+     - 0
+     - 176,549
+     - 81 min
+     - 9.9 GB
      - ``make pnr-unit UNIT=wren_mtq``
    * - ``wren_ptw``
      - 45.8%
