@@ -199,9 +199,8 @@ Results
 -------
 
 ``make synth`` gives the figures below for the full tile at the shipped
-configuration, on the RTL before the data L1 decided the hold of its
-admission tokens from registers. It has not been run since. The run took 82 minutes, with 4.6 GB at
-its peak in the timing run, on a machine shared with other builds.
+configuration. The run took 55 minutes, with 4.6 GB at its peak in the timing
+run, on a machine shared with unit layouts.
 
 .. list-table::
    :header-rows: 1
@@ -210,46 +209,42 @@ its peak in the timing run, on a machine shared with other builds.
      - Value
      - Make target
    * - Cells
-     - 607,069
+     - 608,560
      - ``make synth``
    * - Flops
-     - 79,231
+     - 79,263
      - ``make synth``
    * - Macros
      - 4
      - ``make synth``
    * - Area (um2)
-     - 95,514
+     - 95,653
      - ``make synth``
    * - Worst ``clk_i`` (register to register) slack
-     - -127.1 ps over 57 levels, from the ring interface's response ejection
-       (``u_rni/rsp_eject_valid_q``) to the data L1's admission token
-       register (``u_l1d.u_l1/u_miss/token_q``)
+     - 214.6 ps over 51 levels, from the ring interface's response ejection
+       (``u_rni/rsp_eject_valid_q``) through the data L1's fill checks to
+       the lap count of its miss entries
+       (``u_l1d.u_l1/u_miss/u_entries/laps_q``)
      - ``make synth``
    * - Worst ``input`` slack
      - 473.2 ps over 34 levels, from ``down_link_ready_i`` to the RAS records
      - ``make synth``
    * - Worst ``output`` slack
-     - 682.4 ps, from the data L1's output register to ``dlookup_ready_o``
+     - 728.3 ps, from the data L1's output register to ``dlookup_ready_o``
      - ``make synth``
    * - Total negative slack
-     - -806.9 ps
+     - 0 ps
      - ``make synth``
    * - Worst path through a unit
-     - 248.5 ps over 56 levels, from the data L1's ledger token count
-       through the ring interface's token turn back into the data L1's token
-       register, ``unit_check`` ``PASS``
+     - 593.5 ps over 42 levels, from the read pointer of the ring interface's
+       invalidation buffer through the shootdown engine into the RAS records,
+       ``unit_check`` ``PASS``
      - ``make synth``
 
-The tile misses 2500 ps before placement. Its worst register to register
+The tile meets 2500 ps before placement. Its worst register to register
 paths cross one unit boundary. They start at the ring interface's response
-ejection, pass the data L1's fill checks and its window of answerable
-generations, the choice of the next request and the window's next state, and
-end at the admission token of each miss entry, which an answered entry keeps
-while a request of it may still be inside the home. The data L1 now decides
-that hold from its registered entry state (see Timing choices in the RTL), so
-these paths end at the entry timers instead, with 32.3 ps in ``make
-synth-unit UNIT=wren_l1d`` at the SDC's 500 ps input delay on ``fill_i``.
+ejection and pass the data L1's fill checks and its window of answerable
+generations to the entry timers and lap counts of the miss entries.
 
 Timing choices in the RTL
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -302,8 +297,9 @@ that you keep them when you change the units involved.
        held.
      - Whether an answered entry keeps its token follows from the next state of
        its window, which a fill reaches late in the cycle. Decided before the
-       register, it put the response ejection of ``wren_rni`` 127.1 ps past
-       the clock. The held token is the same in every cycle.
+       register, it puts the response ejection of ``wren_rni`` 127.1 ps past
+       the clock in ``make synth``. The held token is the same in every
+       cycle.
    * - Each walk cache array registers its lookup and fill before the
        compares.
      - The lookup and fill start at a walker's state and pass the walker port
@@ -845,12 +841,9 @@ are laid out alone, so the wires between units and the tile's reset and clock
 trees are not part of any layout, and the port delays of the SDC stand in for
 them.
 
-On the RTL before the data L1 decided its token hold from registers, the
-full tile missed 2500 ps by 127.1 ps before placement (see Results). Its worst path through a unit, the local miss from the data L1's
-token count back into its token register, has 248.5 ps before placement and
-crosses two unit boundaries, so it is the path most likely to fail once wires
-are added. It cannot take another register without a cycle of the local
-miss.
+The worst register to register path of the tile has 214.6 ps before
+placement and crosses the boundary from ``wren_rni`` into ``wren_l1d`` (see
+Results), so it is the path most likely to fail once wires are added.
 
 ``wren_l2s`` has no routed layout, so no unit layout covers the L2 slice and
 its macros, and ``make pnr`` does not pass as a whole. Its 47,423 instances after
