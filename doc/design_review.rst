@@ -147,7 +147,7 @@ it stands is listed, with its reason, in the README's known issues.
    * - 14
      - About 48,000 flops and 130,000 cells take hours to route.
      - Minor
-     - The layout build is 231,142 cells, so each unit is laid out alone at
+     - The layout build is 243,116 cells, so each unit is laid out alone at
        that build from one config and SDC, and synthesis times the full
        size.
      - ``make pnr`` unit by unit (the physical design document, Layout

@@ -427,7 +427,7 @@ Place and route
 ---------------
 
 At the layout configuration (``WrenCfgLayout``: 8-entry L1s, 64 L2 sets, 8
-MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 231,142
+MTQ entries, 2 walkers and 8 + 8 walk cache entries) the tile maps to 243,116
 cells (``make pnr-gate``), with four ``fakeram7_64x256`` macros. The router
 handles about 40,000 cells within 10 GB, so the tile is not laid out whole. ``make pnr`` lays out each of the eleven units as its own top
 instead, at the same configuration and from the same ``syn/config.mk`` and
@@ -583,11 +583,11 @@ is to be laid out again under the present constraints.
      - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_csr``
      - 10,453
-     - \-
+     - 1,349
      - 0
      - 797.0
-     - \-
-     - \-
+     - 90.6
+     - 1,355.5
      - 18.6
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
@@ -609,13 +609,13 @@ is to be laid out again under the present constraints.
      - 12.8
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 30,851
+     - 3,764
+     - 0
+     - 62.2
+     - 79.4
+     - 866.5
+     - 12.5
      - ``make pnr-unit UNIT=wren_sdn``
    * - ``wren_rni``
      - 26,294
@@ -652,10 +652,11 @@ hold path at BC runs from ``err_i`` to a record flop, and its tree reaches
 its flops 72.4 to 79.7 ps after ``clk_i`` at BC, within the skew budget of the
 constraints. The trees of ``wren_axi``, ``wren_pwc`` and ``wren_ptw`` reach
 their flops 66.5 to 71.3 ps, 105.4 to 116.4 ps and 97.9 to 109.5 ps after
-``clk_i`` at BC. Only the cells,
-the setup slack at WC and the hold slack at BC of ``wren_csr`` were kept.
+``clk_i`` at BC. ``wren_csr``'s tree reaches its flops 71.2 to 78.3 ps
+after ``clk_i`` at BC.
 ``wren_mtq``'s tree reaches its flops 108.5 to 125.1 ps after ``clk_i`` at
-BC. ``wren_sdn`` is not yet laid out on the present RTL.
+BC. ``wren_sdn``'s tree reaches its flops 109.1 to 126.6 ps after ``clk_i`` at
+BC.
 
 Every net of the units above with figures is routed and the router reports
 no violation. Utilization is the cell area over the core. Run time covers
@@ -696,11 +697,11 @@ shared with other builds, so the run times are long for the size.
      - 8.1 GB
      - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_csr``
-     - \-
+     - 47.9%
      - 0
-     - \-
-     - \-
-     - \-
+     - 44,465
+     - 24 min
+     - 3.7 GB
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
      - 43.5%
@@ -717,11 +718,11 @@ shared with other builds, so the run times are long for the size.
      - 7.2 GB
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
+     - 45.1%
+     - 0
+     - 129,235
+     - 59 min
+     - 9.2 GB
      - ``make pnr-unit UNIT=wren_sdn``
    * - ``wren_rni``
      - 43.0%
@@ -800,10 +801,10 @@ layout configuration, with the figures below.
      - Value
      - Make target
    * - Cells of the tile
-     - 231,142
+     - 243,116
      - ``make pnr-gate``
    * - Synthesis time
-     - 16 minutes with the Icarus test, 1.1 GB at most
+     - 12 minutes with the Icarus test, 0.69 GB at the peak of synthesis
      - ``make pnr-gate``
    * - Control outputs from unknown state
      - all 29 known and low at the end of the 8 reset cycles, and known in
@@ -825,10 +826,10 @@ layout configuration, with the figures below.
      - 217 passed, 0 failed
      - ``make gate-test``
    * - Verilating the ring test
-     - 9 min 15 s, 5.03 GB
+     - 10 min 8 s, 5.29 GB
      - ``make gate-test``
    * - Compiling the ring test
-     - 5 min 22 s, 0.74 GB
+     - 5 min 25 s, 0.99 GB
      - ``make gate-test``
 
 Known limits

@@ -2226,7 +2226,7 @@ Verilator simulates two states only, so the ring test starts from random
 values (``+verilator+rand+reset+2``), and the check from unknown state is the
 one of ``make pnr-gate``.
 
-Both tests passed on the netlist of 231,142 cells. The ring test ran 2,212
+Both tests passed on the netlist of 243,116 cells. The ring test ran 2,212
 cycles, checked 96 lookups against the page tables and the reference model
 (217 checks, none failed), saw all seven acknowledgements of the global
 invalidate, which completed 43 cycles after it was accepted, and read every
@@ -2241,20 +2241,20 @@ with layout runs and cluster tests.
      - Largest process
      - Make target
    * - synthesis and the Icarus test
-     - 16 min
-     - 1.1 GB
+     - 12 min 22 s
+     - 0.69 GB in synthesis, the Icarus run not measured
      - ``make pnr-gate``
    * - verilating the ring test
-     - 9 min 15 s
-     - 5.03 GB
+     - 10 min 8 s
+     - 5.29 GB
      - ``make gate-test``
-   * - compiling 185 files, 2 at a time
-     - 5 min 22 s
-     - 0.74 GB
+   * - compiling 195 files, 2 at a time
+     - 5 min 25 s
+     - 0.99 GB
      - ``make gate-test``
    * - running the ring test
      - 1 s
-     - 24 MB
+     - 25 MB
      - ``make gate-test``
 
 ``make gate-test`` verilates again only when a source is newer than the

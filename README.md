@@ -155,7 +155,7 @@ that the ones it uses are present.
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met on the present RTL by `wren_l1d` (217.6 ps register to register, 32.3 ps from its input `fill_i`), `wren_axi` (1,916.9 ps register to register, 1,524.7 ps at its ports), `wren_l2s` (1,183.1 ps, 718.8 ps), `wren_ptw` (674.4 ps, 514.6 ps) and `wren_csr` (1,725.9 ps, 1,348.0 ps), and by `wren_sdn` (680.7 ps, 368.2 ps) on the RTL before the sync that the L1s ask for; `wren_l1i`, `wren_rni`, `wren_mtq`, `wren_pwc` and `wren_ras` met on earlier RTL (629.8 ps at worst) and have not been synthesized alone since their last changes | `make synth-unit` |
 | Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met with 214.6 ps register to register (51 levels, from the ring interface's response ejection through the data L1's fill checks to its miss entries' lap counts and timers), 473.2 ps from the inputs, 728.3 ps to the outputs, no negative slack; every path that leaves a unit and enters it again with 200 ps or more (593.5 ps at worst); 608,560 cells, 79,263 flops, 95,653 um2 | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | under the present port constraints on the present RTL: met by `wren_axi` (3,550 cells, 1,273.4 ps WC setup, 11.5 ps BC hold), `wren_pwc` (23,546 cells, 543.4 ps, 15.8 ps), `wren_ptw` (22,903 cells, 321.4 ps, 12.8 ps), `wren_mtq` (27,699 cells, 168.9 ps, 12.8 ps) and `wren_ras` (9,380 cells, 1,265.0 ps, 17.1 ps); under the present port constraints on the RTL before the `SHOOTDOWN` count took two shootdowns of one cycle: `wren_csr` (10,453 cells, 797.0 ps, 18.6 ps); under the earlier port constraints, whose minimum delays left hold at the unit boundaries unchecked, on earlier RTL: `wren_rni`, `wren_l1i` and `wren_l1d` (33,526 cells at most, 65.2 ps setup and 30.5 ps hold slack at worst); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route); `wren_sdn` not yet laid out on the present RTL | `make pnr-unit` |
-| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | on the earlier RTL: 231,142 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it. Not run on the present RTL | `make gate-test`, `make pnr-gate` |
+| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | 243,116 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.0% of lines, 97.3% of branches, all 88 cover points of the test plan hit, without the data of the known failures | `make coverage` |
 | Continuous integration, every stage | within 60 minutes on eight cores and 24 GiB, within 120 minutes on two cores | 56 min 51 s for the eight-tile stage on a clean clone on eight cores, with a full-tile synthesis and a unit layout beside it (test-top2 19 min 35 s, mutants 13 min 0 s, unit coverage data 11 min 14 s, test-units 8 min 28 s, formal 5 min 33 s); every stage passed, the cluster stages with only the listed checks failing; the run's own summary line was not recorded, so the figure is the eight-tile stage's log from start to end; not measured on two cores, where it is estimated at 150 to 170 minutes | `.ci/run` |
 
@@ -292,7 +292,7 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   (verification document, Equivalence proofs), not on their modules alone.
 - `make pnr` has not passed as a whole, and has not been run as a whole
   because it needs a routed `wren_l2s`. The tile at the layout build maps to
-  231,142 cells (`make pnr-gate`, on the earlier RTL), past the router's
+  243,116 cells (`make pnr-gate`), past the router's
   budget of about 40,000, so each unit is laid out alone from one config and
   SDC. The SDC's minimum port delays are those that a neighbour delivers, so
   that the two sides of each boundary cover its hold window (physical design
@@ -308,13 +308,11 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   passed placement, clock tree synthesis and global routing with +10.2 ps of
   WC setup slack and no hold violation, and its detailed router was stopped
   at 15.1 GB halfway through its first iteration.
-- The gate-level tests (`make pnr-gate` and `make gate-test`) passed on the
-  earlier RTL and have not been run on the present RTL. Only the Icarus test of
-  `make pnr-gate` starts from unknown values, and it checks reset and the
-  registers only, because a lone tile cannot complete a lookup. The ring
-  test of `make gate-test` runs under Verilator, which is two-state, and
-  models the netlist's two flop cells itself instead of reading the
-  library's.
+- Only the Icarus test of `make pnr-gate` starts from unknown values, and it
+  checks reset and the registers only, because a lone tile cannot complete a
+  lookup. The ring test of `make gate-test` runs under Verilator, which is
+  two-state, and models the netlist's two flop cells itself instead of
+  reading the library's.
 
 ## Documents
 
