@@ -225,6 +225,33 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   `3628a5a3` expected), on the earlier RTL.
   The builds do not use the option. Whether the failure is one of the
   design or of the test is not yet analysed.
+- Runs of the two-tile cluster tests at seeds that CI does not use (every
+  test at seeds 101 to 104, and the random, hold, corner, shootdown and
+  fence tests at 105 to 120, 784 runs on the present RTL) failed in the ways
+  below beyond the listed checks. Each failure repeated on a second run.
+  These seeds are not in CI.
+- `MISS_RETRY_D` counted 14 of 16 access faults at the retry limit in
+  `ctrl_miss_walk_traffic` seed 102. Followers of a miss entry that reach
+  their limit in the cycle in which the entry itself gives up are answered
+  with it, and the L1 reports one event for all of them, so `COUNT` falls
+  short of the one per event that the interface specification (Error
+  records) gives. This is a fault of the design, found by reading the L1
+  miss path. Which two faults of the run were merged was not traced.
+- `hold_tile_reset` seeds 102, 105 and 120 fail the check of the first
+  lookup after a tile reset in a hold. The core model keeps a lookup of the
+  background traffic valid through the reset, and the tile takes it in its
+  first ready cycle, ahead of the test's own lookup, and answers it with
+  its page's only frame, which the reference model accepts. The check
+  expects the test's own lookup, so the fault is the test's.
+- `inv_unused_fields` seed 103 checks the invalidation flits of the first
+  cycle, before the ring outputs go low at the first rising edge of the
+  power-on reset, and reports their power-on values as flits with used
+  fields. The fault is the test's.
+- The held queue checks of `hold_slow_queue` (seeds 104 and 120) and
+  `hold_two_contexts` (seed 108) fail on two tiles as the listed eight-tile
+  entry does, with answers 944 to 2,953 cycles after the test's bound. The
+  forward progress check fails as listed at every seed of `hold_slow_queue`
+  from 101 to 120 and at 12 of those 20 seeds of `hold_two_contexts`.
 - `.ci/run` does not compile the tile once for all tiles. Verilator writes
   each tile instance's logic apart, so the eight-tile testbench holds eight
   copies of the tile's code, and its hierarchical build, which would compile
