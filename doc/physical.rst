@@ -532,15 +532,8 @@ Layout results
 step that ``make pnr`` runs for every unit. Cells count the routed design
 without fill, tap and decap cells, so they include the buffers of placement,
 clock tree and hold repair. Area is the cell area. Slack is in ps, after
-OpenRCX extraction. A "-" marks a unit whose layout on the present RTL has
-not finished. ``wren_axi``, ``wren_pwc``, ``wren_ptw``, ``wren_mtq`` and
-``wren_ras`` were laid out under the present constraints on the present RTL, and ``wren_csr`` under the
-present constraints on the RTL before ``SHOOTDOWN`` took two shootdowns of
-one cycle, which widened one of its inputs by a bit. ``wren_rni``,
-``wren_l1i`` and ``wren_l1d`` were measured under the earlier
-minimum port delays, 200 ps at the inputs and 50 ps at the outputs, which
-left the hold window of each boundary unchecked, and on earlier RTL, so each
-is to be laid out again under the present constraints.
+OpenRCX extraction. Every unit but ``wren_l2s`` was laid out under the
+present constraints on the present RTL.
 
 .. list-table::
    :header-rows: 1
@@ -618,52 +611,51 @@ is to be laid out again under the present constraints.
      - 12.5
      - ``make pnr-unit UNIT=wren_sdn``
    * - ``wren_rni``
-     - 26,294
-     - 3,743
+     - 40,918
+     - 4,819
      - 0
-     - 530.6
-     - 72.3
-     - 1,018.8
-     - 30.5
+     - 151.9
+     - 72.9
+     - 860.7
+     - 2.8
      - ``make pnr-unit UNIT=wren_rni``
    * - ``wren_l1i``
-     - 25,684
-     - 3,745
+     - 30,518
+     - 4,192
      - 0
-     - 150.3
-     - 73.9
-     - 1,045.7
-     - 32.5
+     - 57.1
+     - 69.8
+     - 1,115.3
+     - 13.9
      - ``make pnr-unit UNIT=wren_l1i``
    * - ``wren_l1d``
-     - 33,526
-     - 4,702
+     - 38,729
+     - 5,166
      - 0
-     - 65.2
-     - 80.2
-     - 1,119.1
-     - 34.2
+     - 23.7
+     - 74.9
+     - 1,090.1
+     - 17.2
      - ``make pnr-unit UNIT=wren_l1d``
 
 Under the present constraints ``wren_ras`` needs 3,703 hold buffers, 3,698
 after clock tree synthesis and 5 after global routing, which raise it from
 5,677 to 9,380 cells and its utilization from 50.6% to 70.6%. Its worst
-hold path at BC runs from ``err_i`` to a record flop, and its tree reaches
-its flops 72.4 to 79.7 ps after ``clk_i`` at BC, within the skew budget of the
-constraints. The trees of ``wren_axi``, ``wren_pwc`` and ``wren_ptw`` reach
-their flops 66.5 to 71.3 ps, 105.4 to 116.4 ps and 97.9 to 109.5 ps after
-``clk_i`` at BC. ``wren_csr``'s tree reaches its flops 71.2 to 78.3 ps
-after ``clk_i`` at BC.
-``wren_mtq``'s tree reaches its flops 108.5 to 125.1 ps after ``clk_i`` at
-BC. ``wren_sdn``'s tree reaches its flops 109.1 to 126.6 ps after ``clk_i`` at
-BC.
+hold path at BC runs from ``err_i`` to a record flop. ``wren_rni`` needs
+14,334 hold buffers after clock tree synthesis, for 4,671 endpoints, and
+242 after global routing, which raise it to 40,918 cells. Its ring inputs
+carry the skew of two trees in their minimum delay, and its worst hold path
+at BC runs from ``up_link_ready_i`` to the credit count of its invalidation
+stop, with 2.8 ps.
 
-Every net of the units above with figures is routed and the router reports
-no violation. Utilization is the cell area over the core. Run time covers
-the flow's steps from synthesis to detailed route, and peak memory is the
-largest of any step. ``wren_ras``, ``wren_axi``, ``wren_pwc``, ``wren_ptw``
-and ``wren_mtq`` ran with three threads, ``wren_rni`` with two and the two L1s with four, on a machine
-shared with other builds, so the run times are long for the size.
+Every net of the units above is routed and the router reports no
+violation. Utilization is the cell area over the core. The clock tree
+column gives the earliest and latest arrival of ``clk_i`` at a flop at BC.
+The constraints allow 100 ps of skew between the flops of two units. Run
+time covers the flow's steps from synthesis to detailed route, with the
+number of threads, and peak memory is the largest of any step. The units
+ran on a machine shared with other builds, so the run times are long for
+the size.
 
 .. list-table::
    :header-rows: 1
@@ -672,78 +664,89 @@ shared with other builds, so the run times are long for the size.
      - Utilization
      - Router DRC violations
      - Wire (um)
-     - Run time
+     - Clock tree at BC (ps)
+     - Run time, threads
      - Peak memory
      - Make target
    * - ``wren_axi``
      - 63.6%
      - 0
      - 11,137
-     - 8 min
+     - 66.5 to 71.3
+     - 8 min, 3
      - 3.4 GB
      - ``make pnr-unit UNIT=wren_axi``
    * - ``wren_ras``
      - 70.6%
      - 0
      - 31,901
-     - 43 min
+     - 72.4 to 79.7
+     - 43 min, 3
      - 2.9 GB
      - ``make pnr-unit UNIT=wren_ras``
    * - ``wren_pwc``
      - 44.0%
      - 0
      - 132,065
-     - 42 min
+     - 105.4 to 116.4
+     - 42 min, 3
      - 8.1 GB
      - ``make pnr-unit UNIT=wren_pwc``
    * - ``wren_csr``
      - 47.9%
      - 0
      - 44,465
-     - 24 min
+     - 71.2 to 78.3
+     - 24 min, 2
      - 3.7 GB
      - ``make pnr-unit UNIT=wren_csr``
    * - ``wren_mtq``
      - 43.5%
      - 0
      - 176,549
-     - 81 min
+     - 108.5 to 125.1
+     - 81 min, 3
      - 9.9 GB
      - ``make pnr-unit UNIT=wren_mtq``
    * - ``wren_ptw``
      - 45.8%
      - 0
      - 113,541
-     - 69 min
+     - 97.9 to 109.5
+     - 69 min, 3
      - 7.2 GB
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
      - 45.1%
      - 0
      - 129,235
-     - 59 min
+     - 109.1 to 126.6
+     - 59 min, 3
      - 9.2 GB
      - ``make pnr-unit UNIT=wren_sdn``
    * - ``wren_rni``
-     - 43.0%
+     - 55.1%
      - 0
-     - 120,703
-     - 109 min
-     - 8.3 GB
+     - 164,988
+     - 110.2 to 126.2
+     - 63 min, 3
+     - 10.8 GB
      - ``make pnr-unit UNIT=wren_rni``
    * - ``wren_l1i``
-     - 41.2%
+     - 43.3%
      - 0
-     - 142,902
-     - 66 min
-     - 9.6 GB
+     - 158,214
+     - 114.3 to 139.5
+     - 38 min, 4
+     - 10.0 GB
      - ``make pnr-unit UNIT=wren_l1i``
    * - ``wren_l1d``
-     - 40.9%
+     - 42.7%
      - 0
-     - 222,170
-     - 74 min
-     - 12.0 GB
+     - 238,758
+     - 137.2 to 156.5
+     - 71 min, 3
+     - 12.3 GB
      - ``make pnr-unit UNIT=wren_l1d``
 
 ``wren_l2s`` misses the layout target. It did not pass in two attempts. It
