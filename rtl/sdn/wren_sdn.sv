@@ -455,6 +455,7 @@ module wren_sdn
       .tx_pending_i      (tx_valid_q && tx_seq_q),
       .query_back_valid_i(rx_query_back),
       .query_back_copy_i (inv_rx_i.reqnum[RetryWidth-1:0]),
+      .resync_i          (resync_i),
       .cancelled_o       (seq_cancelled),
       .cancelled_epoch_o (seq_cancelled_epoch),
       .retransmit_o      (seq_retransmit),

@@ -29,6 +29,8 @@ module wren_sdn_seq
     // Own query copies back round the ring
     input  logic                        query_back_valid_i,
     input  logic       [RetryWidth-1:0] query_back_copy_i,
+    // Broadcast that an L1 of this tile waits for
+    input  logic                        resync_i,
     // Cancelled broadcast, whose copies not yet on the ring leave as a catch-up
     output logic                        cancelled_o,
     output logic       [EpochWidth-1:0] cancelled_epoch_o,
@@ -218,7 +220,10 @@ module wren_sdn_seq
       .owed_take_i      (again_take)
   );
 
-  assign start_catchup = (state_q == SeqIdle) && catchup_q && tx_free;
+  // Send a catch-up for a stuck L1 miss entry of this tile, which sends no sync, only when no
+  // request waits, because any broadcast moves the epoch on
+  assign start_catchup = (state_q == SeqIdle) && tx_free &&
+      (catchup_q || (active && resync_i && !grant_valid));
   assign start = (state_q == SeqIdle) && !catchup_q && grant_valid && tx_free;
 
   // Act on a cancel of the broadcast in progress in the cycle after it arrives, which also
@@ -503,7 +508,8 @@ module wren_sdn_seq
         end
 
         // Follow a failed broadcast with a catch-up broadcast, so that a tile that missed
-        // it adopts a newer epoch without waiting for the next shootdown
+        // it adopts a newer epoch without waiting for the next shootdown, and send one for a
+        // stuck L1 miss entry of this tile
         SeqIdle: begin
           if (start_catchup) begin
             catchup_q <= 1'b0;
