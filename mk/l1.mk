@@ -4,9 +4,6 @@ L1_BENCH := dv/l1d/wren_l1_bench.sv
 L1D_SEEDS := 1 2 3 4 10
 L1I_SEEDS := 1 2
 
-# Seeds that also run the cases that wait out the miss buffer's quiet time
-L1_LONG_SEEDS := 1
-
 .PHONY: test-l1d test-l1i
 TESTS += test-l1d test-l1i
 
@@ -18,7 +15,6 @@ test-l1d:
 	@for seed in $(L1D_SEEDS); do \
 	  echo "test-l1d: seed $$seed"; \
 	  $(BUILD)/l1d/wren_l1d_tb $(SIM_PLUSARGS) +verilator+seed+$$seed \
-	    $$(case " $(L1_LONG_SEEDS) " in *" $$seed "*) echo +long;; esac) \
 	    | tee $(BUILD)/l1d/seed$$seed.log; \
 	  grep -q "^[0-9]* passed, 0 failed$$" $(BUILD)/l1d/seed$$seed.log; \
 	done
@@ -32,7 +28,6 @@ test-l1i:
 	@for seed in $(L1I_SEEDS); do \
 	  echo "test-l1i: seed $$seed"; \
 	  $(BUILD)/l1i/wren_l1i_tb $(SIM_PLUSARGS) +verilator+seed+$$seed \
-	    $$(case " $(L1_LONG_SEEDS) " in *" $$seed "*) echo +long;; esac) \
 	    | tee $(BUILD)/l1i/seed$$seed.log; \
 	  grep -q "^[0-9]* passed, 0 failed$$" $(BUILD)/l1i/seed$$seed.log; \
 	done

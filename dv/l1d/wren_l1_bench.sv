@@ -14,6 +14,8 @@ module wren_l1_bench
   localparam int unsigned Timeout = 80;
   localparam int unsigned Retries = 2;
   localparam int unsigned RandomTimeout = 4 * Timeout;
+  // The probe waits at least 4,096 cycles, then its entry asks for a broadcast
+  localparam int unsigned ProbeWaitBound = 16 + 32 + 4096 + 64;
   localparam int unsigned DropReissueBound = 4;
   localparam int unsigned DropAnswerBound = 40;
   localparam longint Never = 64'h7fff_ffff_ffff_ffff;
@@ -214,6 +216,20 @@ module wren_l1_bench
   logic [Ports-1:0] sample_lookup_event;
 
   always #5 clk = ~clk;
+
+  // Answer a request for a broadcast as the shootdown engine would, with a broadcast that
+  // moves the epoch on and cleans nothing, unless a case watches the request itself
+  localparam int unsigned ResyncDelay = 64;
+  bit answer_resync = 1'b1;
+  int resync_held = 0;
+  always @(posedge clk) begin
+    #2;
+    resync_held = (resync && answer_resync && !window_open) ? resync_held + 1 : 0;
+    if (resync_held >= ResyncDelay) begin
+      epoch = epoch + 1'b1;
+      resync_held = 0;
+    end
+  end
 
   // Device under test
   if (DataSide) begin : g_dut
@@ -1708,7 +1724,10 @@ module wren_l1_bench
       fail($sformatf(
            "%0d misses for a lost page, want %0d", misses_answered(mark, from, page), Retries + 1));
     end
-    if (retry_events != 1) fail($sformatf("%0d retry events, want 1", retry_events));
+    // Every lookup answered at its limit is an event of its own, also in one cycle
+    if (retry_events != Ports) begin
+      fail($sformatf("%0d retry events, want %0d", retry_events, Ports));
+    end
     lossy.delete();
 
     // Clear the entries that wait for the lost answers
@@ -1845,7 +1864,10 @@ module wren_l1_bench
              retry_events - events_before);
     if (found.size() != 3) fail($sformatf("%0d answers for three lookups", found.size()));
     foreach (found[k]) check_limit_answer($sformatf("lookup %0d of a lost page", k), found[k]);
-    if (retry_events == events_before) fail("no retry event");
+    if (retry_events - events_before != found.size()) begin
+      fail($sformatf("%0d retry events for %0d access faults", retry_events - events_before,
+                     found.size()));
+    end
     lossy.delete();
     reset_unit(1);
     finish_test("follower_takeover", start_errors);
@@ -2274,7 +2296,7 @@ module wren_l1_bench
 
   // Run one miss A to its retry limit while its first request is still walked, then a miss B
   // of another page on the same port. A's late answer must reach no later miss, and A's entry
-  // must not take B while A's requests may still be answered.
+  // may take B only once the epoch has passed A's requests.
   task automatic reuse_case(string name, bit same_home, int b_latency);
     int ra;
     int rb;
@@ -2285,6 +2307,7 @@ module wren_l1_bench
     int entry_b;
     longint mark;
     longint limit_at;
+    logic [EpochWidth-1:0] epoch_a;
     logic [VpnWidth-1:0] page_a;
     logic [VpnWidth-1:0] page_b;
     answer_seen_t found[$];
@@ -2314,6 +2337,7 @@ module wren_l1_bench
     from = answer_log.size();
     mark = cycle;
     limit_allowed[page_a] = 1'b1;
+    epoch_a = epoch;
     send(0, ca, page_a, access, PrivS);
     for (int i = 0; (i < 1200) && (answer_log.size() == from); i++) step(1);
     read_latency_min = b_latency;
@@ -2350,9 +2374,9 @@ module wren_l1_bench
       $display("%s: B answered at cycle %0d from entry %0d, fault %0d", name,
                found[0].answered - mark, entry_b, found[0].fault);
     end
-    if (entry_b == entry_a) begin
-      fail($sformatf("%s: B took entry %0d while A's first request was still walked", name,
-                     entry_a));
+    if ((entry_b == entry_a) && (epoch == epoch_a)) begin
+      fail($sformatf("%s: B took entry %0d at A's epoch while A's first request was still walked",
+                     name, entry_a));
     end
 
     // Let A's entry settle, then restore the knobs
@@ -2365,9 +2389,9 @@ module wren_l1_bench
     ctrl.miss_retries = RetryWidth'(Retries);
   endtask
 
-  // A miss whose first answer is lost after its window filled keeps its entry and token, asks
-  // for a broadcast once its wait has been quiet, and after the broadcast sends its request
-  // again under the new epoch, whose answer frees the entry
+  // A miss whose first answer is lost after its window filled keeps its entry, asks for a
+  // broadcast at once because no probe can be told apart from its requests, and is free as
+  // soon as the tile epoch passes its requests, with no probe
   task automatic reuse_lost_case(string name);
     int ra;
     int rb;
@@ -2376,13 +2400,12 @@ module wren_l1_bench
     int entry_a;
     int entry_b;
     int home;
-    bit probed;
     longint mark;
     longint waited;
     logic [VpnWidth-1:0] page_a;
     logic [VpnWidth-1:0] page_b;
-    answer_seen_t found[$];
     wren_access_e access;
+    answer_resync = 1'b0;
     access = DataSide ? AccLoad : AccExec;
     ra = find_region(HostSv39, regions[0].base);
     rb = reuse_region(ra, 1'b1, cb);
@@ -2411,11 +2434,14 @@ module wren_l1_bench
         entry_a = int'(walks[w].req.requester.entry);
       end
     end
-    step(1000);
-    $display("%s: A from entry %0d, %0d misses, first answer lost", name, entry_a, misses_since(
-             mark, page_a));
+    waited = cycle;
+    for (int i = 0; (i < 10000) && !resync; i++) step(1);
+    waited = cycle - waited;
+    $display("%s: A from entry %0d, %0d misses, first answer lost, broadcast asked for %0d cycles later",
+             name, entry_a, misses_since(mark, page_a), waited);
+    if (!resync) fail($sformatf("%s: no broadcast asked for", name));
 
-    // B gets another entry
+    // B gets another entry while A's entry waits for the broadcast
     from = miss_log.size();
     send(0, cb, page_b, access, PrivS);
     settle(2000);
@@ -2426,57 +2452,102 @@ module wren_l1_bench
       end
     end
     if (entry_b == entry_a) fail($sformatf("%s: B took entry %0d of A", name, entry_a));
+    if (!resync) fail($sformatf("%s: stopped asking for a broadcast before one came", name));
 
-    // Wait for the request for a broadcast
-    waited = cycle;
-    for (int i = 0; (i < 600000) && !resync; i++) begin
-      if ((i % 100000) == 0) $display("%s: waiting for the broadcast request, cycle %0d", name, cycle);
-      step(1);
-    end
-    waited = cycle - waited;
-    $display("%s: broadcast asked for after %0d cycles", name, waited);
-    if (!resync) fail($sformatf("%s: no broadcast asked for", name));
-
-    // The broadcast restarts A's window at a probe under the new epoch
+    // The broadcast frees A's entry without a probe
     mark = cycle;
     fence('{kind: FenceSfenceVma, use_addr: 1'b1, use_id: 1'b0, full: 1'b0, vpn: '1, asid: '0,
             vmid: '0}, 2);
-    probed = 1'b0;
-    for (int i = 0; (i < 2000) && !probed; i++) begin
-      foreach (miss_log[m]) begin
-        if ((miss_log[m].cycle > mark) && (miss_log[m].req.vpn == page_a) &&
-            (miss_log[m].req.epoch == epoch)) begin
-          probed = 1'b1;
-        end
-      end
-      step(1);
-    end
     settle(400);
-    $display("%s: after the broadcast, probe %0d, tokens of home %0d: %0d, request %0d", name,
-             probed, home, tokens_used[home], resync);
-    if (!probed) fail($sformatf("%s: no probe under the new epoch", name));
+    $display("%s: after the broadcast, tokens of home %0d: %0d, request %0d", name, home,
+             tokens_used[home], resync);
     if (resync) fail($sformatf("%s: still asking for a broadcast", name));
-
-    // The probe's answer emptied the window, so the entry is free and sends nothing more
-    mark = cycle;
     step(2000);
-    if (misses_since(mark, page_a) != 0) begin
-      fail($sformatf("%s: A's entry still probes", name));
-      foreach (miss_log[m]) begin
-        if ((miss_log[m].cycle > mark - 2500) && (miss_log[m].req.vpn == page_a) && (m % 50 == 0))
-        begin
-          $display("%s: miss at %0d entry %0d gen %0d epoch %0d", name, miss_log[m].cycle,
-                   miss_log[m].req.requester.entry, miss_log[m].req.requester.gen,
-                   miss_log[m].req.epoch);
-        end
-      end
-    end
+    if (misses_since(mark, page_a) != 0) fail($sformatf("%s: A's entry sent a request", name));
     read_latency_max = 4;
     deliver_latency_max = 4;
     ctrl.miss_timeout = TimeoutWidth'(Timeout);
     ctrl.miss_retries = RetryWidth'(Retries);
     limit_allowed.delete();
     settle(400);
+    answer_resync = 1'b1;
+  endtask
+
+  // An answered miss whose probes stay unanswered sends no third, asks for a broadcast after
+  // the probe wait and is then free
+  task automatic probe_once_case(string name);
+    int r;
+    int from;
+    int probes;
+    longint mark;
+    longint answered_at;
+    longint asked_at;
+    logic [VpnWidth-1:0] page;
+    answer_seen_t found[$];
+    wren_access_e access;
+    answer_resync = 1'b0;
+    access = DataSide ? AccLoad : AccExec;
+    r = find_region(HostSv39, regions[6].base);
+    set_version(r, 1'b1, 1'b1, 1'b1);
+    settle(400);
+    page = regions[r].base;
+
+    // Answer the first request after one expiry, so its reissue is still open at the answer
+    deliver_latency_max = 0;
+    read_latency_max = 0;
+    read_latency_min = 130;
+    ctrl.miss_timeout = TimeoutWidth'(100);
+    ctrl.miss_retries = RetryWidth'(15);
+    from = answer_log.size();
+    mark = cycle;
+    send(0, HostSv39, page, access, PrivS);
+    for (int i = 0; (i < 1000) && (answer_log.size() == from); i++) step(1);
+    answered_at = cycle;
+    answers_of(from, page, found);
+    if ((found.size() != 1) || (found[0].fault != FaultNone)) begin
+      fail($sformatf("%s: the slow miss was not translated", name));
+    end
+
+    // Lose every later walk of the page, so the reissue and the probe stay unanswered
+    lossy[page] = 1'b1;
+    read_latency_min = 0;
+    asked_at = 0;
+    for (int i = 0; (i < ProbeWaitBound + 2000) && (asked_at == 0); i++) begin
+      if (resync) asked_at = cycle;
+      step(1);
+    end
+    probes = 0;
+    foreach (miss_log[m]) begin
+      if ((miss_log[m].cycle > answered_at) && (miss_log[m].req.vpn == page)) probes++;
+    end
+    $display("%s: answered at %0d, %0d requests after the answer, broadcast asked for at %0d",
+             name, answered_at - mark, probes, (asked_at == 0) ? -1 : asked_at - answered_at);
+    if ((probes < 1) || (probes > 2)) begin
+      fail($sformatf("%s: %0d requests after the answer, want one or two probes", name, probes));
+    end
+    if (asked_at == 0) begin
+      fail($sformatf("%s: no broadcast asked for within %0d cycles of the answer", name,
+                     ProbeWaitBound + 2000));
+    end else if (asked_at - answered_at > longint'(ProbeWaitBound)) begin
+      fail($sformatf("%s: broadcast asked for %0d cycles after the answer, want at most %0d",
+                     name, asked_at - answered_at, ProbeWaitBound));
+    end
+
+    // A broadcast ends the wait, and the entry sends nothing more
+    fence('{kind: FenceSfenceVma, use_addr: 1'b1, use_id: 1'b0, full: 1'b0, vpn: '1, asid: '0,
+            vmid: '0}, 2);
+    settle(400);
+    if (resync) fail($sformatf("%s: still asking for a broadcast", name));
+    mark = cycle;
+    step(6000);
+    if (misses_since(mark, page) != 0) fail($sformatf("%s: the entry probes again", name));
+    lossy.delete();
+    read_latency_max = 4;
+    deliver_latency_max = 4;
+    ctrl.miss_timeout = TimeoutWidth'(Timeout);
+    ctrl.miss_retries = RetryWidth'(Retries);
+    settle(400);
+    answer_resync = 1'b1;
   endtask
 
   task automatic test_answered_reuse();
@@ -2485,13 +2556,8 @@ module wren_l1_bench
     $display("test answered_reuse: late answers of a miss answered at its retry limit");
     reuse_case("answered_reuse same home", 1'b1, 0);
     reuse_case("answered_reuse other home", 1'b0, 1200);
-    // The lost answer waits out the quiet time of about 524,000 cycles, so only the runs
-    // given +long make it
-    if ($test$plusargs("long")) begin
-      reuse_lost_case("answered_reuse lost answer");
-    end else begin
-      $display("answered_reuse: lost answer case skipped without +long");
-    end
+    reuse_lost_case("answered_reuse lost answer");
+    probe_once_case("answered_reuse one probe");
     finish_test("answered_reuse", start_errors);
   endtask
 
@@ -2543,6 +2609,8 @@ module wren_l1_bench
     ) begin
       step(1);
     end
+    // Let the events of requests that failed together be reported one a cycle
+    step(2 * Entries + 4);
     $display("ring_refuses: %0d lookups, %0d access faults, %0d retry events, longest %0d cycles",
              sent, access_faults, retry_events, max_latency);
     if (outstanding.size() != 0) fail($sformatf("%0d lookups unanswered", outstanding.size()));
@@ -2550,7 +2618,9 @@ module wren_l1_bench
       fail($sformatf("%0d access faults for %0d lookups", access_faults, sent));
     if (max_latency > bound)
       fail($sformatf("answer after %0d cycles, bound %0d", max_latency, bound));
-    if (retry_events == 0) fail("no retry-limit event");
+    if (retry_events != access_faults) begin
+      fail($sformatf("%0d retry events for %0d access faults", retry_events, access_faults));
+    end
 
     // Let the held miss go, its late fill must be ignored
     miss_ready_percent = 100;

@@ -77,6 +77,7 @@ module wren_l1_miss
   localparam int unsigned InfoVpnLsb = 8;
   localparam int unsigned InfoVpnWidth = ErrInfoWidth - InfoVpnLsb;
   localparam int unsigned TileBits = $clog2(Cfg.num_tiles);
+  localparam int unsigned OwedWidth = 16;
 
   // Entry state
   wren_l1_state_e [Entries-1:0] state_q;
@@ -98,7 +99,17 @@ module wren_l1_miss
   logic [Entries-1:0] at_limit;
   logic [Entries-1:0] limit_pick;
   logic [IndexWidth-1:0] limit_index;
+  logic [Entries-1:0] limit_group;
   logic [Entries-1:0] recall;
+
+  // Retry events waiting to be reported
+  logic [CountWidth-1:0] limit_count;
+  logic [CountWidth-1:0] limit_count_q;
+  logic [ErrInfoWidth-1:0] limit_info;
+  logic [ErrInfoWidth-1:0] limit_info_q;
+  logic [OwedWidth:0] retry_pending;
+  logic [OwedWidth-1:0] retry_owed_q;
+  logic [OwedWidth-1:0] retry_owed_d;
 
   // Admission tokens
   logic [Entries-1:0][TileWidth-1:0] home_q;
@@ -420,6 +431,7 @@ module wren_l1_miss
       .at_limit_o       (at_limit),
       .limit_pick_o     (limit_pick),
       .limit_index_o    (limit_index),
+      .limit_group_o    (limit_group),
       .recall_o         (recall),
       .drain_o          (draining),
       .keep_token_o     (keep_token),
@@ -548,16 +560,51 @@ module wren_l1_miss
     end
   end
 
-  // Report a miss that ran out of retries
+  // Count the requests answered at their retry limit in this cycle, and keep the entry and
+  // page of the miss that reached it
+  always_comb begin
+    limit_count = '0;
+    for (int i = 0; i < Entries; i++) begin
+      limit_count += CountWidth'(limit_group[i]);
+    end
+    limit_info = '0;
+    limit_info[IndexWidth-1:0] = limit_index;
+    limit_info[InfoVpnLsb+:InfoVpnWidth] = req_q[limit_index].vpn[InfoVpnWidth-1:0];
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_retry_o <= '0;
+      limit_count_q <= '0;
+      limit_info_q  <= '0;
     end else begin
-      err_retry_o.valid <= limit_pick != '0;
+      limit_count_q <= limit_count;
+      if (limit_pick != '0) limit_info_q <= limit_info;
+    end
+  end
+
+  // Report one retry event a cycle. Several requests that reach their limit together wait,
+  // and the wait saturates rather than wraps.
+  assign retry_pending = (OwedWidth + 1)'(retry_owed_q) + (OwedWidth + 1)'(limit_count_q);
+
+  always_comb begin
+    if (retry_pending == '0) begin
+      retry_owed_d = '0;
+    end else if (retry_pending > (OwedWidth + 1)'({OwedWidth{1'b1}})) begin
+      retry_owed_d = '1;
+    end else begin
+      retry_owed_d = OwedWidth'(retry_pending - 1'b1);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_owed_q <= '0;
+      err_retry_o  <= '0;
+    end else begin
+      retry_owed_q <= retry_owed_d;
+      err_retry_o.valid <= retry_pending != '0;
       err_retry_o.severity <= SevFatal;
-      err_retry_o.info <= '0;
-      err_retry_o.info[IndexWidth-1:0] <= limit_index;
-      err_retry_o.info[InfoVpnLsb+:InfoVpnWidth] <= req_q[limit_index].vpn[InfoVpnWidth-1:0];
+      err_retry_o.info <= limit_info_q;
     end
   end
 
@@ -589,6 +636,10 @@ module wren_l1_miss
     DirectJoinsNoFill :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_port[p] || !fill_join[p]);
   end
+
+  RetryEventsCounted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (limit_pick != '0) == (limit_group != '0));
 
   AllocFits :
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_count <= free_count);

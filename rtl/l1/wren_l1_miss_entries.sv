@@ -12,7 +12,7 @@ module wren_l1_miss_entries
     parameter wren_port_e Port = PortI,
     localparam int unsigned PortWidth = index_width(NumPorts),
     localparam int unsigned IndexWidth = index_width(Entries),
-    localparam int unsigned LapWidth = 3
+    localparam logic [TimeoutWidth-1:0] ProbeWaitMin = 4096
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // also disables assertions
@@ -86,12 +86,13 @@ module wren_l1_miss_entries
     output logic [   Entries-1:0] at_limit_o,
     output logic [   Entries-1:0] limit_pick_o,
     output logic [IndexWidth-1:0] limit_index_o,
+    output logic [   Entries-1:0] limit_group_o,
 
     // Answers held back for a recall
     output logic [Entries-1:0] recall_o,
 
     // Answered entries that a request may still answer, their probes and the broadcast that
-    // one of them waits for. The next token hold is for assertions only.
+    // a stuck one waits for. The next token hold is for assertions only.
     output logic [Entries-1:0] drain_o,
     output logic [Entries-1:0] keep_token_o,
     output logic [Entries-1:0] keep_token_next_o,
@@ -195,23 +196,30 @@ module wren_l1_miss_entries
   logic [Entries-1:0] fill_settles;
   logic [Entries-1:0] fill_foreign;
   logic [Entries-1:0] room;
+  logic [Entries-1:0] overflow_q;
+  logic [Entries-1:0] overflow_d;
+  logic [Entries-1:0] overflow_set;
 
-  // Answered entries waiting for their requests, probes and new bases
+  // Answered entries waiting for their requests, their probe and a newer epoch
   logic [Entries-1:0] draining;
   logic [Entries-1:0] draining_next;
   logic [Entries-1:0] probe_q;
   logic [Entries-1:0] probe_d;
   logic [Entries-1:0] probe_due;
+  logic [Entries-1:0] probe_out;
+  logic [Entries-1:0] probe_sent;
   logic [Entries-1:0] probed_q;
   logic [Entries-1:0] probed_d;
-  logic [Entries-1:0] quiet;
+  logic [Entries-1:0] second_q;
+  logic [Entries-1:0] second_d;
+  logic [Entries-1:0] rearm_q;
+  logic [Entries-1:0] rearm_d;
   logic [Entries-1:0] stuck;
   logic [Entries-1:0] epoch_passed_q;
   logic [Entries-1:0] rebase;
   logic resync_q;
-  logic [Entries-1:0][LapWidth-1:0] laps_q;
-  logic [Entries-1:0][LapWidth-1:0] laps_d;
   logic [TimeoutWidth-1:0] timeout_q;
+  logic [TimeoutWidth-1:0] probe_wait;
   logic [Entries-1:0] keep_token;
   logic [Entries-1:0] keep_token_d;
 
@@ -283,7 +291,7 @@ module wren_l1_miss_entries
       logic [GenWidth-1:0] behind;
       behind = fill_i.requester.gen - open_q[i];
       fill_here[i] = fill_ours && (fill_index == MissIndexWidth'(i));
-      fill_in_window[i] = fill_here[i] && ({1'b0, behind} < unanswered_q[i]);
+      fill_in_window[i] = fill_here[i] && (overflow_q[i] || ({1'b0, behind} < unanswered_q[i]));
       fill_settles[i] = fill_in_window[i] && !epoch_newer(alloc_epoch_q[i], fill_i.issue_epoch);
       fill_current[i] = fill_settles[i] && (state_q[i] == MissWait) &&
           (gen_q[i] == fill_i.requester.gen);
@@ -389,7 +397,7 @@ module wren_l1_miss_entries
           (ctrl_i.miss_timeout != '0) && (timer_q[i] >= ctrl_i.miss_timeout);
       at_limit[i] = expire[i] && (retries_q[i] >= ctrl_i.miss_retries);
       retry[i] = expire[i] && !at_limit[i];
-      reissue[i] = retry[i] && (state_q[i] == MissWait) && room[i];
+      reissue[i] = retry[i] && (state_q[i] == MissWait);
     end
   end
 
@@ -435,12 +443,12 @@ module wren_l1_miss_entries
   // Collect every reason to issue an entry again. A leader that reissues keeps leading, while
   // a follower or an answered entry starts leading its page. An answer that names a waiting
   // entry but none of its requests has just freed the entry at the home, which may have
-  // discarded the current request, so a sent miss goes again while its window has room.
+  // discarded the current request, so a sent miss goes again.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      restart[i] = (waiting(state_q[i]) && (fill_own[i] || fill_drop[i] || late_drop[i] ||
-                                            reissue[i] || successor[i])) || recall_q[i] ||
-          ((owe[i] || fill_foreign[i]) && (state_q[i] == MissWait) && (fill_settles[i] || room[i]));
+      restart[i] = (waiting(state_q[i]) &&
+                    (fill_own[i] || fill_drop[i] || late_drop[i] || reissue[i] || successor[i])) ||
+          recall_q[i] || ((owe[i] || fill_foreign[i]) && (state_q[i] == MissWait));
     end
   end
 
@@ -448,9 +456,12 @@ module wren_l1_miss_entries
   // sent. The home holds at most one request of an entry and answers it before it admits the
   // next, and the requests of an entry reach the home and its answers come back in order, so
   // an answer settles its own generation and every older one. Only answers issued no earlier
-  // than the allocation, or than the entry's new base, count. The window is kept within the
-  // eight generations that the requester field tells apart. A send in the cycle of a settling
-  // answer is counted after it.
+  // than the allocation count. A send in the cycle of a settling answer is counted after it.
+  //
+  // A send whose generation is already open names two requests that may still be answered.
+  // The entry is then overflowed: it counts every generation as open until a newer tile epoch
+  // frees it. All its requests ask for the same page, so while the miss waits any of their
+  // answers may answer it.
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       room[i] = (unanswered_q[i] == '0) || ((gen_q[i] - open_q[i]) != '1);
@@ -463,12 +474,19 @@ module wren_l1_miss_entries
       if (rebase[i]) begin
         unanswered_settled[i] = '0;
       end
+      overflow_set[i] = send_valid_i && (send_entry_i == MissIndexWidth'(i)) &&
+          (unanswered_settled[i] != '0) &&
+          ({1'b0, send_gen_i - open_settled[i]} < unanswered_settled[i]);
+      overflow_d[i] = !rebase[i] && (overflow_q[i] || overflow_set[i]);
       open_d[i] = open_settled[i];
       unanswered_d[i] = unanswered_settled[i];
       if (send_valid_i && (send_entry_i == MissIndexWidth'(i))) begin
         if (unanswered_settled[i] == '0) begin
           open_d[i] = send_gen_i;
           unanswered_d[i] = 1;
+        end else if (overflow_d[i]) begin
+          open_d[i] = send_gen_i + 1'b1;
+          unanswered_d[i] = (GenWidth + 1)'(1 << GenWidth);
         end else begin
           unanswered_d[i] = {1'b0, send_gen_i - open_settled[i]} + 1'b1;
         end
@@ -477,21 +495,33 @@ module wren_l1_miss_entries
   end
 
   // Hold an answered entry while a request of it may still be answered. Once its answer is
-  // taken, send its request again at the start of the wait and after each answer that leaves
-  // the window open, one probe at a time, so that a last request that the home discarded
-  // still gets an answer. A probe that stays unanswered is sent again only after the quiet
-  // time, eight laps of the timer, which is longer than any home takes under legal load. A
-  // shorter period would send a new probe while the last one is still walked, and the home
-  // would discard it, so the window would never empty.
+  // taken, it sends its request again as a probe, whose answer settles every request sent
+  // before it. An answer of an earlier request that comes after the probe left shows that the
+  // probe may have been discarded behind it, so the entry sends a second probe if that answer
+  // comes within half the probe wait, and never a third, because each probe sent while the
+  // last is still walked would be discarded in turn. An entry whose probes stay unanswered
+  // for the probe wait after the first left, the miss timeout and at least the round trip of
+  // a probe that the slice answers, or whose window cannot tell a probe apart, is stuck and
+  // waits for a tile epoch newer than all its requests. No answer issued before that epoch
+  // counts for a later allocation, so the entry is then free.
+  assign probe_wait = (timeout_q < ProbeWaitMin) ? ProbeWaitMin : timeout_q;
+
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      draining[i] = !joinable(state_q[i]) && ((unanswered_q[i] != '0) || probe_q[i] ||
-                                              (out_valid_i && (out_index_i == IndexWidth'(i))));
-      quiet[i] = (laps_q[i] == '1) && (timer_q[i] == '1);
-      stuck[i] = draining[i] && (state_q[i] == MissFree) && !room[i] && quiet[i];
+      probe_out[i] = out_valid_i && (out_index_i == IndexWidth'(i));
+      draining[i] = !joinable(state_q[i]) &&
+          ((unanswered_q[i] != '0) || overflow_q[i] || probe_q[i] || probe_out[i]);
+      probe_sent[i] = draining[i] && !second_q[i] && send_valid_i &&
+          (send_entry_i == MissIndexWidth'(i));
+      stuck[i] = draining[i] && (state_q[i] == MissFree) && !probe_q[i] && !probe_out[i] &&
+          !(rearm_q[i] && room[i]) &&
+          (overflow_q[i] || (probed_q[i] ? (timer_q[i] >= probe_wait) : !room[i]));
       rebase[i] = stuck[i] && epoch_passed_q[i];
-      probe_due[i] = draining[i] && (state_q[i] == MissFree) && !probe_q[i] &&
-          ((room[i] && (!probed_q[i] || quiet[i])) || rebase[i]);
+      probe_due[i] = draining[i] && (state_q[i] == MissFree) && !probe_q[i] && !probe_out[i] &&
+          !overflow_q[i] && room[i] && (!probed_q[i] || (rearm_q[i] && !second_q[i]));
+      rearm_d[i] = draining[i] && probed_q[i] && !second_q[i] && !probe_due[i] &&
+          (rearm_q[i] || (!probe_q[i] && !probe_out[i] && fill_settles[i] &&
+                          (unanswered_settled[i] != '0) && (timer_q[i] < (probe_wait >> 1))));
     end
   end
 
@@ -508,15 +538,11 @@ module wren_l1_miss_entries
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      keep_token[i] = draining[i] && (laps_q[i] == '0) && (timer_q[i] < timeout_q);
+      keep_token[i] = draining[i] && (timer_q[i] < timeout_q);
     end
   end
 
-  // A window that is full and has been quiet may wait on a request whose answer was lost.
-  // Its generations cannot tell a new request from the lost one, so the entry asks for a
-  // broadcast. Once the tile epoch is newer than every request of the entry, it starts a new
-  // window at a probe with that epoch and ignores every older answer. The probe's answer then
-  // settles every request sent before it.
+  // Ask for a broadcast while an entry is stuck and the tile epoch has not passed its requests
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       epoch_passed_q <= '0;
@@ -547,7 +573,6 @@ module wren_l1_miss_entries
     home_d = home_q;
     draining_next = '0;
     probed_d = '0;
-    laps_d = laps_q;
     keep_token_d = '0;
 
     for (int i = 0; i < Entries; i++) begin
@@ -560,9 +585,6 @@ module wren_l1_miss_entries
       // Count cycles while waiting, except for a token, and restart at every expiry
       if ((timing[i] || draining[i]) && (timer_q[i] != '1)) begin
         timer_d[i] = timer_q[i] + 1'b1;
-      end else if (draining[i] && (laps_q[i] != '1)) begin
-        timer_d[i] = '0;
-        laps_d[i]  = laps_q[i] + 1'b1;
       end
       if (retry[i]) begin
         timer_d[i]   = '0;
@@ -638,37 +660,28 @@ module wren_l1_miss_entries
         issue_d[i] = reissue_epoch[i];
       end
 
-      // Give a probe the next generation, and a new base its epoch
+      // Give the probe the next generation
       if (probe_due[i]) begin
         gen_d[i] = gen_q[i] + 1'b1;
-      end
-      if (rebase[i]) begin
-        issue_d[i] = epoch_i;
-        alloc_epoch_d[i] = epoch_i;
       end
 
       // Keep a probe queued until it is loaded
       probe_d[i] = probe_due[i] || (probe_q[i] && !(issue_load_i && issue_grant_i[i]));
 
-      // Time an answered entry from the start of its wait, each probe and each answer, and
-      // allow the next probe after an answer
+      // Time an answered entry from the start of its wait and from its first probe's send
       draining_next[i] = !joinable(state_d[i]) &&
-          ((unanswered_d[i] != '0) || probe_d[i] ||
+          ((unanswered_d[i] != '0) || overflow_d[i] || probe_d[i] ||
            (out_valid_next_i && (out_index_next_i == IndexWidth'(i))));
-      if ((draining_next[i] && !draining[i]) || probe_due[i] ||
-          (draining[i] && fill_settles[i])) begin
+      if ((draining_next[i] && !draining[i]) || probe_sent[i]) begin
         timer_d[i] = '0;
-        laps_d[i]  = '0;
       end
-      if (!draining_next[i] && !waiting(state_d[i])) begin
-        laps_d[i] = '0;
-      end
-      probed_d[i] = draining_next[i] && draining[i] &&
-          (probe_due[i] || (probed_q[i] && !fill_settles[i]));
+      probed_d[i] = draining_next[i] && draining[i] && (probe_due[i] || probed_q[i]);
+      second_d[i] = draining_next[i] && draining[i] &&
+          (second_q[i] || (probe_due[i] && probed_q[i]));
 
-      // Keep the token for one miss timeout after the answer and after each probe, as long as
-      // a request sent then may still be inside the home
-      keep_token_d[i] = draining_next[i] && (laps_d[i] == '0) && (timer_d[i] < ctrl_i.miss_timeout);
+      // Keep the token for one miss timeout after the answer and after the first probe, as
+      // long as a request sent then may still be inside the home
+      keep_token_d[i] = draining_next[i] && (timer_d[i] < ctrl_i.miss_timeout);
     end
   end
 
@@ -695,7 +708,9 @@ module wren_l1_miss_entries
       unanswered_q <= '0;
       probe_q <= '0;
       probed_q <= '0;
-      laps_q <= '0;
+      second_q <= '0;
+      rearm_q <= '0;
+      overflow_q <= '0;
       home_q <= '0;
     end else begin
       state_q <= state_d;
@@ -710,7 +725,9 @@ module wren_l1_miss_entries
       unanswered_q <= unanswered_d;
       probe_q <= probe_d;
       probed_q <= probed_d;
-      laps_q <= laps_d;
+      second_q <= second_d;
+      rearm_q <= rearm_d & draining_next;
+      overflow_q <= overflow_d;
       home_q <= home_d;
     end
   end
@@ -805,6 +822,7 @@ module wren_l1_miss_entries
   assign at_limit_o = at_limit;
   assign limit_pick_o = limit_pick;
   assign limit_index_o = limit_index;
+  assign limit_group_o = limit_group;
   assign recall_o = recall_q;
   assign drain_o = draining;
   assign keep_token_o = keep_token;
@@ -862,15 +880,14 @@ module wren_l1_miss_entries
 
   // Window of generations that may still be answered
   for (genvar i = 0; i < Entries; i++) begin : g_window_check
-    SendPastWindow :
+    SendPastWindowOrOverflow :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(send_valid_i && (send_entry_i == MissIndexWidth'(i)) && (unanswered_settled[i] != '0)) ||
-      ({1'b0, send_gen_i - open_settled[i]} >= unanswered_settled[i]));
+      ({1'b0, send_gen_i - open_settled[i]} >= unanswered_settled[i]) || overflow_d[i]);
 
-    GenerationWithRoom :
+    ProbeWithRoom :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (gen_d[i] == gen_q[i]) || (unanswered_settled[i] == '0) ||
-      ((gen_q[i] - open_settled[i]) != '1));
+      !probe_due[i] || (room[i] && !overflow_q[i] && !second_q[i]));
 
     WindowAtMostEight :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -878,7 +895,8 @@ module wren_l1_miss_entries
 
     FreeOnlySettled :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !((state_q[i] == MissFree) && (state_d[i] != MissFree)) || (unanswered_q[i] == '0));
+      !((state_q[i] == MissFree) && (state_d[i] != MissFree)) ||
+      ((unanswered_q[i] == '0) && !overflow_q[i]));
   end
 
   for (genvar i = 0; i < Entries; i++) begin : g_owed_check
