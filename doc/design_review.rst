@@ -18,7 +18,9 @@ to 76, and row 77 was seen in a cluster test. The fixes of
 rows 68, 70 to 72 and 77, of the recording of epoch query repeats and of the
 local miss's timing, with their review, added rows 78 to 96. The late answer
 of a miss answered at its retry limit (row 97) and the review of its fix
-added rows 97 to 102. Each row
+added rows 97 to 102. Faults of the miss window's drain seen at the tile's
+ports (rows 103 to 106) and the review of their fix added rows 103 to 112.
+Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
 it stands is listed, with its reason, in the README's known issues.
@@ -1291,11 +1293,14 @@ it stands is listed, with its reason, in the README's known issues.
        settles its generation and every older one. An entry is allocated
        only with an empty window, a fill counts only within the window and
        from the allocation's epoch on, and no generation is assigned that
-       would give the window two requests of one generation. An answered
-       entry probes its home until the window is empty.
-     - ``test-l1d`` and ``test-l1i`` (answered_reuse, same home and
-       another home, and with ``+long`` the lost answer), fails on the
-       earlier RTL with the old page's PPN; cluster tests of the row below
+       would give the window two requests of one generation sets the
+       entry's overflow when it is sent (row 105). An answered entry probes its home once
+       and, after an earlier answer, once more, and is freed by a probe's
+       answer or by a newer tile epoch (row 98).
+     - ``test-l1d`` and ``test-l1i`` (answered_reuse, same home, another
+       home and the lost answer), fails on the earlier RTL with the old
+       page's PPN; cluster tests miss_late_answer and
+       miss_late_answer_fetch
    * - 98
      - The window of a miss that sent eight requests to a slow home is
        full when the one request inside has its answer dropped by parity.
@@ -1303,14 +1308,17 @@ it stands is listed, with its reason, in the README's known issues.
        Two such entries take both tokens of the home, and misses to it wait
        for a token with their timers stopped.
      - Critical
-     - A full window that has had no answer for the quiet time raises the
-       L1's ``resync_o``, and the tile sends a sync when both slots are
-       idle. Once the tile epoch is newer than the entry's issue epoch, the
-       entry starts a new window at a probe with that epoch and counts only
-       answers issued at it or later. An answered entry gives its token back
-       one miss timeout after its answer or probe.
-     - ``test-l1d`` with ``+long`` (answered_reuse lost answer), without
-       the sync, whose request is checked; the sync itself is in no test
+     - An entry whose window is full or overflowed when its answer is
+       taken, or whose probes are unanswered ``max(miss_timeout, 4096)``
+       cycles after the first left, raises the L1's ``resync_o``. A tile other than
+       tile 0 sends a sync when both slots are idle, and tile 0's sequencer
+       a catch-up broadcast. Once the tile epoch is newer than the entry's
+       issue epoch, the entry is free, and its next allocation counts only
+       answers issued at the allocation's epoch or later. An answered entry
+       gives its token back one miss timeout after its answer and after its
+       probe.
+     - ``test-l1d`` and ``test-l1i`` (answered_reuse lost answer and one
+       probe), cluster test miss_lost_free on tile 0 and another tile
    * - 99
      - Had the new window started at any broadcast and freed the entry, a
        stale probe answer of the old miss would name the new miss's current
@@ -1318,12 +1326,13 @@ it stands is listed, with its reason, in the README's known issues.
        settles nothing and finds the window full, and end the new miss at
        its limit.
      - Major
-     - The entry is not freed at a broadcast. Only a stuck entry starts a
-       new window, and it stays out of allocation until the probe of the
-       new epoch is answered, which settles every earlier request. A fill
-       that counts always settles before its restart.
-     - ``GenerationWithRoom`` and ``SendPastWindow`` in
-       ``wren_l1_miss_entries``, in every unit and cluster run
+     - A stale answer carries an issue epoch older than the new
+       allocation's, so it counts for nothing and only restarts a sent
+       miss, and a restart no longer waits for room in the window, so the
+       new miss goes on. Only a stuck entry is freed at a broadcast.
+     - ``SendPastWindowOrOverflow`` and ``FreeOnlySettled`` in
+       ``wren_l1_miss_entries``, in every unit and cluster run. No test
+       delivers a stale answer after a broadcast has freed its entry
    * - 100
      - An answered entry that keeps its token until its window empties
        holds the token for two home service times, past the response bound
@@ -1339,17 +1348,107 @@ it stands is listed, with its reason, in the README's known issues.
        whose last requests were discarded would send no probe and keep its
        entry and token for good.
      - Major
-     - A probe goes out when the wait starts and after each answer that
-       leaves the window open, whatever the timeout, and a probe that stays
-       unanswered is sent again after the quiet time of 524,287 cycles,
-       which does not depend on the register.
-     - ``test-l1d`` (answered_reuse: the probe after the late answer)
+     - The probe goes out when the wait starts, whatever the timeout, and
+       one that stays unanswered for 4,096 cycles at a timeout of 0 leads
+       to a broadcast that frees the entry.
+     - ``test-l1d`` (answered_reuse one probe, at a timeout below 4,096)
    * - 102
      - A late answer and the send of the next generation from the output
        register can meet in one cycle, and applying only the answer would
        leave the window empty while that request is on its way.
      - Minor
      - The fill is applied first and the send after it in the same cycle.
-       ``SendPastWindow`` asserts that every send lies past the settled
-       window.
+       ``SendPastWindowOrOverflow`` asserts that every send lies past the
+       settled window or overflows the entry.
      - ``test-l1d`` (late_fill, discarded_reissue, random)
+   * - 103
+     - An answered entry probes after every answer that leaves a later
+       generation open. When each probe is still inside the home as the
+       next one arrives (timeout just below the walk time), the entry sends
+       a probe every 11 to 13 cycles for good, keeps its token, and with two
+       such entries no miss of the tile reaches that home again.
+     - Critical
+     - The entry sends at most two probes in its drain, the second only
+       when an earlier request's answer arrives after the first left, so a
+       first probe discarded behind that request is replaced once. Answers
+       no longer restart the token hold, which runs one miss timeout after
+       the answer and after the first probe leaves.
+     - Cluster test miss_probe_chain (fails on the earlier RTL),
+       ``test-l1d`` and ``test-l1i`` (answered_reuse one probe)
+   * - 104
+     - An entry whose requests or probe were lost waits 524,287 cycles
+       before it probes again, and one whose eight newest requests went
+       unanswered waits for a newer tile epoch, which tile 0 never asks
+       for. Its port is not ready while every entry waits.
+     - Critical
+     - The probe waits ``max(miss_timeout, 4096)`` cycles, then the entry
+       asks for a broadcast, which tile 0's sequencer sends as a catch-up
+       (row 98).
+     - Cluster test miss_lost_free (fails on the earlier RTL)
+   * - 105
+     - A miss whose requests are lost stops reissuing once eight
+       generations are open, below ``MISS_CTRL.RETRIES``, and ends with an
+       access fault that the ring would have answered.
+     - Major
+     - A sent miss is reissued at every expiry. A send whose generation is
+       already open sets the entry's overflow, which counts every generation
+       as open while the miss waits and frees the entry only at a newer
+       tile epoch.
+     - Cluster test miss_reissue_limit (fails on the earlier RTL)
+   * - 106
+     - Two data misses that reach their retry limit in one cycle add one
+       ``MISS_RETRY_D`` event.
+     - Minor
+     - The L1 counts the requests answered at their limit in a cycle into a
+       saturating count of waiting events and reports one a cycle.
+     - Cluster test miss_retry_count (fails on the earlier RTL),
+       ``test-l1d`` (timeout, follower_takeover)
+   * - 107
+     - Had an answer that empties the window also freed an overflowed
+       entry, an aliased later generation would stay open, and its answer
+       could reach the next miss at the same tile epoch.
+     - Critical
+     - An overflowed entry counts every generation as open and is freed
+       only at a newer tile epoch.
+     - ``FreeOnlySettled`` in ``wren_l1_miss_entries``, in every unit and
+       cluster run; cluster test miss_reissue_limit overflows its entries
+   * - 108
+     - Epochs compare modulo 2^16. A request that stays inside its home
+       while 32,768 or more broadcasts pass (fences to a silent tile, each
+       with its catch-up) carries an issue epoch that compares as newer
+       than a later allocation of its entry, so its answer could be taken.
+     - Critical, outside legal load
+     - None in the design. It is listed in the README's known issues.
+     - No test
+   * - 109
+     - At the shipped timeout a probe that the home walks for longer than
+       one miss timeout no longer holds its token, and a miss of the same
+       tile that takes the token is discarded at the home with an
+       ``UNEXPECTED`` record.
+     - Minor
+     - None. The interface specification (Admission) names this case, and
+       the miss recovers through its timeout.
+     - No test
+   * - 110
+     - A probe that waits in the miss output register while the ring
+       refuses it keeps its entry and token, and misses of the tile to that
+       home wait for a token with their timers stopped for as long as the
+       link refuses.
+     - Major, only while a link refuses
+     - None in the design. It is listed in the README's known issues.
+     - No test
+   * - 111
+     - Retry events of misses that fail in every cycle on three ports
+       outnumber one recorded a cycle, and past 65,535 waiting events the
+       rest are not counted.
+     - Minor
+     - None. The register description gives the limit.
+     - No test
+   * - 112
+     - With the probe wait equal to a miss timeout below a probe's round
+       trip, every drained entry asks for a broadcast, and fences wait
+       behind the syncs.
+     - Major
+     - The probe waits at least 4,096 cycles.
+     - ``test-l1d`` and ``test-l1i`` (answered_reuse one probe, timeout
+       100)

@@ -261,9 +261,8 @@ acceptance until it is answered, through the wait for the ring, the wait for
 its response, the wait behind another miss to the same page and every
 reissue. It stands still only while the miss waits for a token that its home
 has none left to offer. The timeout restarts only when it expires, and each
-expiry counts a retry. A miss that was sent is then reissued, unless eight of
-its requests may still be answered, and a miss that the ring has not taken
-yet goes on waiting. The expiry after
+expiry counts a retry. A miss that was sent is then reissued, and a miss that
+the ring has not taken yet goes on waiting. The expiry after
 ``miss_retries`` retries answers the request with an access fault and a fatal
 error record. A request that waits behind another miss to the same page keeps
 its own timeout and retries. When that miss reaches its limit, the requests
@@ -272,9 +271,12 @@ request is answered with this access fault only at its own last expiry. A
 response that arrives after its miss was reissued still answers it.
 
 An answered miss whose requests may still be answered keeps its token for one
-miss timeout after its answer and after the probe that it then sends (see
+miss timeout after its answer and after the first probe that it then sends (see
 Admission), and hands it on at most ``2 * miss_timeout + 32`` cycles after its
-answer when the core takes the answer within 16 cycles. A miss whose timeout
+answer when the core takes the answer within 16 cycles. Its miss-buffer
+entry is free again when a probe is answered, or at the latest
+``max(miss_timeout, 4096)`` cycles after the first probe left the tile and
+then as soon as the tile adopts a broadcast. A miss whose timeout
 runs is therefore answered within ``B = (miss_retries + 1) * miss_timeout + 64``
 cycles of taking its token, and gives its token back within
 ``B_t = B + 2 * miss_timeout + 32``, using the values of the miss timeout and
@@ -712,25 +714,36 @@ already reached is discarded and recorded in the ``UNEXPECTED`` record as
 uncorrected, with bit 9 of the information set, bit 8 set for a request from
 the tile itself, and bits 7:0 holding the requester's tile, L1 port and
 entry (``{tile, port, entry}``). This happens only after the requester was
-reset, or when a request of a miss that was already answered stays inside
-for longer than the miss timeout after the answer or after a probe. The
+reset, or when a request or probe of a miss that was already answered is
+still inside after its entry gave its token back (see Response bound). The
 requester recovers through its miss timeout.
 
 An L1 miss-buffer entry is not given to a new miss while a request of its
-last miss may still be answered, so no answer of one miss ever reaches a
-later miss of the entry. Because a home answers the requests of an entry in
-the order they arrive and discards them as above, an answer shows that every
-earlier request of the entry was answered, discarded or lost. An entry whose
-miss was answered while later requests were outstanding sends its request
-again to its home as a probe, with the entry's next generation and issue
-epoch, once the core has taken the answer, and again after each answer that
-leaves requests open. The answer to a probe is not used. A probe that stays
-unanswered is sent again after 524,287 cycles, longer than a home serves a
-request under legal load. An entry whose eight newest requests have all gone
-unanswered for that long cannot tell a new probe from a lost answer, so its
-tile sends a sync (see Shootdown), and once the tile has a newer epoch the
-entry sends the probe with that epoch and takes only answers issued at it or
-later.
+last miss may still be answered with an issue epoch that the new miss would
+take, so no answer of one miss ever reaches a later miss of the entry.
+Because a home answers the requests of an entry in the order they arrive and
+discards them as above, an answer shows that every earlier request of the
+entry was answered, discarded or lost. An entry whose miss was answered
+while later requests were outstanding sends its request again to its home as
+a probe, with the entry's next generation and issue epoch, once the core has
+taken the answer. The answer to the probe is not used, and it frees the
+entry. An answer of an earlier request that arrives after the probe left
+shows that the home may have discarded the probe behind that request, so the
+entry sends a second probe when such an answer arrives within
+``max(miss_timeout, 4096) / 2`` cycles of the first probe. It never sends a
+third, because a probe sent while the last one is still inside the home
+would be discarded in turn.
+
+The generation field tells eight requests of an entry apart. An entry asks
+for a broadcast when its probes are still unanswered ``max(miss_timeout,
+4096)`` cycles after the first probe left the tile, and at once when its answered
+miss has more requests that may still be answered than the field tells
+apart, so that it cannot send a probe. A tile other than tile 0 then sends a
+sync, and tile 0's sequencer a catch-up broadcast (see Shootdown). Every
+broadcast that the tile adopts moves its epoch on. Once the tile's epoch is
+newer than the issue epoch of every request of the entry, the entry is free,
+and the next miss of the entry takes only answers issued at the epoch of its
+allocation or later.
 
 The ``UNEXPECTED`` record takes one event a cycle. When events meet in a
 cycle, the tile records an unexpected invalidation message first, then a
@@ -963,8 +976,10 @@ gives up.
 A tile other than tile 0 also sends a sync when one of its L1s asks for a
 broadcast (see Admission), once neither of its slots has work, because the
 sequencer clears the queued requests of a tile that syncs. Its broadcast
-is taken like the catch-up. Tile 0 sends no sync, so an L1 of tile 0 waits
-for the next broadcast instead.
+is taken like the catch-up. Tile 0 sends no sync. When one of its L1s asks
+for a broadcast, its sequencer sends a catch-up broadcast once it is idle,
+unless a queued request is picked first, since every broadcast moves the
+epoch on.
 
 After its own reset the sequencer sends an epoch query, and then a
 recovery flush (``sync`` and ``op.full`` set) whose epoch is 257 past the

@@ -292,19 +292,23 @@ Lookups, fills and cleaning:
   (``MissIssue``) without an admission token and ``issue_ok_i`` is low for
   its home (see below). A follower holds no token and keeps its timer
   running, because its leader may hold the home's last one. Each expiry
-  counts a retry, and reissues the miss when it was sent and its window has
-  room. A miss that is queued, held in the miss output register or
-  following a leader, or whose window is full, only counts the retry. The
-  expiry after ``ctrl.miss_retries`` retries answers the entry with an
-  access fault and a fatal retry event, one entry a cycle. A request already
+  counts a retry, and reissues the miss when it was sent. A miss that is
+  queued, held in the miss output register or following a leader only
+  counts the retry. The expiry after ``ctrl.miss_retries`` retries answers
+  the entry with an access fault, one entry a cycle. A request already
   in the miss output register is still sent. Its fill answers nothing but
   still settles the entry's window (see Window of unanswered generations,
   and Admission tokens for the token it holds).
 * Followers of an entry that reaches its limit keep their own retries. Those
-  whose own limit expires in the same cycle are answered with it and share
-  its event. The lowest-numbered of the others takes over the page and is
+  whose own limit expires in the same cycle are answered with it. The
+  lowest-numbered of the others takes over the page and is
   issued with the next generation, and the rest follow it. A follower that
   is issued again as its own miss after a fill also keeps its retry count.
+* Every request answered at its limit is a fatal retry event. The number of
+  them in a cycle is registered, added to a saturating 16-bit count of
+  waiting events, and ``err_retry_o`` raises one event a cycle while the
+  count is not zero, with the entry and page of the last miss that reached
+  its limit.
 * An entry is offered to issue arbitration only in ``MissIssue``, which it
   enters at allocation or through ``restart`` (a reissue, a dropped fill, a
   recall, its own miss or a takeover). It leads its page from then, or from
@@ -365,34 +369,36 @@ of one allocation goes to one home.
   entry update them in the same cycle, the fill first: a fill of generation
   ``x`` leaves ``open = x + 1``, and a send of generation ``s`` then leaves
   ``s - open + 1`` generations, or 1 with ``open = s`` when none was left.
-* A generation is assigned (an allocation, a restart or a probe) only while
-  the window is empty or ``gen_q - open_q`` is below 7, so the eight
-  generations of the requester field never name two requests that may
-  still be answered. A restart caused by a fill that counts always has room,
-  because that fill settles at least one generation.
-* An entry is free for a new miss only when its window is empty and nothing
-  of it waits to be sent (``drain`` is high while it is answered and its
-  window is not empty, a probe waits or its request waits in the miss output
-  register). So no answer of an earlier miss of the entry can reach a later
-  one.
+* A generation is assigned at every allocation, restart, reissue and probe.
+  A send whose generation lies inside the window names two requests that
+  may still be answered, so it sets the entry's ``overflow_q``. An overflowed entry counts every generation as open until
+  it is freed by a newer epoch. While its miss waits this is harmless,
+  because every request of the miss asks for the same page.
+* An entry is free for a new miss only when its window is empty, it is not
+  overflowed and nothing of it waits to be sent (``drain`` is high while it
+  is answered and one of these holds). So no answer of an earlier miss of
+  the entry can reach a later one.
 * Once its answer is taken, an entry that waits sends its request again as
-  a probe, with the next generation and its own issue epoch: at the start
-  of the wait, and after each fill that settles part of its window and
-  leaves the rest open, one probe at a time. The probe reaches the home
-  after every earlier request, so its answer settles the window. The answer
-  is not installed and answers nothing. A probe that stays unanswered is
-  sent again only after the quiet time, eight laps of the timer (524,287
-  cycles), which is longer than the longest home service time under legal
-  load, because a probe sent while the previous one is still walked would
-  be discarded and keep the window open.
-* A full window that has been quiet for that long may wait on a request
-  whose answer was lost, and its generations cannot tell a new probe from
-  it. The entry then raises ``resync_o``, and the tile sends a sync when
-  both of its shootdown slots are idle (see Shootdown engine). When the
-  tile epoch is newer than the entry's issue epoch, the entry takes the
-  tile epoch as its allocation and issue epoch, empties its window and
-  sends a probe. Only fills issued at that epoch or later count from then,
-  so the probe's answer settles every request sent before it.
+  a probe, with the next generation and its own issue epoch. The probe
+  reaches the home after every earlier request, so its answer settles the
+  window. The answer is not installed and answers nothing. A fill of an
+  earlier generation that settles part of the window after the probe left,
+  within half the probe wait, sets ``rearm_q``, and the entry sends a second
+  probe, because the home may have discarded the first behind that request.
+  No third probe is sent, because each probe sent while the last is still
+  walked would be discarded in turn, and so on for ever. The token hold and
+  the probe wait both run from the first probe.
+* An entry is stuck when its probes have been out for ``max(miss_timeout,
+  4096)`` cycles (the probe wait) without the window emptying, or, once the
+  answer is taken,
+  when it is overflowed or its window is full so that no probe can be told
+  apart. It then raises ``resync_o``. The shootdown engine of a tile other
+  than tile 0 sends a sync when both of its slots are idle, and that of tile
+  0 a catch-up broadcast (see Shootdown engine). When the tile epoch is
+  newer than the entry's issue epoch, which is that of its newest request,
+  the entry empties its window and clears ``overflow_q``, so it is free. Its
+  next allocation counts only fills issued at the tile epoch of that
+  allocation or later.
 
 Admission tokens:
 
@@ -415,8 +421,8 @@ and a token bit.
   token until the request leaves, and is not allocated again before then,
   because the home counts that request as inside.
 * An answered entry whose window is not empty keeps its token for
-  ``miss_timeout`` cycles after its answer and after each probe, because a
-  request of it may be inside the home, and then gives it back. A probe
+  ``miss_timeout`` cycles after its answer and after its first probe leaves,
+  because a request of it may be inside the home, and then gives it back. A probe
   without a token takes one like a miss. With a ``miss_timeout`` of 0 the
   token goes back with the answer.
 * The token register keeps a token that is given back for one cycle more,
@@ -1520,8 +1526,9 @@ of a tile other than tile 0 then sends a sync, once both slots are idle, no
 done is owed to the core and no fence or command is offered, because the
 sequencer clears the queued requests and kept dones of a tile that syncs.
 The sync's broadcast gives every tile a new epoch. Tile 0 sends no sync,
-because its sequencer would take it for a catch-up, so an L1 of tile 0 waits
-for the next broadcast.
+because its sequencer would take it for a catch-up. Its sequencer starts a
+catch-up broadcast itself when ``resync_i`` is high, it is idle and no
+queued request is granted in the cycle.
 
 A release from an L1 is loaded into a release register and leaves through
 the ring output as an ``InvRelease`` to tile 0, or inside the tile on tile

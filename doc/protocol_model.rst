@@ -235,15 +235,16 @@ What the models leave out
   only when nothing of the miss is in flight.
 * The L1s keep no window of answerable generations. The design's L1 miss
   entry takes an answer of any of up to eight generations that it has sent
-  and that no later answer has settled, assigns no new generation while
-  that window is full, probes its home after its answer until the window is
-  empty, and asks the shootdown engine for a sync when a full window stays
-  quiet (microarchitecture document, L1 TLBs, Window of unanswered
-  generations). The models have none of these: the message model's L1
-  takes only the current generation, the slice model's remote L1 takes an
+  and that no later answer has settled, probes its home once after its
+  answer, and asks the shootdown engine for a broadcast when the probe stays
+  unanswered or its generations no longer tell its requests apart
+  (microarchitecture document, L1 TLBs, Window of unanswered generations).
+  The models have none of these: the message model's L1 takes only the
+  current generation, the slice model's remote L1 takes an
   earlier generation only until its third reissue and goes on reissuing
   after it, and an L1 of either model frees its miss when it is answered.
-  The probes and the sync that an L1 asks for are not modelled.
+  The probes, and the sync or catch-up that an L1 asks for, are not
+  modelled.
 * The ``loss`` run loses at most one invalidation message, and the
   ``silent`` runs at most two, which is what it takes for a tile to miss a
   broadcast and its repeat. The other runs lose none. At most one timeout

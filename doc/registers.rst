@@ -422,6 +422,14 @@ timeout is recorded on its own, in the first cycle without another fatal
 event, and one that finds an earlier one still waiting for such a cycle is
 recorded with it as one event.
 
+``MISS_RETRY_I`` and ``MISS_RETRY_D`` take one event for each request that
+is answered at its retry limit, with the miss-buffer entry in bits 3:0 and
+the low 24 bits of the 4 KiB page number in bits 31:8. Requests that reach their
+limit in one cycle, a miss and the requests that wait behind it, are
+recorded one a cycle from the next cycle on, each with the information of
+the miss. Up to 65,535 such events can wait, and a further one that meets a
+full wait is not recorded.
+
 ``INV_RETRY`` is a corrected event of a slot or the sequencer that sends an
 invalidation message again after a sign of loss. The repeat of a request on
 an epoch query, which follows every sequencer reset and power-on, is not

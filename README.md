@@ -230,13 +230,6 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   fence tests at 105 to 120, 784 runs on the present RTL) failed in the ways
   below beyond the listed checks. Each failure repeated on a second run.
   These seeds are not in CI.
-- `MISS_RETRY_D` counted 14 of 16 access faults at the retry limit in
-  `ctrl_miss_walk_traffic` seed 102. Followers of a miss entry that reach
-  their limit in the cycle in which the entry itself gives up are answered
-  with it, and the L1 reports one event for all of them, so `COUNT` falls
-  short of the one per event that the interface specification (Error
-  records) gives. This is a fault of the design, found by reading the L1
-  miss path. Which two faults of the run were merged was not traced.
 - `hold_tile_reset` seeds 102, 105 and 120 fail the check of the first
   lookup after a tile reset in a hold. The core model keeps a lookup of the
   background traffic valid through the reset, and the tile takes it in its
@@ -270,17 +263,29 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   reset. A fabric timeout that finds an earlier one still waiting for a free
   cycle of the fatal record is counted with it. No test makes a fabric
   timeout meet another fatal event (interface specification, Cluster port).
-- An L1 miss entry whose eight newest requests have gone unanswered for
-  524,287 cycles asks its tile for a sync, because a lost answer cannot be
-  told apart from a slow one within the eight generations of the requester
-  field. Until the tile's epoch advances, the entry is not allocated again.
-  On tile 0, which sends no sync, it waits for the next broadcast. No
-  cluster test reaches this wait; `test-l1d` with `+long` checks the L1's
-  request and its new window after a broadcast.
+- An answered L1 miss entry whose probes stay unanswered, or whose requests
+  outnumber the eight generations of the requester field, is freed by the
+  next epoch that its tile adopts, and its next miss takes only answers
+  issued at that epoch or later. Epochs compare modulo 2^16, so a request
+  that stays inside its home while 32,768 or more broadcasts pass could
+  have its answer taken by a later miss of the entry. Under legal load a
+  request is answered within 358,400 cycles, in which at most two
+  broadcasts are allowed. No test makes this happen.
+- A probe or a request of an answered miss that waits in the miss output
+  register while the ring refuses it keeps its entry and admission token
+  until the ring takes it, and misses behind it wait for a token with their
+  timers stopped, so a link refused for longer than the response bound
+  holds them past it. No test holds a link that long.
 - An answered L1 miss entry whose later requests may still be answered
-  sends its request to its home again as a probe, which the home walks when
-  it misses in the slice. It happens only after a reissue, so at the shipped
-  miss timeout only for misses whose home takes longer than 65,535 cycles.
+  sends its request to its home again as a probe, and once more if an
+  earlier request is answered after it, which the home walks when it misses
+  in the slice. It happens only after a reissue, so at the
+  shipped miss timeout only for misses whose home takes longer than 65,535
+  cycles. A probe that the home still walks one miss timeout after it left
+  no longer holds a token, so a miss of the same tile that takes the token
+  can be discarded at the home and recorded in `UNEXPECTED`, as the
+  interface specification (Admission) allows. Probes unanswered after
+  `max(TIMEOUT, 4096)` cycles cost a broadcast.
 - `make synth` checks only the paths that enter a unit and leave it again.
   The tile's own cells (the reset synchronizer, the `tile_id_i` register and
   the error merges) count as no unit, so a path from one unit through them
