@@ -110,6 +110,7 @@ module tb_top
     logic [2:0] credit_to_sender;
     int unsigned credits_owed [3];
     logic drop_inv;
+    logic drop_req;
 
     // Flip the parity of the invalidation flit that the test selects
     initial drop_inv = 1'b0;
@@ -125,11 +126,14 @@ module tb_top
       end
     end
 
-    // Lose one invalidation flit on the upstream link by flipping its parity, or
-    // drop the flits that the test selects at their destination's input
+    // Lose one invalidation flit, and the request flits that a test sets drop_req for, on the
+    // upstream link by flipping their parity, or drop the flits that the test selects at their
+    // destination's input
+    initial drop_req = 1'b0;
     always_comb begin
       ring_in = ring_flits[Up];
       ring_in.inv_parity[0] = ring_flits[Up].inv_parity[0] ^ drop_inv;
+      ring_in.req_parity[0] = ring_flits[Up].req_parity[0] ^ drop_req;
       inv_dropped_now = 1'b0;
       if (ring_in.inv_valid && !ring_in.inv.bcast && int'(ring_in.inv.dst) == t &&
           inv_drop[ring_in.inv.src][ring_in.inv.msg]) begin
