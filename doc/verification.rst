@@ -881,6 +881,20 @@ load allows.
        that of the first request, then 4,000. It must be answered with its
        own frame. The requests and slice responses of both fetches are
        printed as in ``miss_late_answer``
+   * - ``miss_reissue_limit``
+     - loses every request flit of tile 0 by parity for 1,500 cycles, with
+       ``MISS_CTRL`` at TIMEOUT 150 and RETRIES 12, while a load of a page
+       homed on another tile and three more loads of it, 100 cycles apart on
+       D0 and D1, wait. Tile 0 must send a request of the page at each expiry
+       until one is answered, lost ones included, all four loads must be
+       answered with the page's frame, and ``MISS_RETRY_D`` must stay empty
+   * - ``miss_retry_count``
+     - loses every request flit of a tile to tile 0, with ``MISS_CTRL`` at
+       TIMEOUT 100 and RETRIES 3. Loads of one page on D0 and D1, accepted in
+       one cycle, must both be answered with an access fault 400 to 464
+       cycles later, and ``MISS_RETRY_D`` must count 2. A second round adds a
+       third load a cycle later, and the count must rise by the number of
+       access faults
    * - ``vsatp_bare_switch``
      - maps 64 guest pages under one VMID with hgatp Sv39x4, each straight
        through the G stage to one frame and through a vsatp Sv39 table with
