@@ -2293,6 +2293,7 @@ module wren_tb_tests
   `include "wren_tb_occupancy.svh"
   `include "wren_tb_walk_defects.svh"
   `include "wren_tb_fetch_defects.svh"
+  `include "wren_tb_miss_window.svh"
 
   // Select and run the test
 
@@ -2419,6 +2420,8 @@ module wren_tb_tests
       "axi_stray_write": fork test_axi_stray_write(); join
       "miss_late_answer": fork test_miss_late_answer(); join
       "miss_late_answer_fetch": fork test_miss_late_answer_fetch(); join
+      "miss_probe_chain": fork test_miss_probe_chain(); join
+      "miss_lost_free": fork test_miss_lost_free(); join
       "vsatp_bare_switch": fork test_vsatp_bare_switch(); join
       "walker_occupancy": fork test_walker_occupancy(); join
       "nonleaf_dau": fork test_nonleaf_dau(); join
