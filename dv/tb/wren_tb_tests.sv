@@ -2294,6 +2294,7 @@ module wren_tb_tests
   `include "wren_tb_walk_defects.svh"
   `include "wren_tb_fetch_defects.svh"
   `include "wren_tb_miss_retry.svh"
+  `include "wren_tb_miss_window.svh"
 
   // Select and run the test
 
@@ -2422,6 +2423,8 @@ module wren_tb_tests
       "miss_late_answer_fetch": fork test_miss_late_answer_fetch(); join
       "miss_reissue_limit": fork test_miss_reissue_limit(); join
       "miss_retry_count": fork test_miss_retry_count(); join
+      "miss_probe_chain": fork test_miss_probe_chain(); join
+      "miss_lost_free": fork test_miss_lost_free(); join
       "vsatp_bare_switch": fork test_vsatp_bare_switch(); join
       "walker_occupancy": fork test_walker_occupancy(); join
       "nonleaf_dau": fork test_nonleaf_dau(); join
