@@ -881,6 +881,27 @@ load allows.
        that of the first request, then 4,000. It must be answered with its
        own frame. The requests and slice responses of both fetches are
        printed as in ``miss_late_answer``
+   * - ``miss_probe_chain``
+     - measures the time W from acceptance to answer of a load homed on
+       another tile, whose memory answers 60 cycles after each address and
+       whose walk caches are off, then sets tile 0's ``MISS_CTRL`` to
+       RETRIES 15 and TIMEOUT W - 6, so that a miss times out just before
+       its walk's answer comes back. A fetch and then loads and fetches of
+       other pages homed there must each be answered within the response
+       bound with their frames, at most one request of a page may follow its
+       answer, tile 0 must send no request in the 8,000 idle cycles after the
+       tokens are due back, and every port of tile 0 must be ready at the end
+   * - ``miss_lost_free``
+     - keeps ``RAS_INJECT.RING_REQ`` armed on the requester so that every
+       request it sends is lost, with ``MISS_CTRL`` at TIMEOUT 100 and
+       RETRIES 9, and fills every miss entry of one L1 with misses homed on
+       one other tile. Each must be answered with an access fault between
+       its retry limit and the response bound after exactly ten requests,
+       with a fatal ``MISS_RETRY`` record counting them all. Once the losses
+       stop, one more miss must be taken and translated within
+       ``16 + 2 × TIMEOUT + 32 + 1,000`` cycles of the last access fault.
+       It runs for fetches from tile 0, for fetches to tile 0 from another
+       tile, and for loads on D0 and D1 from tile 0
    * - ``miss_reissue_limit``
      - loses every request flit of tile 0 by parity for 1,500 cycles, with
        ``MISS_CTRL`` at TIMEOUT 150 and RETRIES 12, while a load of a page
