@@ -892,8 +892,8 @@ load allows.
        answer, tile 0 must send no request in the 8,000 idle cycles after the
        tokens are due back, and every port of tile 0 must be ready at the end
    * - ``miss_lost_free``
-     - keeps ``RAS_INJECT.RING_REQ`` armed on the requester so that every
-       request it sends is lost, with ``MISS_CTRL`` at TIMEOUT 100 and
+     - flips the parity of every request flit of the requester for its home
+       on the link out of the requester, so that each is lost, with ``MISS_CTRL`` at TIMEOUT 100 and
        RETRIES 9, and fills every miss entry of one L1 with misses homed on
        one other tile. Each must be answered with an access fault between
        its retry limit and the response bound after exactly ten requests,

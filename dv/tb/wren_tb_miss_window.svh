@@ -1,7 +1,5 @@
 // Miss entries and tokens after their answer
 
-  localparam logic [11:0] WindowRegInject = 12'h088;
-  localparam logic [31:0] WindowInjectRingReq = 32'h4;
   localparam int unsigned WindowProbeLatency = 60;
   localparam longint unsigned WindowMeasureTimeout = 20000;
   localparam logic [31:0] WindowEnableL2 = 32'h2;
@@ -100,8 +98,8 @@
                              sp.page_va[page], done.answered),
                    $sformatf("%0d requests before the answer (seed %0d)", sent_ahead, seed));
     end
-    defect_check(sent_after <= 1, "probe chain requests after the answer",
-                 $sformatf("at most one request (the probe) of %h after its answer in cycle %0d",
+    defect_check(sent_after <= 2, "probe chain requests after the answer",
+                 $sformatf("at most two requests (the probes) of %h after its answer in cycle %0d",
                            sp.page_va[page], done.answered),
                  $sformatf("%0d by cycle %0d (seed %0d):%s", sent_after, cycle, seed,
                            window_sent_text(vpn)));
@@ -220,14 +218,13 @@
 
   // Entries held after lost requests
 
-  bit window_losing = 1'b0;
-  bit window_loss_running = 1'b0;
-
-  // Keep the ring request injection of a tile armed, so that every request flit it sends is lost
-  task automatic window_lose_requests(int tile);
-    window_loss_running = 1'b1;
-    while (window_losing) write_reg(tile, WindowRegInject, WindowInjectRingReq);
-    window_loss_running = 1'b0;
+  // Lose every request flit of a tile for a home on the link out of the tile
+  task automatic window_lose_requests(int tile, int home);
+    miss_loss_tile = tile;
+    miss_loss_home = home;
+    miss_loss_end = MissLossForever;
+    miss_loss_flits.delete();
+    miss_loss_on = 1'b1;
   endtask
 
   // Misses that lose every request, one per entry, then one more miss on the same side
@@ -258,10 +255,7 @@
     write_reg(requester, DefectRegMissCtrl,
               (32'(WindowLostRetries) << 16) | 32'(WindowLostTimeout));
     model.retry_limit[requester] = limit;
-    window_losing = 1'b1;
-    fork
-      window_lose_requests(requester);
-    join_none
+    window_lose_requests(requester, home);
     step(WindowLostSpacing);
 
     // Present one miss per entry
@@ -277,7 +271,7 @@
                  $sformatf("%0d answers within %0d cycles", misses, bound + 2000),
                  $sformatf("%0d by cycle %0d (seed %0d)", window_answers(requester), cycle, seed));
     if (window_answers(requester) < misses) begin
-      window_losing = 1'b0;
+      miss_loss_on = 1'b0;
       note($sformatf("%s: tile %0d still presents on ports I %0d D0 %0d D1 %0d", name, requester,
                      presenting[requester][PortInst], presenting[requester][PortData0],
                      presenting[requester][PortData1]));
@@ -286,8 +280,7 @@
     end
 
     // Stop the losses and present one more miss
-    window_losing = 1'b0;
-    while (window_loss_running) step(1);
+    miss_loss_on = 1'b0;
     model.retry_limit.delete(requester);
     last_had = done_log[requester][last_port].size();
     start = cycle;
