@@ -237,16 +237,6 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   short of the one per event that the interface specification (Error
   records) gives. This is a fault of the design, found by reading the L1
   miss path. Which two faults of the run were merged was not traced.
-- `hold_tile_reset` seeds 102, 105 and 120 fail the check of the first
-  lookup after a tile reset in a hold. The core model keeps a lookup of the
-  background traffic valid through the reset, and the tile takes it in its
-  first ready cycle, ahead of the test's own lookup, and answers it with
-  its page's only frame, which the reference model accepts. The check
-  expects the test's own lookup, so the fault is the test's.
-- `inv_unused_fields` seed 103 checks the invalidation flits of the first
-  cycle, before the ring outputs go low at the first rising edge of the
-  power-on reset, and reports their power-on values as flits with used
-  fields. The fault is the test's.
 - The held queue checks of `hold_slow_queue` (seeds 104 and 120) and
   `hold_two_contexts` (seed 108) fail on two tiles as the listed eight-tile
   entry does, with answers 944 to 2,953 cycles after the test's bound. The
