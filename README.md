@@ -227,8 +227,9 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   design or of the test is not yet analysed.
 - Runs of the two-tile cluster tests at seeds that CI does not use (every
   test at seeds 101 to 104, and the random, hold, corner, shootdown and
-  fence tests at 105 to 120, 784 runs on the present RTL) failed in the ways
-  below beyond the listed checks. Each failure repeated on a second run.
+  fence tests at 105 to 120, 784 runs on the RTL before the bounded drain
+  of L1 miss entries) failed in the way below beyond the listed checks, and
+  in three ways that are mended. Each failure repeated on a second run.
   These seeds are not in CI.
 - The held queue checks of `hold_slow_queue` (seeds 104 and 120) and
   `hold_two_contexts` (seed 108) fail on two tiles as the listed eight-tile
