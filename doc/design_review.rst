@@ -19,7 +19,8 @@ rows 68, 70 to 72 and 77, of the recording of epoch query repeats and of the
 local miss's timing, with their review, added rows 78 to 96. The late answer
 of a miss answered at its retry limit (row 97) and the review of its fix
 added rows 97 to 102. Faults of the miss window's drain seen at the tile's
-ports (rows 103 to 106) and the review of their fix added rows 103 to 112.
+ports (rows 103 to 106) and the review of their fix added rows 103 to 112,
+and the review of its second probe rows 113 to 117.
 Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
@@ -1452,3 +1453,48 @@ it stands is listed, with its reason, in the README's known issues.
      - The probe waits at least 4,096 cycles.
      - ``test-l1d`` and ``test-l1i`` (answered_reuse one probe, timeout
        100)
+   * - 113
+     - With ``MISS_CTRL.TIMEOUT`` at 0 the token goes back when the first
+       probe leaves, and a miss of the tile that takes it can be discarded
+       at the home over the cap, or an entry freed after 4,096 cycles can
+       send its next miss behind a probe still inside the home. With no
+       timeout that miss is never sent again.
+     - Major, only with the timeout off
+     - None. The interface specification (Response bound) says that a
+       timeout of 0 turns the bound off and that a discarded request is then
+       never sent again.
+     - No test
+   * - 114
+     - An entry freed by a broadcast while its probe is still walked at its
+       home (a probe of a page that faulted walks again) sends its next miss
+       to the same home behind that probe, and the new miss's requests are
+       discarded until the probe is answered. Under legal load at register
+       values whose retry limit is below two service times (TIMEOUT 30,000
+       with RETRIES 15) it can end at its retry limit.
+     - Major
+     - None in the design. It is listed in the README's known issues.
+     - No test
+   * - 115
+     - A first probe waiting in the miss output register keeps the token,
+       so at a small timeout the token is handed on later than
+       ``2 * miss_timeout + 32`` cycles after the answer.
+     - Minor
+     - The interface specification gives the hold as ``max(2 *
+       miss_timeout + 32, miss_timeout + 80)``, which is unchanged at the
+       shipped values. A probe held by a refusing ring is row 110.
+     - No test
+   * - 116
+     - A first probe admitted at the home while the answer of an earlier
+       request is on its way back is followed by a second probe, which the
+       home discards behind the first, so the entry is freed only by a
+       broadcast.
+     - Minor
+     - None. It costs one broadcast.
+     - No test
+   * - 117
+     - A second probe that waits for a token keeps its entry from becoming
+       stuck, so the entry is held for that wait as well.
+     - Minor
+     - The interface specification (Response bound) counts that wait in
+       the time until the entry is free.
+     - No test

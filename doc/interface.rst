@@ -272,14 +272,16 @@ response that arrives after its miss was reissued still answers it.
 
 An answered miss whose requests may still be answered keeps its token for one
 miss timeout after its answer and after the first probe that it then sends (see
-Admission), and hands it on at most ``2 * miss_timeout + 32`` cycles after its
-answer when the core takes the answer within 16 cycles. Its miss-buffer
+Admission), and hands it on at most ``H = max(2 * miss_timeout + 32,
+miss_timeout + 80)`` cycles after its answer when the core takes the answer
+within 16 cycles and the ring takes the probe within 32. Its miss-buffer
 entry is free again when a probe is answered, or at the latest
-``max(miss_timeout, 4096)`` cycles after the first probe left the tile and
-then as soon as the tile adopts a broadcast. A miss whose timeout
+``max(miss_timeout, 4096)`` cycles after the first probe left the tile, or
+after a second probe's wait for a token if that is later, and then as soon
+as the tile adopts a broadcast. A miss whose timeout
 runs is therefore answered within ``B = (miss_retries + 1) * miss_timeout + 64``
 cycles of taking its token, and gives its token back within
-``B_t = B + 2 * miss_timeout + 32``, using the values of the miss timeout and
+``B_t = B + H``, using the values of the miss timeout and
 retry registers. The wait for a token ends when one of the tile's misses that
 hold a token for the same home gives it back, and the L1I and L1D take turns
 at the last free token, so every accepted request is answered within
@@ -288,7 +290,8 @@ acceptance, where ``C`` is the smaller of the two token caps. With the shipped
 values (``C`` = 2, ``B_t`` = 1,179,726) this response bound is 11,797,260
 cycles. A lost request or response, a home tile held in reset and a ring that
 keeps refusing misses all end within it. A miss timeout of 0 turns the timeout
-and the bound off.
+and the bound off. A request that its home then discards (see Admission) is
+never sent again, so its miss may never be answered.
 
 Longest answer under legal load
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
