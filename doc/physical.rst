@@ -199,7 +199,8 @@ Results
 -------
 
 ``make synth`` gives the figures below for the full tile at the shipped
-configuration. The run took 55 minutes, with 4.6 GB at its peak in the timing
+configuration, on the RTL before the bounded drain of L1 miss entries. The
+run took 55 minutes, with 4.6 GB at its peak in the timing
 run, on a machine shared with unit layouts.
 
 .. list-table::
@@ -533,7 +534,9 @@ step that ``make pnr`` runs for every unit. Cells count the routed design
 without fill, tap and decap cells, so they include the buffers of placement,
 clock tree and hold repair. Area is the cell area. Slack is in ps, after
 OpenRCX extraction. Every unit but ``wren_l2s`` was laid out under the
-present constraints on the present RTL.
+present constraints. ``wren_sdn``, ``wren_l1i`` and ``wren_l1d`` were laid
+out on the RTL before the bounded drain of L1 miss entries and the catch-up
+that tile 0's sequencer sends for its L1s, the others on the present RTL.
 
 .. list-table::
    :header-rows: 1
