@@ -798,7 +798,8 @@ violations. ``make pnr`` as a whole has not been run, because it needs a
 routed ``wren_l2s``.
 
 ``make pnr-gate`` and ``make gate-test`` passed on the tile's netlist at the
-layout configuration, with the figures below.
+layout configuration, on the RTL before the bounded drain of L1 miss entries,
+with the figures below.
 
 .. list-table::
    :header-rows: 1
