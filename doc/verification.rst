@@ -658,12 +658,9 @@ load allows.
        as the last acknowledgement of its epoch to reach tile 0. The test
        checks that the tile leaves reset inside the hold, that no lookup
        port is ready before the sync's done reaches the tile, that every
-       port opens within the bound, that each port takes a lookup in its
-       first ready cycle and answers it once with a translation that the
-       reference model allows (a lookup that the core model held through
-       the reset may go first), that the test's own lookup is answered with
-       its page's frame, that the held lookup is answered with its
-       translation, and that every fence
+       port opens within the bound, that each port's first lookup is taken
+       in its first ready cycle and answered with its translation, that the
+       held lookup is answered with its translation, and that every fence
        completes with ``StatusOk`` and no tile holds an ``SDN_FATAL`` record
    * - ``hold_path_reset``
      - walks a cold page on the last tile for tile 3 under ASID fences from

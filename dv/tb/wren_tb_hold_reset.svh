@@ -248,78 +248,6 @@
     end
   endfunction
 
-  // Whether the reference model allows a logged answer as a translation
-  function automatic bit hr_allowed(int tile, lookup_done_t entry);
-    wren_result legal[$];
-    if (entry.rsp.fault != FaultNone) return 1'b0;
-    model.expected(tile, entry.req, entry.accepted, entry.answered, legal);
-    foreach (legal[i]) begin
-      bit ad_missing;
-      if (model.agrees(legal[i], entry.rsp, entry.answered, ad_missing)) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
-  // Check the lookups of a port after a reset. The lookup taken in the first ready cycle can be one
-  // of the background traffic that the core model kept valid through the reset, so it must only be
-  // an allowed translation. The test's own lookup is found by its request, as the earliest one
-  // accepted from that cycle on, and must be answered with its page's frame.
-  function automatic void hr_expect_first(string name, int tile, int port, wren_lookup_req_t own,
-                                          longint unsigned frame);
-    longint unsigned ready = rst_first_ready[tile][port];
-    string where = $sformatf("%s: tile %0d port %s", name, tile, port_name(port));
-    int found = 0;
-    int own_index = -1;
-    lookup_done_t entry;
-    wren_lookup_req_t taken;
-
-    // Find the lookup taken in the first ready cycle
-    foreach (done_log[tile][port][i]) begin
-      if (done_log[tile][port][i].accepted == ready &&
-          done_log[tile][port][i].req.vaddr == rst_first_vaddr[tile][port]) begin
-        found++;
-        entry = done_log[tile][port][i];
-      end
-    end
-    if (ready == 0 || found != 1) begin
-      fail($sformatf("%s lookup taken in the first ready cycle %0d answered %0d times, not once",
-                     where, ready, found), "hold tile reset first lookup");
-    end else if (!hr_allowed(tile, entry)) begin
-      fail($sformatf("%s lookup %s taken in the first ready cycle %0d, expected %s, seen %s", where,
-                     req_text(entry.req), ready, "a translation that the reference model allows",
-                     rsp_text(entry.rsp)), "hold tile reset first lookup");
-    end else begin
-      taken = entry.req;
-      taken.tag = own.tag;
-      note($sformatf("%s took %s lookup of %h in the first ready cycle %0d, answered %s", where,
-                     (taken == own) ? string'("its own") : string'("a held"), entry.req.vaddr,
-                     ready, rsp_text(entry.rsp)));
-      pass_check();
-    end
-
-    // Find the test's own lookup by its request
-    foreach (done_log[tile][port][i]) begin
-      wren_lookup_req_t asked = done_log[tile][port][i].req;
-      longint unsigned accepted = done_log[tile][port][i].accepted;
-      asked.tag = own.tag;
-      if (ready == 0 || accepted < ready || asked != own) continue;
-      if (own_index < 0 || accepted < done_log[tile][port][own_index].accepted) own_index = i;
-    end
-    if (own_index < 0) begin
-      fail($sformatf("%s lookup of %h queued in the reset not answered from cycle %0d on", where,
-                     own.vaddr, ready), "hold tile reset first lookup");
-      return;
-    end
-    entry = done_log[tile][port][own_index];
-    if (entry.rsp.fault != FaultNone || longint'(entry.rsp.ppn) != frame) begin
-      fail($sformatf("%s lookup of %h queued in the reset, accepted at %0d, expected %s seen %s",
-                     where, own.vaddr, entry.accepted, $sformatf("{ok ppn %h}", frame),
-                     rsp_text(entry.rsp)), "hold tile reset first lookup");
-    end else begin
-      pass_check();
-    end
-  endfunction
-
   // A tile that leaves reset during a hold
 
   // One hold that runs to its limit, because the first release or count on the link into tile 0 is
@@ -343,7 +271,6 @@
     int next_bcast;
     int syncs;
     int first_page [NumPorts];
-    wren_lookup_req_t first_req [NumPorts];
     int unsigned length = pick(2, 8);
     bit opened;
     logic [EpochWidth-1:0] epoch;
@@ -402,10 +329,8 @@
     note($sformatf("%s: tile %0d reset for %0d cycles in the hold", name, victim, length));
     step(length);
     for (int p = 0; p < NumPorts; p++) begin
-      wren_access_e access = (p == PortInst) ? AccExec : AccLoad;
       first_page[p] = hr_load_pages[$urandom % hr_load_pages.size()];
-      first_req[p] = make_req(load.addr_in(first_page[p]), access, PrivS, load.ctx());
-      lookup(victim, p, first_req[p]);
+      lookup(victim, p, make_req(load.addr_in(first_page[p]), (p == PortInst) ? AccExec : AccLoad, PrivS, load.ctx()));
     end
     @(negedge clk_i);
     rst_no[victim] = 1'b1;
@@ -499,7 +424,26 @@
 
     // The first lookup of each port, the held lookup, and the fences of the round
     for (int p = 0; p < NumPorts; p++) begin
-      hr_expect_first(name, victim, p, first_req[p], load.page_ppn[first_page[p]]);
+      int found = 0;
+      lookup_done_t entry;
+      foreach (done_log[victim][p][i]) begin
+        if (done_log[victim][p][i].accepted == rst_first_ready[victim][p] &&
+            done_log[victim][p][i].req.vaddr == rst_first_vaddr[victim][p]) begin
+          found++;
+          entry = done_log[victim][p][i];
+        end
+      end
+      if (found != 1) begin
+        fail($sformatf("%s: tile %0d port %s lookup taken in the first ready cycle %0d answered %0d times, expected once",
+                       name, victim, port_name(p), rst_first_ready[victim][p], found), "hold tile reset first lookup");
+      end else if ((entry.req.vaddr >> 12) != (load.page_va[first_page[p]] >> 12) || entry.rsp.fault != FaultNone ||
+                   longint'(entry.rsp.ppn) != load.page_ppn[first_page[p]]) begin
+        fail($sformatf("%s: tile %0d port %s lookup of %h taken in the first ready cycle, expected va %h {ok ppn %h} seen %s",
+                       name, victim, port_name(p), entry.req.vaddr, load.page_va[first_page[p]],
+                       load.page_ppn[first_page[p]], rsp_text(entry.rsp)), "hold tile reset first lookup");
+      end else begin
+        pass_check();
+      end
     end
     hr_expect_answer(requester, PortData0, sp.page_va[held], sp.page_ppn[held], $sformatf("%s: held lookup", name),
                      "hold tile reset held lookup");

@@ -825,24 +825,14 @@
     if (clean) pass_check();
   endfunction
 
-  // Note the tiles whose ring outputs are defined. They keep their power-on values until the first
-  // rising edge at which the tile's rst_ni is low, so a link is checked only after that edge.
-  bit fields_defined[MaxTiles] = '{default: 1'b0};
-
-  always @(posedge clk_i) begin
-    for (int t = 0; t < NumTiles; t++) if (!rst_no[t]) fields_defined[t] <= 1'b1;
-  end
-
   // Check every invalidation flit that a tile takes from its link, from the power-on reset on
   for (genvar t = 0; t < NumTiles; t++) begin : g_inv_fields
-    localparam int Up = (t + NumTiles - 1) % NumTiles;
-
     always @(posedge clk_i) begin
       if (fields_on || (cycle < 8 && test_name == "inv_unused_fields")) begin
         fields_on = 1'b1;
-        if (fields_defined[t] && fields_defined[Up] && tb_top.ring_flits[Up].inv_valid &&
-            tb_top.link_ready[t] && tb_top.link_ready[Up]) begin
-          check_inv_fields(t, tb_top.ring_flits[Up].inv);
+        if (tb_top.ring_flits[(t + NumTiles - 1) % NumTiles].inv_valid && tb_top.link_ready[t] &&
+            tb_top.link_ready[(t + NumTiles - 1) % NumTiles]) begin
+          check_inv_fields(t, tb_top.ring_flits[(t + NumTiles - 1) % NumTiles].inv);
         end
       end
     end

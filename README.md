@@ -228,9 +228,20 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
 - Runs of the two-tile cluster tests at seeds that CI does not use (every
   test at seeds 101 to 104, and the random, hold, corner, shootdown and
   fence tests at 105 to 120, 784 runs on the RTL before the bounded drain
-  of L1 miss entries) failed in the way below beyond the listed checks, and
-  in three ways that are mended. Each failure repeated on a second run.
+  of L1 miss entries) failed in the ways below beyond the listed checks, and
+  in one way that is mended (two retry events of one cycle counted as one).
+  Each failure repeated on a second run.
   These seeds are not in CI.
+- `hold_tile_reset` seeds 102, 105 and 120 fail the check of the first
+  lookup after a tile reset in a hold. The core model keeps a lookup of the
+  background traffic valid through the reset, and the tile takes it in its
+  first ready cycle, ahead of the test's own lookup, and answers it with
+  its page's only frame, which the reference model accepts. The check
+  expects the test's own lookup, so the fault is the test's.
+- `inv_unused_fields` seed 103 checks the invalidation flits of the first
+  cycle, before the ring outputs go low at the first rising edge of the
+  power-on reset, and reports their power-on values as flits with used
+  fields. The fault is the test's.
 - The held queue checks of `hold_slow_queue` (seeds 104 and 120) and
   `hold_two_contexts` (seed 108) fail on two tiles as the listed eight-tile
   entry does, with answers 944 to 2,953 cycles after the test's bound. The
