@@ -153,7 +153,7 @@ that the ones it uses are present.
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
 | Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met on the present RTL by `wren_axi` (1,916.9 ps register to register, 1,524.7 ps at its ports), `wren_l2s` (1,183.1 ps, 718.8 ps), `wren_ptw` (674.4 ps, 514.6 ps) and `wren_csr` (1,725.9 ps, 1,348.0 ps), and by `wren_sdn` (680.7 ps, 368.2 ps) on the RTL before the sync that the L1s ask for; `wren_l1d` met (217.6 ps register to register, 32.3 ps from its input `fill_i`) on the RTL before the bounded drain of its miss entries; `wren_l1i`, `wren_rni`, `wren_mtq`, `wren_pwc` and `wren_ras` met on earlier RTL (629.8 ps at worst) and have not been synthesized alone since their last changes | `make synth-unit` |
-| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | on the RTL before the bounded drain of L1 miss entries: met with 214.6 ps register to register (51 levels, from the ring interface's response ejection through the data L1's fill checks to its miss entries' lap counts and timers), 473.2 ps from the inputs, 728.3 ps to the outputs, no negative slack; every path that leaves a unit and enters it again with 200 ps or more (593.5 ps at worst); 608,560 cells, 79,263 flops, 95,653 um2 | `make synth` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met with 113.1 ps register to register (60 levels, from the data L1 miss entries' registered timeout through the retry-limit picks to the count of retry events), 473.2 ps from the inputs, 728.4 ps to the outputs, no negative slack; 611,586 cells, 79,357 flops, 96,054 um2. The check of the paths that leave a unit and enter it again was stopped before it finished on this RTL; on the RTL before the bounded drain of L1 miss entries every such path had 593.5 ps or more | `make synth` |
 | Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | under the present port constraints, on the present RTL but for `wren_sdn`, `wren_l1i` and `wren_l1d`, whose layouts ran on the RTL before the bounded drain of L1 miss entries and the catch-up for tile 0's L1s: met by `wren_axi` (3,550 cells, 1,273.4 ps WC setup, 11.5 ps BC hold), `wren_ras` (9,380 cells, 1,265.0 ps, 17.1 ps), `wren_csr` (10,453 cells, 797.0 ps, 18.6 ps), `wren_pwc` (23,546 cells, 543.4 ps, 15.8 ps), `wren_ptw` (22,903 cells, 321.4 ps, 12.8 ps), `wren_mtq` (27,699 cells, 168.9 ps, 12.8 ps), `wren_sdn` (30,851 cells, 62.2 ps, 12.5 ps), `wren_rni` (40,918 cells, 151.9 ps, 2.8 ps), `wren_l1i` (30,518 cells, 57.1 ps, 13.9 ps) and `wren_l1d` (38,729 cells, 23.7 ps, 17.2 ps); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route) | `make pnr-unit` |
 | Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | on the RTL before the bounded drain of L1 miss entries and the catch-up for tile 0's L1s: 243,116 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.0% of lines, 97.3% of branches, all 88 cover points of the test plan hit, without the data of the known failures | `make coverage` |
