@@ -274,10 +274,14 @@ An answered miss whose requests may still be answered keeps its token for one
 miss timeout after its answer and after the first probe that it then sends (see
 Admission), and hands it on at most ``H = max(2 * miss_timeout + 32,
 miss_timeout + 80)`` cycles after its answer when the core takes the answer
-within 16 cycles and the ring takes the probe within 32. Its miss-buffer
+within 16 cycles. A request of an answered miss that still waits for the
+ring is withdrawn without being sent, and so is a probe that the ring has not
+taken ``miss_timeout`` cycles after it was ready to leave. The token then
+goes back unless that hold still runs. A request for the tile's own slice is
+never withdrawn. Its miss-buffer
 entry is free again when a probe is answered, or at the latest
-``max(miss_timeout, 4096)`` cycles after the first probe left the tile, or
-after a second probe's wait for a token if that is later, and then as soon
+``max(miss_timeout, 4096)`` cycles after its answer, or after the first
+probe left the tile if that is later, or after a second probe's wait for a token if that is later, and then as soon
 as the tile adopts a broadcast. A miss whose timeout
 runs is therefore answered within ``B = (miss_retries + 1) * miss_timeout + 64``
 cycles of taking its token, and gives its token back within
@@ -717,8 +721,9 @@ already reached is discarded and recorded in the ``UNEXPECTED`` record as
 uncorrected, with bit 9 of the information set, bit 8 set for a request from
 the tile itself, and bits 7:0 holding the requester's tile, L1 port and
 entry (``{tile, port, entry}``). This happens only after the requester was
-reset, or when a request or probe of a miss that was already answered is
-still inside after its entry gave its token back (see Response bound). The
+reset, or when a request or probe of a miss that was already answered
+reaches its home, or is still inside, after its entry gave its token back
+(see Response bound). The
 requester recovers through its miss timeout.
 
 An L1 miss-buffer entry is not given to a new miss while a request of its
@@ -735,11 +740,13 @@ shows that the home may have discarded the probe behind that request, so the
 entry sends a second probe when such an answer arrives within
 ``max(miss_timeout, 4096) / 2`` cycles of the first probe. It never sends a
 third, because a probe sent while the last one is still inside the home
-would be discarded in turn.
+would be discarded in turn. A probe that the ring refuses for a miss timeout
+is withdrawn (see Response bound) and counts as one of the two.
 
 The generation field tells eight requests of an entry apart. An entry asks
 for a broadcast when its probes are still unanswered ``max(miss_timeout,
-4096)`` cycles after the first probe left the tile, and at once when its answered
+4096)`` cycles after it was answered, or after the first probe left the tile
+if that is later, and at once when its answered
 miss has more requests that may still be answered than the field tells
 apart, so that it cannot send a probe. A tile other than tile 0 then sends a
 sync, and tile 0's sequencer a catch-up broadcast (see Shootdown). Every

@@ -419,7 +419,21 @@ and a token bit.
   again as its own miss after a fill, or after a recall, takes a new one.
 * An entry whose request still waits in the miss output register keeps its
   token until the request leaves, and is not allocated again before then,
-  because the home counts that request as inside.
+  because the home counts that request as inside once it is sent.
+* The output register counts the cycles its request has been presented and
+  notes whether it holds a probe. For a remote home, a request of an entry
+  that no longer waits for an answer is withdrawn at the end of the first
+  cycle in which it is not taken, and a probe at the end of the cycle in
+  which it has been presented for ``miss_timeout`` cycles without being
+  taken. A withdrawal never falls in a cycle in which the ring takes the
+  request, and it is not counted as sent. The entry then holds its token only while its hold after
+  the answer runs. A withdrawn first probe counts as the first probe, so
+  the entry asks for a broadcast when the probe wait has passed since its
+  answer. ``wren_rni`` holds no state for a ring request that is not taken
+  (its ring turn moves only on a take), so only a request for the local
+  slice, which the local pick locks, must stay presented until taken. The
+  ring stop's starvation count restarts when nothing is offered, so a hold
+  for a withdrawn request lasts one more cycle at most.
 * An answered entry whose window is not empty keeps its token for
   ``miss_timeout`` cycles after its answer and after its first probe leaves,
   because a request of it may be inside the home, and then gives it back. A probe
@@ -428,7 +442,8 @@ and a token bit.
 * The token register keeps a token that is given back for one cycle more,
   and the held token bit is decided from it and the registered entry state:
   the entry is in ``MissIssue``, ``MissOut`` or ``MissWait``, its request is
-  in the output register, or its hold after the answer still runs. The hold
+  in the output register and not withdrawn, or its hold after the answer
+  still runs. The hold
   is compared with the ``miss_timeout`` of the cycle before, so the held bit
   is exactly the one that deciding from the next state would register, and
   no fill of the cycle reaches the token register.

@@ -138,6 +138,12 @@ module wren_l1_miss
   logic out_valid_d;
   logic [IndexWidth-1:0] out_index_q;
   logic [IndexWidth-1:0] out_index_d;
+  logic [TimeoutWidth-1:0] out_wait_q;
+  logic out_probe_q;
+  logic out_answered;
+  logic out_remote;
+  logic out_stale;
+  logic withdraw;
   l2_req_t out_req_q;
   l2_req_t grant_req;
 
@@ -444,6 +450,16 @@ module wren_l1_miss
       .release_count_o  (release_count)
   );
 
+  // Withdraw a request of an answered miss at once, and a probe that the ring has refused
+  // for a miss timeout, so that the token goes back to the misses still waiting. Neither was
+  // sent, so nothing at the home counts it. A request for the tile's own slice stays, because
+  // the slice's queue takes it within its arbitration and the local pick is locked until then.
+  assign out_answered = !joinable(state_q[out_index_q]);
+  assign out_remote = home_q[out_index_q] != tile_id_i;
+  assign out_stale = out_answered && out_remote && (!out_probe_q ||
+      ((ctrl_i.miss_timeout != '0) && (out_wait_q >= ctrl_i.miss_timeout)));
+  assign withdraw = out_valid_q && !miss_ready_i && out_stale;
+
   // Load the miss output register
   always_comb begin
     out_valid_d = out_valid_q;
@@ -454,7 +470,7 @@ module wren_l1_miss
     end else if (issue_load) begin
       out_valid_d = 1'b1;
       out_index_d = grant_index;
-    end else if (issue_sent) begin
+    end else if (issue_sent || withdraw) begin
       out_valid_d = 1'b0;
     end
   end
@@ -463,17 +479,29 @@ module wren_l1_miss
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
       out_index_q <= '0;
+      out_wait_q  <= '0;
+      out_probe_q <= 1'b0;
     end else begin
       out_valid_q <= out_valid_d;
       out_index_q <= out_index_d;
+      if (direct_hold) begin
+        out_probe_q <= 1'b0;
+      end else if (issue_load) begin
+        out_probe_q <= probe[grant_index];
+      end
+      if (direct_hold || issue_load) begin
+        out_wait_q <= '0;
+      end else if (out_valid_q && (out_wait_q != '1)) begin
+        out_wait_q <= out_wait_q + 1'b1;
+      end
     end
   end
 
   // Take a token when a miss or probe without one is selected to issue, and keep it through
   // reissues until the miss is answered. A request that is still in the output register keeps
-  // the token of its entry until it leaves, and an answered entry keeps it for one miss
-  // timeout after its answer and after each probe, because the home counts a request inside
-  // it against the tile's cap.
+  // the token of its entry until it leaves or is withdrawn, and an answered entry keeps it for
+  // one miss timeout after its answer and after its first probe, because the home counts a
+  // request inside it against the tile's cap.
   //
   // The token register keeps every token for one more cycle, and the registered entry state
   // then decides whether it is still held. The next state of an answered entry follows the
@@ -615,10 +643,13 @@ module wren_l1_miss
 
   MissHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      miss_valid_o && !miss_ready_i
+      miss_valid_o && !miss_ready_i && !withdraw
   ) || (miss_valid_o && (miss_req_o == $past(
       miss_req_o
   ))));
+
+  WithdrawOnlyAnsweredRemote :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !withdraw || (out_answered && out_remote));
 
   DirectIssueFree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !direct_valid || (direct_slot != '0));

@@ -285,8 +285,11 @@ module wren_ring_stop
   SendOnlyWhileLinked :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !send || link_ready_i);
 
+  // A request that its L1 withdraws leaves the hold on for one more cycle
   HoldOnlyWhileWaiting :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !hold || inject_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !hold || inject_valid_i || $past(
+      inject_valid_i
+  ));
 
   StarvedFlitLeavesWithTwoCredits :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -531,16 +531,18 @@ module wren_rni
   TileInRange :
   assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(tile_id_i) < Cfg.num_tiles);
 
+  // Hold a miss for the local slice until it is taken. A miss for the ring may be withdrawn
+  // by its L1, and nothing here keeps state for it until it is taken.
   ImissHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      rst_ni && imiss_valid_i && !imiss_ready_o
+      rst_ni && imiss_valid_i && !imiss_ready_o && imiss_local
   ) || (imiss_valid_i && imiss_i == $past(
       imiss_i
   )));
 
   DmissHeld :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$past(
-      rst_ni && dmiss_valid_i && !dmiss_ready_o
+      rst_ni && dmiss_valid_i && !dmiss_ready_o && dmiss_local
   ) || (dmiss_valid_i && dmiss_i == $past(
       dmiss_i
   )));
