@@ -328,7 +328,8 @@ cycles after the held broadcast. A run before the last change to
 gave the same tallies in 2 min 43 s and 9 min 50 s. ``hold_slow_queue``,
 ``hold_two_contexts``, ``ctrl_enable_traffic`` and ``ctrl_miss_walk_traffic``
 were added to ``TB_TESTS`` after that run and have been run only on their
-own, on both ring sizes.
+own, on both ring sizes. ``miss_refused_ring`` was added later still and has been run on
+its own on two tiles only.
 
 Cluster targets and corner cases
 --------------------------------
@@ -916,6 +917,21 @@ load allows.
        cycles later, and ``MISS_RETRY_D`` must count 2. A second round adds a
        third load a cycle later, and the count must rise by the number of
        access faults
+   * - ``miss_refused_ring``
+     - sets tile 0's ``MISS_CTRL`` to TIMEOUT 100 and RETRIES 3 and
+       translates a load of a page homed on tile 2 (tile 1 on two tiles),
+       then holds tile 1, the next tile on the ring, in reset for 30,000
+       cycles from cycle S, so that tile 0 cannot send. Twelve lookups of
+       other pages with the same home are presented from S+1, one every
+       150 cycles on I, D0 and D1 in turn, and one more on each port at
+       S+3301. Each must be accepted and answered exactly once, within the
+       response bound of its acceptance (6,960 cycles on eight tiles, 2,088
+       on two), and with an access fault if answered while tile 1 is in
+       reset. ``MISS_RETRY_I`` and ``MISS_RETRY_D`` must count the access
+       faults of their L1. Once tile 1 has been out of reset for 6,000
+       cycles, every page is looked up again on its own port and must be
+       translated. The ``UNEXPECTED`` records of tile 0 and the home are
+       printed, not checked
    * - ``vsatp_bare_switch``
      - maps 64 guest pages under one VMID with hgatp Sv39x4, each straight
        through the G stage to one frame and through a vsatp Sv39 table with

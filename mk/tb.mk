@@ -9,7 +9,7 @@ TB_INCLUDES := $(TB_DIR)/wren_tb_corner.svh $(TB_DIR)/wren_tb_xcheck.svh $(TB_DI
   $(TB_DIR)/wren_tb_hold_reset.svh $(TB_DIR)/wren_tb_hold_dead.svh $(TB_DIR)/wren_tb_power_on.svh $(TB_DIR)/wren_tb_audit.svh \
   $(TB_DIR)/wren_tb_ctrl.svh $(TB_DIR)/wren_tb_cluster_ack.svh $(TB_DIR)/wren_tb_port_defects.svh $(TB_DIR)/wren_tb_occupancy.svh \
   $(TB_DIR)/wren_tb_walk_defects.svh $(TB_DIR)/wren_tb_fetch_defects.svh $(TB_DIR)/wren_tb_miss_retry.svh \
-  $(TB_DIR)/wren_tb_miss_window.svh
+  $(TB_DIR)/wren_tb_miss_window.svh $(TB_DIR)/wren_tb_miss_refused.svh
 TB_KNOWN_FAILURES ?= $(TB_DIR)/known_failures.txt
 
 # Each entry is a test name with an optional seed
@@ -38,7 +38,8 @@ TB_TESTS ?= \
   axi_stray_read:43 axi_stray_write:44 miss_late_answer:45 vsatp_bare_switch:46 \
   walker_occupancy:57 \
   nonleaf_dau:50 mxr_implicit:51 l2_inject_once:52 l2_inject_once:55 inv_unused_fields:53 shootdown_count:54 \
-  miss_late_answer_fetch:58 miss_probe_chain:59 miss_lost_free:60 miss_reissue_limit:61 miss_retry_count:62
+  miss_late_answer_fetch:58 miss_probe_chain:59 miss_lost_free:60 miss_reissue_limit:61 miss_retry_count:62 \
+  miss_refused_ring:63
 
 # Compiler jobs of each cluster testbench build
 TB_BUILD_JOBS ?= 4

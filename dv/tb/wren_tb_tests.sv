@@ -2295,6 +2295,7 @@ module wren_tb_tests
   `include "wren_tb_fetch_defects.svh"
   `include "wren_tb_miss_retry.svh"
   `include "wren_tb_miss_window.svh"
+  `include "wren_tb_miss_refused.svh"
 
   // Select and run the test
 
@@ -2425,6 +2426,7 @@ module wren_tb_tests
       "miss_retry_count": fork test_miss_retry_count(); join
       "miss_probe_chain": fork test_miss_probe_chain(); join
       "miss_lost_free": fork test_miss_lost_free(); join
+      "miss_refused_ring": fork test_miss_refused_ring(); join
       "vsatp_bare_switch": fork test_vsatp_bare_switch(); join
       "walker_occupancy": fork test_walker_occupancy(); join
       "nonleaf_dau": fork test_nonleaf_dau(); join
