@@ -20,7 +20,8 @@ local miss's timing, with their review, added rows 78 to 96. The late answer
 of a miss answered at its retry limit (row 97) and the review of its fix
 added rows 97 to 102. Faults of the miss window's drain seen at the tile's
 ports (rows 103 to 106) and the review of their fix added rows 103 to 112,
-and the review of its second probe rows 113 to 117.
+the review of its second probe rows 113 to 117, and the review of the
+withdrawal of refused requests (row 110) rows 118 to 123.
 Each row
 gives the failing case, its severity, the fix now in the design, and the test
 or run that covers it. A cluster test named here that fails on the design as
@@ -1436,8 +1437,12 @@ it stands is listed, with its reason, in the README's known issues.
        home wait for a token with their timers stopped for as long as the
        link refuses.
      - Major, only while a link refuses
-     - None in the design. It is listed in the README's known issues.
-     - No test
+     - A request of an answered miss that waits for the ring is withdrawn
+       from the output register unsent, and so is a probe that the ring has
+       refused for a miss timeout, and each gives its token back. A
+       withdrawn probe counts as sent, so the entry then asks for a
+       broadcast.
+     - ``miss_refused_ring``
    * - 111
      - Retry events of misses that fail in every cycle on three ports
        outnumber one recorded a cycle, and past 65,535 waiting events the
@@ -1481,7 +1486,8 @@ it stands is listed, with its reason, in the README's known issues.
      - Minor
      - The interface specification gives the hold as ``max(2 *
        miss_timeout + 32, miss_timeout + 80)``, which is unchanged at the
-       shipped values. A probe held by a refusing ring is row 110.
+       shipped values. A probe that the ring refuses is withdrawn after
+       one miss timeout (row 110).
      - No test
    * - 116
      - A first probe admitted at the home while the answer of an earlier
@@ -1498,3 +1504,50 @@ it stands is listed, with its reason, in the README's known issues.
      - The interface specification (Response bound) counts that wait in
        the time until the entry is free.
      - No test
+   * - 118
+     - A probe queued behind another miss in the output register while the
+       ring refuses was thought to keep its token until that miss ends.
+     - Not a fault of the design
+     - A queued probe holds its token only while the hold after the answer
+       runs, and takes a new one when it is loaded, so each hold is bounded.
+     - No test
+   * - 119
+     - A miss for the tile's own slice waits in the L1's one miss output
+       register behind a miss for a remote home that the ring refuses, and
+       ends with an access fault at its retry limit although its home is
+       healthy.
+     - Major, only while a link refuses
+     - None in the design. It is listed in the README's known issues.
+     - No test
+   * - 120
+     - An entry freed by a broadcast while its probe is still in the output
+       register would make the probe look like the next miss's request.
+     - Not a fault of the design
+     - An entry whose probe is in the output register is neither stuck nor
+       free, so no broadcast frees it before the probe leaves.
+     - No test
+   * - 121
+     - A stale request kept in the output register for a miss timeout after
+       its miss was answered puts the probe, and the token hold, later than
+       ``2 * miss_timeout + 32`` cycles after the answer.
+     - Minor
+     - A stale request for a remote home is withdrawn in the first cycle
+       after the answer in which the ring does not take it.
+     - ``miss_refused_ring``
+   * - 122
+     - A token that stays with an entry when it is freed would let one L1
+       keep both tokens of a home for its next miss.
+     - Not a fault of the design
+     - A free entry that does not drain holds no token, and a new miss
+       takes one through the turn of ``wren_rni``.
+     - No test
+   * - 123
+     - A request withdrawn while the ring stop holds pass-through for it
+       leaves the hold on with nothing offered, and with a miss timeout
+       below the starvation count every probe under saturated pass-through
+       traffic is withdrawn.
+     - Minor
+     - The hold lasts one cycle more at most, because the starvation count
+       restarts when nothing is offered. A timeout that short already ends
+       remote misses at their retry limit.
+     - Assertion HoldOnlyWhileWaiting
