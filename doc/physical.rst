@@ -199,8 +199,8 @@ Results
 -------
 
 ``make synth`` gives the figures below for the full tile at the shipped
-configuration, on the RTL before the bounded drain of L1 miss entries. The
-run took 55 minutes, with 4.6 GB at its peak in the timing
+configuration at commit 6d82224. The RTL of ``wren_l1i``, ``wren_l1d`` and
+``wren_sdn`` has changed since. The run took 55 minutes, with 4.6 GB at its peak in the timing
 run, on a machine shared with unit layouts.
 
 .. list-table::
@@ -534,9 +534,9 @@ step that ``make pnr`` runs for every unit. Cells count the routed design
 without fill, tap and decap cells, so they include the buffers of placement,
 clock tree and hold repair. Area is the cell area. Slack is in ps, after
 OpenRCX extraction. Every unit but ``wren_l2s`` was laid out under the
-present constraints. ``wren_sdn``, ``wren_l1i`` and ``wren_l1d`` were laid
-out on the RTL before the bounded drain of L1 miss entries and the catch-up
-that tile 0's sequencer sends for its L1s, the others on the present RTL.
+present constraints. ``wren_l1d`` and ``wren_rni`` were laid out at commit
+6d82224, the others on the present RTL. The RTL of ``wren_l1d`` has changed
+since, and that of ``wren_rni`` in its assertions only.
 
 .. list-table::
    :header-rows: 1
@@ -605,13 +605,13 @@ that tile 0's sequencer sends for its L1s, the others on the present RTL.
      - 12.8
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
-     - 30,851
-     - 3,764
+     - 30,363
+     - 3,691
      - 0
-     - 62.2
-     - 79.4
-     - 866.5
-     - 12.5
+     - 104.4
+     - 80.0
+     - 884.8
+     - 12.2
      - ``make pnr-unit UNIT=wren_sdn``
    * - ``wren_rni``
      - 40,918
@@ -623,13 +623,13 @@ that tile 0's sequencer sends for its L1s, the others on the present RTL.
      - 2.8
      - ``make pnr-unit UNIT=wren_rni``
    * - ``wren_l1i``
-     - 30,518
-     - 4,192
+     - 31,028
+     - 4,264
      - 0
-     - 57.1
-     - 69.8
-     - 1,115.3
-     - 13.9
+     - 53.2
+     - 70.3
+     - 1,107.1
+     - 14.7
      - ``make pnr-unit UNIT=wren_l1i``
    * - ``wren_l1d``
      - 38,729
@@ -720,12 +720,12 @@ the size.
      - 7.2 GB
      - ``make pnr-unit UNIT=wren_ptw``
    * - ``wren_sdn``
-     - 45.1%
+     - 45.6%
      - 0
-     - 129,235
-     - 109.1 to 126.6
-     - 59 min, 3
-     - 9.2 GB
+     - 123,524
+     - 111.3 to 127.0
+     - 95 min, 3
+     - 8.9 GB
      - ``make pnr-unit UNIT=wren_sdn``
    * - ``wren_rni``
      - 55.1%
@@ -736,12 +736,12 @@ the size.
      - 10.8 GB
      - ``make pnr-unit UNIT=wren_rni``
    * - ``wren_l1i``
-     - 43.3%
+     - 43.1%
      - 0
-     - 158,214
-     - 114.3 to 139.5
-     - 38 min, 4
-     - 10.0 GB
+     - 159,030
+     - 117.2 to 143.6
+     - 102 min, 3
+     - 10.2 GB
      - ``make pnr-unit UNIT=wren_l1i``
    * - ``wren_l1d``
      - 42.7%
@@ -798,8 +798,8 @@ violations. ``make pnr`` as a whole has not been run, because it needs a
 routed ``wren_l2s``.
 
 ``make pnr-gate`` and ``make gate-test`` passed on the tile's netlist at the
-layout configuration, on the RTL before the bounded drain of L1 miss entries,
-with the figures below.
+layout configuration at commit 04528e0, with the figures below. The RTL of
+``wren_l1i``, ``wren_l1d``, ``wren_rni`` and ``wren_sdn`` has changed since.
 
 .. list-table::
    :header-rows: 1

@@ -152,10 +152,10 @@ that the ones it uses are present.
 | Walker occupancy, warm single-stage walk, R valid 40 cycles after the AR handshake at the tile's AXI port | answer within 48 cycles of the start | `WALK_CYCLES` rises by 49 for each of 32 walks made one at a time. The AR handshake comes 12 cycles after the lookup handshake, R valid 40 cycles later and the answer 10 cycles after that (62 cycles in all). For 256 walks back to back on the four walkers of one slice it rises by 49.0 a walk, each of the four AXI IDs in use is issued every 49.0 cycles, and the lookups, queued on every tile, are answered 62 to 781 cycles (mean 370) after their handshake on two tiles and 62 to 2,411 (mean 1,189) on eight. Seed 57, the same occupancy on both ring sizes | `test-top2` (walker_occupancy) |
 | Ring class throughput | one flit a cycle | 400 flits in 400 cycles over 4 hops | `test-rni` |
 | Wait of a local flit at a starved ring stop | 26 cycles | 20 cycles | `test-rni` (starvation) |
-| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met on the present RTL by `wren_axi` (1,916.9 ps register to register, 1,524.7 ps at its ports), `wren_l2s` (1,183.1 ps, 718.8 ps), `wren_ptw` (674.4 ps, 514.6 ps) and `wren_csr` (1,725.9 ps, 1,348.0 ps), and by `wren_sdn` (680.7 ps, 368.2 ps) on the RTL before the sync that the L1s ask for; `wren_l1d` met (217.6 ps register to register, 32.3 ps from its input `fill_i`) on the RTL before the bounded drain of its miss entries; `wren_l1i`, `wren_rni`, `wren_mtq`, `wren_pwc` and `wren_ras` met on earlier RTL (629.8 ps at worst) and have not been synthesized alone since their last changes | `make synth-unit` |
-| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met with 113.1 ps register to register (60 levels, from the data L1 miss entries' registered timeout through the retry-limit picks to the count of retry events), 473.2 ps from the inputs, 728.4 ps to the outputs, no negative slack; 611,586 cells, 79,357 flops, 96,054 um2. The check of the paths that leave a unit and enter it again was stopped before it finished on this RTL; on the RTL before the bounded drain of L1 miss entries every such path had 593.5 ps or more | `make synth` |
-| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | under the present port constraints, on the present RTL but for `wren_sdn`, `wren_l1i` and `wren_l1d`, whose layouts ran on the RTL before the bounded drain of L1 miss entries and the catch-up for tile 0's L1s: met by `wren_axi` (3,550 cells, 1,273.4 ps WC setup, 11.5 ps BC hold), `wren_ras` (9,380 cells, 1,265.0 ps, 17.1 ps), `wren_csr` (10,453 cells, 797.0 ps, 18.6 ps), `wren_pwc` (23,546 cells, 543.4 ps, 15.8 ps), `wren_ptw` (22,903 cells, 321.4 ps, 12.8 ps), `wren_mtq` (27,699 cells, 168.9 ps, 12.8 ps), `wren_sdn` (30,851 cells, 62.2 ps, 12.5 ps), `wren_rni` (40,918 cells, 151.9 ps, 2.8 ps), `wren_l1i` (30,518 cells, 57.1 ps, 13.9 ps) and `wren_l1d` (38,729 cells, 23.7 ps, 17.2 ps); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route) | `make pnr-unit` |
-| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | on the RTL before the bounded drain of L1 miss entries and the catch-up for tile 0's L1s: 243,116 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it | `make gate-test`, `make pnr-gate` |
+| Clock, each unit on its own, post-synthesis WC corner | 2500 ps | met on the present RTL by `wren_axi` (1,916.9 ps register to register, 1,524.7 ps at its ports), `wren_l2s` (1,183.1 ps, 718.8 ps), `wren_ptw` (674.4 ps, 514.6 ps) and `wren_csr` (1,725.9 ps, 1,348.0 ps); met by `wren_sdn` (680.7 ps, 368.2 ps), `wren_l1d` (217.6 ps register to register, 32.3 ps from its input `fill_i`), and `wren_l1i`, `wren_rni`, `wren_mtq`, `wren_pwc` and `wren_ras` (629.8 ps at worst) on earlier versions of their RTL, and not synthesized alone since | `make synth-unit` |
+| Clock, full tile, post-synthesis WC corner, no buffer trees | 2500 ps | met at commit 779e87a, before the last change to the L1 miss buffer, with 113.1 ps register to register (60 levels, from the data L1 miss entries' registered timeout through the retry-limit picks to the count of retry events), 473.2 ps from the inputs, 728.4 ps to the outputs, no negative slack; 611,586 cells, 79,357 flops, 96,054 um2. The check of the paths that leave a unit and enter it again did not run to its end at that commit; at 6d82224 every such path had 593.5 ps or more | `make synth` |
+| Layout, each unit alone at the layout build, WC and BC corners | every net routed, no DRC violation, no negative setup or hold slack at 2500 ps | under the present port constraints, on the present RTL but for `wren_l1d`, laid out at commit 6d82224 and changed since, and `wren_rni`, laid out at that commit and changed since in its assertions only: met by `wren_axi` (3,550 cells, 1,273.4 ps WC setup, 11.5 ps BC hold), `wren_ras` (9,380 cells, 1,265.0 ps, 17.1 ps), `wren_csr` (10,453 cells, 797.0 ps, 18.6 ps), `wren_pwc` (23,546 cells, 543.4 ps, 15.8 ps), `wren_ptw` (22,903 cells, 321.4 ps, 12.8 ps), `wren_mtq` (27,699 cells, 168.9 ps, 12.8 ps), `wren_sdn` (30,363 cells, 104.4 ps, 12.2 ps), `wren_rni` (40,918 cells, 151.9 ps, 2.8 ps), `wren_l1i` (31,028 cells, 53.2 ps, 14.7 ps) and `wren_l1d` (38,729 cells, 23.7 ps, 17.2 ps); missed by `wren_l2s`, whose detailed route did not finish (best attempt 47,423 instances after placement, +10.2 ps WC setup slack and no hold violation after global route) | `make pnr-unit` |
+| Gate-level netlist at the layout build | passes one top-level test, and leaves reset from X in Icarus with every control output known | at commit 04528e0, whose tile RTL has changed since in `wren_l1i`, `wren_l1d`, `wren_rni` and `wren_sdn`: 243,116 cells; ring test passed with the netlist at tile 0 and seven RTL tiles (96 lookups answered and checked, global invalidate completed in 43 cycles with status OK, 217 checks, none failed); from X, all 29 control outputs known and low in reset and known in each of the 1,242 cycles after it | `make gate-test`, `make pnr-gate` |
 | Line and branch coverage of the RTL | 90% | 99.0% of lines, 97.3% of branches, all 88 cover points of the test plan hit, without the data of the known failures | `make coverage` |
 | Continuous integration, every stage | within 60 minutes on eight cores and 24 GiB, within 120 minutes on two cores | 56 min 51 s for the eight-tile stage on a clean clone on eight cores, with a full-tile synthesis and a unit layout beside it (test-top2 19 min 35 s, mutants 13 min 0 s, unit coverage data 11 min 14 s, test-units 8 min 28 s, formal 5 min 33 s); every stage passed, the cluster stages with only the listed checks failing; the run's own summary line was not recorded, so the figure is the eight-tile stage's log from start to end; not measured on two cores, where it is estimated at 150 to 170 minutes | `.ci/run` |
 
@@ -227,8 +227,7 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   design or of the test is not yet analysed.
 - Runs of the two-tile cluster tests at seeds that CI does not use (every
   test at seeds 101 to 104, and the random, hold, corner, shootdown and
-  fence tests at 105 to 120, 784 runs on the RTL before the bounded drain
-  of L1 miss entries) failed in the ways below beyond the listed checks, and
+  fence tests at 105 to 120, 784 runs at commit 6d82224) failed in the ways below beyond the listed checks, and
   in one way that is mended (two retry events of one cycle counted as one).
   Each failure repeated on a second run.
   These seeds are not in CI.
@@ -279,11 +278,10 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   answered. At register values whose retry limit is below two home service
   times (TIMEOUT 30,000 with RETRIES 15, say) the new miss can end at its
   retry limit under legal load. No test makes this happen.
-- A probe or a request of an answered miss that waits in the miss output
-  register while the ring refuses it keeps its entry and admission token
-  until the ring takes it, and misses behind it wait for a token with their
-  timers stopped, so a link refused for longer than the response bound
-  holds them past it. No test holds a link that long.
+- Each L1 has one miss output register, so while the ring refuses a miss
+  for a remote home, a miss of the same L1 for the tile's own slice waits
+  behind it and can end with an access fault at its retry limit although
+  its home is healthy. No test makes this happen.
 - An answered L1 miss entry whose later requests may still be answered
   sends its request to its home again as a probe, and once more if an
   earlier request is answered after it, which the home walks when it misses
@@ -339,10 +337,10 @@ known or unexpected. A cycle watchdog matches only an entry that names it.
   document, Constraints). Under them `wren_axi`, `wren_ras`, `wren_csr`,
   `wren_pwc`, `wren_ptw`, `wren_mtq`, `wren_sdn`, `wren_rni`, `wren_l1i` and
   `wren_l1d` were routed with no DRC violation and no negative slack at WC
-  and BC, `wren_sdn`, `wren_l1i` and `wren_l1d` on the RTL before the
-  bounded drain of L1 miss entries and the catch-up for tile 0's L1s, and
-  the others on the present RTL. Those three have not been laid out again
-  since. `wren_rni` needs 14,576 hold buffers under
+  and BC, `wren_l1d` and `wren_rni` at commit 6d82224 and the others on
+  the present RTL. `wren_l1d` has changed since and is to be laid out
+  again, and `wren_rni` has changed in its assertions only. `wren_rni`
+  needs 14,576 hold buffers under
   them. `wren_l2s` misses the layout
   target in two attempts, with 47,423 instances after placement, above the
   router's budget. Its best attempt, with two threads and on an older RTL,
