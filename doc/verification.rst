@@ -328,8 +328,8 @@ cycles after the held broadcast. A run before the last change to
 gave the same tallies in 2 min 43 s and 9 min 50 s. ``hold_slow_queue``,
 ``hold_two_contexts``, ``ctrl_enable_traffic`` and ``ctrl_miss_walk_traffic``
 were added to ``TB_TESTS`` after that run and have been run only on their
-own, on both ring sizes. ``miss_refused_ring`` was added later still and has been run on
-its own on two tiles only.
+own, on both ring sizes. ``miss_refused_ring`` was added later still and
+has been run on its own on both ring sizes.
 
 Cluster targets and corner cases
 --------------------------------
